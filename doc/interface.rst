@@ -1,0 +1,466 @@
+Interface
+=========
+
+This page specifies what you see at the ports and in the registers of
+``jw_rxdsp``. The arithmetic and the pipeline timing behind them are in
+:doc:`spec`.
+
+Ports
+-----
+
+Every input is sampled on the rising edge of ``clk`` and every output comes
+from a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 368.9 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - data-path reset, asynchronous, active low
+   * - ``presetn``
+     - in
+     - 1
+     - register-block reset, asynchronous, active low
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 14
+     - byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - accepted and ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``prdata``
+     - out
+     - 32
+     - read data, 0 when not a completing read
+   * - ``adc_valid``
+     - in
+     - 1
+     - ``adc_data`` holds a word
+   * - ``adc_data``
+     - in
+     - 6*N_LANES
+     - lane ``i`` at bits ``6i+5:6i``, two's complement, lane 0 earliest
+   * - ``afe_gain_code``
+     - out
+     - 6
+     - AGC gain command, higher is more gain
+   * - ``pi_code``
+     - out
+     - 7
+     - interpolator code, 128 steps per UI, higher samples later; changes by
+       at most 6 steps modulo 128 per cycle
+   * - ``adc_skew_est``
+     - out
+     - 8*N_LANES
+     - per-sub-ADC skew value ``SKEW[i]`` at bits ``8i+7:8i``
+   * - ``out_valid``
+     - out
+     - 1
+     - ``out_data`` holds a word
+   * - ``out_data``
+     - out
+     - 2*N_LANES
+     - lane ``i``: Gray MSB at bit ``2i``, LSB at ``2i+1``; bit 0 is earliest
+   * - ``cdr_lock``
+     - out
+     - 1
+     - CDR lock detector
+   * - ``irq``
+     - out
+     - 1
+     - OR of the enabled sticky interrupt bits
+
+``pi_code`` steps are taken modulo 128: a change from ``c`` to ``c'`` is the
+step ``((c' - c + 64) mod 128) - 64``. The sampling and word clocks both come
+from the interpolator, so a wrap moves the phase by one step like any other
+change.
+
+Resets
+------
+
+Each reset pin passes through a synchronizer (``jw_reset_sync``). When one
+reset acts alone, both its assertion and its release are synchronous: the
+internal reset asserts at the second rising edge after the pin falls and ends
+at the second rising edge after the pin rises. The first cycle after that edge
+accepts an access or a valid word. When both pins are low together, as at
+power-up, every internal reset asserts at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What it returns to reset values
+     - What keeps running
+   * - ``rst_n`` alone
+     - every loop, estimator, counter, per-lane value, pipeline flag, active
+       bank, swap in flight and status of the data path; ``out_valid`` drops
+       and ``adc_valid`` is ignored
+     - registers and shadows keep their values and APB accesses complete;
+       ``pi_code`` holds its value; data-path status reads give reset values
+   * - ``presetn`` alone
+     - configuration, shadows, committed banks, interrupt status and enable
+     - the data path runs on with its active banks and staging copies, and
+       its loop controls take the default configuration; PREADY stays low,
+       so no APB transfer completes, until the internal reset has ended
+   * - both
+     - everything, including the phase accumulator and ``pi_code``
+     -
+
+On release of ``rst_n`` the data path loads its active banks from the
+committed banks, as a swap of both banks does (see :doc:`spec`, Banks and
+swaps).
+
+APB
+---
+
+The block is an APB4 slave of 32 bits on ``clk``. A write completes in the
+first cycle of its access phase, except a swap request of a bank whose swap is
+in flight, which waits until that swap ends. A read of a control or status
+register completes in the first cycle of its access phase. A read of a
+per-lane array (``OFFSET``, ``GAIN``, ``SKEW``) completes in the third cycle
+of its access phase. PSLVERR is asserted with PREADY for an address that maps
+to no register (including a lane index of ``N_LANES`` or more) and for a write
+to a read-only register. An errored access changes no state and reads 0.
+Writes honour PSTRB byte by byte. For a command register (``SWAP``,
+``IRQ_STATUS``, counters) a byte without its strobe counts as zeros.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Shadow write in the cycle of a swap request of the same bank
+     - impossible on one APB port; a shadow write after the swap request
+       changes only the shadow
+   * - Second swap request of a bank while its swap is in flight
+     - waits in PREADY; completes in the first cycle the bank is idle
+   * - Swap requests of both banks in one write
+     - one mark on the same word for both banks; waits while either is in
+       flight
+   * - Adaptive update meeting a swap at a consumer
+     - the marked load wins and the update, which carries the old epoch, is
+       dropped
+   * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
+     - the write wins
+   * - Counter write in a cycle where the counter increments
+     - the clear wins and that increment is lost
+   * - Per-lane write in a cycle where S2 uses the lane
+     - S2 uses the old value; the new value applies from the next cycle
+   * - Read of a live value (``TAP_ACTIVE``, ``CDR_FREQ``, counters)
+     - the value as it was in the cycle the access completes, or in its
+       first cycle for per-lane arrays
+   * - Access in the first cycle after ``presetn`` ends
+     - completes normally
+   * - Swap request in the first cycle after ``rst_n`` ends
+     - takes precedence over the release load and copies the shadow
+   * - Interrupt event in the cycle of a write-1-to-clear of the same bit
+     - the bit stays set
+
+Registers
+---------
+
+Addresses are byte offsets. Access types: RW read-write, RO read-only
+(PSLVERR on write), W1C write 1 to clear, CNT a counter that any write clears,
+CMD a command that reads its status. Fields not listed read 0 and ignore
+writes.
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x000
+     - ``ID``
+     - RO
+     - 31:0 0x4A570001
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 0 MLSE_EN, 1 MON_EN, 15:8 MLSE_WARM, 23:16 MLSE_LOOK
+   * - 0x008
+     - ``LANES``
+     - RO
+     - 15:0 N_LANES
+   * - 0x00C
+     - ``SCRATCH``
+     - RW
+     - 31:0 (0)
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0 LOCK_LOST, 1 FREQ_LIMIT, 2 PRBS_LOS (0)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 2:0 (0)
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0 cdr_lock, 1 captured, 2 freq at limit, 3 PRBS in sync
+   * - 0x020
+     - ``SWAP``
+     - CMD
+     - 0 tap bank, 1 threshold bank: write 1 to request, read 1 while in flight
+
+.. list-table:: ADC front, AGC and baseline
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x040
+     - ``EST_CTRL``
+     - RW
+     - 0 offset estimator, 1 gain estimator, 2 skew estimator, 7:4 step
+       shift, 11:8 decimation shift (0); storage only until the estimators
+       are built
+   * - 0x044
+     - ``AGC_CTRL``
+     - RW
+     - 0 agc_enable (0), 1 agc_freeze (0), 2 agc_hold_sat (1), 7:4
+       agc_window (4), 10:8 agc_step (1)
+   * - 0x048
+     - ``AGC_TARGET``
+     - RW
+     - 5:0 agc_target (32), 13:8 agc_tolerance (2), mean ``|x|`` per sample
+   * - 0x04C
+     - ``AGC_CODE``
+     - RW
+     - 5:0 code (32); reads the live code
+   * - 0x050
+     - ``BL_CTRL``
+     - RW
+     - 0 bl_enable (0), 1 bl_freeze (0), 2 bl_hold_sat (1), 7:4 bl_shift (4)
+   * - 0x054
+     - ``BL_VALUE``
+     - RO
+     - 19:0 ``B``, sign-extended
+   * - 0x058
+     - ``ADC_SAT_CNT``
+     - CNT
+     - 31:0 full-scale samples in valid words
+   * - 0x05C
+     - ``FFE_SAT_CNT``
+     - CNT
+     - 31:0 clipped ``y`` lanes in valid words
+   * - 0x060
+     - ``ERR_SAT_CNT``
+     - CNT
+     - 31:0 clipped ``e`` lanes in valid words
+
+.. list-table:: Banks
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x100 + 4k
+     - ``TAP_SHADOW[k]``, k = 0..23
+     - RW
+     - 8:0 tap (128 for k = 4, else 0)
+   * - 0x180 + 4k
+     - ``TAP_ACTIVE[k]``
+     - RO
+     - 8:0 live tap of the FFE, sign-extended
+   * - 0x200 + 4a
+     - ``LEVEL[a]``, a = 0..3
+     - RW
+     - 7:0 level (-48, -16, 16, 48)
+   * - 0x210 + 4j
+     - ``TOFF[j]``, j = 0..2
+     - RW
+     - 7:0 threshold offset, or threshold in manual mode (0)
+   * - 0x21C
+     - ``ALPHA``
+     - RW
+     - 5:0 alpha (0)
+   * - 0x220
+     - ``TAU``
+     - RW
+     - 7:0 precursor target (0)
+   * - 0x224
+     - ``THR_MODE``
+     - RW
+     - 0 manual thresholds (0)
+   * - 0x280 to 0x2A4
+     - ``THR_ACTIVE``
+     - RO
+     - the active threshold bank, same layout as 0x200 to 0x224,
+       sign-extended
+
+.. list-table:: Adaptation (not built yet; storage only)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x300
+     - ``ADAPT_CTRL``
+     - RW
+     - 0 FFE adaptation, 1 level adaptation, 2 alpha adaptation, 11:8 step
+       shift, 15:12 decimation shift, 23:16 leakage shift (0)
+   * - 0x304
+     - ``ADAPT_FREEZE``
+     - RW
+     - 23:0 per-tap freeze (0)
+   * - 0x308
+     - ``ADAPT_LANES``
+     - RW
+     - 7:0 first lane, 15:8 lane stride (0)
+   * - 0x30C
+     - ``ADAPT_ANCHOR``
+     - RW
+     - 8:0 main-cursor anchor (128), 24:16 c[3] value held while the CDR is
+       closed (0)
+   * - 0x310
+     - ``LEVEL_MEAN``
+     - RW
+     - 7:0 programmed level mean (0)
+
+.. list-table:: CDR
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x400
+     - ``CDR_CTRL``
+     - RW
+     - 0 cdr_enable (0), 1 cdr_acq_enable (0)
+   * - 0x404
+     - ``CDR_GAIN``
+     - RW
+     - 4:0 kp_shift (2), 12:8 ki_shift (10)
+   * - 0x408
+     - ``CDR_TR_MIN``
+     - RW
+     - 7:0 cdr_tr_min (16)
+   * - 0x40C
+     - ``CDR_FREQ_LIMIT``
+     - RW
+     - 22:0 freq_limit (0x040000, 4 steps per cycle)
+   * - 0x410
+     - ``CDR_SWEEP_STEP``
+     - RW
+     - 15:0 sweep_step (40)
+   * - 0x414
+     - ``CDR_SWEEP_LIMIT``
+     - RW
+     - 22:0 sweep_limit (0x03D000)
+   * - 0x418
+     - ``LOCK_CTRL``
+     - RW
+     - 4:0 lock_window (8), 15:8 lock_count (4), 23:16 loss_count (4)
+   * - 0x41C
+     - ``LOCK_MIN_WORDS``
+     - RW
+     - 15:0 (64)
+   * - 0x420
+     - ``LOCK_PD_THR``
+     - RW
+     - 23:0 (4096)
+   * - 0x424
+     - ``LOCK_FREQ_THR``
+     - RW
+     - 23:0 (8192)
+   * - 0x428
+     - ``LOCK_E_THR``
+     - RW
+     - 6:0 lock_e_thr (24)
+   * - 0x42C
+     - ``LOCK_E_MAX``
+     - RW
+     - 23:0 lock_e_max (256)
+   * - 0x430
+     - ``CDR_FREQ``
+     - RO
+     - 23:0 ``freq``, sign-extended
+   * - 0x434
+     - ``CDR_PHASE``
+     - RO
+     - 22:0 phase accumulator
+
+.. list-table:: Output and PRBS
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x500
+     - ``OUT_CTRL``
+     - RW
+     - 0 precode_enable, 1 prbs_gen_enable, 2 prbs_chk_enable (0)
+   * - 0x504
+     - ``PRBS_ERR_CNT``
+     - CNT
+     - 31:0 checker mismatches
+   * - 0x508
+     - ``PRBS_LOS_CNT``
+     - CNT
+     - 31:0 losses of sync
+   * - 0x50C
+     - ``PRBS_LOS_THR``
+     - RW
+     - 8:0 prbs_los_thr (32)
+
+.. list-table:: Per-lane arrays
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x2000 + 4i
+     - ``OFFSET[i]``, i < N_LANES
+     - RW
+     - 6:0 offset (0), sign-extended on read
+   * - 0x2800 + 4i
+     - ``GAIN[i]``
+     - RW
+     - 8:0 gain (256)
+   * - 0x3000 + 4i
+     - ``SKEW[i]``
+     - RW
+     - 7:0 skew (0), sign-extended on read
+
+The monitor addresses (0x700 to 0x7FF) are reserved for the monitors, which
+are not built. They answer PSLVERR in this release, as any unmapped address
+does.
+
+The register offsets for software are in ``include/jw_rxdsp_regs.h``.

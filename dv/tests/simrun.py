@@ -1,0 +1,65 @@
+"""Build and run cocotb tests on Verilator from pytest."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = ROOT / "build"
+
+
+def read_filelist(name):
+    """Return the source paths of an rtl/ file list, relative entries resolved."""
+    sources = []
+    for line in (RTL / name).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("//"):
+            sources.append(RTL / line)
+    return sources
+
+
+def run(build_name, toplevel, sources, test_module, parameters=None, testcase=None,
+        seed=1, extra_build_args=(), plusargs=(), extra_env=None):
+    """Build once per build_name and run the cocotb module; fail on any failed or missing test."""
+    runner = get_runner("verilator")
+    build_dir = BUILD / build_name
+    build_args = [
+        "--assert",
+        "-Wno-fatal",
+        "-Wno-WIDTHEXPAND",
+        "-Wno-WIDTHTRUNC",
+        "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-O2",
+        "--threads", "1",
+        *extra_build_args,
+    ]
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=build_args,
+        build_dir=build_dir,
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
+    if extra_env:
+        env.update(extra_env)
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=build_dir / f"run_{test_module}_{testcase or 'all'}",
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        extra_env=env,
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} failed"

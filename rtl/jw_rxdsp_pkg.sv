@@ -1,0 +1,168 @@
+// Jaworzno-RXDSP shared definitions
+
+package jw_rxdsp_pkg;
+
+  // Lane count and build options
+  localparam int N_LANES_DEFAULT = 144;
+  localparam int LANE_GROUP = 16;
+
+  // Sample and equalizer widths
+  localparam int ADC_W = 6;
+  localparam int X_W = 7;
+  localparam int XC_W = 9;
+  localparam int OFFSET_W = 7;
+  localparam int GAIN_W = 9;
+  localparam int GAIN_ONE = 256;
+  localparam int SKEW_W = 8;
+
+  localparam int N_TAPS = 24;
+  localparam int MAIN_TAP = 4;
+  localparam int N_PRE = 4;
+  localparam int TAP_W = 9;
+  localparam int TAP_ONE = 128;
+  localparam int PROD_W = 16;
+  localparam int FFE_SUM_W = 21;
+  localparam int FFE_SHIFT = 7;
+  localparam int Y_W = 8;
+
+  // Detector widths
+  localparam int D_W = 2;
+  localparam int N_LEVELS = 4;
+  localparam int N_THR = 3;
+  localparam int LEVEL_W = 8;
+  localparam int ALPHA_W = 6;
+  localparam int TAU_W = 8;
+  localparam int REF_W = 9;
+  localparam int E_W = 8;
+
+  // MLSE window geometry and metric widths
+  localparam int MLSE_WIN = 16;
+  localparam int MLSE_WARM = 16;
+  localparam int MLSE_LOOK = 16;
+  localparam int MLSE_STEPS = MLSE_WARM + MLSE_WIN + MLSE_LOOK;
+  localparam int BM_DIFF_W = 7;
+  localparam int BM_W = 12;
+  localparam int PM_W = 14;
+  localparam int MLSE_LAT = MLSE_STEPS + 3;
+
+  // Loop widths
+  localparam int AGC_CODE_W = 6;
+  localparam int AGC_CODE_RESET = 32;
+  localparam int BL_ACC_W = 20;
+  localparam int BL_FRAC = 12;
+  localparam int PI_W = 7;
+  localparam int PH_FRAC = 16;
+  localparam int PH_W = PI_W + PH_FRAC;
+  localparam int FREQ_W = 24;
+  localparam int PI_STEP_MAX = 6;
+  localparam int PD_W = 26;
+  localparam int CNT_W = 32;
+
+  // Register interface
+  localparam int APB_ADDR_W = 14;
+  localparam int APB_DATA_W = 32;
+
+  // Pipeline stage numbers, counted in cycles from the cycle in which a word is on adc_data
+  localparam int STAGE_IN = 1;
+  localparam int STAGE_XC = 2;
+  localparam int STAGE_X = 3;
+  localparam int STAGE_Y = 7;
+  localparam int STAGE_DFE = 10;
+  localparam int STAGE_PI = 15;
+  localparam int OUT_LAT_DFE = STAGE_DFE + 2;
+  localparam int OUT_LAT_MLSE = STAGE_DFE + MLSE_LAT + 2;
+
+  // Per-word flags carried beside every data word
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    logic tap_mark;
+    logic thr_mark;
+  } jw_flags_t;
+
+  typedef logic signed [TAP_W-1:0] jw_tap_t;
+  typedef jw_tap_t [N_TAPS-1:0] jw_taps_t;
+
+  // Threshold bank as software programs it
+  typedef struct packed {
+    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] level;
+    logic signed [N_THR-1:0][LEVEL_W-1:0] thr_offset;
+    logic [ALPHA_W-1:0] alpha;
+    logic signed [TAU_W-1:0] tau;
+    logic thr_manual;
+  } jw_thr_bank_t;
+
+  // Tables derived from the threshold bank
+  typedef struct packed {
+    logic signed [N_LEVELS-1:0][N_LEVELS-1:0][REF_W-1:0] ref_val;
+    logic signed [N_THR-1:0][N_LEVELS-1:0][REF_W-1:0] spec_thr;
+    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] level;
+    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] tau_level;
+  } jw_thr_tables_t;
+
+  // Configuration from the register block to the data path
+  typedef struct packed {
+    logic agc_enable;
+    logic agc_freeze;
+    logic agc_hold_sat;
+    logic [3:0] agc_window;
+    logic [2:0] agc_step;
+    logic [X_W-2:0] agc_target;
+    logic [X_W-2:0] agc_tolerance;
+    logic bl_enable;
+    logic bl_freeze;
+    logic bl_hold_sat;
+    logic [3:0] bl_shift;
+    logic cdr_enable;
+    logic cdr_acq_enable;
+    logic [4:0] cdr_kp_shift;
+    logic [4:0] cdr_ki_shift;
+    logic [7:0] cdr_tr_min;
+    logic [FREQ_W-2:0] cdr_freq_limit;
+    logic [15:0] cdr_sweep_step;
+    logic [FREQ_W-2:0] cdr_sweep_limit;
+    logic [4:0] lock_window;
+    logic [7:0] lock_count;
+    logic [7:0] loss_count;
+    logic [15:0] lock_min_words;
+    logic [23:0] lock_pd_thr;
+    logic [23:0] lock_freq_thr;
+    logic [E_W-2:0] lock_e_thr;
+    logic [23:0] lock_e_max;
+    logic precode_enable;
+    logic prbs_gen_enable;
+    logic prbs_chk_enable;
+    logic [8:0] prbs_los_thr;
+  } jw_cfg_t;
+
+  // Live status from the data path to the register block
+  typedef struct packed {
+    logic cdr_lock;
+    logic cdr_captured;
+    logic cdr_freq_at_limit;
+    logic cdr_lock_lost;
+    logic signed [FREQ_W-1:0] cdr_freq;
+    logic [PH_W-1:0] cdr_phase;
+    logic signed [BL_ACC_W-1:0] bl_value;
+    logic [AGC_CODE_W-1:0] agc_code;
+    logic prbs_sync;
+    logic prbs_sync_lost;
+    logic [CNT_W-1:0] adc_sat_count;
+    logic [CNT_W-1:0] ffe_sat_count;
+    logic [CNT_W-1:0] err_sat_count;
+    logic [CNT_W-1:0] prbs_err_count;
+    logic [CNT_W-1:0] prbs_los_count;
+  } jw_status_t;
+
+  // Single-cycle commands from the register block
+  typedef struct packed {
+    logic clear_adc_sat;
+    logic clear_ffe_sat;
+    logic clear_err_sat;
+    logic clear_prbs_err;
+    logic clear_prbs_los;
+    logic agc_code_write;
+    logic [AGC_CODE_W-1:0] agc_code_value;
+  } jw_cmd_t;
+
+endpackage
