@@ -80,13 +80,25 @@ package jw_rxdsp_pkg;
     logic thr_mark;
   } jw_flags_t;
 
+  // Signed element types, so that selecting a lane or a table entry stays signed
+  typedef logic signed [ADC_W-1:0] jw_adc_t;
+  typedef logic signed [XC_W-1:0] jw_xc_t;
+  typedef logic signed [X_W-1:0] jw_x_t;
+  typedef logic signed [Y_W-1:0] jw_y_t;
+  typedef logic signed [E_W-1:0] jw_e_t;
+  typedef logic [D_W-1:0] jw_d_t;
+  typedef logic signed [LEVEL_W-1:0] jw_level_t;
+  typedef logic signed [REF_W-1:0] jw_ref_t;
+  typedef logic signed [OFFSET_W-1:0] jw_offset_t;
+  typedef logic [GAIN_W-1:0] jw_gain_t;
+  typedef logic signed [SKEW_W-1:0] jw_skew_t;
   typedef logic signed [TAP_W-1:0] jw_tap_t;
   typedef jw_tap_t [N_TAPS-1:0] jw_taps_t;
 
   // Threshold bank as software programs it
   typedef struct packed {
-    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] level;
-    logic signed [N_THR-1:0][LEVEL_W-1:0] thr_offset;
+    jw_level_t [N_LEVELS-1:0] level;
+    jw_level_t [N_THR-1:0] thr_offset;
     logic [ALPHA_W-1:0] alpha;
     logic signed [TAU_W-1:0] tau;
     logic thr_manual;
@@ -94,10 +106,10 @@ package jw_rxdsp_pkg;
 
   // Tables derived from the threshold bank
   typedef struct packed {
-    logic signed [N_LEVELS-1:0][N_LEVELS-1:0][REF_W-1:0] ref_val;
-    logic signed [N_THR-1:0][N_LEVELS-1:0][REF_W-1:0] spec_thr;
-    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] level;
-    logic signed [N_LEVELS-1:0][LEVEL_W-1:0] tau_level;
+    jw_ref_t [N_LEVELS-1:0][N_LEVELS-1:0] ref_val;
+    jw_ref_t [N_THR-1:0][N_LEVELS-1:0] spec_thr;
+    jw_level_t [N_LEVELS-1:0] level;
+    jw_level_t [N_LEVELS-1:0] tau_level;
   } jw_thr_tables_t;
 
   // Configuration from the register block to the data path
@@ -164,5 +176,64 @@ package jw_rxdsp_pkg;
     logic agc_code_write;
     logic [AGC_CODE_W-1:0] agc_code_value;
   } jw_cmd_t;
+
+  // Default threshold bank and default tap set
+  localparam jw_thr_bank_t THR_BANK_DEFAULT = '{
+      level: {8'sd48, 8'sd16, -8'sd16, -8'sd48},
+      thr_offset: '0,
+      alpha: '0,
+      tau: '0,
+      thr_manual: 1'b0
+  };
+
+  function automatic jw_taps_t jw_taps_default();
+    jw_taps_t taps;
+    taps = '0;
+    taps[MAIN_TAP] = jw_tap_t'(TAP_ONE);
+    return taps;
+  endfunction
+
+  // Clip to a signed width
+  function automatic jw_level_t jw_sat_level(input logic signed [REF_W:0] value);
+    if (value > $signed((REF_W + 1)'(2 ** (LEVEL_W - 1) - 1))) return LEVEL_W'(2 ** (LEVEL_W - 1) - 1);
+    if (value < -$signed((REF_W + 1)'(2 ** (LEVEL_W - 1)))) return LEVEL_W'(-(2 ** (LEVEL_W - 1)));
+    return value[LEVEL_W-1:0];
+  endfunction
+
+  // Derive the detector tables from a threshold bank
+  function automatic jw_thr_tables_t jw_thr_tables(input jw_thr_bank_t bank);
+    jw_thr_tables_t tables;
+    logic signed [LEVEL_W+ALPHA_W+1:0] alpha_product;
+    logic signed [LEVEL_W+TAU_W:0] tau_product;
+    jw_ref_t alpha_level[N_LEVELS];
+    jw_level_t threshold[N_THR];
+    logic signed [REF_W:0] level_sum;
+    for (int b = 0; b < N_LEVELS; b++) begin
+      alpha_product = $signed({1'b0, bank.alpha}) * bank.level[b] + 32;
+      alpha_level[b] = REF_W'(alpha_product >>> ALPHA_W);
+    end
+    for (int j = 0; j < N_THR; j++) begin
+      if (bank.thr_manual) begin
+        threshold[j] = bank.thr_offset[j];
+      end else begin
+        level_sum = (REF_W + 1)'(bank.level[j]) + (REF_W + 1)'(bank.level[j+1]);
+        threshold[j] = jw_sat_level((level_sum >>> 1) + (REF_W + 1)'(bank.thr_offset[j]));
+      end
+    end
+    for (int a = 0; a < N_LEVELS; a++) begin
+      for (int b = 0; b < N_LEVELS; b++) begin
+        tables.ref_val[a][b] = REF_W'(bank.level[a]) + alpha_level[b];
+      end
+      tau_product = bank.tau * bank.level[a] + 32;
+      tables.tau_level[a] = jw_sat_level((REF_W + 1)'(tau_product >>> 6));
+      tables.level[a] = bank.level[a];
+    end
+    for (int j = 0; j < N_THR; j++) begin
+      for (int b = 0; b < N_LEVELS; b++) begin
+        tables.spec_thr[j][b] = REF_W'(threshold[j]) + alpha_level[b];
+      end
+    end
+    return tables;
+  endfunction
 
 endpackage
