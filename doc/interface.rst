@@ -8,8 +8,10 @@ This page specifies what you see at the ports and in the registers of
 Ports
 -----
 
-Every input is sampled on the rising edge of ``clk`` and every output comes
-from a flop.
+Every input is sampled on the rising edge of ``clk``. Every output comes from
+a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
+``psel``, ``penable``, ``pwrite``, ``pwdata`` and ``pstrb`` of the same cycle
+(``paddr`` reaches them only through flops loaded in the setup phase).
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +150,21 @@ of its access phase. PSLVERR is asserted with PREADY for an address that maps
 to no register (including a lane index of ``N_LANES`` or more) and for a write
 to a read-only register. An errored access changes no state and reads 0.
 Writes honour PSTRB byte by byte. For a command register (``SWAP``,
-``IRQ_STATUS``, counters) a byte without its strobe counts as zeros.
+``IRQ_STATUS``) the command bits come from byte 0, and a byte without its
+strobe counts as zeros. A counter clears on any write, even with no strobe.
+``AGC_CODE`` is written only when ``PSTRB[0]`` is set.
+
+A per-lane field takes bits 7:0 from byte 0 and bit 8 from byte 1. ``OFFSET``
+and ``SKEW`` are written only when ``PSTRB[0]`` is set, and complete in the
+first access cycle. A ``GAIN`` write with both strobes completes in the first
+access cycle. A ``GAIN`` write with exactly one of ``PSTRB[1:0]`` reads the
+lane, keeps the byte without its strobe, and completes in the third access
+cycle like a read. A per-lane write with neither strobe changes nothing.
+
+Shadow registers read back zero-extended. ``THR_ACTIVE`` sign-extends the
+levels, the threshold offsets and ``tau``, and zero-extends ``alpha`` and the
+mode bit. ``irq`` rises in the cycle after the event and is the OR of the
+enabled sticky bits.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -184,6 +200,17 @@ Where requests meet
      - takes precedence over the release load and copies the shadow
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
+   * - ``SWAP`` write while ``rst_n`` is asserted
+     - completes at once with no mark; it updates the committed copy, and the
+       release load carries it to the data path
+   * - Swap request waiting in PREADY when ``rst_n`` asserts
+     - completes in the first cycle of the data-path reset
+   * - Access phase held across ``presetn``
+     - completes in the first cycle after the reset ends, and a write lands
+       on the reset values
+   * - Swap request within ``OUT_LAT`` cycles after ``rst_n`` ends
+     - waits, because the release load is in flight for both banks and
+       ``SWAP`` reads 0b11 until it ends
 
 Registers
 ---------
@@ -227,7 +254,8 @@ writes.
    * - 0x018
      - ``STATUS``
      - RO
-     - 0 cdr_lock, 1 captured, 2 freq at limit, 3 PRBS in sync
+     - 0 cdr_lock, 1 captured, 2 frequency integrator at its limit in this
+       cycle, 3 PRBS in sync
    * - 0x020
      - ``SWAP``
      - CMD

@@ -383,7 +383,9 @@ run counter:
 
 A count of 0 acts as 1. Capture uses the detector alone, so the sweep stops
 as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
-The error count takes part only in ``cdr_lock``.
+The error count takes part only in ``cdr_lock``. The FFE and level adaptation
+will be held while ``captured`` is clear, so that the taps never adapt on
+slipping data.
 
 Windowed MLSE (jw_mlse)
 -----------------------

@@ -1,0 +1,293 @@
+/* Jaworzno-RXDSP register map */
+
+#ifndef JW_RXDSP_REGS_H
+#define JW_RXDSP_REGS_H
+
+/* Control and status */
+#define JW_REG_ID                0x0000u
+#define JW_REG_BUILD             0x0004u
+#define JW_REG_LANES             0x0008u
+#define JW_REG_SCRATCH           0x000Cu
+#define JW_REG_IRQ_STATUS        0x0010u
+#define JW_REG_IRQ_ENABLE        0x0014u
+#define JW_REG_STATUS            0x0018u
+#define JW_REG_SWAP              0x0020u
+
+/* ADC front, AGC and baseline */
+#define JW_REG_EST_CTRL          0x0040u
+#define JW_REG_AGC_CTRL          0x0044u
+#define JW_REG_AGC_TARGET        0x0048u
+#define JW_REG_AGC_CODE          0x004Cu
+#define JW_REG_BL_CTRL           0x0050u
+#define JW_REG_BL_VALUE          0x0054u
+#define JW_REG_ADC_SAT_CNT       0x0058u
+#define JW_REG_FFE_SAT_CNT       0x005Cu
+#define JW_REG_ERR_SAT_CNT       0x0060u
+
+/* Tap bank */
+#define JW_REG_TAP_SHADOW_BASE   0x0100u
+#define JW_REG_TAP_SHADOW_STRIDE 4u
+#define JW_REG_TAP_SHADOW_COUNT  24u
+#define JW_REG_TAP_SHADOW(k)     (JW_REG_TAP_SHADOW_BASE + JW_REG_TAP_SHADOW_STRIDE * (k))
+#define JW_REG_TAP_ACTIVE_BASE   0x0180u
+#define JW_REG_TAP_ACTIVE_STRIDE 4u
+#define JW_REG_TAP_ACTIVE_COUNT  24u
+#define JW_REG_TAP_ACTIVE(k)     (JW_REG_TAP_ACTIVE_BASE + JW_REG_TAP_ACTIVE_STRIDE * (k))
+
+/* Threshold bank */
+#define JW_REG_LEVEL_BASE        0x0200u
+#define JW_REG_LEVEL_STRIDE      4u
+#define JW_REG_LEVEL_COUNT       4u
+#define JW_REG_LEVEL(a)          (JW_REG_LEVEL_BASE + JW_REG_LEVEL_STRIDE * (a))
+#define JW_REG_TOFF_BASE         0x0210u
+#define JW_REG_TOFF_STRIDE       4u
+#define JW_REG_TOFF_COUNT        3u
+#define JW_REG_TOFF(j)           (JW_REG_TOFF_BASE + JW_REG_TOFF_STRIDE * (j))
+#define JW_REG_ALPHA             0x021Cu
+#define JW_REG_TAU               0x0220u
+#define JW_REG_THR_MODE          0x0224u
+
+/* The active threshold bank reads with the shadow layout at this base */
+#define JW_REG_THR_ACTIVE_BASE   0x0280u
+#define JW_REG_THR_ACTIVE(reg)   ((reg) - JW_REG_LEVEL_BASE + JW_REG_THR_ACTIVE_BASE)
+
+/* Adaptation */
+#define JW_REG_ADAPT_CTRL        0x0300u
+#define JW_REG_ADAPT_FREEZE      0x0304u
+#define JW_REG_ADAPT_LANES       0x0308u
+#define JW_REG_ADAPT_ANCHOR      0x030Cu
+#define JW_REG_LEVEL_MEAN        0x0310u
+
+/* CDR */
+#define JW_REG_CDR_CTRL          0x0400u
+#define JW_REG_CDR_GAIN          0x0404u
+#define JW_REG_CDR_TR_MIN        0x0408u
+#define JW_REG_CDR_FREQ_LIMIT    0x040Cu
+#define JW_REG_CDR_SWEEP_STEP    0x0410u
+#define JW_REG_CDR_SWEEP_LIMIT   0x0414u
+#define JW_REG_LOCK_CTRL         0x0418u
+#define JW_REG_LOCK_MIN_WORDS    0x041Cu
+#define JW_REG_LOCK_PD_THR       0x0420u
+#define JW_REG_LOCK_FREQ_THR     0x0424u
+#define JW_REG_LOCK_E_THR        0x0428u
+#define JW_REG_LOCK_E_MAX        0x042Cu
+#define JW_REG_CDR_FREQ          0x0430u
+#define JW_REG_CDR_PHASE         0x0434u
+
+/* Output and PRBS */
+#define JW_REG_OUT_CTRL          0x0500u
+#define JW_REG_PRBS_ERR_CNT      0x0504u
+#define JW_REG_PRBS_LOS_CNT      0x0508u
+#define JW_REG_PRBS_LOS_THR      0x050Cu
+
+/* Per-lane arrays, i < N_LANES (see JW_REG_LANES) */
+#define JW_REG_OFFSET_BASE       0x2000u
+#define JW_REG_OFFSET_STRIDE     4u
+#define JW_REG_OFFSET(i)         (JW_REG_OFFSET_BASE + JW_REG_OFFSET_STRIDE * (i))
+#define JW_REG_GAIN_BASE         0x2800u
+#define JW_REG_GAIN_STRIDE       4u
+#define JW_REG_GAIN(i)           (JW_REG_GAIN_BASE + JW_REG_GAIN_STRIDE * (i))
+#define JW_REG_SKEW_BASE         0x3000u
+#define JW_REG_SKEW_STRIDE       4u
+#define JW_REG_SKEW(i)           (JW_REG_SKEW_BASE + JW_REG_SKEW_STRIDE * (i))
+
+/* ID and BUILD */
+#define JW_ID_VALUE                   0x4A570001u
+#define JW_BUILD_MLSE_EN_SHIFT        0u
+#define JW_BUILD_MLSE_EN_MASK         0x00000001u
+#define JW_BUILD_MON_EN_SHIFT         1u
+#define JW_BUILD_MON_EN_MASK          0x00000002u
+#define JW_BUILD_MLSE_WARM_SHIFT      8u
+#define JW_BUILD_MLSE_WARM_MASK       0x0000FF00u
+#define JW_BUILD_MLSE_LOOK_SHIFT      16u
+#define JW_BUILD_MLSE_LOOK_MASK       0x00FF0000u
+#define JW_LANES_COUNT_SHIFT          0u
+#define JW_LANES_COUNT_MASK           0x0000FFFFu
+#define JW_SCRATCH_VALUE_SHIFT        0u
+#define JW_SCRATCH_VALUE_MASK         0xFFFFFFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define JW_IRQ_STATUS_LOCK_LOST_SHIFT  0u
+#define JW_IRQ_STATUS_LOCK_LOST_MASK   0x00000001u
+#define JW_IRQ_STATUS_FREQ_LIMIT_SHIFT 1u
+#define JW_IRQ_STATUS_FREQ_LIMIT_MASK  0x00000002u
+#define JW_IRQ_STATUS_PRBS_LOS_SHIFT   2u
+#define JW_IRQ_STATUS_PRBS_LOS_MASK    0x00000004u
+#define JW_IRQ_ENABLE_LOCK_LOST_SHIFT  0u
+#define JW_IRQ_ENABLE_LOCK_LOST_MASK   0x00000001u
+#define JW_IRQ_ENABLE_FREQ_LIMIT_SHIFT 1u
+#define JW_IRQ_ENABLE_FREQ_LIMIT_MASK  0x00000002u
+#define JW_IRQ_ENABLE_PRBS_LOS_SHIFT   2u
+#define JW_IRQ_ENABLE_PRBS_LOS_MASK    0x00000004u
+
+/* STATUS */
+#define JW_STATUS_CDR_LOCK_SHIFT      0u
+#define JW_STATUS_CDR_LOCK_MASK       0x00000001u
+#define JW_STATUS_CAPTURED_SHIFT      1u
+#define JW_STATUS_CAPTURED_MASK       0x00000002u
+#define JW_STATUS_FREQ_LIMIT_SHIFT    2u
+#define JW_STATUS_FREQ_LIMIT_MASK     0x00000004u
+#define JW_STATUS_PRBS_SYNC_SHIFT     3u
+#define JW_STATUS_PRBS_SYNC_MASK      0x00000008u
+
+/* SWAP: write 1 to request, reads 1 while the mark is in flight */
+#define JW_SWAP_TAP_SHIFT             0u
+#define JW_SWAP_TAP_MASK              0x00000001u
+#define JW_SWAP_THR_SHIFT             1u
+#define JW_SWAP_THR_MASK              0x00000002u
+
+/* EST_CTRL */
+#define JW_EST_CTRL_OFFSET_EN_SHIFT   0u
+#define JW_EST_CTRL_OFFSET_EN_MASK    0x00000001u
+#define JW_EST_CTRL_GAIN_EN_SHIFT     1u
+#define JW_EST_CTRL_GAIN_EN_MASK      0x00000002u
+#define JW_EST_CTRL_SKEW_EN_SHIFT     2u
+#define JW_EST_CTRL_SKEW_EN_MASK      0x00000004u
+#define JW_EST_CTRL_STEP_SHIFT_SHIFT  4u
+#define JW_EST_CTRL_STEP_SHIFT_MASK   0x000000F0u
+#define JW_EST_CTRL_DECIM_SHIFT_SHIFT 8u
+#define JW_EST_CTRL_DECIM_SHIFT_MASK  0x00000F00u
+
+/* AGC_CTRL, AGC_TARGET and AGC_CODE */
+#define JW_AGC_CTRL_ENABLE_SHIFT      0u
+#define JW_AGC_CTRL_ENABLE_MASK       0x00000001u
+#define JW_AGC_CTRL_FREEZE_SHIFT      1u
+#define JW_AGC_CTRL_FREEZE_MASK       0x00000002u
+#define JW_AGC_CTRL_HOLD_SAT_SHIFT    2u
+#define JW_AGC_CTRL_HOLD_SAT_MASK     0x00000004u
+#define JW_AGC_CTRL_WINDOW_SHIFT      4u
+#define JW_AGC_CTRL_WINDOW_MASK       0x000000F0u
+#define JW_AGC_CTRL_STEP_SHIFT        8u
+#define JW_AGC_CTRL_STEP_MASK         0x00000700u
+#define JW_AGC_TARGET_TARGET_SHIFT    0u
+#define JW_AGC_TARGET_TARGET_MASK     0x0000003Fu
+#define JW_AGC_TARGET_TOLERANCE_SHIFT 8u
+#define JW_AGC_TARGET_TOLERANCE_MASK  0x00003F00u
+#define JW_AGC_CODE_CODE_SHIFT        0u
+#define JW_AGC_CODE_CODE_MASK         0x0000003Fu
+
+/* BL_CTRL and BL_VALUE */
+#define JW_BL_CTRL_ENABLE_SHIFT       0u
+#define JW_BL_CTRL_ENABLE_MASK        0x00000001u
+#define JW_BL_CTRL_FREEZE_SHIFT       1u
+#define JW_BL_CTRL_FREEZE_MASK        0x00000002u
+#define JW_BL_CTRL_HOLD_SAT_SHIFT     2u
+#define JW_BL_CTRL_HOLD_SAT_MASK      0x00000004u
+#define JW_BL_CTRL_SHIFT_SHIFT        4u
+#define JW_BL_CTRL_SHIFT_MASK         0x000000F0u
+#define JW_BL_VALUE_VALUE_SHIFT       0u
+#define JW_BL_VALUE_VALUE_MASK        0x000FFFFFu
+
+/* Counters, cleared by any write */
+#define JW_ADC_SAT_CNT_VALUE_SHIFT    0u
+#define JW_ADC_SAT_CNT_VALUE_MASK     0xFFFFFFFFu
+#define JW_FFE_SAT_CNT_VALUE_SHIFT    0u
+#define JW_FFE_SAT_CNT_VALUE_MASK     0xFFFFFFFFu
+#define JW_ERR_SAT_CNT_VALUE_SHIFT    0u
+#define JW_ERR_SAT_CNT_VALUE_MASK     0xFFFFFFFFu
+#define JW_PRBS_ERR_CNT_VALUE_SHIFT   0u
+#define JW_PRBS_ERR_CNT_VALUE_MASK    0xFFFFFFFFu
+#define JW_PRBS_LOS_CNT_VALUE_SHIFT   0u
+#define JW_PRBS_LOS_CNT_VALUE_MASK    0xFFFFFFFFu
+
+/* Bank words */
+#define JW_TAP_SHADOW_VALUE_SHIFT     0u
+#define JW_TAP_SHADOW_VALUE_MASK      0x000001FFu
+#define JW_TAP_ACTIVE_VALUE_SHIFT     0u
+#define JW_TAP_ACTIVE_VALUE_MASK      0x000001FFu
+#define JW_LEVEL_VALUE_SHIFT          0u
+#define JW_LEVEL_VALUE_MASK           0x000000FFu
+#define JW_TOFF_VALUE_SHIFT           0u
+#define JW_TOFF_VALUE_MASK            0x000000FFu
+#define JW_ALPHA_VALUE_SHIFT          0u
+#define JW_ALPHA_VALUE_MASK           0x0000003Fu
+#define JW_TAU_VALUE_SHIFT            0u
+#define JW_TAU_VALUE_MASK             0x000000FFu
+#define JW_THR_MODE_MANUAL_SHIFT      0u
+#define JW_THR_MODE_MANUAL_MASK       0x00000001u
+
+/* Adaptation */
+#define JW_ADAPT_CTRL_FFE_EN_SHIFT      0u
+#define JW_ADAPT_CTRL_FFE_EN_MASK       0x00000001u
+#define JW_ADAPT_CTRL_LEVEL_EN_SHIFT    1u
+#define JW_ADAPT_CTRL_LEVEL_EN_MASK     0x00000002u
+#define JW_ADAPT_CTRL_ALPHA_EN_SHIFT    2u
+#define JW_ADAPT_CTRL_ALPHA_EN_MASK     0x00000004u
+#define JW_ADAPT_CTRL_STEP_SHIFT_SHIFT  8u
+#define JW_ADAPT_CTRL_STEP_SHIFT_MASK   0x00000F00u
+#define JW_ADAPT_CTRL_DECIM_SHIFT_SHIFT 12u
+#define JW_ADAPT_CTRL_DECIM_SHIFT_MASK  0x0000F000u
+#define JW_ADAPT_CTRL_LEAK_SHIFT_SHIFT  16u
+#define JW_ADAPT_CTRL_LEAK_SHIFT_MASK   0x00FF0000u
+#define JW_ADAPT_FREEZE_TAPS_SHIFT      0u
+#define JW_ADAPT_FREEZE_TAPS_MASK       0x00FFFFFFu
+#define JW_ADAPT_LANES_FIRST_SHIFT      0u
+#define JW_ADAPT_LANES_FIRST_MASK       0x000000FFu
+#define JW_ADAPT_LANES_STRIDE_SHIFT     8u
+#define JW_ADAPT_LANES_STRIDE_MASK      0x0000FF00u
+#define JW_ADAPT_ANCHOR_MAIN_SHIFT      0u
+#define JW_ADAPT_ANCHOR_MAIN_MASK       0x000001FFu
+#define JW_ADAPT_ANCHOR_PRE_SHIFT       16u
+#define JW_ADAPT_ANCHOR_PRE_MASK        0x01FF0000u
+#define JW_LEVEL_MEAN_VALUE_SHIFT       0u
+#define JW_LEVEL_MEAN_VALUE_MASK        0x000000FFu
+
+/* CDR */
+#define JW_CDR_CTRL_ENABLE_SHIFT        0u
+#define JW_CDR_CTRL_ENABLE_MASK         0x00000001u
+#define JW_CDR_CTRL_ACQ_ENABLE_SHIFT    1u
+#define JW_CDR_CTRL_ACQ_ENABLE_MASK     0x00000002u
+#define JW_CDR_GAIN_KP_SHIFT_SHIFT      0u
+#define JW_CDR_GAIN_KP_SHIFT_MASK       0x0000001Fu
+#define JW_CDR_GAIN_KI_SHIFT_SHIFT      8u
+#define JW_CDR_GAIN_KI_SHIFT_MASK       0x00001F00u
+#define JW_CDR_TR_MIN_VALUE_SHIFT       0u
+#define JW_CDR_TR_MIN_VALUE_MASK        0x000000FFu
+#define JW_CDR_FREQ_LIMIT_VALUE_SHIFT   0u
+#define JW_CDR_FREQ_LIMIT_VALUE_MASK    0x007FFFFFu
+#define JW_CDR_SWEEP_STEP_VALUE_SHIFT   0u
+#define JW_CDR_SWEEP_STEP_VALUE_MASK    0x0000FFFFu
+#define JW_CDR_SWEEP_LIMIT_VALUE_SHIFT  0u
+#define JW_CDR_SWEEP_LIMIT_VALUE_MASK   0x007FFFFFu
+#define JW_LOCK_CTRL_WINDOW_SHIFT       0u
+#define JW_LOCK_CTRL_WINDOW_MASK        0x0000001Fu
+#define JW_LOCK_CTRL_LOCK_COUNT_SHIFT   8u
+#define JW_LOCK_CTRL_LOCK_COUNT_MASK    0x0000FF00u
+#define JW_LOCK_CTRL_LOSS_COUNT_SHIFT   16u
+#define JW_LOCK_CTRL_LOSS_COUNT_MASK    0x00FF0000u
+#define JW_LOCK_MIN_WORDS_VALUE_SHIFT   0u
+#define JW_LOCK_MIN_WORDS_VALUE_MASK    0x0000FFFFu
+#define JW_LOCK_PD_THR_VALUE_SHIFT      0u
+#define JW_LOCK_PD_THR_VALUE_MASK       0x00FFFFFFu
+#define JW_LOCK_FREQ_THR_VALUE_SHIFT    0u
+#define JW_LOCK_FREQ_THR_VALUE_MASK     0x00FFFFFFu
+#define JW_LOCK_E_THR_VALUE_SHIFT       0u
+#define JW_LOCK_E_THR_VALUE_MASK        0x0000007Fu
+#define JW_LOCK_E_MAX_VALUE_SHIFT       0u
+#define JW_LOCK_E_MAX_VALUE_MASK        0x00FFFFFFu
+#define JW_CDR_FREQ_VALUE_SHIFT         0u
+#define JW_CDR_FREQ_VALUE_MASK          0x00FFFFFFu
+#define JW_CDR_PHASE_FRAC_SHIFT         0u
+#define JW_CDR_PHASE_FRAC_MASK          0x0000FFFFu
+#define JW_CDR_PHASE_CODE_SHIFT         16u
+#define JW_CDR_PHASE_CODE_MASK          0x007F0000u
+
+/* Output and PRBS */
+#define JW_OUT_CTRL_PRECODE_EN_SHIFT    0u
+#define JW_OUT_CTRL_PRECODE_EN_MASK     0x00000001u
+#define JW_OUT_CTRL_PRBS_GEN_EN_SHIFT   1u
+#define JW_OUT_CTRL_PRBS_GEN_EN_MASK    0x00000002u
+#define JW_OUT_CTRL_PRBS_CHK_EN_SHIFT   2u
+#define JW_OUT_CTRL_PRBS_CHK_EN_MASK    0x00000004u
+#define JW_PRBS_LOS_THR_VALUE_SHIFT     0u
+#define JW_PRBS_LOS_THR_VALUE_MASK      0x000001FFu
+
+/* Per-lane fields; OFFSET and SKEW read sign-extended */
+#define JW_OFFSET_VALUE_SHIFT           0u
+#define JW_OFFSET_VALUE_MASK            0x0000007Fu
+#define JW_GAIN_VALUE_SHIFT             0u
+#define JW_GAIN_VALUE_MASK              0x000001FFu
+#define JW_SKEW_VALUE_SHIFT             0u
+#define JW_SKEW_VALUE_MASK              0x000000FFu
+
+#endif

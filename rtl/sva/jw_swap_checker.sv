@@ -1,0 +1,82 @@
+// Bank swap checker
+
+module jw_swap_checker
+  import jw_rxdsp_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_dp_n,
+    input logic         dp_running,
+    input jw_taps_t     tap_stage,
+    input jw_thr_bank_t thr_stage,
+    input logic         tap_swap,
+    input logic         thr_swap,
+    input logic         tap_done,
+    input logic         thr_done,
+    input logic         tap_inflight,
+    input logic         thr_inflight
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Staging copies change only with a mark
+  ast_tap_stage_held :
+  assert property (disable iff (!rst_dp_n) !tap_swap |=> $stable(tap_stage));
+
+  ast_thr_stage_held :
+  assert property (disable iff (!rst_dp_n) !thr_swap |=> $stable(thr_stage));
+
+  ast_tap_stage_held_in_flight :
+  assert property (disable iff (!rst_dp_n) tap_inflight |=> $stable(tap_stage));
+
+  ast_thr_stage_held_in_flight :
+  assert property (disable iff (!rst_dp_n) thr_inflight |=> $stable(thr_stage));
+
+  // No mark for a bank in flight
+  ast_tap_swap_idle :
+  assert property (tap_swap |-> !tap_inflight);
+
+  ast_thr_swap_idle :
+  assert property (thr_swap |-> !thr_inflight);
+
+  // In-flight state follows marks and done
+  ast_tap_swap_sets :
+  assert property (disable iff (!rst_dp_n) tap_swap |=> tap_inflight);
+
+  ast_thr_swap_sets :
+  assert property (disable iff (!rst_dp_n) thr_swap |=> thr_inflight);
+
+  ast_tap_clears_on_done :
+  assert property (disable iff (!rst_dp_n) tap_inflight && !tap_done |=> tap_inflight);
+
+  ast_thr_clears_on_done :
+  assert property (disable iff (!rst_dp_n) thr_inflight && !thr_done |=> thr_inflight);
+
+  ast_tap_rises_on_swap :
+  assert property (disable iff (!rst_dp_n) !tap_inflight && !tap_swap |=> !tap_inflight);
+
+  ast_thr_rises_on_swap :
+  assert property (disable iff (!rst_dp_n) !thr_inflight && !thr_swap |=> !thr_inflight);
+
+  // Release load marks both banks
+  ast_release_marks_both :
+  assert property (rst_dp_n && !dp_running |-> tap_swap && thr_swap);
+
+  ast_quiet_in_reset :
+  assert property (!rst_dp_n |-> !tap_swap && !thr_swap);
+
+endmodule
+
+bind jw_reg_banks jw_swap_checker u_swap_checker (
+    .clk         (clk),
+    .rst_dp_n    (rst_dp_n),
+    .dp_running  (dp_running_q),
+    .tap_stage   (tap_stage_o),
+    .thr_stage   (thr_stage_o),
+    .tap_swap    (tap_swap_o),
+    .thr_swap    (thr_swap_o),
+    .tap_done    (tap_swap_done_i),
+    .thr_done    (thr_swap_done_i),
+    .tap_inflight(tap_inflight_o),
+    .thr_inflight(thr_inflight_o)
+);
