@@ -338,7 +338,8 @@ The word is informative (``ok``) when it is valid, ``cdr_enable`` is set and
    if (sweep != 0 && f1 <= -sweep_limit) dir = 0
 
 ``inc`` uses ``freq`` before this update. When ``cdr_enable`` is clear,
-``inc``, ``freq`` and ``dir`` are 0. At the end of cycle ``t_m + 14`` the
+``inc``, ``freq``, ``dir`` and ``at_limit`` are 0. The CDR keeps the error of
+the last lane of every S10 word, valid or not, and ``rst_n`` clears it. At the end of cycle ``t_m + 14`` the
 phase accumulator adds ``inc`` modulo 2^23, and ``pi_code`` is its top 7 bits,
 so ``pi_code`` reflects word ``m`` in cycle ``t_m + 15``. This is 5 cycles
 from the detector input and 15 cycles from ``adc_data``. The clamp keeps every
@@ -355,6 +356,10 @@ Capture and lock
 ~~~~~~~~~~~~~~~~
 
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
+The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
+the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A cycle
+whose count is ``2**lock_window - 1`` or more is the last of its window, so a
+smaller ``lock_window`` ends the current window at once.
 During a window the CDR counts ``nw``, the informative words, and adds
 ``sabs``, the sum of ``|P|`` over them, and ``ne``, the sum of ``NE`` over
 them (both saturating at 2^32-1). ``lim`` records whether ``at_limit`` was
@@ -381,7 +386,12 @@ run counter:
   ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
   interrupt ``LOCK_LOST`` are set.
 
-A count of 0 acts as 1. Capture uses the detector alone, so the sweep stops
+A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
+the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
+which ``cdr_lock`` clears. ``NE`` uses ``lock_e_thr`` as it is in cycle
+``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. While
+``cdr_enable`` is clear, ``captured``, ``cdr_lock``, both run counters, the
+window totals, ``lim`` and ``f_start`` are 0, and no status bit is set. Capture uses the detector alone, so the sweep stops
 as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
 The error count takes part only in ``cdr_lock``. The FFE and level adaptation
 will be held while ``captured`` is clear, so that the taps never adapt on

@@ -1,0 +1,5 @@
+jw_rxdsp_pkg.sv
+jw_cdr_detector.sv
+jw_cdr_loop.sv
+jw_cdr_lock.sv
+jw_cdr.sv

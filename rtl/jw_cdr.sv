@@ -1,0 +1,141 @@
+// Clock and data recovery
+
+module jw_cdr
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         rst_phase_n,
+    // The unit reads only the CDR and lock fields of the configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_cfg_t                      cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  jw_d_t          [N_LANES-1:0] d_i,
+    input  jw_e_t          [N_LANES-1:0] e_i,
+    input  logic           [    D_W-1:0] d_prev_i,
+    input  jw_flags_t                    flags_i,
+    input  jw_thr_tables_t               tables_i,
+    output logic           [   PI_W-1:0] pi_code_o,
+    output logic                         lock_o,
+    output logic                         captured_o,
+    output logic                         freq_at_limit_o,
+    output logic                         lock_lost_o,
+    output logic signed    [ FREQ_W-1:0] freq_o,
+    output logic           [   PH_W-1:0] phase_o
+);
+
+  localparam int LANE_COUNT_W = $clog2(N_LANES + 1);
+
+  // Check the lane count
+  if (N_LANES % LANE_GROUP != 0) begin : g_lanes_check
+    $error("N_LANES must be a multiple of %0d", LANE_GROUP);
+  end
+
+  // Detect the phase error, S10 to S13
+  logic signed [        PD_W-1:0] detector_loop_pd_s13;
+  logic        [        PD_W-2:0] detector_lock_pd_abs_s13;
+  logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s13;
+  logic        [LANE_COUNT_W-1:0] detector_lock_err_count_s13;
+  logic                           detector_loop_valid_s13;
+
+  jw_cdr_detector #(
+      .N_LANES(N_LANES)
+  ) u_detector (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .e_thr_i    (cfg_i.lock_e_thr),
+      .d_i        (d_i),
+      .e_i        (e_i),
+      .d_prev_i   (d_prev_i),
+      .flags_i    (flags_i),
+      .tables_i   (tables_i),
+      .pd_sum_o   (detector_loop_pd_s13),
+      .pd_abs_o   (detector_lock_pd_abs_s13),
+      .tr_count_o (detector_loop_tr_count_s13),
+      .err_count_o(detector_lock_err_count_s13),
+      .valid_o    (detector_loop_valid_s13)
+  );
+
+  // Run the loop filter, S13 to S14
+  logic                     loop_lock_ok;
+  logic signed [  PH_W-1:0] loop_phase_inc_s14;
+  logic signed [FREQ_W-1:0] loop_lock_freq_next;
+  logic                     loop_lock_freq_steady;
+  logic                     loop_lock_at_limit;
+  logic signed [FREQ_W-1:0] lock_loop_freq_start;
+  logic                     lock_loop_captured;
+
+  jw_cdr_loop #(
+      .LANE_COUNT_W(LANE_COUNT_W)
+  ) u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable_i     (cfg_i.cdr_enable),
+      .acq_enable_i (cfg_i.cdr_acq_enable),
+      .kp_shift_i   (cfg_i.cdr_kp_shift),
+      .ki_shift_i   (cfg_i.cdr_ki_shift),
+      .tr_min_i     (cfg_i.cdr_tr_min),
+      .freq_limit_i (cfg_i.cdr_freq_limit),
+      .sweep_step_i (cfg_i.cdr_sweep_step),
+      .sweep_limit_i(cfg_i.cdr_sweep_limit),
+      .valid_i      (detector_loop_valid_s13),
+      .pd_sum_i     (detector_loop_pd_s13),
+      .tr_count_i   (detector_loop_tr_count_s13),
+      .captured_i   (lock_loop_captured),
+      .freq_start_i (lock_loop_freq_start),
+      .freq_thr_i   (cfg_i.lock_freq_thr),
+      .ok_o         (loop_lock_ok),
+      .inc_o        (loop_phase_inc_s14),
+      .freq_o       (freq_o),
+      .freq_next_o  (loop_lock_freq_next),
+      .freq_steady_o(loop_lock_freq_steady),
+      .at_limit_o   (loop_lock_at_limit)
+  );
+
+  assign freq_at_limit_o = loop_lock_at_limit;
+
+  // Detect capture and lock
+  jw_cdr_lock #(
+      .LANE_COUNT_W(LANE_COUNT_W)
+  ) u_lock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable_i     (cfg_i.cdr_enable),
+      .lock_window_i(cfg_i.lock_window),
+      .lock_count_i (cfg_i.lock_count),
+      .loss_count_i (cfg_i.loss_count),
+      .min_words_i  (cfg_i.lock_min_words),
+      .pd_thr_i     (cfg_i.lock_pd_thr),
+      .e_max_i      (cfg_i.lock_e_max),
+      .ok_i         (loop_lock_ok),
+      .pd_abs_i     (detector_lock_pd_abs_s13),
+      .err_count_i  (detector_lock_err_count_s13),
+      .freq_next_i  (loop_lock_freq_next),
+      .freq_steady_i(loop_lock_freq_steady),
+      .at_limit_i   (loop_lock_at_limit),
+      .freq_start_o (lock_loop_freq_start),
+      .captured_o   (lock_loop_captured),
+      .lock_o       (lock_o),
+      .lock_lost_o  (lock_lost_o)
+  );
+
+  assign captured_o = lock_loop_captured;
+
+  // Accumulate the phase, S15
+  // Only the reset of both pins clears the phase, so a data-path reset alone holds pi_code.
+  logic [PH_W-1:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_phase_n) begin
+    if (!rst_phase_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + loop_phase_inc_s14;
+    end
+  end
+
+  assign pi_code_o = phase_q[PH_W-1:PH_FRAC];
+  assign phase_o   = phase_q;
+
+endmodule

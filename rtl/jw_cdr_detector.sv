@@ -1,0 +1,190 @@
+// CDR phase detector
+
+module jw_cdr_detector
+  import jw_rxdsp_pkg::*;
+#(
+    parameter  int N_LANES      = N_LANES_DEFAULT,
+    localparam int LANE_COUNT_W = $clog2(N_LANES + 1)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic           [         E_W-2:0] e_thr_i,
+    input  jw_d_t          [     N_LANES-1:0] d_i,
+    input  jw_e_t          [     N_LANES-1:0] e_i,
+    input  jw_d_t                             d_prev_i,
+    // The sat and tap_mark flags take no part in the detector.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_flags_t                         flags_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The detector uses only the level and tau_level tables.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_thr_tables_t                    tables_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic signed    [        PD_W-1:0] pd_sum_o,
+    output logic           [        PD_W-2:0] pd_abs_o,
+    output logic           [LANE_COUNT_W-1:0] tr_count_o,
+    output logic           [LANE_COUNT_W-1:0] err_count_o,
+    output logic                              valid_o
+);
+
+  localparam int DIFF_W = E_W + 1;
+  localparam int TERM_W = E_W + LEVEL_W;
+  localparam int N_GROUPS = N_LANES / LANE_GROUP;
+  localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
+  localparam int GROUP_COUNT_W = $clog2(LANE_GROUP + 1);
+  localparam jw_thr_tables_t TABLES_DEFAULT = jw_thr_tables(THR_BANK_DEFAULT);
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic [GROUP_COUNT_W-1:0] group_count_t;
+
+  // Hold the active tables
+  jw_level_t [N_LEVELS-1:0] level_q;
+  jw_level_t [N_LEVELS-1:0] tau_level_q;
+  jw_level_t [N_LEVELS-1:0] word_level;
+  jw_level_t [N_LEVELS-1:0] word_tau_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q     <= TABLES_DEFAULT.level;
+      tau_level_q <= TABLES_DEFAULT.tau_level;
+    end else if (flags_i.thr_mark) begin
+      level_q     <= tables_i.level;
+      tau_level_q <= tables_i.tau_level;
+    end
+  end
+
+  // The marked word itself already uses the staged tables.
+  assign word_level     = flags_i.thr_mark ? tables_i.level : level_q;
+  assign word_tau_level = flags_i.thr_mark ? tables_i.tau_level : tau_level_q;
+
+  // Keep the last error of the word
+  jw_e_t e_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_last_q <= '0;
+    end else begin
+      e_last_q <= e_i[N_LANES-1];
+    end
+  end
+
+  // Select the lane factors, S10
+  // The multiply waits for S11, so that the late table select and the wide fanout of the
+  // table bits see only a select and a subtract in this cycle.
+  jw_d_t [N_LANES:0] d_before;
+  jw_e_t [N_LANES:0] e_before;
+  diff_t [N_LANES-1:0] diff;
+  jw_level_t [N_LANES-1:0] factor;
+  logic [N_LANES-1:0] change;
+  logic [N_LANES-1:0] err_large;
+
+  assign d_before = {d_i, d_prev_i};
+  assign e_before = {e_i, e_last_q};
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      jw_d_t symbol;
+      jw_e_t error;
+      logic [E_W-1:0] magnitude;
+
+      symbol = d_i[lane];
+      change[lane] = symbol != d_before[lane];
+      diff[lane] = change[lane] ? diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]) : '0;
+      factor[lane] = word_level[symbol];
+
+      error = e_i[lane];
+      magnitude = error[E_W-1] ? E_W'(-error) : E_W'(error);
+      err_large[lane] = magnitude > {1'b0, e_thr_i};
+    end
+  end
+
+  diff_t [N_LANES-1:0] diff_s11;
+  jw_level_t [N_LANES-1:0] factor_s11;
+  logic [N_LANES-1:0] change_s11;
+  logic [N_LANES-1:0] err_large_s11;
+  logic valid_s11;
+
+  always_ff @(posedge clk) begin
+    diff_s11      <= diff;
+    factor_s11    <= factor;
+    change_s11    <= change;
+    err_large_s11 <= err_large;
+  end
+
+  // Multiply and add groups of 16 lanes, S11
+  group_t [N_GROUPS-1:0] group_sum;
+  group_count_t [N_GROUPS-1:0] group_tr;
+  group_count_t [N_GROUPS-1:0] group_err;
+
+  always_comb begin
+    for (int group = 0; group < N_GROUPS; group++) begin
+      group_sum[group] = '0;
+      group_tr[group]  = '0;
+      group_err[group] = '0;
+      for (int k = 0; k < LANE_GROUP; k++) begin
+        int lane;
+        term_t term;
+
+        lane = group * LANE_GROUP + k;
+        term = term_t'(diff_s11[lane]) * term_t'(factor_s11[lane]);
+        group_sum[group] = group_sum[group] + group_t'(term);
+        group_tr[group] = group_tr[group] + group_count_t'(change_s11[lane]);
+        group_err[group] = group_err[group] + group_count_t'(err_large_s11[lane]);
+      end
+    end
+  end
+
+  group_t [N_GROUPS-1:0] group_sum_s12;
+  group_count_t [N_GROUPS-1:0] group_tr_s12;
+  group_count_t [N_GROUPS-1:0] group_err_s12;
+  logic valid_s12;
+
+  always_ff @(posedge clk) begin
+    group_sum_s12 <= group_sum;
+    group_tr_s12  <= group_tr;
+    group_err_s12 <= group_err;
+  end
+
+  // Add the groups, S12
+  // Form the negated sum beside the sum so that |P| costs a select, not a second carry chain.
+  logic signed [PD_W-1:0] word_sum;
+  logic signed [PD_W-1:0] word_sum_negated;
+  logic [LANE_COUNT_W-1:0] word_tr;
+  logic [LANE_COUNT_W-1:0] word_err;
+
+  always_comb begin
+    word_sum = '0;
+    word_sum_negated = '0;
+    word_tr = '0;
+    word_err = '0;
+    for (int group = 0; group < N_GROUPS; group++) begin
+      word_sum = word_sum + PD_W'(group_sum_s12[group]);
+      word_sum_negated = word_sum_negated - PD_W'(group_sum_s12[group]);
+      word_tr = word_tr + LANE_COUNT_W'(group_tr_s12[group]);
+      word_err = word_err + LANE_COUNT_W'(group_err_s12[group]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pd_sum_o    <= word_sum;
+    pd_abs_o    <= word_sum[PD_W-1] ? word_sum_negated[PD_W-2:0] : word_sum[PD_W-2:0];
+    tr_count_o  <= word_tr;
+    err_count_o <= word_err;
+  end
+
+  // Delay the valid flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s11 <= 1'b0;
+      valid_s12 <= 1'b0;
+      valid_o   <= 1'b0;
+    end else begin
+      valid_s11 <= flags_i.valid;
+      valid_s12 <= valid_s11;
+      valid_o   <= valid_s12;
+    end
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+// CDR assertions
+
+module jw_cdr_checker
+  import jw_rxdsp_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     rst_phase_n,
+    input logic                     enable_i,
+    input logic        [FREQ_W-2:0] freq_limit_i,
+    input logic        [  PI_W-1:0] pi_code_i,
+    input logic signed [FREQ_W-1:0] freq_i,
+    input logic signed [  PH_W-1:0] inc_i,
+    input logic                     lock_i,
+    input logic                     captured_i,
+    input logic                     lock_lost_i
+);
+
+  // Keep the previous code, limit and lock
+  logic [PI_W-1:0] code_q;
+  logic [FREQ_W-2:0] freq_limit_q;
+  logic lock_q;
+
+  always_ff @(posedge clk or negedge rst_phase_n) begin
+    if (!rst_phase_n) begin
+      code_q <= '0;
+    end else begin
+      code_q <= pi_code_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_limit_q <= '0;
+      lock_q       <= 1'b0;
+    end else begin
+      freq_limit_q <= freq_limit_i;
+      lock_q       <= lock_i;
+    end
+  end
+
+  // Sampling the resets in disable iff is intended, because they are asynchronous in the design.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Measure the code step modulo 128
+  logic signed [  PI_W-1:0] code_step;
+  logic signed [FREQ_W-1:0] freq_bound;
+
+  assign code_step  = pi_code_i - code_q;
+  assign freq_bound = $signed({1'b0, freq_limit_q});
+
+  a_code_step :
+  assert property (@(posedge clk) disable iff (!rst_phase_n)
+    (code_step <= PI_W'(PI_STEP_MAX)) && (code_step >= -PI_W'(PI_STEP_MAX)));
+
+  a_freq_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (freq_i <= freq_bound) && (freq_i >= -freq_bound));
+
+  a_lock_needs_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_i |-> captured_i);
+
+  a_inc_zero_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> (inc_i == '0));
+
+  a_freq_zero_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> (freq_i == '0));
+
+  a_lock_lost_on_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i |-> (lock_q && !lock_i));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind jw_cdr jw_cdr_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rst_phase_n (rst_phase_n),
+    .enable_i    (cfg_i.cdr_enable),
+    .freq_limit_i(cfg_i.cdr_freq_limit),
+    .pi_code_i   (pi_code_o),
+    .freq_i      (freq_o),
+    .inc_i       (loop_phase_inc_s14),
+    .lock_i      (lock_o),
+    .captured_i  (captured_o),
+    .lock_lost_i (lock_lost_o)
+);
