@@ -153,14 +153,16 @@ cycle of S1:
    v     = 2*s[i] + off[i]
    xc[i] = (v * g[i] + 128) >>> 8
 
-The word's ``sat`` flag is set when any sample is -32 or +31. The ADC
-saturation counter adds the number of full-scale samples of every valid S1
-word. The per-lane skew values are not applied. They drive ``adc_skew_est``
+The word's ``sat`` flag is set when any sample is -32 or +31, on every word,
+valid or not. The ADC saturation counter adds the number of full-scale samples
+of every valid word ``m`` at the end of cycle ``t_m + 3``. The S1 samples,
+``xc`` and ``x`` reset to 0, so the words that follow a reset are known. The per-lane skew values are not applied. They drive ``adc_skew_est``
 directly.
 
 Per-lane offsets, gains and skews are data-path state. They are written and
 read over APB, a write taking effect from the cycle after its access phase,
-and ``rst_n`` returns them to 0, 256 and 0. The background estimators that
+and ``rst_n`` returns them to 0, 256 and 0. A lane index of ``N_LANES`` or
+more reads 0 and ignores writes. The background estimators that
 will update them are not built yet.
 
 AGC and baseline (jw_agc_baseline)

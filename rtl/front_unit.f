@@ -1,0 +1,8 @@
+jw_rxdsp_pkg.sv
+jw_lane_sum.sv
+jw_adc_front.sv
+jw_agc_baseline.sv
+jw_level_est.sv
+sva/jw_front_checker.sv
+sva/jw_front_agc_checker.sv
+sva/jw_front_level_checker.sv

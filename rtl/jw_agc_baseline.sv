@@ -1,0 +1,237 @@
+// AGC and baseline loop
+
+module jw_agc_baseline
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // The unit reads only the AGC and baseline fields and the AGC code write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_cfg_t                      cfg_i,
+    input  jw_cmd_t                      cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  jw_xc_t      [   N_LANES-1:0] xc_i,
+    input  jw_flags_t                    xc_flags_i,
+    output jw_x_t       [   N_LANES-1:0] x_o,
+    output jw_flags_t                    x_flags_o,
+    input  jw_e_t       [   N_LANES-1:0] e_i,
+    // The baseline loop reads only the valid and sat flags of the error word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_flags_t                    e_flags_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [AGC_CODE_W-1:0] agc_code_o,
+    output logic signed [  BL_ACC_W-1:0] bl_value_o
+);
+
+  localparam int BL_INT_W = BL_ACC_W - BL_FRAC;
+  localparam int DIFF_W = XC_W + 1;
+  localparam int X_MAX = 2 ** (X_W - 1) - 1;
+  localparam int X_MIN = -(2 ** (X_W - 1));
+  localparam int MAGNITUDE_W = X_W + 1;
+  localparam int AMPLITUDE_W = MAGNITUDE_W + $clog2(N_LANES);
+  localparam int E_SUM_W = E_W + $clog2(N_LANES);
+  localparam int AGC_WINDOW_MAX = 2 ** $bits(cfg_i.agc_window) - 1;
+  localparam int AGC_ACC_W = AMPLITUDE_W + AGC_WINDOW_MAX;
+  localparam int AGC_CNT_W = AGC_WINDOW_MAX + 1;
+  localparam int AGC_LIMIT_W = AGC_ACC_W + 1;
+  localparam int AGC_LEVEL_W = $bits(cfg_i.agc_target) + 1;
+  localparam int AGC_CODE_MAX = 2 ** AGC_CODE_W - 1;
+  localparam int BL_MAX = 2 ** (BL_ACC_W - 1) - 1;
+  localparam int BL_MIN = -(2 ** (BL_ACC_W - 1));
+
+  // Subtract the baseline
+  logic signed [BL_INT_W-1:0] bl_subtract;
+  jw_x_t       [ N_LANES-1:0] x_subtracted;
+
+  assign bl_subtract = cfg_i.bl_enable ? BL_INT_W'(bl_value_o >>> BL_FRAC) : '0;
+
+  always_comb begin
+    logic signed [DIFF_W-1:0] diff;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      diff = DIFF_W'(xc_i[lane]) - DIFF_W'(bl_subtract);
+      if (diff > DIFF_W'(X_MAX)) begin
+        x_subtracted[lane] = X_W'(X_MAX);
+      end else if (diff < DIFF_W'(X_MIN)) begin
+        x_subtracted[lane] = X_W'(X_MIN);
+      end else begin
+        x_subtracted[lane] = X_W'(diff);
+      end
+    end
+  end
+
+  // S3 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_o       <= '0;
+      x_flags_o <= '0;
+    end else begin
+      x_o       <= x_subtracted;
+      x_flags_o <= xc_flags_i;
+    end
+  end
+
+  // Sum the magnitudes of the S3 word
+  logic        [    N_LANES-1:0][MAGNITUDE_W-1:0] x_magnitude;
+  logic                                           amplitude_valid_s5;
+  logic signed [AMPLITUDE_W-1:0]                  amplitude_s5;
+  logic                                           amplitude_sat_s4;
+  logic                                           amplitude_sat_s5;
+
+  always_comb begin
+    logic signed [MAGNITUDE_W-1:0] x_wide;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      x_wide = MAGNITUDE_W'(x_o[lane]);
+      x_magnitude[lane] = (x_wide < 0) ? -x_wide : x_wide;
+    end
+  end
+
+  jw_lane_sum #(
+      .N_LANES(N_LANES),
+      .VALUE_W(MAGNITUDE_W),
+      .SUM_W  (AMPLITUDE_W)
+  ) u_amplitude_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (x_flags_o.valid),
+      .values_i(x_magnitude),
+      .valid_o (amplitude_valid_s5),
+      .sum_o   (amplitude_s5)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amplitude_sat_s4 <= 1'b0;
+      amplitude_sat_s5 <= 1'b0;
+    end else begin
+      amplitude_sat_s4 <= x_flags_o.sat;
+      amplitude_sat_s5 <= amplitude_sat_s4;
+    end
+  end
+
+  // Accumulate the AGC window
+  logic                 agc_considered;
+  logic [AGC_ACC_W-1:0] agc_acc_q;
+  logic [AGC_CNT_W-1:0] agc_cnt_q;
+  logic [AGC_ACC_W-1:0] agc_acc_next;
+  logic [AGC_CNT_W-1:0] agc_cnt_next;
+  logic                 agc_window_end;
+
+  assign agc_considered = amplitude_valid_s5 && cfg_i.agc_enable && !cfg_i.agc_freeze
+      && !(cfg_i.agc_hold_sat && amplitude_sat_s5);
+  assign agc_acc_next = agc_acc_q + AGC_ACC_W'(unsigned'(amplitude_s5));
+  assign agc_cnt_next = agc_cnt_q + 1'b1;
+  assign agc_window_end = (agc_cnt_next >> cfg_i.agc_window) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_acc_q <= '0;
+      agc_cnt_q <= '0;
+    end else if (!cfg_i.agc_enable || (agc_considered && agc_window_end)) begin
+      agc_acc_q <= '0;
+      agc_cnt_q <= '0;
+    end else if (agc_considered) begin
+      agc_acc_q <= agc_acc_next;
+      agc_cnt_q <= agc_cnt_next;
+    end
+  end
+
+  // Compare the window mean with the target band
+  // The band limits are shifted up by the window instead of shifting the sum down, which keeps
+  // the shifter off the accumulator path. acc >> w > hi is acc >= (hi + 1) << w, and
+  // acc >> w < lo is acc < lo << w.
+  logic        [AGC_LEVEL_W-1:0] agc_high_level;
+  logic signed [  AGC_LEVEL_W:0] agc_low_level;
+  logic        [AGC_LIMIT_W-1:0] agc_high_limit;
+  logic        [AGC_LIMIT_W-1:0] agc_low_limit;
+  logic                          agc_above;
+  logic                          agc_below;
+
+  assign agc_high_level = AGC_LEVEL_W'(cfg_i.agc_target) + AGC_LEVEL_W'(cfg_i.agc_tolerance);
+  assign agc_low_level = (AGC_LEVEL_W + 1)'(cfg_i.agc_target)
+      - (AGC_LEVEL_W + 1)'(cfg_i.agc_tolerance);
+  assign agc_high_limit = (AGC_LIMIT_W'(agc_high_level) * AGC_LIMIT_W'(N_LANES) + 1'b1)
+      << cfg_i.agc_window;
+  assign agc_low_limit = (AGC_LIMIT_W'(unsigned'(agc_low_level)) * AGC_LIMIT_W'(N_LANES))
+      << cfg_i.agc_window;
+  assign agc_above = AGC_LIMIT_W'(agc_acc_next) >= agc_high_limit;
+  assign agc_below = (agc_low_level > 0) && (AGC_LIMIT_W'(agc_acc_next) < agc_low_limit);
+
+  // Step the gain code
+  logic [AGC_CODE_W-1:0] agc_code_down;
+  logic [  AGC_CODE_W:0] agc_code_sum;
+  logic [AGC_CODE_W-1:0] agc_code_up;
+  logic                  agc_code_step;
+
+  assign agc_code_down = (agc_code_o >= AGC_CODE_W'(cfg_i.agc_step))
+      ? agc_code_o - AGC_CODE_W'(cfg_i.agc_step) : '0;
+  assign agc_code_sum = (AGC_CODE_W + 1)'(agc_code_o) + (AGC_CODE_W + 1)'(cfg_i.agc_step);
+  assign agc_code_up = (agc_code_sum > (AGC_CODE_W + 1)'(AGC_CODE_MAX))
+      ? AGC_CODE_W'(AGC_CODE_MAX) : agc_code_sum[AGC_CODE_W-1:0];
+  assign agc_code_step = agc_considered && agc_window_end && (agc_above || agc_below);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_code_o <= AGC_CODE_W'(AGC_CODE_RESET);
+    end else if (cmd_i.agc_code_write) begin
+      agc_code_o <= cmd_i.agc_code_value;
+    end else if (agc_code_step) begin
+      agc_code_o <= agc_above ? agc_code_down : agc_code_up;
+    end
+  end
+
+  // Sum the errors of the S10 word
+  logic                      bl_valid_s12;
+  logic signed [E_SUM_W-1:0] e_sum_s12;
+  logic                      bl_sat_s11;
+  logic                      bl_sat_s12;
+
+  jw_lane_sum #(
+      .N_LANES(N_LANES),
+      .VALUE_W(E_W),
+      .SUM_W  (E_SUM_W)
+  ) u_error_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (e_flags_i.valid),
+      .values_i(e_i),
+      .valid_o (bl_valid_s12),
+      .sum_o   (e_sum_s12)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bl_sat_s11 <= 1'b0;
+      bl_sat_s12 <= 1'b0;
+    end else begin
+      bl_sat_s11 <= e_flags_i.sat;
+      bl_sat_s12 <= bl_sat_s11;
+    end
+  end
+
+  // Integrate the baseline with saturation
+  logic                     bl_considered;
+  logic signed [BL_ACC_W:0] bl_sum;
+
+  assign bl_considered = bl_valid_s12 && cfg_i.bl_enable && !cfg_i.bl_freeze
+      && !(cfg_i.bl_hold_sat && bl_sat_s12);
+  assign bl_sum = (BL_ACC_W + 1)'(bl_value_o) + (BL_ACC_W + 1)'(e_sum_s12 >>> cfg_i.bl_shift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bl_value_o <= '0;
+    end else if (!cfg_i.bl_enable) begin
+      bl_value_o <= '0;
+    end else if (bl_considered) begin
+      if (bl_sum > (BL_ACC_W + 1)'(BL_MAX)) begin
+        bl_value_o <= BL_ACC_W'(BL_MAX);
+      end else if (bl_sum < (BL_ACC_W + 1)'(BL_MIN)) begin
+        bl_value_o <= BL_ACC_W'(BL_MIN);
+      end else begin
+        bl_value_o <= BL_ACC_W'(bl_sum);
+      end
+    end
+  end
+
+endmodule

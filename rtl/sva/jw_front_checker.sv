@@ -1,0 +1,145 @@
+// ADC front checker
+
+module jw_front_checker
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     lane_wr_i,
+    input logic       [        1:0] lane_sel_i,
+    input logic       [        8:0] lane_index_i,
+    input logic       [        8:0] lane_wdata_i,
+    input logic                     lane_rd_i,
+    input logic       [        8:0] lane_rdata_o,
+    input jw_offset_t [N_LANES-1:0] lane_offset,
+    input jw_gain_t   [N_LANES-1:0] lane_gain,
+    input jw_skew_t   [N_LANES-1:0] lane_skew,
+    input logic                     adc_valid_s1,
+    input logic                     xc_valid_s2,
+    input logic                     clear_sat_i,
+    input logic       [  CNT_W-1:0] sat_count_o
+);
+
+  localparam int LANE_DATA_W = 9;
+
+  // Raw field bits of one lane
+  function automatic logic [LANE_DATA_W-1:0] lane_field(input logic [1:0] sel,
+                                                        input logic [8:0] index);
+    if (index >= 9'(N_LANES)) begin
+      return '0;
+    end
+    case (sel)
+      2'd0: return LANE_DATA_W'(unsigned'(lane_offset[index]));
+      2'd1: return LANE_DATA_W'(lane_gain[index]);
+      2'd2: return LANE_DATA_W'(unsigned'(lane_skew[index]));
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [LANE_DATA_W-1:0] field_mask(input logic [1:0] sel);
+    case (sel)
+      2'd0: return LANE_DATA_W'(2 ** OFFSET_W - 1);
+      2'd1: return LANE_DATA_W'(2 ** GAIN_W - 1);
+      2'd2: return LANE_DATA_W'(2 ** SKEW_W - 1);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Keep the last write request
+  logic [1:0] write_sel_q;
+  logic [8:0] write_index_q;
+  logic [8:0] write_data_q;
+
+  always_ff @(posedge clk) begin
+    if (lane_wr_i) begin
+      write_sel_q   <= lane_sel_i;
+      write_index_q <= lane_index_i;
+      write_data_q  <= lane_wdata_i;
+    end
+  end
+
+  logic [LANE_DATA_W-1:0] read_expect;
+  logic [LANE_DATA_W-1:0] written_field;
+  logic [LANE_DATA_W-1:0] written_value;
+
+  assign read_expect   = lane_field(lane_sel_i, lane_index_i);
+  assign written_field = lane_field(write_sel_q, write_index_q);
+  assign written_value = write_data_q & field_mask(write_sel_q);
+
+  // Delay the expected read data to the response cycle
+  logic [LANE_DATA_W-1:0] read_expect_d1;
+  logic [LANE_DATA_W-1:0] read_expect_d2;
+
+  always_ff @(posedge clk) begin
+    read_expect_d1 <= read_expect;
+    read_expect_d2 <= read_expect_d1;
+  end
+
+  // Keep the previous counter value
+  logic [CNT_W-1:0] sat_count_prev;
+
+  always_ff @(posedge clk) begin
+    sat_count_prev <= sat_count_o;
+  end
+
+  // The assertions sample the asynchronous reset, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Words in reset are invalid
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !adc_valid_s1 && !xc_valid_s2)
+  else $error("valid flag set in reset");
+
+  // Lane reads return the value of the request cycle two cycles later
+  a_lane_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_rd_i |-> ##2 (lane_rdata_o == read_expect_d2))
+  else $error("lane read data wrong or late");
+
+  // Lane writes land at the end of their cycle
+  a_lane_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_wr_i && (lane_index_i < 9'(N_LANES)) && (lane_sel_i != 2'd3) |=>
+      (written_field == written_value))
+  else $error("lane write did not land");
+
+  // Saturation counter clears, never falls and never wraps
+  a_sat_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_sat_i |=> (sat_count_o == '0))
+  else $error("saturation counter not cleared");
+
+  a_sat_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_sat_i |=> (sat_count_o >= sat_count_prev)
+      && ((sat_count_o - sat_count_prev) <= CNT_W'(N_LANES)))
+  else $error("saturation counter stepped back or too far");
+
+  a_sat_rail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_sat_i && (sat_count_o == '1) |=> (sat_count_o == '1))
+  else $error("saturation counter left its rail");
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind jw_adc_front jw_front_checker #(
+    .N_LANES(N_LANES)
+) u_front_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lane_wr_i   (lane_wr_i),
+    .lane_sel_i  (lane_sel_i),
+    .lane_index_i(lane_index_i),
+    .lane_wdata_i(lane_wdata_i),
+    .lane_rd_i   (lane_rd_i),
+    .lane_rdata_o(lane_rdata_o),
+    .lane_offset (lane_offset),
+    .lane_gain   (lane_gain),
+    .lane_skew   (lane_skew),
+    .adc_valid_s1(adc_flags_s1.valid),
+    .xc_valid_s2 (xc_flags_o.valid),
+    .clear_sat_i (clear_sat_i),
+    .sat_count_o (sat_count_o)
+);
