@@ -294,7 +294,8 @@ lower level. For lane 0, ``d[n-1]`` is the carry: the decision of the last lane
 of the previous word, whatever that word's validity. The carry resets to 0.
 The S10 output also carries ``y`` delayed to S10 and ``d_prev``, the carry that
 lane 0 used. The flags are those of the ``y`` word. The error saturation
-counter adds the lanes of every valid word in which ``e`` clipped.
+counter adds the lanes of every valid word ``m`` in which ``e`` clipped, at the
+end of cycle ``t_m + 12``.
 
 The result equals a serial DFE. The RTL forms the 4-to-4 map of each lane
 from its 12 comparisons, composes the maps in a parallel prefix, and keeps a
@@ -457,7 +458,9 @@ PRBS31
 Both the generator and the checker use ``b[k] = b[k-28] XOR b[k-31]`` over
 the bits in time order (x^31 + x^28 + 1). The generator's state is its last
 31 bits, all ones after reset, and it advances by ``2*N_LANES`` bits on every
-valid output word.
+valid output word, whether ``prbs_gen_enable`` is set or not. An invalid word
+carries the next bits without advancing. ``precode_enable`` is used in cycle
+Sdet and ``prbs_gen_enable`` in cycle Sdet + 1.
 
 The checker runs on the Gray bits of the first stage, on valid words, while
 ``prbs_chk_enable`` is set. It predicts every bit from the 31 bits before it,
@@ -467,7 +470,13 @@ a disabled checker only loads the history. Otherwise ``errs`` is added to the
 error counter. When ``errs > prbs_los_thr`` the checker is out of sync; if it
 was in sync, the loss-of-sync counter and the sticky status bit and interrupt
 ``PRBS_LOS`` are set. A word with ``errs`` = 0 puts it back in sync. A single
-bit error costs three mismatches.
+bit error costs three mismatches. The history loads on every valid word, and a
+word is counted only when the previous cycle held a valid word with the checker
+enabled. Sync holds while the checker is disabled, and ``rst_n`` clears it. The
+checker takes ``prbs_chk_enable`` and ``prbs_los_thr`` in cycle Sdet + 1 with
+the word, and its counters, the sync bit and ``PRBS_LOS`` change at the end of
+cycle Sdet + 3. A counter clear in that cycle wins and the word's count is
+lost.
 
 Banks and swaps
 ---------------
