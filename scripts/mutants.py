@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants once, and run each against the test that must catch it."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (">>> ", ">> "),
+    ("(!", "("),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+]
+
+CONTROL = re.compile(
+    r"valid|mark|enable|lock|state|count|cnt|sweep|dir|swap|flight|ready|sel|captured|"
+    r"epoch|sync|window|limit|if \(|case|wr|rd|clear|run"
+)
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|`)")
+
+
+def candidate_lines(path):
+    """Yield (line number, text, kind) for lines that one operator of the list can change."""
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if SKIP.match(text):
+            continue
+        body = text.split("//")[0]
+        if " <= " in body:
+            # Mutate only the right-hand side of a nonblocking assignment
+            body = body.split(" <= ", 1)[1]
+        if any(old in body for old, _ in OPERATORS):
+            kind = "control" if CONTROL.search(text) else "data"
+            yield number, text, kind
+
+
+def mutate(text):
+    """Apply the first operator of the list that the line holds, after any nonblocking arrow."""
+    head, arrow, tail = text.partition(" <= ")
+    if not arrow:
+        head, tail = "", text
+    code, hash_mark, comment = tail.partition("//")
+    for old, new in OPERATORS:
+        if old in code:
+            return head + arrow + code.replace(old, new, 1) + hash_mark + comment
+    return None
+
+
+def shuf_pick(items, count):
+    """Pick count items with shuf, as the sign-off asks."""
+    if not items:
+        return []
+    listing = "\n".join(str(index) for index in range(len(items))) + "\n"
+    result = subprocess.run(
+        ["shuf", "-n", str(count)], input=listing, capture_output=True, text=True, check=True
+    )
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+def draw(args):
+    """Add rows for one unit to the table; earlier rows are never redrawn."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    per_kind = {"control": [], "data": []}
+    for name in args.files:
+        path = ROOT / name
+        for number, text, kind in candidate_lines(path):
+            if (name, str(number)) not in taken:
+                per_kind[kind].append((name, number, text, kind))
+    control_count = args.control if args.control is not None else (args.count + 1) // 2
+    picks = shuf_pick(per_kind["control"], control_count)
+    picks += shuf_pick(per_kind["data"], args.count - len(picks))
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for name, number, text, kind in picks:
+        new_text = mutate(text)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": args.unit,
+                "file": name,
+                "line": str(number),
+                "kind": kind,
+                "old": text.strip(),
+                "new": new_text.strip(),
+                "test": args.test,
+            }
+        )
+        print(f"drawn {next_id}: {name}:{number} [{kind}] {text.strip()}")
+        next_id += 1
+    write_table(rows)
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def apply_mutant(row, rtl_copy):
+    """Replace the drawn line in the copy; return False when the line is gone."""
+    path = rtl_copy / Path(row["file"]).relative_to("rtl")
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    hint = int(row["line"]) - 1
+    index = min(matches, key=lambda candidate: abs(candidate - hint))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(args):
+    rows = read_table()
+    joined = set(args.units.split(",")) if args.units else None
+    survivors = []
+    gone = []
+    unbuilt = []
+    killed = 0
+    for row in rows:
+        if joined is not None and row["unit"] not in joined:
+            continue
+        work = ROOT / "build" / "mutants" / row["id"]
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        if not apply_mutant(row, work / "rtl"):
+            print(f"mutant {row['id']}: line gone ({row['file']})")
+            gone.append(row["id"])
+            continue
+        env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
+        print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}")
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            cwd=ROOT,
+            env=env,
+            capture_output=True,
+            text=True,
+        )
+        log = work / "pytest.log"
+        log.write_text(result.stdout + result.stderr)
+        if "Exiting due to" in result.stdout + result.stderr:
+            print(f"mutant {row['id']}: does not build, not a kill (see {log})")
+            unbuilt.append(row["id"])
+        elif result.returncode != 0:
+            print(f"mutant {row['id']}: killed")
+            killed += 1
+        else:
+            print(f"mutant {row['id']}: SURVIVED")
+            survivors.append(row["id"])
+    print(
+        f"mutants: {killed} killed, {len(survivors)} survived, "
+        f"{len(unbuilt)} do not build, {len(gone)} lines gone"
+    )
+    return 1 if survivors or gone or unbuilt else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--control", type=int, default=None)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
