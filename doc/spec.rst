@@ -234,15 +234,16 @@ For every lane of word ``m`` the FFE computes
 where ``n`` = ``m*N_LANES + i`` and ``x`` is taken at S3, so ``y`` of word
 ``m`` needs the S3 words ``m-1``, ``m`` and ``m+1`` and leaves at S7. The
 valid flag of the ``y`` word is the AND of the valid flags of those three S3
-words, and the other flags are those of word ``m``. The FFE saturation
-counter adds the number of lanes of every valid ``y`` word in which the
-saturation clipped.
+words (of every S3 word that it reaches, which is four below 19 lanes), and
+the other flags are those of word ``m``. The FFE saturation counter adds the
+number of lanes of every valid ``y`` word ``m`` in which the saturation
+clipped, at the end of cycle ``t_m + 8``.
 
 Every lane of a word uses the same tap set: the active set as it is in cycle
 ``t_m + 4``. The active set is loaded from the staging tap bank at the end of
 cycle ``t_m + 3`` when the S3 word ``m`` carries ``tap_mark``, so word ``m``
-is the first one equalized with the staged taps. Each load toggles the tap
-epoch. An adaptive update (a full tap set with an epoch bit) presented in a
+is the first one equalized with the staged taps, whether it is valid or not.
+Each load toggles the tap epoch. An adaptive update (a full tap set with an epoch bit) presented in a
 cycle replaces the active set at the end of that cycle if its epoch equals the
 current epoch and no marked load happens in the same cycle; otherwise it is
 dropped. Adaptation is not built yet, so the top level ties the update port

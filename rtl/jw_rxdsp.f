@@ -1,0 +1,27 @@
+// Jaworzno-RXDSP sources, package first
+jw_rxdsp_pkg.sv
+jw_ffe_pkg.sv
+jw_reset_sync.sv
+jw_reg_banks.sv
+jw_apb_regs.sv
+jw_adc_front.sv
+jw_lane_sum.sv
+jw_agc_baseline.sv
+jw_csa_tree.sv
+jw_ffe_subfilter.sv
+jw_ffe.sv
+jw_level_est.sv
+jw_dfe_prefix.sv
+jw_dfe.sv
+jw_cdr_detector.sv
+jw_cdr_loop.sv
+jw_cdr_lock.sv
+jw_cdr.sv
+jw_mlse_min4.sv
+jw_mlse_acs.sv
+jw_mlse_window.sv
+jw_mlse.sv
+jw_prbs_gen.sv
+jw_prbs_check.sv
+jw_output.sv
+jw_rxdsp.sv
