@@ -433,6 +433,11 @@ With the package widths the spread of the candidates stays below
 S10 word that carries ``thr_mark``. The output word's valid flag is the AND of
 the valid flags of the S10 words ``m-1``, ``m`` and ``m+1``, and its other
 flags are those of word ``m``. Word ``m`` leaves at stage S10 + ``MLSE_LAT``.
+Decisions are formed for every word, valid or not. W must lie between 1 and
+``N_LANES`` and T must not exceed ``N_LANES``, so that a window reaches at most
+one word on each side. The two table banks of the pipeline need successive
+marks at least ``MLSE_STEPS - 1`` cycles apart, which the swap in-flight rule
+guarantees.
 
 Output (jw_output)
 ------------------

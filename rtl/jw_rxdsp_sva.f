@@ -1,0 +1,12 @@
+// Bound assertion checkers, compiled with the design in simulation
+sva/jw_apb_checker.sv
+sva/jw_swap_checker.sv
+sva/jw_front_checker.sv
+sva/jw_front_agc_checker.sv
+sva/jw_front_level_checker.sv
+sva/jw_ffe_checker.sv
+sva/jw_dfe_checker.sv
+sva/jw_cdr_checker.sv
+sva/jw_mlse_window_checker.sv
+sva/jw_mlse_checker.sv
+sva/jw_output_checker.sv
