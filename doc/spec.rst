@@ -409,7 +409,10 @@ state is the previous symbol. It takes ``y`` at S10 and decides each word in
 9 (``N_LANES/16``) windows of 16 symbols. Window ``w`` of word ``m`` decides
 the symbols ``n0 = m*N_LANES + 16*w`` to ``n0 + 15`` and runs its trellis over
 the symbols ``n0 - W`` to ``n0 + 15 + T``, crossing word boundaries. W
-(``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters:
+(``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters, 16 and 16. They
+hold the disagreement with an unbounded serial Viterbi on the same ``y`` to 5
+or fewer symbols in two million for ``alpha`` up to 48/64, which is the range
+that the MLSE supports:
 
 .. code-block:: text
 

@@ -20,7 +20,6 @@ package jw_rxdsp_pkg;
   localparam int N_PRE = 4;
   localparam int TAP_W = 9;
   localparam int TAP_ONE = 128;
-  localparam int PROD_W = 16;
   localparam int FFE_SUM_W = 21;
   localparam int FFE_SHIFT = 7;
   localparam int Y_W = 8;
@@ -62,7 +61,9 @@ package jw_rxdsp_pkg;
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
 
-  // Pipeline stage numbers, counted in cycles from the cycle in which a word is on adc_data
+  // Pipeline stage numbers, counted in cycles from the cycle in which a word is on adc_data.
+  // The checkers and the testbench model read them, so some are unused in the design itself.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int STAGE_IN = 1;
   localparam int STAGE_XC = 2;
   localparam int STAGE_X = 3;
@@ -71,6 +72,7 @@ package jw_rxdsp_pkg;
   localparam int STAGE_PI = 15;
   localparam int OUT_LAT_DFE = STAGE_DFE + 2;
   localparam int OUT_LAT_MLSE = STAGE_DFE + MLSE_LAT + 2;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Per-word flags carried beside every data word
   typedef struct packed {

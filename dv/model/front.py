@@ -1,0 +1,73 @@
+"""ADC front, baseline subtract and AGC."""
+
+import numpy as np
+
+from .fixed import BL_ACC_W, BL_FRAC, X_W, sat
+
+ADC_MIN = -32
+ADC_MAX = 31
+AGC_CODE_MAX = 63
+
+
+def correct(samples, offset, gain):
+    """Return xc = ((2*s + off) * g + 128) >>> 8 per lane."""
+    value = 2 * np.asarray(samples, dtype=np.int64) + np.asarray(offset, dtype=np.int64)
+    return (value * np.asarray(gain, dtype=np.int64) + 128) >> 8
+
+
+def full_scale(samples):
+    """Boolean per lane: the sample is at either rail."""
+    samples = np.asarray(samples)
+    return (samples == ADC_MIN) | (samples == ADC_MAX)
+
+
+def baseline_value(accumulator, enable):
+    """The value subtracted at S3."""
+    return (accumulator >> BL_FRAC) if enable else 0
+
+
+def subtract_baseline(xc, accumulator, enable):
+    """Return x = sat_7(xc - bl)."""
+    return sat(np.asarray(xc, dtype=np.int64) - baseline_value(accumulator, enable), X_W)
+
+
+def baseline_update(accumulator, error_sum, enable, considered, shift):
+    """Next baseline accumulator B."""
+    if not enable:
+        return 0
+    if considered:
+        return sat(accumulator + (int(error_sum) >> shift), BL_ACC_W)
+    return accumulator
+
+
+class Agc:
+    """AGC accumulator, word count and gain code."""
+
+    def __init__(self, code=32):
+        self.acc = 0
+        self.cnt = 0
+        self.code = code
+
+    def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes):
+        """Apply one word at the end of its AGC cycle."""
+        if not enable:
+            self.acc = 0
+            self.cnt = 0
+            return
+        if not considered:
+            return
+        acc1 = self.acc + int(abs_sum)
+        cnt1 = self.cnt + 1
+        if cnt1 >= (1 << window):
+            mean = acc1 >> window
+            high = (target + tolerance) * n_lanes
+            low = (target - tolerance) * n_lanes
+            if mean > high:
+                self.code = max(self.code - step, 0)
+            elif mean < low:
+                self.code = min(self.code + step, AGC_CODE_MAX)
+            self.acc = 0
+            self.cnt = 0
+        else:
+            self.acc = acc1
+            self.cnt = cnt1

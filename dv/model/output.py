@@ -1,0 +1,87 @@
+"""Precoding removal, Gray demapping and PRBS31."""
+
+import numpy as np
+
+GRAY_BITS = np.array([[0, 0], [0, 1], [1, 1], [1, 0]], dtype=np.int64)
+PRBS_LEN = 31
+PRBS_TAP = 28
+
+
+def gray_bits(d, carry, precode):
+    """Return the bits of one word in time order (MSB then LSB per lane) and the new carry."""
+    d = np.asarray(d, dtype=np.int64)
+    if precode:
+        previous = np.concatenate([[carry], d[:-1]])
+        g = (d + previous) % 4
+    else:
+        g = d
+    return GRAY_BITS[g].reshape(-1), int(d[-1])
+
+
+def bits_to_int(bits):
+    """Bit j of the result is bits[j]."""
+    value = 0
+    for index in np.flatnonzero(np.asarray(bits)):
+        value |= 1 << int(index)
+    return value
+
+
+def int_to_bits(value, count):
+    value = int(value)
+    return np.array([(value >> j) & 1 for j in range(count)], dtype=np.int64)
+
+
+def prbs_extend(history, count):
+    """Continue b[k] = b[k-28] ^ b[k-31] for count bits after the 31-bit history (oldest first)."""
+    bits = list(history) + [0] * count
+    for k in range(PRBS_LEN, PRBS_LEN + count):
+        bits[k] = bits[k - PRBS_TAP] ^ bits[k - PRBS_LEN]
+    return np.array(bits[PRBS_LEN:], dtype=np.int64)
+
+
+class PrbsGenerator:
+    def __init__(self):
+        self.history = [1] * PRBS_LEN
+
+    def peek(self, count):
+        return prbs_extend(self.history, count)
+
+    def advance(self, count):
+        bits = self.peek(count)
+        self.history = (list(self.history) + list(bits))[-PRBS_LEN:]
+        return bits
+
+
+def prbs_mismatches(history, bits):
+    """Mismatches of every bit of a word predicted from the 31 bits before it."""
+    stream = np.concatenate([np.asarray(history, dtype=np.int64), np.asarray(bits)])
+    k = np.arange(PRBS_LEN, len(stream))
+    predicted = stream[k - PRBS_TAP] ^ stream[k - PRBS_LEN]
+    return int(np.count_nonzero(predicted != stream[k]))
+
+
+class PrbsChecker:
+    def __init__(self):
+        self.history = None
+        self.sync = False
+        self.err_count = 0
+        self.los_count = 0
+
+    def word(self, bits, valid, enable, los_thr):
+        """Process one first-stage word; returns True on a loss of sync."""
+        lost = False
+        if not (valid and enable):
+            self.history = None
+            return lost
+        if self.history is not None:
+            errs = prbs_mismatches(self.history, bits)
+            self.err_count = (self.err_count + errs) & 0xFFFFFFFF
+            if errs > los_thr:
+                if self.sync:
+                    self.los_count = (self.los_count + 1) & 0xFFFFFFFF
+                    lost = True
+                self.sync = False
+            elif errs == 0:
+                self.sync = True
+        self.history = list(np.asarray(bits)[-PRBS_LEN:])
+        return lost

@@ -1,0 +1,238 @@
+"""Register map: storage, write effects, configuration fields and readback."""
+
+from .fixed import MLSE_LOOK, MLSE_WARM, N_TAPS, wrap_signed
+from .tables import DEFAULT_LEVELS, ThrBank
+
+ID_VALUE = 0x4A570001
+
+# control and status
+ID = 0x000
+BUILD = 0x004
+LANES = 0x008
+SCRATCH = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+STATUS = 0x018
+SWAP = 0x020
+
+# ADC front, AGC and baseline
+EST_CTRL = 0x040
+AGC_CTRL = 0x044
+AGC_TARGET = 0x048
+AGC_CODE = 0x04C
+BL_CTRL = 0x050
+BL_VALUE = 0x054
+ADC_SAT_CNT = 0x058
+FFE_SAT_CNT = 0x05C
+ERR_SAT_CNT = 0x060
+
+# banks
+TAP_SHADOW = 0x100
+TAP_ACTIVE = 0x180
+LEVEL = 0x200
+TOFF = 0x210
+ALPHA = 0x21C
+TAU = 0x220
+THR_MODE = 0x224
+THR_ACTIVE = 0x280
+
+# adaptation storage
+ADAPT_CTRL = 0x300
+ADAPT_FREEZE = 0x304
+ADAPT_LANES = 0x308
+ADAPT_ANCHOR = 0x30C
+LEVEL_MEAN = 0x310
+
+# CDR
+CDR_CTRL = 0x400
+CDR_GAIN = 0x404
+CDR_TR_MIN = 0x408
+CDR_FREQ_LIMIT = 0x40C
+CDR_SWEEP_STEP = 0x410
+CDR_SWEEP_LIMIT = 0x414
+LOCK_CTRL = 0x418
+LOCK_MIN_WORDS = 0x41C
+LOCK_PD_THR = 0x420
+LOCK_FREQ_THR = 0x424
+LOCK_E_THR = 0x428
+LOCK_E_MAX = 0x42C
+CDR_FREQ = 0x430
+CDR_PHASE = 0x434
+
+# output
+OUT_CTRL = 0x500
+PRBS_ERR_CNT = 0x504
+PRBS_LOS_CNT = 0x508
+PRBS_LOS_THR = 0x50C
+
+# per-lane arrays
+OFFSET = 0x2000
+GAIN = 0x2800
+SKEW = 0x3000
+LANE_FIELD = {OFFSET: ("offset", 7, True), GAIN: ("gain", 9, False), SKEW: ("skew", 8, True)}
+
+IRQ_LOCK_LOST = 0
+IRQ_FREQ_LIMIT = 1
+IRQ_PRBS_LOS = 2
+
+# plain read-write registers: (field mask, reset value)
+RW_REGS = {
+    SCRATCH: (0xFFFFFFFF, 0),
+    IRQ_ENABLE: (0x7, 0),
+    EST_CTRL: (0xFF7, 0),
+    AGC_CTRL: (0x7F7, 0x144),
+    AGC_TARGET: (0x3F3F, 0x220),
+    BL_CTRL: (0xF7, 0x44),
+    ALPHA: (0x3F, 0),
+    TAU: (0xFF, 0),
+    THR_MODE: (0x1, 0),
+    ADAPT_CTRL: (0xFFFF07, 0),
+    ADAPT_FREEZE: (0xFFFFFF, 0),
+    ADAPT_LANES: (0xFFFF, 0),
+    ADAPT_ANCHOR: (0x1FF01FF, 128),
+    LEVEL_MEAN: (0xFF, 0),
+    CDR_CTRL: (0x3, 0),
+    CDR_GAIN: (0x1F1F, 0x0A02),
+    CDR_TR_MIN: (0xFF, 16),
+    CDR_FREQ_LIMIT: (0x7FFFFF, 0x040000),
+    CDR_SWEEP_STEP: (0xFFFF, 40),
+    CDR_SWEEP_LIMIT: (0x7FFFFF, 0x03D000),
+    LOCK_CTRL: (0xFFFF1F, 0x040408),
+    LOCK_MIN_WORDS: (0xFFFF, 64),
+    LOCK_PD_THR: (0xFFFFFF, 4096),
+    LOCK_FREQ_THR: (0xFFFFFF, 8192),
+    LOCK_E_THR: (0x7F, 24),
+    LOCK_E_MAX: (0xFFFFFF, 256),
+    OUT_CTRL: (0x7, 0),
+    PRBS_LOS_THR: (0x1FF, 32),
+}
+for _k in range(N_TAPS):
+    RW_REGS[TAP_SHADOW + 4 * _k] = (0x1FF, 128 if _k == 4 else 0)
+for _a in range(4):
+    RW_REGS[LEVEL + 4 * _a] = (0xFF, DEFAULT_LEVELS[_a] & 0xFF)
+for _j in range(3):
+    RW_REGS[TOFF + 4 * _j] = (0xFF, 0)
+
+COUNTERS = (ADC_SAT_CNT, FFE_SAT_CNT, ERR_SAT_CNT, PRBS_ERR_CNT, PRBS_LOS_CNT)
+RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE}
+RO_REGS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
+RO_REGS |= {THR_ACTIVE + offset for offset in range(0, 0x28, 4)}
+
+
+def strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if (strb >> byte) & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def lane_address(addr, n_lanes):
+    """Return (base, lane) for a per-lane array address, or None."""
+    for base in LANE_FIELD:
+        if base <= addr < base + 0x800:
+            lane = (addr - base) >> 2
+            return (base, lane) if lane < n_lanes else (base, None)
+    return None
+
+
+class RegisterFile:
+    """Software-visible storage of the register block (reset by presetn)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.values = {addr: reset for addr, (_, reset) in RW_REGS.items()}
+        self.irq_status = 0
+        self.committed_taps = self.shadow_taps()
+        self.committed_thr = self.shadow_thr()
+
+    def kind(self, addr, n_lanes):
+        """Classify an address: rw, ro, w1c, cmd, cnt, agc, lane or None (unmapped)."""
+        addr &= 0x3FFC
+        if addr in RW_REGS:
+            return "rw"
+        if addr in RO_REGS:
+            return "ro"
+        if addr == IRQ_STATUS:
+            return "w1c"
+        if addr == SWAP:
+            return "cmd"
+        if addr in COUNTERS:
+            return "cnt"
+        if addr == AGC_CODE:
+            return "agc"
+        found = lane_address(addr, n_lanes)
+        if found is not None and found[1] is not None:
+            return "lane"
+        return None
+
+    def error(self, addr, write, n_lanes):
+        """True when an access answers PSLVERR."""
+        kind = self.kind(addr, n_lanes)
+        return kind is None or (write and kind == "ro")
+
+    def write_rw(self, addr, data, strb):
+        mask, _ = RW_REGS[addr]
+        keep = strobe_mask(strb)
+        self.values[addr] = ((self.values[addr] & ~keep) | (data & keep)) & mask
+
+    # shadow banks
+    def shadow_taps(self):
+        return [wrap_signed(self.values[TAP_SHADOW + 4 * k], 9) for k in range(N_TAPS)]
+
+    def shadow_thr(self):
+        return ThrBank(
+            level=tuple(wrap_signed(self.values[LEVEL + 4 * a], 8) for a in range(4)),
+            toff=tuple(wrap_signed(self.values[TOFF + 4 * j], 8) for j in range(3)),
+            alpha=self.values[ALPHA],
+            tau=wrap_signed(self.values[TAU], 8),
+            manual=self.values[THR_MODE] & 1,
+        )
+
+    def cfg(self):
+        """Configuration fields as the data path sees them."""
+        v = self.values
+        return {
+            "agc_enable": field(v[AGC_CTRL], 0, 1),
+            "agc_freeze": field(v[AGC_CTRL], 1, 1),
+            "agc_hold_sat": field(v[AGC_CTRL], 2, 1),
+            "agc_window": field(v[AGC_CTRL], 4, 4),
+            "agc_step": field(v[AGC_CTRL], 8, 3),
+            "agc_target": field(v[AGC_TARGET], 0, 6),
+            "agc_tolerance": field(v[AGC_TARGET], 8, 6),
+            "bl_enable": field(v[BL_CTRL], 0, 1),
+            "bl_freeze": field(v[BL_CTRL], 1, 1),
+            "bl_hold_sat": field(v[BL_CTRL], 2, 1),
+            "bl_shift": field(v[BL_CTRL], 4, 4),
+            "cdr_enable": field(v[CDR_CTRL], 0, 1),
+            "cdr_acq_enable": field(v[CDR_CTRL], 1, 1),
+            "cdr_kp_shift": field(v[CDR_GAIN], 0, 5),
+            "cdr_ki_shift": field(v[CDR_GAIN], 8, 5),
+            "cdr_tr_min": field(v[CDR_TR_MIN], 0, 8),
+            "cdr_freq_limit": field(v[CDR_FREQ_LIMIT], 0, 23),
+            "cdr_sweep_step": field(v[CDR_SWEEP_STEP], 0, 16),
+            "cdr_sweep_limit": field(v[CDR_SWEEP_LIMIT], 0, 23),
+            "lock_window": field(v[LOCK_CTRL], 0, 5),
+            "lock_count": field(v[LOCK_CTRL], 8, 8),
+            "loss_count": field(v[LOCK_CTRL], 16, 8),
+            "lock_min_words": field(v[LOCK_MIN_WORDS], 0, 16),
+            "lock_pd_thr": field(v[LOCK_PD_THR], 0, 24),
+            "lock_freq_thr": field(v[LOCK_FREQ_THR], 0, 24),
+            "lock_e_thr": field(v[LOCK_E_THR], 0, 7),
+            "lock_e_max": field(v[LOCK_E_MAX], 0, 24),
+            "precode_enable": field(v[OUT_CTRL], 0, 1),
+            "prbs_gen_enable": field(v[OUT_CTRL], 1, 1),
+            "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
+            "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
+        }
+
+
+def build_value(mlse_en, mon_en=0):
+    return (int(mlse_en) | (int(mon_en) << 1) | ((MLSE_WARM & 0xFF) << 8)
+            | ((MLSE_LOOK & 0xFF) << 16))

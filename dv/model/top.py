@@ -1,0 +1,478 @@
+"""Cycle-accurate model of jw_rxdsp."""
+
+import numpy as np
+
+from . import regs as r
+from .cdr import CdrLoop, phase_detector
+from .dfe import dfe_word
+from .ffe import default_taps, ffe_word
+from .fixed import (MLSE_LAT, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC, STAGE_DFE, STAGE_IN,
+                    STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
+from .front import Agc, correct, full_scale, subtract_baseline, baseline_update
+from .mlse import mlse_word
+from .output import PrbsChecker, PrbsGenerator, bits_to_int, gray_bits
+from .tables import ThrBank, make_tables
+
+COUNT_MASK = (1 << 32) - 1
+DEFAULT_REF = make_tables(ThrBank()).ref
+
+# Stages at which each step is evaluated: the value computed at the end of cycle t_m + k is
+# held by the stage register k + 1.
+FFE_CYCLE = STAGE_X + 1
+AGC_CYCLE = STAGE_X + 2
+BL_CYCLE = STAGE_DFE + 2
+CDR_FILTER_CYCLE = STAGE_DFE + 3
+
+# The phase accumulator takes the increment of word m at the end of t_m + 14.
+assert STAGE_PI == CDR_FILTER_CYCLE + 2
+
+# Cycles from a unit's event (its register update at the end of cycle X) to the sticky
+# status bit, which reads set from X + 1 + EVENT_DELAY. The irq pin follows one cycle later.
+EVENT_DELAY = 1
+
+
+class Word:
+    """One word and everything computed from it along the pipeline."""
+
+    __slots__ = ("samples", "valid", "sat", "tap_mark", "thr_mark", "xc", "x", "x_valid",
+                 "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum", "ntr",
+                 "ne", "mlse_ref", "det", "det_valid", "bits", "out_data")
+
+    def __init__(self, n_lanes):
+        zeros = np.zeros(n_lanes, dtype=np.int64)
+        self.samples = zeros
+        self.valid = False
+        self.sat = False
+        self.tap_mark = False
+        self.thr_mark = False
+        self.xc = zeros
+        self.x = zeros
+        self.x_valid = False
+        self.y = zeros
+        self.y_valid = False
+        self.y_clip = zeros.astype(bool)
+        self.d = zeros
+        self.e = zeros
+        self.e_clip = zeros.astype(bool)
+        self.d_prev = 0
+        self.p_sum = 0
+        self.ntr = 0
+        self.ne = 0
+        self.mlse_ref = DEFAULT_REF
+        self.det = zeros
+        self.det_valid = False
+        self.bits = np.zeros(2 * n_lanes, dtype=np.int64)
+        self.out_data = 0
+
+
+class TopModel:
+    """Cycle-accurate model: step() takes one cycle of input pins.
+
+    Where the specification leaves a cycle open, the model takes these choices. A counter
+    adds a word when the stage register that holds the word loads (ADC count with S2, FFE
+    count with S7, error count with S10, PRBS counts with the first output stage). A unit
+    event sets IRQ_STATUS EVENT_DELAY cycles after the unit's own register update, and the
+    irq pin follows IRQ_STATUS one cycle later. Data registers reset to zero. at_limit is
+    false, and the lock window holds, while cdr_enable is clear. The release load after
+    rst_n is in flight like a swap of both banks.
+    """
+
+    def __init__(self, n_lanes=144, mlse_en=True):
+        assert n_lanes % 16 == 0
+        self.n_lanes = n_lanes
+        self.mlse_en = bool(mlse_en)
+        self.det_stage = STAGE_DFE + (MLSE_LAT if self.mlse_en else 0)
+        self.out_lat = OUT_LAT_MLSE if self.mlse_en else OUT_LAT_DFE
+        self.out_stage = self.det_stage + 2
+        self.depth = max(self.out_stage, CDR_FILTER_CYCLE + 1)
+        self.cycle = 0
+        self.sync_dp = [0, 0]
+        self.sync_apb = [0, 0]
+        self.sync_por = [0, 0]
+        self.regs = r.RegisterFile()
+        self.cdr = CdrLoop()
+        self.reset_datapath()
+        self.events_pending = []
+        self.irq_pin = 0
+        self.dp_was_reset = True
+
+    # reset values
+    def reset_datapath(self):
+        n = self.n_lanes
+        self.pipe = [Word(n) for _ in range(self.depth + 1)]
+        self.offset = np.zeros(n, dtype=np.int64)
+        self.gain = np.full(n, 256, dtype=np.int64)
+        self.skew = np.zeros(n, dtype=np.int64)
+        self.stage_taps = list(default_taps())
+        self.stage_thr = ThrBank()
+        self.in_flight = [0, 0]
+        self.taps = default_taps()
+        self.tap_epoch = 0
+        default_tables = make_tables(ThrBank())
+        self.thr_active = ThrBank()
+        self.dfe_tables = default_tables
+        self.cdr_tables = default_tables
+        self.mlse_tables = default_tables
+        self.dfe_carry = 0
+        self.cdr_e_last = 0
+        self.out_carry = 0
+        self.bl_acc = 0
+        self.agc = Agc()
+        phase = self.cdr.phase
+        self.cdr = CdrLoop()
+        self.cdr.phase = phase
+        self.prbs_gen = PrbsGenerator()
+        self.prbs_chk = PrbsChecker()
+        self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+
+    # queries
+    def swap_in_flight(self, bank):
+        """True while a swap of bank (0 taps, 1 thresholds) is in flight in this cycle.
+
+        Call it before step() of the cycle, as for read_reg().
+        """
+        return self.in_flight[bank] > 0
+
+    def in_reset(self):
+        return self.sync_dp[1] == 0, self.sync_apb[1] == 0
+
+    def status_word(self):
+        cdr = self.cdr
+        return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(cdr.at_limit) << 2)
+                | (int(self.prbs_chk.sync) << 3))
+
+    def read_reg(self, addr):
+        """What an APB read of addr completing in this cycle returns (0 for an errored access).
+
+        Call it before step() of that cycle.
+        """
+        addr &= 0x3FFC
+        reg = self.regs
+        kind = reg.kind(addr, self.n_lanes)
+        if kind is None:
+            return 0
+        if kind == "rw":
+            return reg.values[addr]
+        if kind == "lane":
+            base, lane = r.lane_address(addr, self.n_lanes)
+            name, width, signed = r.LANE_FIELD[base]
+            value = int(getattr(self, name)[lane])
+            return value & 0xFFFFFFFF if signed else value
+        if addr == r.ID:
+            return r.ID_VALUE
+        if addr == r.BUILD:
+            return r.build_value(self.mlse_en)
+        if addr == r.LANES:
+            return self.n_lanes
+        if addr == r.IRQ_STATUS:
+            return reg.irq_status
+        if addr == r.STATUS:
+            return self.status_word()
+        if addr == r.SWAP:
+            return int(self.swap_in_flight(0)) | (int(self.swap_in_flight(1)) << 1)
+        if addr == r.AGC_CODE:
+            return self.agc.code
+        if addr == r.BL_VALUE:
+            return self.bl_acc & 0xFFFFFFFF
+        if addr in self.counters:
+            return self.counters[addr]
+        if addr == r.PRBS_ERR_CNT:
+            return self.prbs_chk.err_count
+        if addr == r.PRBS_LOS_CNT:
+            return self.prbs_chk.los_count
+        if addr == r.CDR_FREQ:
+            return self.cdr.freq & 0xFFFFFFFF
+        if addr == r.CDR_PHASE:
+            return self.cdr.phase
+        if r.TAP_ACTIVE <= addr < r.TAP_ACTIVE + 4 * N_TAPS:
+            return int(self.taps[(addr - r.TAP_ACTIVE) >> 2]) & 0xFFFFFFFF
+        if r.THR_ACTIVE <= addr < r.THR_ACTIVE + 0x28:
+            bank = self.thr_active
+            index = (addr - r.THR_ACTIVE) >> 2
+            values = list(bank.level) + list(bank.toff) + [bank.alpha, bank.tau, bank.manual]
+            return int(values[index]) & 0xFFFFFFFF
+        return 0
+
+    def outputs(self):
+        out = self.pipe[self.out_stage]
+        return {
+            "out_valid": int(out.det_valid),
+            "out_data": int(out.out_data),
+            "pi_code": self.cdr.phase >> PH_FRAC,
+            "afe_gain_code": self.agc.code,
+            "cdr_lock": int(self.cdr.lock),
+            "irq": int(self.irq_pin),
+            "adc_skew_est": [int(v) for v in self.skew],
+        }
+
+    # one cycle
+    def step(self, rst_n, presetn, adc_valid, adc_data, apb_write=None):
+        """Return the outputs during this cycle, then advance to the end of it."""
+        por = not rst_n and not presetn
+        if por:
+            self.sync_dp = [0, 0]
+            self.sync_apb = [0, 0]
+            self.sync_por = [0, 0]
+            self.regs.reset()
+            self.cdr.phase = 0
+            self.reset_datapath()
+            self.events_pending = []
+            self.irq_pin = 0
+        dp_reset_now, apb_reset_now = self.in_reset()
+        outputs = self.outputs()
+
+        # synchronizers
+        next_dp = [0, 0] if por else [int(bool(rst_n)), self.sync_dp[0]]
+        next_apb = [0, 0] if por else [int(bool(presetn)), self.sync_apb[0]]
+        next_por = [0, 0] if por else [1, self.sync_por[0]]
+        dp_reset = dp_reset_now or next_dp[1] == 0
+        apb_reset = apb_reset_now or next_apb[1] == 0
+        por_reset = self.sync_por[1] == 0 or next_por[1] == 0
+        release = not dp_reset_now and self.dp_was_reset
+
+        # decode the APB write
+        cfg = self.regs.cfg()
+        swap_request = [False, False]
+        write = None
+        if apb_write is not None:
+            assert not apb_reset_now, "APB write completed while presetn is in reset"
+            addr, data, strb = apb_write
+            addr &= 0x3FFC
+            if not self.regs.error(addr, True, self.n_lanes):
+                write = (addr, int(data) & 0xFFFFFFFF, int(strb) & 0xF)
+                if addr == r.SWAP:
+                    bits = int(data) & r.strobe_mask(strb)
+                    for bank in range(2):
+                        if (bits >> bank) & 1:
+                            assert not self.swap_in_flight(bank), \
+                                f"swap of bank {bank} completed while in flight"
+                            swap_request[bank] = True
+
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
+        if dp_reset:
+            phase = self.cdr.phase
+            self.reset_datapath()
+            self.cdr.phase = 0 if por_reset else phase
+            self.dp_was_reset = dp_reset_now
+        else:
+            events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release)
+            if write is not None:
+                self.datapath_write(write)
+            self.dp_was_reset = False
+            if por_reset:
+                self.cdr.phase = 0
+
+        # register block
+        if apb_reset:
+            self.regs.reset()
+            self.events_pending = []
+            self.irq_pin = 0
+        else:
+            self.register_cycle(write, swap_request, events)
+
+        self.sync_dp = next_dp
+        self.sync_apb = next_apb
+        self.sync_por = next_por
+        self.cycle += 1
+        return outputs
+
+    def register_cycle(self, write, swap_request, events):
+        reg = self.regs
+
+        # sticky status after the event delay
+        self.events_pending.append(events)
+        arrived = {}
+        if len(self.events_pending) > EVENT_DELAY:
+            arrived = self.events_pending.pop(0)
+        set_bits = 0
+        if arrived.get("lock_lost"):
+            set_bits |= 1 << r.IRQ_LOCK_LOST
+        if arrived.get("at_limit"):
+            set_bits |= 1 << r.IRQ_FREQ_LIMIT
+        if arrived.get("prbs_los"):
+            set_bits |= 1 << r.IRQ_PRBS_LOS
+        self.irq_pin = int((reg.irq_status & reg.values[r.IRQ_ENABLE]) != 0)
+
+        # write effects
+        status = reg.irq_status
+        if write is not None:
+            addr, data, strb = write
+            kind = reg.kind(addr, self.n_lanes)
+            if kind == "rw":
+                reg.write_rw(addr, data, strb)
+            elif kind == "w1c":
+                status &= ~(data & r.strobe_mask(strb) & 0x7)
+            if addr == r.SWAP:
+                if swap_request[0]:
+                    reg.committed_taps = reg.shadow_taps()
+                if swap_request[1]:
+                    reg.committed_thr = reg.shadow_thr()
+        reg.irq_status = status | set_bits
+
+    def datapath_cycle(self, cfg, adc_valid, adc_data, swap_request, release):
+        """Advance the data path by one cycle; returns the events for the status register."""
+        n = self.n_lanes
+        pipe = self.pipe
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
+        staged_tables = make_tables(self.stage_thr)
+        baseline_now = self.bl_acc
+
+        # output second stage (Sdet + 2)
+        first = pipe[self.det_stage + 1]
+        if cfg["prbs_gen_enable"]:
+            first.out_data = bits_to_int(self.prbs_gen.peek(2 * n))
+        else:
+            first.out_data = bits_to_int(first.bits)
+        if first.det_valid:
+            self.prbs_gen.advance(2 * n)
+        events["prbs_los"] = self.prbs_chk.word(first.bits, first.det_valid,
+                                                cfg["prbs_chk_enable"], cfg["prbs_los_thr"])
+
+        # output first stage (Sdet + 1)
+        detected = pipe[self.det_stage]
+        if self.mlse_en:
+            det, det_valid = detected.det, detected.det_valid
+        else:
+            det, det_valid = detected.d, detected.y_valid
+        detected.det, detected.det_valid = det, det_valid
+        detected.bits, self.out_carry = gray_bits(det, self.out_carry, cfg["precode_enable"])
+
+        # MLSE decides word m one cycle after it leaves the DFE (t_m + 11)
+        if self.mlse_en:
+            word = pipe[STAGE_DFE + 1]
+            word.det = mlse_word(pipe[STAGE_DFE + 2].y, word.y, pipe[STAGE_DFE].y, word.mlse_ref)
+            word.det_valid = pipe[STAGE_DFE + 2].y_valid and word.y_valid and \
+                pipe[STAGE_DFE].y_valid
+
+        # phase accumulator (t_m + 14) then loop filter (t_m + 13)
+        self.cdr.advance_phase(self.cdr.inc)
+        word = pipe[CDR_FILTER_CYCLE]
+        loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.y_valid, cfg)
+        events["at_limit"] = loop_events["at_limit"]
+        events["lock_lost"] = loop_events["lock_lost"]
+
+        # baseline loop (t_m + 12)
+        word = pipe[BL_CYCLE]
+        considered = word.y_valid and cfg["bl_enable"] and not cfg["bl_freeze"] and \
+            not (cfg["bl_hold_sat"] and word.sat)
+        self.bl_acc = baseline_update(self.bl_acc, int(word.e.sum()), cfg["bl_enable"],
+                                      considered, cfg["bl_shift"])
+
+        # detector input at S10: CDR and MLSE tables, phase detector
+        word = pipe[STAGE_DFE]
+        if word.thr_mark:
+            self.cdr_tables = staged_tables
+            self.mlse_tables = staged_tables
+        word.mlse_ref = self.mlse_tables.ref
+        word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
+                                                       self.cdr_e_last, self.cdr_tables,
+                                                       cfg["lock_e_thr"])
+        self.cdr_e_last = int(word.e[-1])
+
+        # error saturation counter, visible with the S10 word
+        word = pipe[STAGE_DFE - 1]
+        if word.y_valid:
+            self.counters[r.ERR_SAT_CNT] = (self.counters[r.ERR_SAT_CNT]
+                                            + int(word.e_clip.sum())) & COUNT_MASK
+
+        # DFE on the S7 word
+        word = pipe[STAGE_Y]
+        if word.thr_mark:
+            self.dfe_tables = staged_tables
+            self.thr_active = self.stage_thr.copy()
+        word.d_prev = self.dfe_carry
+        word.d, word.e, word.e_clip, self.dfe_carry = dfe_word(word.y, self.dfe_tables,
+                                                               self.dfe_carry)
+
+        # FFE saturation counter, visible with the S7 word
+        word = pipe[STAGE_Y - 1]
+        if word.y_valid:
+            self.counters[r.FFE_SAT_CNT] = (self.counters[r.FFE_SAT_CNT]
+                                            + int(word.y_clip.sum())) & COUNT_MASK
+
+        # AGC (t_m + 5)
+        word = pipe[AGC_CYCLE]
+        considered = word.x_valid and cfg["agc_enable"] and not cfg["agc_freeze"] and \
+            not (cfg["agc_hold_sat"] and word.sat)
+        self.agc.update(int(np.abs(word.x).sum()), cfg["agc_enable"], considered,
+                        cfg["agc_window"], cfg["agc_target"], cfg["agc_tolerance"],
+                        cfg["agc_step"], n)
+
+        # FFE: y of word m in cycle t_m + 4 with the taps of that cycle
+        word = pipe[FFE_CYCLE]
+        before = [pipe[FFE_CYCLE + 2].x, pipe[FFE_CYCLE + 1].x]
+        word.y, word.y_clip = ffe_word(before, word.x, pipe[FFE_CYCLE - 1].x, self.taps)
+        word.y_valid = pipe[FFE_CYCLE + 1].x_valid and word.x_valid and \
+            pipe[FFE_CYCLE - 1].x_valid
+
+        # FFE tap load on the marked S3 word
+        word = pipe[STAGE_X]
+        if word.tap_mark:
+            self.taps = np.array(self.stage_taps, dtype=np.int64)
+            self.tap_epoch ^= 1
+
+        # baseline subtract (S3)
+        word = pipe[STAGE_XC]
+        word.x = subtract_baseline(word.xc, baseline_now, cfg["bl_enable"])
+        word.x_valid = word.valid
+
+        # offset and gain (S2)
+        word = pipe[STAGE_IN]
+        word.xc = correct(word.samples, self.offset, self.gain)
+        fs = full_scale(word.samples)
+        word.sat = bool(fs.any())
+        if word.valid:
+            self.counters[r.ADC_SAT_CNT] = (self.counters[r.ADC_SAT_CNT]
+                                            + int(fs.sum())) & COUNT_MASK
+
+        # swap requests and the release load
+        marks = [False, False]
+        if swap_request[0]:
+            self.stage_taps = self.regs.shadow_taps()
+        elif release:
+            self.stage_taps = list(self.regs.committed_taps)
+        if swap_request[1]:
+            self.stage_thr = self.regs.shadow_thr()
+        elif release:
+            self.stage_thr = self.regs.committed_thr.copy()
+        for bank in range(2):
+            if swap_request[bank] or release:
+                marks[bank] = True
+        self.in_flight = [max(count - 1, 0) for count in self.in_flight]
+        for bank in range(2):
+            if marks[bank]:
+                self.in_flight[bank] = self.out_lat
+
+        # input register (S1)
+        new = Word(n)
+        if adc_valid:
+            new.samples = np.asarray(adc_data, dtype=np.int64).copy()
+        else:
+            new.samples = pipe[STAGE_IN].samples
+        new.valid = bool(adc_valid)
+        new.tap_mark, new.thr_mark = marks
+
+        # shift the pipeline
+        self.pipe = [None, new] + pipe[1:self.depth]
+        return events
+
+    def datapath_write(self, write):
+        """Data-path side of an APB write, applied after this cycle's update."""
+        addr, data, strb = write
+        kind = self.regs.kind(addr, self.n_lanes)
+        if kind == "lane":
+            base, lane = r.lane_address(addr, self.n_lanes)
+            name, width, signed = r.LANE_FIELD[base]
+            array = getattr(self, name)
+            keep = r.strobe_mask(strb) & ((1 << width) - 1)
+            raw = (int(array[lane]) & ((1 << width) - 1) & ~keep) | (data & keep)
+            array[lane] = wrap_signed(raw, width) if signed else raw
+        elif kind == "agc" and strb & 1:
+            self.agc.code = data & 0x3F
+        elif kind == "cnt":
+            if addr in self.counters:
+                self.counters[addr] = 0
+            elif addr == r.PRBS_ERR_CNT:
+                self.prbs_chk.err_count = 0
+            elif addr == r.PRBS_LOS_CNT:
+                self.prbs_chk.los_count = 0
