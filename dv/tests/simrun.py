@@ -6,8 +6,9 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
-BUILD = ROOT / "build"
+# A mutant run points JW_RTL_DIR at a modified copy of rtl/ and JW_BUILD_DIR at its own build folder
+RTL = Path(os.environ.get("JW_RTL_DIR", ROOT / "rtl"))
+BUILD = Path(os.environ.get("JW_BUILD_DIR", ROOT / "build"))
 
 
 def read_filelist(name):

@@ -1,0 +1,95 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by working concrete
+cases through it. The table keeps every finding that held, its severity, the
+change made, and the test or run that covers it. A finding whose covering test
+does not exist yet or does not pass says so in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1. ``rst_n`` during a swap leaves the in-flight state set, so a later
+       swap waits for ever; ``presetn`` during a swap leaves later consumers
+       with default shadows
+     - high
+     - staging copy in the data-path domain, reset only by ``rst_n``; the
+       mark travels with every word; ``rst_n`` clears the in-flight state
+     - TBD
+   * - R2. A gap in ``adc_valid`` freezes the CDR phase while the transmitter
+       drifts
+     - high
+     - an invalid word is a held word: the phase advances at ``freq``
+     - TBD
+   * - R3. Release of ``rst_n`` drops the software starting point
+     - medium
+     - the active banks load from the committed banks on release
+     - TBD
+   * - R4. An adaptive update in flight undoes a swap
+     - high
+     - per-bank epoch toggled by the mark; stale updates are dropped
+     - TBD
+   * - R5. The lock detector reports lock with no information
+     - high
+     - windows count informative words only and need a minimum of them;
+       lock is blocked at the integrator limit and needs few large errors
+     - TBD
+   * - R6. The CDR cannot pull in 200 ppm through its loop delay
+     - high
+     - frequency sweep while not captured, stopped by the capture test
+     - TBD
+   * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
+     - high
+     - ``c[3]`` held at a programmed value while the CDR loop is closed
+     - not built (adaptation)
+   * - R8. The baseline loop and the level estimator trade the DC offset
+     - medium
+     - the level mean is held at a programmed value
+     - not built (level adaptation)
+   * - R9. Exported skew estimates carry the CDR phase
+     - medium
+     - the skew estimator removes the mean across lanes
+     - not built (estimators)
+   * - R10. The MLSE is about a million cells and one window does not lay out
+     - high
+     - branch metrics per window from carried ``y``, modulo path metrics,
+       narrow widths, synthesis per distinct module, layout at reduced size
+     - TBD
+   * - R11. Two trellis steps per stage do not close at 2.71 ns
+     - medium
+     - one trellis step per stage with six parallel comparisons
+     - TBD
+   * - R12. The smallest passing window lengths make the disagreement test a
+       coin toss
+     - medium
+     - W and T chosen for 5 or fewer expected disagreements in two million
+       symbols at the largest alpha, on three seeds
+     - TBD
+   * - Asserting one reset alone asynchronously can corrupt the half of the
+       block that keeps running
+     - high
+     - a reset acting alone asserts and releases through the synchronizer;
+       only both resets together assert at once
+     - TBD
+   * - A data-path reset makes the interpolator code jump, and the
+       interpolator supplies the clock
+     - high
+     - the phase accumulator is cleared only by both resets together
+     - TBD
+   * - From a cold start the sweep passes the right frequency before lock
+       can be declared, because unequalized ISI blocks the lock test
+     - high
+     - capture is judged from the detector alone and stops the sweep; the
+       error count takes part only in ``cdr_lock``; adaptation waits for
+       capture
+     - TBD
+   * - A data-path reset activates a half-written shadow bank
+     - high
+     - a committed copy of each bank, written by a swap request and reset
+       only by ``presetn``, is loaded on release of ``rst_n``
+     - TBD

@@ -1,0 +1,56 @@
+# Jaworzno-RXDSP
+
+Jaworzno-RXDSP is a PAM4 receive DSP for one 106.25 Gb/s lane (53.125 GBd). It
+takes 144 six-bit ADC samples per cycle of one 368.9 MHz clock and returns 288
+Gray-decoded bits per cycle, with no bubbles. It is written in SystemVerilog
+for the ASAP7 PDK.
+
+```
+            +-----------+   +---------+   +-------+   +-------+   +--------+   +--------+
+adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->| Output |--> out_data
+ (144x6b)   | offset,   |   | baseline|   |24 taps|   | 1-tap |   |windowed|   | Gray,  |    (288b)
+            | gain      |   |         |   |       |   | spec. |   |4-state |   | PRBS31 |
+            +-----------+   +---------+   +-------+   +---+---+   +--------+   +--------+
+                  ^  afe_gain_code <--+        ^ taps     |  d, e
+                  |                   |        |          v
+            +-----+-------------------+--------+---+  +-------+
+   APB4 <-->| registers, shadow banks and swaps    |  |  CDR  |--> pi_code, cdr_lock
+            +--------------------------------------+  +-------+
+```
+
+## Features
+
+| Unit | Module | State |
+| --- | --- | --- |
+| ADC front: per-lane offset and gain, full-scale detection | `jw_adc_front` | built |
+| AGC and baseline loop | `jw_agc_baseline` | built |
+| 24-tap FFE, 144 outputs per cycle | `jw_ffe` | built |
+| Level tables from the threshold bank | `jw_level_est` | built (manual part) |
+| Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
+| Mueller-Muller CDR with sweep, capture and lock detection | `jw_cdr` | built |
+| Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
+| Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
+| APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
+| FFE and level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
+
+The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
+register offsets for software are in `include/jw_rxdsp_regs.h`.
+
+## Running the tests
+
+The machine image provides Verilator 5.052, slang, Yosys with `read_slang`,
+and Python 3.11. The Python packages are listed in `dv/requirements.txt`.
+
+```
+pip install -r dv/requirements.txt
+make lint     # Verilator -Wall and slang on MLSE_EN = 0 and 1
+make elab     # Yosys elaboration, no latches, loops or bad drivers
+make test     # cocotb tests on Verilator
+```
+
+`.ci/run` does all three in a fresh virtual environment.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
