@@ -163,8 +163,13 @@ cycle like a read. A per-lane write with neither strobe changes nothing.
 
 Shadow registers read back zero-extended. ``THR_ACTIVE`` sign-extends the
 levels, the threshold offsets and ``tau``, and zero-extends ``alpha`` and the
-mode bit. ``irq`` rises in the cycle after the event and is the OR of the
-enabled sticky bits.
+mode bit. An event sets its ``IRQ_STATUS`` bit at the end of the cycle in which it
+happens. ``irq`` is a flop loaded with the OR of the enabled sticky bits, so it
+rises in the cycle after the event. Every 32-bit counter stops at 2^32-1. A
+``GAIN`` write with one strobe keeps the other byte as it was in its first
+access cycle. "While ``rst_n`` is asserted" refers to the internal
+synchronized reset, so an APB write to data-path state (lane values,
+``AGC_CODE``, a counter clear) during it is lost.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -379,6 +384,9 @@ writes.
      - RW
      - 7:0 programmed level mean (0)
 
+The CDR defaults suit 144 lanes on the testbench channel: the detector gain
+grows with the lane count, so a reduced build needs a larger ``ki_shift``.
+
 .. list-table:: CDR
    :header-rows: 1
 
@@ -389,11 +397,11 @@ writes.
    * - 0x400
      - ``CDR_CTRL``
      - RW
-     - 0 cdr_enable (0), 1 cdr_acq_enable (0)
+     - 0 cdr_enable (0), 1 cdr_acq_enable (0), 2 cdr_hold_sat (1)
    * - 0x404
      - ``CDR_GAIN``
      - RW
-     - 4:0 kp_shift (2), 12:8 ki_shift (10)
+     - 4:0 kp_shift (0), 12:8 ki_shift (6)
    * - 0x408
      - ``CDR_TR_MIN``
      - RW
@@ -405,7 +413,7 @@ writes.
    * - 0x410
      - ``CDR_SWEEP_STEP``
      - RW
-     - 15:0 sweep_step (40)
+     - 15:0 sweep_step (72)
    * - 0x414
      - ``CDR_SWEEP_LIMIT``
      - RW
@@ -413,7 +421,7 @@ writes.
    * - 0x418
      - ``LOCK_CTRL``
      - RW
-     - 4:0 lock_window (8), 15:8 lock_count (4), 23:16 loss_count (4)
+     - 4:0 lock_window (7), 15:8 lock_count (3), 23:16 loss_count (4)
    * - 0x41C
      - ``LOCK_MIN_WORDS``
      - RW
@@ -421,7 +429,7 @@ writes.
    * - 0x420
      - ``LOCK_PD_THR``
      - RW
-     - 23:0 (4096)
+     - 23:0 (5800)
    * - 0x424
      - ``LOCK_FREQ_THR``
      - RW
@@ -429,11 +437,11 @@ writes.
    * - 0x428
      - ``LOCK_E_THR``
      - RW
-     - 6:0 lock_e_thr (24)
+     - 6:0 lock_e_thr (12)
    * - 0x42C
      - ``LOCK_E_MAX``
      - RW
-     - 23:0 lock_e_max (256)
+     - 23:0 lock_e_max (2048)
    * - 0x430
      - ``CDR_FREQ``
      - RO

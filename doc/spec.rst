@@ -327,8 +327,10 @@ of word ``m`` are available in cycle ``t_m + 13``.
 Loop filter
 ~~~~~~~~~~~
 
-The word is informative (``ok``) when it is valid, ``cdr_enable`` is set and
-``NTR >= cdr_tr_min``. With ``pd = ok ? P : 0``, at the end of cycle
+The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
+``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and its ``sat`` flag are
+set (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A saturated word is then
+a held word, so an ADC saturation burst leaves the loop where it was. With ``pd = ok ? P : 0``, at the end of cycle
 ``t_m + 13``:
 
 .. code-block:: text
@@ -393,9 +395,11 @@ run counter:
 A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
 the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
 which ``cdr_lock`` clears. ``NE`` uses ``lock_e_thr`` as it is in cycle
-``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. While
-``cdr_enable`` is clear, ``captured``, ``cdr_lock``, both run counters, the
-window totals, ``lim`` and ``f_start`` are 0, and no status bit is set. Capture uses the detector alone, so the sweep stops
+``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. A cycle
+with ``cdr_enable`` clear writes 0 to every loop and lock register
+(``captured``, ``cdr_lock``, both run counters, the window totals, ``lim`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
+from the last enabled judging cycle still sets the status bit. Capture uses the detector alone, so the sweep stops
 as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
 The error count takes part only in ``cdr_lock``. The FFE and level adaptation
 will be held while ``captured`` is clear, so that the taps never adapt on

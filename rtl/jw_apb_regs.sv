@@ -160,18 +160,18 @@ module jw_apb_regs
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_ADAPT_ANCHOR:    return '{offset: 'h30C, mask: 'h01FF_01FF, reset: 'h0000_0080};
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
-      RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0003, reset: 'h0000_0000};
-      RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0A02};
+      RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0004};
+      RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0600};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
       RW_CDR_FREQ_LIMIT:  return '{offset: 'h40C, mask: 'h007F_FFFF, reset: 'h0004_0000};
-      RW_CDR_SWEEP_STEP:  return '{offset: 'h410, mask: 'h0000_FFFF, reset: 'h0000_0028};
+      RW_CDR_SWEEP_STEP:  return '{offset: 'h410, mask: 'h0000_FFFF, reset: 'h0000_0048};
       RW_CDR_SWEEP_LIMIT: return '{offset: 'h414, mask: 'h007F_FFFF, reset: 'h0003_D000};
-      RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h00FF_FF1F, reset: 'h0004_0408};
+      RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h00FF_FF1F, reset: 'h0004_0307};
       RW_LOCK_MIN_WORDS:  return '{offset: 'h41C, mask: 'h0000_FFFF, reset: 'h0000_0040};
-      RW_LOCK_PD_THR:     return '{offset: 'h420, mask: 'h00FF_FFFF, reset: 'h0000_1000};
+      RW_LOCK_PD_THR:     return '{offset: 'h420, mask: 'h00FF_FFFF, reset: 'h0000_16A8};
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
-      RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_0018};
-      RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0100};
+      RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
+      RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0800};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};
       default:            return '0;
@@ -206,7 +206,8 @@ module jw_apb_regs
   } bl_ctrl_t;
 
   typedef struct packed {
-    logic [29:0] unused_31_2;
+    logic [28:0] unused_31_3;
+    logic        hold_sat;
     logic        acq_enable;
     logic        enable;
   } cdr_ctrl_t;
@@ -659,6 +660,7 @@ module jw_apb_regs
     cfg.bl_shift = bl_ctrl.shift;
     cfg.cdr_enable = cdr_ctrl.enable;
     cfg.cdr_acq_enable = cdr_ctrl.acq_enable;
+    cfg.cdr_hold_sat = cdr_ctrl.hold_sat;
     cfg.cdr_kp_shift = cdr_gain.kp_shift;
     cfg.cdr_ki_shift = cdr_gain.ki_shift;
     cfg.cdr_tr_min = rw_q[RW_CDR_TR_MIN][$bits(cfg.cdr_tr_min)-1:0];

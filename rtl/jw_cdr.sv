@@ -33,6 +33,14 @@ module jw_cdr
     $error("N_LANES must be a multiple of %0d", LANE_GROUP);
   end
 
+  // Treat a saturated word as held when software asks for it
+  jw_flags_t detector_flags_s10;
+
+  always_comb begin
+    detector_flags_s10 = flags_i;
+    detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && flags_i.sat);
+  end
+
   // Detect the phase error, S10 to S13
   logic signed [        PD_W-1:0] detector_loop_pd_s13;
   logic        [        PD_W-2:0] detector_lock_pd_abs_s13;
@@ -49,7 +57,7 @@ module jw_cdr
       .d_i        (d_i),
       .e_i        (e_i),
       .d_prev_i   (d_prev_i),
-      .flags_i    (flags_i),
+      .flags_i    (detector_flags_s10),
       .tables_i   (tables_i),
       .pd_sum_o   (detector_loop_pd_s13),
       .pd_abs_o   (detector_lock_pd_abs_s13),

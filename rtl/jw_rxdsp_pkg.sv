@@ -129,6 +129,7 @@ package jw_rxdsp_pkg;
     logic [3:0] bl_shift;
     logic cdr_enable;
     logic cdr_acq_enable;
+    logic cdr_hold_sat;
     logic [4:0] cdr_kp_shift;
     logic [4:0] cdr_ki_shift;
     logic [7:0] cdr_tr_min;

@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -140,49 +141,53 @@ def apply_mutant(row, rtl_copy):
     return True
 
 
+def run_one(row):
+    """Run one mutant; return its outcome: killed, survived, unbuilt or gone."""
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    if not apply_mutant(row, work / "rtl"):
+        print(f"mutant {row['id']}: line gone ({row['file']})", flush=True)
+        return "gone"
+    env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
+    print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
+          flush=True)
+    result = subprocess.run(
+        [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+        cwd=ROOT,
+        env=env,
+        capture_output=True,
+        text=True,
+    )
+    log = work / "pytest.log"
+    log.write_text(result.stdout + result.stderr)
+    if "Exiting due to" in result.stdout + result.stderr:
+        outcome = "unbuilt"
+    elif result.returncode != 0:
+        outcome = "killed"
+    else:
+        outcome = "survived"
+    print(f"mutant {row['id']}: {outcome}", flush=True)
+    return outcome
+
+
 def run(args):
     rows = read_table()
     joined = set(args.units.split(",")) if args.units else None
-    survivors = []
-    gone = []
-    unbuilt = []
-    killed = 0
-    for row in rows:
-        if joined is not None and row["unit"] not in joined:
-            continue
-        work = ROOT / "build" / "mutants" / row["id"]
-        if work.exists():
-            shutil.rmtree(work)
-        shutil.copytree(ROOT / "rtl", work / "rtl")
-        if not apply_mutant(row, work / "rtl"):
-            print(f"mutant {row['id']}: line gone ({row['file']})")
-            gone.append(row["id"])
-            continue
-        env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
-        print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}")
-        result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
-            cwd=ROOT,
-            env=env,
-            capture_output=True,
-            text=True,
-        )
-        log = work / "pytest.log"
-        log.write_text(result.stdout + result.stderr)
-        if "Exiting due to" in result.stdout + result.stderr:
-            print(f"mutant {row['id']}: does not build, not a kill (see {log})")
-            unbuilt.append(row["id"])
-        elif result.returncode != 0:
-            print(f"mutant {row['id']}: killed")
-            killed += 1
-        else:
-            print(f"mutant {row['id']}: SURVIVED")
-            survivors.append(row["id"])
+    selected = [row for row in rows if joined is None or row["unit"] in joined]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(run_one, selected))
+    tally = {name: [] for name in ("killed", "survived", "unbuilt", "gone")}
+    for row, outcome in zip(selected, outcomes):
+        tally[outcome].append(row["id"])
     print(
-        f"mutants: {killed} killed, {len(survivors)} survived, "
-        f"{len(unbuilt)} do not build, {len(gone)} lines gone"
+        f"mutants: {len(tally['killed'])} killed, {len(tally['survived'])} survived "
+        f"{tally['survived']}, {len(tally['unbuilt'])} do not build {tally['unbuilt']}, "
+        f"{len(tally['gone'])} lines gone {tally['gone']}"
     )
-    return 1 if survivors or gone or unbuilt else 0
+    failed = tally["survived"] + tally["unbuilt"] + tally["gone"]
+    return 1 if failed else 0
 
 
 def main():
@@ -196,6 +201,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -20,7 +20,13 @@ def phase_detector(d, e, d_prev, e_prev, tables, e_thr):
 
 
 class CdrLoop:
-    """Loop filter, phase accumulator and lock detector state."""
+    """Loop filter, phase accumulator and lock detector state.
+
+    The update of a cycle with cdr_enable clear writes 0 to every loop and lock register, so
+    they read 0 from the cycle after the first disabled cycle, and it raises no event.
+    lock_lost is a registered pulse, high in the cycle after the judging cycle in which
+    cdr_lock clears.
+    """
 
     def __init__(self):
         self.reset_loop()
@@ -31,6 +37,10 @@ class CdrLoop:
         self.direction = 0
         self.inc = 0
         self.at_limit = False
+        self.lock_lost = False
+        self.clear_lock()
+
+    def clear_lock(self):
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
@@ -46,38 +56,48 @@ class CdrLoop:
     def pi_code(self):
         return self.phase >> PH_FRAC
 
-    def filter(self, p_sum, ntr, ne_word, valid, cfg):
-        """Loop update at the end of the cycle of the word's P (t_m + 13).
-
-        Returns a dict of the events of this cycle: at_limit and lock_lost.
-        """
-        events = {"at_limit": False, "lock_lost": False}
+    def loop_step(self, p_sum, ntr, valid, cfg):
+        """Return ok, inc, f1, the new freq and direction, and at_limit of one update."""
         if not cfg["cdr_enable"]:
-            self.inc = 0
-            self.freq = 0
-            self.direction = 0
-            self.at_limit = False
-            return events
+            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False}
         ok = bool(valid) and ntr >= cfg["cdr_tr_min"]
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        self.inc = min(max((pd >> cfg["cdr_kp_shift"]) + self.freq, -step_max), step_max)
+        inc = min(max((pd >> cfg["cdr_kp_shift"]) + self.freq, -step_max), step_max)
         if cfg["cdr_acq_enable"] and not self.captured:
             sweep = -cfg["cdr_sweep_step"] if self.direction else cfg["cdr_sweep_step"]
         else:
             sweep = 0
         f1 = self.freq + (((pd >> cfg["cdr_ki_shift"]) + sweep) if ok else 0)
         limit = cfg["cdr_freq_limit"]
-        self.freq = min(max(f1, -limit), limit)
-        self.at_limit = f1 >= limit or f1 <= -limit
+        direction = self.direction
         if sweep != 0 and f1 >= cfg["cdr_sweep_limit"]:
-            self.direction = 1
+            direction = 1
         if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
-            self.direction = 0
+            direction = 0
+        return {"ok": ok, "inc": inc, "f1": f1, "freq": min(max(f1, -limit), limit),
+                "direction": direction, "at_limit": f1 >= limit or f1 <= -limit}
+
+    def filter(self, p_sum, ntr, ne_word, valid, cfg):
+        """Loop update at the end of the cycle of the word's P (t_m + 13).
+
+        Returns the events of this cycle: at_limit of this update, and lock_lost as the
+        registered pulse holds it during this cycle.
+        """
+        events = {"at_limit": False, "lock_lost": self.lock_lost}
+        update = self.loop_step(p_sum, ntr, valid, cfg)
+        self.inc = update["inc"]
+        self.freq = update["freq"]
+        self.direction = update["direction"]
+        self.at_limit = update["at_limit"]
+        self.lock_lost = False
+        if not cfg["cdr_enable"]:
+            self.clear_lock()
+            return events
         events["at_limit"] = self.at_limit
 
         # window counts
-        if ok:
+        if update["ok"]:
             self.nw += 1
             self.sabs = min(self.sabs + abs(p_sum), COUNT_MAX)
             self.ne = min(self.ne + ne_word, COUNT_MAX)
@@ -85,8 +105,8 @@ class CdrLoop:
 
         # judge the window in its last cycle
         window = cfg["lock_window"]
-        if self.window_count == (1 << window) - 1:
-            events["lock_lost"] = self.judge(cfg)
+        if self.window_count >= (1 << window) - 1:
+            self.lock_lost = self.judge(cfg)
             self.window_count = 0
             self.nw = 0
             self.sabs = 0

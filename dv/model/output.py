@@ -5,6 +5,7 @@ import numpy as np
 GRAY_BITS = np.array([[0, 0], [0, 1], [1, 1], [1, 0]], dtype=np.int64)
 PRBS_LEN = 31
 PRBS_TAP = 28
+COUNT_MAX = (1 << 32) - 1
 
 
 def gray_bits(d, carry, precode):
@@ -61,27 +62,40 @@ def prbs_mismatches(history, bits):
 
 
 class PrbsChecker:
+    """Self-synchronizing checker, split into its compare cycle and its update cycle.
+
+    compare() runs with the first-stage word (Sdet + 1) and apply() with the same word two
+    cycles later (Sdet + 3), where the counters, the sync bit and the loss event change.
+    """
+
     def __init__(self):
-        self.history = None
+        self.history = [0] * PRBS_LEN
+        self.previous_ok = False
         self.sync = False
         self.err_count = 0
         self.los_count = 0
 
-    def word(self, bits, valid, enable, los_thr):
-        """Process one first-stage word; returns True on a loss of sync."""
+    def compare(self, bits, valid, enable, los_thr):
+        """Return the pending result (counted, errs, los_thr) of one word and load the history."""
+        counted = bool(valid and enable and self.previous_ok)
+        errs = prbs_mismatches(self.history, bits) if counted else 0
+        if valid:
+            self.history = list(np.asarray(bits)[-PRBS_LEN:])
+        self.previous_ok = bool(valid and enable)
+        return counted, errs, int(los_thr)
+
+    def apply(self, pending):
+        """Update counters and sync from a pending result; returns True on a loss of sync."""
+        counted, errs, los_thr = pending
+        if not counted:
+            return False
         lost = False
-        if not (valid and enable):
-            self.history = None
-            return lost
-        if self.history is not None:
-            errs = prbs_mismatches(self.history, bits)
-            self.err_count = (self.err_count + errs) & 0xFFFFFFFF
-            if errs > los_thr:
-                if self.sync:
-                    self.los_count = (self.los_count + 1) & 0xFFFFFFFF
-                    lost = True
-                self.sync = False
-            elif errs == 0:
-                self.sync = True
-        self.history = list(np.asarray(bits)[-PRBS_LEN:])
+        self.err_count = min(self.err_count + errs, COUNT_MAX)
+        if errs > los_thr:
+            if self.sync:
+                self.los_count = min(self.los_count + 1, COUNT_MAX)
+                lost = True
+            self.sync = False
+        elif errs == 0:
+            self.sync = True
         return lost

@@ -1,19 +1,21 @@
 """Cycle-accurate model of jw_rxdsp."""
 
+from collections import deque
+
 import numpy as np
 
 from . import regs as r
 from .cdr import CdrLoop, phase_detector
 from .dfe import dfe_word
-from .ffe import default_taps, ffe_word
-from .fixed import (MLSE_LAT, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC, STAGE_DFE, STAGE_IN,
-                    STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
+from .ffe import HISTORY, default_taps, ffe_word
+from .fixed import (MLSE_LAT, N_PRE, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC, STAGE_DFE,
+                    STAGE_IN, STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
 from .front import Agc, correct, full_scale, subtract_baseline, baseline_update
 from .mlse import mlse_word
 from .output import PrbsChecker, PrbsGenerator, bits_to_int, gray_bits
 from .tables import ThrBank, make_tables
 
-COUNT_MASK = (1 << 32) - 1
+COUNT_MAX = (1 << 32) - 1
 DEFAULT_REF = make_tables(ThrBank()).ref
 
 # Stages at which each step is evaluated: the value computed at the end of cycle t_m + k is
@@ -23,26 +25,38 @@ AGC_CYCLE = STAGE_X + 2
 BL_CYCLE = STAGE_DFE + 2
 CDR_FILTER_CYCLE = STAGE_DFE + 3
 
+# Counters add word m at the end of these cycles after t_m.
+ADC_COUNT_CYCLE = STAGE_X
+FFE_COUNT_CYCLE = STAGE_Y + 1
+ERR_COUNT_CYCLE = STAGE_DFE + 2
+
+# The PRBS checker compares in Sdet + 1 and updates its counters in Sdet + 3.
+PRBS_COMPARE = 1
+PRBS_UPDATE = 3
+
 # The phase accumulator takes the increment of word m at the end of t_m + 14.
 assert STAGE_PI == CDR_FILTER_CYCLE + 2
 
-# Cycles from a unit's event (its register update at the end of cycle X) to the sticky
-# status bit, which reads set from X + 1 + EVENT_DELAY. The irq pin follows one cycle later.
-EVENT_DELAY = 1
+
+def count_add(count, value):
+    """Add to a 32-bit counter that stops at its top value."""
+    return min(count + int(value), COUNT_MAX)
 
 
 class Word:
     """One word and everything computed from it along the pipeline."""
 
-    __slots__ = ("samples", "valid", "sat", "tap_mark", "thr_mark", "xc", "x", "x_valid",
-                 "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum", "ntr",
-                 "ne", "mlse_ref", "det", "det_valid", "bits", "out_data")
+    __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
+                 "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
+                 "ntr", "cdr_valid", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
+                 "out_data")
 
     def __init__(self, n_lanes):
         zeros = np.zeros(n_lanes, dtype=np.int64)
         self.samples = zeros
         self.valid = False
         self.sat = False
+        self.full_scale = 0
         self.tap_mark = False
         self.thr_mark = False
         self.xc = zeros
@@ -57,24 +71,30 @@ class Word:
         self.d_prev = 0
         self.p_sum = 0
         self.ntr = 0
+        self.cdr_valid = False
         self.ne = 0
         self.mlse_ref = DEFAULT_REF
         self.det = zeros
         self.det_valid = False
         self.bits = np.zeros(2 * n_lanes, dtype=np.int64)
+        self.prbs_pending = (False, 0, 0)
         self.out_data = 0
 
 
 class TopModel:
     """Cycle-accurate model: step() takes one cycle of input pins.
 
-    Where the specification leaves a cycle open, the model takes these choices. A counter
-    adds a word when the stage register that holds the word loads (ADC count with S2, FFE
-    count with S7, error count with S10, PRBS counts with the first output stage). A unit
-    event sets IRQ_STATUS EVENT_DELAY cycles after the unit's own register update, and the
-    irq pin follows IRQ_STATUS one cycle later. Data registers reset to zero. at_limit is
-    false, and the lock window holds, while cdr_enable is clear. The release load after
-    rst_n is in flight like a swap of both banks.
+    Where the specification leaves a cycle open, the model takes these choices. An event
+    sets its IRQ_STATUS bit at the end of the cycle in which the unit raises it, and the irq
+    pin is a flop loaded with the OR of the enabled sticky bits, so it rises in the cycle
+    after the event. FREQ_LIMIT is raised in the cycle of the loop update whose at_limit is
+    true, which is also the cycle in which STATUS bit 2 reads it. LOCK_LOST is raised in the
+    cycle after the judging cycle, and PRBS_LOS in Sdet + 3. The update of a cycle in which
+    cdr_enable is clear writes 0 to every CDR loop and lock register and raises no event, so
+    those registers read 0 from the cycle after. The counters stop at 2^32-1. A GAIN write
+    with one strobe keeps the other byte as the lane read it in the first access cycle, two
+    cycles before it completes. A write or event in the cycle at whose end the internal reset
+    of a domain asserts leaves nothing in that domain.
     """
 
     def __init__(self, n_lanes=144, mlse_en=True):
@@ -84,7 +104,10 @@ class TopModel:
         self.det_stage = STAGE_DFE + (MLSE_LAT if self.mlse_en else 0)
         self.out_lat = OUT_LAT_MLSE if self.mlse_en else OUT_LAT_DFE
         self.out_stage = self.det_stage + 2
-        self.depth = max(self.out_stage, CDR_FILTER_CYCLE + 1)
+        self.ffe_back = -(-HISTORY // n_lanes)
+        self.ffe_ahead = -(-N_PRE // n_lanes)
+        self.depth = max(self.det_stage + PRBS_UPDATE, CDR_FILTER_CYCLE + 1,
+                         FFE_CYCLE + self.ffe_back)
         self.cycle = 0
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
@@ -92,7 +115,7 @@ class TopModel:
         self.regs = r.RegisterFile()
         self.cdr = CdrLoop()
         self.reset_datapath()
-        self.events_pending = []
+        self.gain_history = deque(maxlen=3)
         self.irq_pin = 0
         self.dp_was_reset = True
 
@@ -136,9 +159,17 @@ class TopModel:
     def in_reset(self):
         return self.sync_dp[1] == 0, self.sync_apb[1] == 0
 
+    def at_limit_now(self):
+        """at_limit of the loop update of this cycle (STATUS bit 2)."""
+        if self.in_reset()[0]:
+            return False
+        word = self.pipe[CDR_FILTER_CYCLE]
+        update = self.cdr.loop_step(word.p_sum, word.ntr, word.cdr_valid, self.regs.cfg())
+        return update["at_limit"]
+
     def status_word(self):
         cdr = self.cdr
-        return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(cdr.at_limit) << 2)
+        return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(self.at_limit_now()) << 2)
                 | (int(self.prbs_chk.sync) << 3))
 
     def read_reg(self, addr):
@@ -207,7 +238,10 @@ class TopModel:
 
     # one cycle
     def step(self, rst_n, presetn, adc_valid, adc_data, apb_write=None):
-        """Return the outputs during this cycle, then advance to the end of it."""
+        """Return the outputs during this cycle, then advance to the end of it.
+
+        apb_write is (addr, data, strb) of a write whose access completes in this cycle.
+        """
         por = not rst_n and not presetn
         if por:
             self.sync_dp = [0, 0]
@@ -216,17 +250,17 @@ class TopModel:
             self.regs.reset()
             self.cdr.phase = 0
             self.reset_datapath()
-            self.events_pending = []
             self.irq_pin = 0
         dp_reset_now, apb_reset_now = self.in_reset()
         outputs = self.outputs()
+        self.gain_history.append(self.gain.copy())
 
         # synchronizers
         next_dp = [0, 0] if por else [int(bool(rst_n)), self.sync_dp[0]]
         next_apb = [0, 0] if por else [int(bool(presetn)), self.sync_apb[0]]
         next_por = [0, 0] if por else [1, self.sync_por[0]]
-        dp_reset = dp_reset_now or next_dp[1] == 0
-        apb_reset = apb_reset_now or next_apb[1] == 0
+        dp_reset_next = next_dp[1] == 0
+        apb_reset_next = next_apb[1] == 0
         por_reset = self.sync_por[1] == 0 or next_por[1] == 0
         release = not dp_reset_now and self.dp_was_reset
 
@@ -241,34 +275,31 @@ class TopModel:
             if not self.regs.error(addr, True, self.n_lanes):
                 write = (addr, int(data) & 0xFFFFFFFF, int(strb) & 0xF)
                 if addr == r.SWAP:
-                    bits = int(data) & r.strobe_mask(strb)
+                    bits = int(data) & r.strobe_mask(strb) & 0xFF
                     for bank in range(2):
                         if (bits >> bank) & 1:
                             assert not self.swap_in_flight(bank), \
                                 f"swap of bank {bank} completed while in flight"
                             swap_request[bank] = True
 
+        # data path, then its reset
         events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
-        if dp_reset:
-            phase = self.cdr.phase
-            self.reset_datapath()
-            self.cdr.phase = 0 if por_reset else phase
-            self.dp_was_reset = dp_reset_now
-        else:
+        if not dp_reset_now:
             events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release)
             if write is not None:
                 self.datapath_write(write)
-            self.dp_was_reset = False
-            if por_reset:
-                self.cdr.phase = 0
+        if dp_reset_now or dp_reset_next:
+            self.reset_datapath()
+        if por_reset:
+            self.cdr.phase = 0
+        self.dp_was_reset = dp_reset_now
 
-        # register block
-        if apb_reset:
-            self.regs.reset()
-            self.events_pending = []
-            self.irq_pin = 0
-        else:
+        # register block, then its reset
+        if not apb_reset_now:
             self.register_cycle(write, swap_request, events)
+        if apb_reset_now or apb_reset_next:
+            self.regs.reset()
+            self.irq_pin = 0
 
         self.sync_dp = next_dp
         self.sync_apb = next_apb
@@ -279,19 +310,14 @@ class TopModel:
     def register_cycle(self, write, swap_request, events):
         reg = self.regs
 
-        # sticky status after the event delay
-        self.events_pending.append(events)
-        arrived = {}
-        if len(self.events_pending) > EVENT_DELAY:
-            arrived = self.events_pending.pop(0)
+        # sticky bits of this cycle's events
         set_bits = 0
-        if arrived.get("lock_lost"):
+        if events["lock_lost"]:
             set_bits |= 1 << r.IRQ_LOCK_LOST
-        if arrived.get("at_limit"):
+        if events["at_limit"]:
             set_bits |= 1 << r.IRQ_FREQ_LIMIT
-        if arrived.get("prbs_los"):
+        if events["prbs_los"]:
             set_bits |= 1 << r.IRQ_PRBS_LOS
-        self.irq_pin = int((reg.irq_status & reg.values[r.IRQ_ENABLE]) != 0)
 
         # write effects
         status = reg.irq_status
@@ -309,6 +335,9 @@ class TopModel:
                     reg.committed_thr = reg.shadow_thr()
         reg.irq_status = status | set_bits
 
+        # load the irq flop
+        self.irq_pin = int((reg.irq_status & reg.values[r.IRQ_ENABLE]) != 0)
+
     def datapath_cycle(self, cfg, adc_valid, adc_data, swap_request, release):
         """Advance the data path by one cycle; returns the events for the status register."""
         n = self.n_lanes
@@ -317,18 +346,22 @@ class TopModel:
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
 
-        # output second stage (Sdet + 2)
-        first = pipe[self.det_stage + 1]
+        # PRBS checker counters and sync (Sdet + 3)
+        word = pipe[self.det_stage + PRBS_UPDATE]
+        events["prbs_los"] = self.prbs_chk.apply(word.prbs_pending)
+
+        # output second stage and checker compare (Sdet + 1)
+        first = pipe[self.det_stage + PRBS_COMPARE]
         if cfg["prbs_gen_enable"]:
             first.out_data = bits_to_int(self.prbs_gen.peek(2 * n))
         else:
             first.out_data = bits_to_int(first.bits)
         if first.det_valid:
             self.prbs_gen.advance(2 * n)
-        events["prbs_los"] = self.prbs_chk.word(first.bits, first.det_valid,
-                                                cfg["prbs_chk_enable"], cfg["prbs_los_thr"])
+        first.prbs_pending = self.prbs_chk.compare(first.bits, first.det_valid,
+                                                   cfg["prbs_chk_enable"], cfg["prbs_los_thr"])
 
-        # output first stage (Sdet + 1)
+        # output first stage (Sdet)
         detected = pipe[self.det_stage]
         if self.mlse_en:
             det, det_valid = detected.det, detected.det_valid
@@ -347,7 +380,7 @@ class TopModel:
         # phase accumulator (t_m + 14) then loop filter (t_m + 13)
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
-        loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.y_valid, cfg)
+        loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
 
@@ -358,6 +391,12 @@ class TopModel:
         self.bl_acc = baseline_update(self.bl_acc, int(word.e.sum()), cfg["bl_enable"],
                                       considered, cfg["bl_shift"])
 
+        # error saturation counter (t_m + 12)
+        word = pipe[ERR_COUNT_CYCLE]
+        if word.y_valid:
+            self.counters[r.ERR_SAT_CNT] = count_add(self.counters[r.ERR_SAT_CNT],
+                                                     word.e_clip.sum())
+
         # detector input at S10: CDR and MLSE tables, phase detector
         word = pipe[STAGE_DFE]
         if word.thr_mark:
@@ -367,13 +406,14 @@ class TopModel:
         word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
                                                        self.cdr_e_last, self.cdr_tables,
                                                        cfg["lock_e_thr"])
+        word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat)
         self.cdr_e_last = int(word.e[-1])
 
-        # error saturation counter, visible with the S10 word
-        word = pipe[STAGE_DFE - 1]
+        # FFE saturation counter (t_m + 8)
+        word = pipe[FFE_COUNT_CYCLE]
         if word.y_valid:
-            self.counters[r.ERR_SAT_CNT] = (self.counters[r.ERR_SAT_CNT]
-                                            + int(word.e_clip.sum())) & COUNT_MASK
+            self.counters[r.FFE_SAT_CNT] = count_add(self.counters[r.FFE_SAT_CNT],
+                                                     word.y_clip.sum())
 
         # DFE on the S7 word
         word = pipe[STAGE_Y]
@@ -383,12 +423,6 @@ class TopModel:
         word.d_prev = self.dfe_carry
         word.d, word.e, word.e_clip, self.dfe_carry = dfe_word(word.y, self.dfe_tables,
                                                                self.dfe_carry)
-
-        # FFE saturation counter, visible with the S7 word
-        word = pipe[STAGE_Y - 1]
-        if word.y_valid:
-            self.counters[r.FFE_SAT_CNT] = (self.counters[r.FFE_SAT_CNT]
-                                            + int(word.y_clip.sum())) & COUNT_MASK
 
         # AGC (t_m + 5)
         word = pipe[AGC_CYCLE]
@@ -400,10 +434,16 @@ class TopModel:
 
         # FFE: y of word m in cycle t_m + 4 with the taps of that cycle
         word = pipe[FFE_CYCLE]
-        before = [pipe[FFE_CYCLE + 2].x, pipe[FFE_CYCLE + 1].x]
+        before = [pipe[FFE_CYCLE + k].x for k in range(self.ffe_back, 0, -1)]
         word.y, word.y_clip = ffe_word(before, word.x, pipe[FFE_CYCLE - 1].x, self.taps)
-        word.y_valid = pipe[FFE_CYCLE + 1].x_valid and word.x_valid and \
-            pipe[FFE_CYCLE - 1].x_valid
+        word.y_valid = all(pipe[FFE_CYCLE + k].x_valid
+                           for k in range(-self.ffe_ahead, self.ffe_back + 1))
+
+        # ADC saturation counter (t_m + 3)
+        word = pipe[ADC_COUNT_CYCLE]
+        if word.valid:
+            self.counters[r.ADC_SAT_CNT] = count_add(self.counters[r.ADC_SAT_CNT],
+                                                     word.full_scale)
 
         # FFE tap load on the marked S3 word
         word = pipe[STAGE_X]
@@ -421,9 +461,7 @@ class TopModel:
         word.xc = correct(word.samples, self.offset, self.gain)
         fs = full_scale(word.samples)
         word.sat = bool(fs.any())
-        if word.valid:
-            self.counters[r.ADC_SAT_CNT] = (self.counters[r.ADC_SAT_CNT]
-                                            + int(fs.sum())) & COUNT_MASK
+        word.full_scale = int(fs.sum())
 
         # swap requests and the release load
         marks = [False, False]
@@ -464,9 +502,16 @@ class TopModel:
             base, lane = r.lane_address(addr, self.n_lanes)
             name, width, signed = r.LANE_FIELD[base]
             array = getattr(self, name)
-            keep = r.strobe_mask(strb) & ((1 << width) - 1)
-            raw = (int(array[lane]) & ((1 << width) - 1) & ~keep) | (data & keep)
-            array[lane] = wrap_signed(raw, width) if signed else raw
+            mask = (1 << width) - 1
+            if base == r.GAIN:
+                keep = r.strobe_mask(strb & 0x3) & mask
+                current = int(self.gain_history[0][lane]) if strb & 0x3 != 0x3 else 0
+            else:
+                keep = mask if strb & 1 else 0
+                current = int(array[lane]) & mask
+            raw = (current & ~keep) | (data & keep)
+            if keep:
+                array[lane] = wrap_signed(raw, width) if signed else raw
         elif kind == "agc" and strb & 1:
             self.agc.code = data & 0x3F
         elif kind == "cnt":

@@ -1,5 +1,6 @@
 """Build and run cocotb tests on Verilator from pytest."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -39,15 +40,19 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
         "--threads", "1",
         *extra_build_args,
     ]
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=build_args,
-        build_dir=build_dir,
-        always=False,
-        timescale=("1ns", "1ps"),
-    )
+    # Serialize builds of one folder, because parallel pytest workers share it
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            build_args=build_args,
+            build_dir=build_dir,
+            always=False,
+            timescale=("1ns", "1ps"),
+        )
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     if extra_env:
         env.update(extra_env)

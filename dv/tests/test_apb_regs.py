@@ -53,18 +53,18 @@ CONTROL_REGS = [
     ("ADAPT_LANES", 0x308, "RW", {}),
     ("ADAPT_ANCHOR", 0x30C, "RW", {"MAIN": 128}),
     ("LEVEL_MEAN", 0x310, "RW", {}),
-    ("CDR_CTRL", 0x400, "RW", {}),
-    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 2, "KI_SHIFT": 10}),
+    ("CDR_CTRL", 0x400, "RW", {"HOLD_SAT": 1}),
+    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
     ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x040000}),
-    ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 40}),
+    ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 72}),
     ("CDR_SWEEP_LIMIT", 0x414, "RW", {"VALUE": 0x03D000}),
-    ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 8, "LOCK_COUNT": 4, "LOSS_COUNT": 4}),
+    ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 7, "LOCK_COUNT": 3, "LOSS_COUNT": 4}),
     ("LOCK_MIN_WORDS", 0x41C, "RW", {"VALUE": 64}),
-    ("LOCK_PD_THR", 0x420, "RW", {"VALUE": 4096}),
+    ("LOCK_PD_THR", 0x420, "RW", {"VALUE": 5800}),
     ("LOCK_FREQ_THR", 0x424, "RW", {"VALUE": 8192}),
-    ("LOCK_E_THR", 0x428, "RW", {"VALUE": 24}),
-    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 256}),
+    ("LOCK_E_THR", 0x428, "RW", {"VALUE": 12}),
+    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 2048}),
     ("CDR_FREQ", 0x430, "RO", {}),
     ("CDR_PHASE", 0x434, "RO", {}),
     ("OUT_CTRL", 0x500, "RW", {}),
@@ -118,7 +118,7 @@ FIELDS = {
     "ADAPT_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "ADAPT_ANCHOR": {"MAIN": (0, 9), "PRE": (16, 9)},
     "LEVEL_MEAN": {"VALUE": (0, 8)},
-    "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1)},
+    "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
     "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5)},
     "CDR_TR_MIN": {"VALUE": (0, 8)},
     "CDR_FREQ_LIMIT": {"VALUE": (0, 23)},
@@ -156,6 +156,7 @@ CFG_MAP = {
     ("BL_CTRL", "SHIFT"): "bl_shift",
     ("CDR_CTRL", "ENABLE"): "cdr_enable",
     ("CDR_CTRL", "ACQ_ENABLE"): "cdr_acq_enable",
+    ("CDR_CTRL", "HOLD_SAT"): "cdr_hold_sat",
     ("CDR_GAIN", "KP_SHIFT"): "cdr_kp_shift",
     ("CDR_GAIN", "KI_SHIFT"): "cdr_ki_shift",
     ("CDR_TR_MIN", "VALUE"): "cdr_tr_min",
@@ -827,7 +828,7 @@ async def test_byte_strobes(dut):
     await tb.write(level, 0x77, 0b1110)
     assert await tb.read_value(level) == DEFAULT_LEVELS[2] & 0xFF
     await tb.write(HDR.reg("CDR_GAIN"), 0x1F1F, 0b0010)
-    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x1F02
+    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x1F00
     dut._log.info("byte writes of storage registers checked")
 
     # IRQ_STATUS clears only from strobed bytes

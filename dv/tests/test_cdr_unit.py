@@ -24,7 +24,7 @@ CFG_FIELDS = (
     ("agc_enable", 1), ("agc_freeze", 1), ("agc_hold_sat", 1), ("agc_window", 4),
     ("agc_step", 3), ("agc_target", 6), ("agc_tolerance", 6), ("bl_enable", 1),
     ("bl_freeze", 1), ("bl_hold_sat", 1), ("bl_shift", 4), ("cdr_enable", 1),
-    ("cdr_acq_enable", 1), ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_tr_min", 8),
+    ("cdr_acq_enable", 1), ("cdr_hold_sat", 1), ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_tr_min", 8),
     ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23),
     ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_min_words", 16),
     ("lock_pd_thr", 24), ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
@@ -160,7 +160,9 @@ class CdrModel:
             d_before = d
             e_before = e
         self.e_last = word.e[-1]
-        return {"valid": word.valid, "p": p_sum, "ntr": ntr, "ne": ne}
+        saturated = bool((word.other_flags >> 1) & 1)
+        valid = word.valid and not (cfg["cdr_hold_sat"] and saturated)
+        return {"valid": valid, "p": p_sum, "ntr": ntr, "ne": ne}
 
     def update(self, cfg):
         """The loop and lock update at the end of the cycle of the S13 word."""
@@ -396,6 +398,34 @@ async def held_words(dut):
         assert got["freq"] == freq, f"freq moved to {got['freq']} on a held word"
         assert (got["phase"] - phase) % (1 << PH_W) == min(freq, INC_MAX), "phase step"
     dut._log.info("held words match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def saturated_words(dut):
+    """Saturated words are held with cdr_hold_sat set and drive the loop with it clear."""
+    bench = Bench(dut, 111)
+    await bench.start()
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=0, cdr_hold_sat=1)
+    await bench.run(alternating(bench, 10, error=-20))
+    await bench.run([bench.idle_word() for _ in range(6)])
+    freq = bench.model.freq
+    dut._log.info("saturated words with cdr_hold_sat set, freq %d", freq)
+    for _ in range(30):
+        word = bench.random_word()
+        word.other_flags = 2
+        got = await bench.step(word)
+        assert got["freq"] == freq, f"freq moved to {got['freq']} on a saturated word"
+    dut._log.info("saturated words with cdr_hold_sat clear")
+    bench.cfg.update(cdr_hold_sat=0)
+    moved = 0
+    for _ in range(30):
+        word = bench.random_word()
+        word.other_flags = 2
+        got = await bench.step(word)
+        moved += int(got["freq"] != freq)
+        freq = got["freq"]
+    assert moved > 10, f"freq moved on only {moved} saturated words"
+    dut._log.info("saturated words match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -115,7 +115,7 @@ class FfeBench:
         zero = np.zeros(self.n, dtype=np.int64)
         before = [self.words[i]["x"] if i >= 0 else zero for i in (index - 2, index - 1)]
         y, clip = ffe_word(before, word["x"], self.words[index + 1]["x"], self.taps)
-        valid = all(self.words[i]["valid"] if i >= 0 else 0 for i in (index - 1, index, index + 1))
+        valid = all(self.words[i]["valid"] if i >= 0 else 0 for i in range(index - (2 if self.n < 19 else 1), index + 2))
         if valid:
             self.sat_total += int(clip.sum())
         self.expected[word["cycle"] + LATENCY] = {

@@ -345,3 +345,352 @@ def test_top_loop_invariants():
     assert any(steps)
     assert len(agc_codes) > 1
     assert model.read_reg(regs.BL_VALUE) != 0
+
+
+# Timing rules of the specification, checked cycle by cycle on the top model
+
+LEVEL_SAMPLE = np.array([-24, -8, 8, 24])
+INVERSE_GRAY = {(0, 0): 0, (0, 1): 1, (1, 1): 2, (1, 0): 3}
+DET_STAGE_DFE = fixed.STAGE_DFE
+
+
+def started(n_lanes, mlse_en=False):
+    """Release both resets; the next step() is the first cycle after the release."""
+    model = TopModel(n_lanes=n_lanes, mlse_en=mlse_en)
+    zero = np.zeros(n_lanes, dtype=np.int64)
+    model.step(0, 0, 0, zero)
+    model.step(1, 1, 0, zero)
+    model.step(1, 1, 0, zero)
+    assert model.in_reset() == (False, False)
+    return model
+
+
+def settle(model, writes=()):
+    """Apply writes one per cycle with invalid words, waiting out every swap in flight."""
+    zero = np.zeros(model.n_lanes, dtype=np.int64)
+    for write in list(writes) + [None]:
+        while model.swap_in_flight(0) or model.swap_in_flight(1):
+            model.step(1, 1, 0, zero)
+        model.step(1, 1, 0, zero, apb_write=write)
+
+
+def record(model, cycles, words, valid, writes=None, reads=(), rst_n=None):
+    """Step the model; returns per cycle the outputs and the reads made before the step."""
+    writes = writes or {}
+    trace = []
+    for cycle in range(cycles):
+        seen = {addr: model.read_reg(addr) for addr in reads}
+        pin = 1 if rst_n is None else rst_n(cycle)
+        seen.update(model.step(pin, 1, valid(cycle), words(cycle), apb_write=writes.get(cycle)))
+        trace.append(seen)
+    return trace
+
+
+def test_counter_update_cycles():
+    """ADC, FFE and error counters add word m at the end of t_m + 3, t_m + 8 and t_m + 12."""
+    n_lanes = 32
+    rng = np.random.default_rng(12)
+    model = started(n_lanes)
+    taps = [0] * fixed.N_TAPS
+    taps[3] = taps[4] = 255
+    settle(model, [(regs.TAP_SHADOW + 4 * k, tap & 0x1FF, 0xF) for k, tap in enumerate(taps)]
+           + [(regs.THR_MODE, 1, 0xF)] + [(regs.TOFF + 4 * j, 127, 0xF) for j in range(3)]
+           + [(regs.SWAP, 3, 0xF)])
+    assert model.read_reg(regs.TAP_ACTIVE + 12) == 255
+
+    # stream 40 valid words from cycle 0 and clear each counter once in an update cycle
+    count = 40
+    samples = rng.integers(-32, 32, (count, n_lanes))
+    samples[5, :4] = [-32, 31, 31, -32]
+    fs = ((samples == -32) | (samples == 31)).sum(axis=1)
+    y, y_clip = ffe.ffe_stream(2 * samples.reshape(-1), taps)
+    y_count = y_clip.reshape(count, n_lanes).sum(axis=1)
+    e_count = (y + 48 > 127).reshape(count, n_lanes).sum(axis=1)
+    clears = {5 + 3: regs.ADC_SAT_CNT, 9 + 8: regs.FFE_SAT_CNT, 12 + 12: regs.ERR_SAT_CNT}
+    assert fs[5] and y_count[9] and e_count[12]
+    writes = {cycle: (addr, 0, 0) for cycle, addr in clears.items()}
+    names = (regs.ADC_SAT_CNT, regs.FFE_SAT_CNT, regs.ERR_SAT_CNT)
+    trace = record(model, count + 20, lambda c: samples[c] if c < count else samples[0],
+                   lambda c: int(c < count), writes, reads=names)
+
+    # expected: valid words only, y valid needs words m-1..m+1
+    plan = {regs.ADC_SAT_CNT: (3, fs, range(count)),
+            regs.FFE_SAT_CNT: (8, y_count, range(1, count - 1)),
+            regs.ERR_SAT_CNT: (12, e_count, range(1, count - 1))}
+    for addr, (delay, per_word, counted) in plan.items():
+        clear = next(c for c, a in clears.items() if a == addr)
+        for cycle, seen in enumerate(trace):
+            start = clear if cycle > clear else -1
+            expected = sum(int(per_word[m]) for m in counted if start < m + delay < cycle)
+            assert seen[addr] == expected, f"counter {addr:#x} in cycle {cycle}"
+
+
+@pytest.mark.parametrize("n_lanes,reach", [(16, (-2, -1, 0, 1)), (32, (-1, 0, 1))])
+def test_ffe_valid_reach(n_lanes, reach):
+    """One invalid S3 word makes invalid every y word that reaches it (four words at 16 lanes)."""
+    rng = np.random.default_rng(13)
+    model = started(n_lanes)
+    settle(model)
+    gap = 20
+    trace = record(model, 60, lambda c: rng.integers(-32, 32, n_lanes), lambda c: int(c != gap))
+    latency = fixed.OUT_LAT_DFE
+    invalid = [m for m in range(10, 40) if not trace[m + latency]["out_valid"]]
+    assert invalid == sorted(gap - k for k in reach)
+
+
+def cdr_cfg(**fields):
+    cfg = regs.RegisterFile().cfg()
+    cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_tr_min=0, lock_window=3, lock_count=1,
+               loss_count=1, lock_min_words=1, lock_pd_thr=0xFFFFFF, lock_freq_thr=0xFFFFFF,
+               lock_e_max=0xFFFFFF)
+    cfg.update(fields)
+    return cfg
+
+
+def test_cdr_window_rules():
+    """First enabled cycle is window cycle 0, a count at or past the end judges at once."""
+    loop = cdr.CdrLoop()
+    cfg = cdr_cfg()
+    captured = []
+    for _ in range(16):
+        loop.filter(0, 1, 0, True, cfg)
+        captured.append((loop.captured, loop.lock))
+    assert captured[6] == (False, False) and captured[7] == (True, False)
+    assert captured[14] == (True, False) and captured[15] == (True, True)
+
+    # one disabled cycle clears everything
+    loop.filter(0, 1, 0, True, cdr_cfg(cdr_enable=0))
+    assert (loop.captured, loop.lock, loop.window_count, loop.nw, loop.f_start) == (False, False, 0, 0, 0)
+
+    # a smaller window ends the current one at once
+    for _ in range(10):
+        loop.filter(0, 1, 0, True, cdr_cfg(lock_window=4))
+    assert not loop.captured
+    loop.filter(0, 1, 0, True, cdr_cfg(lock_window=3))
+    assert loop.captured
+
+    # an uncounted window changes nothing
+    loop = cdr.CdrLoop()
+    for _ in range(8):
+        loop.filter(0, 1, 0, False, cdr_cfg())
+    assert not loop.captured and loop.window_count == 0
+
+
+def test_cdr_lock_lost_pulse():
+    """cdr_lock clears at the end of the judging cycle and lock_lost is raised in the next one."""
+    loop = cdr.CdrLoop()
+    cfg = cdr_cfg(lock_window=1)
+    for _ in range(4):
+        loop.filter(0, 1, 0, True, cfg)
+    assert loop.lock
+    bad = cdr_cfg(lock_window=1, lock_e_max=0)
+    events = []
+    locks = []
+    for _ in range(4):
+        events.append(loop.filter(0, 1, 5, True, bad)["lock_lost"])
+        locks.append(loop.lock)
+    assert locks == [True, False, False, False]
+    assert events == [False, False, True, False]
+
+
+def test_top_lock_lost_irq_timing():
+    """LOCK_LOST reads set two cycles after the judging cycle, and irq rises with it."""
+    n_lanes = 16
+    rng = np.random.default_rng(14)
+    model = started(n_lanes)
+    settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x1F1F, 0xF),
+                   (regs.LOCK_CTRL, 0x010101, 0xF), (regs.LOCK_MIN_WORDS, 1, 0xF),
+                   (regs.LOCK_PD_THR, 0xFFFFFF, 0xF), (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
+                   (regs.LOCK_E_MAX, 0xFFFFFF, 0xF), (regs.LOCK_E_THR, 0, 0xF),
+                   (regs.IRQ_ENABLE, 1, 0xF), (regs.CDR_CTRL, 1, 0xF)])
+    words = rng.integers(-32, 32, (200, n_lanes))
+    trace = record(model, 200, lambda c: words[c], lambda c: 1,
+                   {100: (regs.LOCK_E_MAX, 0, 0xF)}, reads=(regs.IRQ_STATUS, regs.STATUS))
+    locked = [cycle for cycle in range(100) if trace[cycle]["cdr_lock"]]
+    assert locked, "no lock with every threshold at its top"
+    drop = next(cycle for cycle in range(101, 200) if not trace[cycle]["cdr_lock"])
+    assert trace[drop - 1]["cdr_lock"] and trace[drop - 1][regs.STATUS] & 1
+    assert not trace[drop][regs.STATUS] & 1
+    assert [trace[drop + k][regs.IRQ_STATUS] & 1 for k in range(3)] == [0, 1, 1]
+    assert [trace[drop + k]["irq"] for k in range(3)] == [0, 1, 1]
+
+
+def test_top_freq_limit_timing():
+    """STATUS bit 2 shows at_limit of this cycle's update, FREQ_LIMIT and irq follow one cycle later."""
+    n_lanes = 16
+    rng = np.random.default_rng(15)
+    model = started(n_lanes)
+    limit = 0x2000
+    settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x1F1F, 0xF),
+                   (regs.CDR_FREQ_LIMIT, limit, 0xF), (regs.CDR_SWEEP_STEP, 0x100, 0xF),
+                   (regs.CDR_SWEEP_LIMIT, 0x7FFFFF, 0xF), (regs.IRQ_ENABLE, 2, 0xF),
+                   (regs.CDR_CTRL, 3, 0xF)])
+    words = rng.integers(-32, 32, (120, n_lanes))
+    reads = (regs.STATUS, regs.IRQ_STATUS, regs.CDR_FREQ)
+    trace = record(model, 60, lambda c: words[c], lambda c: 1, reads=reads)
+    freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
+    first = freq.index(limit)
+    event = first - 1
+    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 1]
+    assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
+    assert [trace[event + k]["irq"] for k in (0, 1)] == [0, 1]
+
+    # a clear in an event cycle loses, a clear with the CDR disabled wins
+    trace = record(model, 6, lambda c: words[60 + c], lambda c: 1,
+                   {0: (regs.IRQ_STATUS, 2, 0x1), 2: (regs.CDR_CTRL, 0, 0xF),
+                    3: (regs.IRQ_STATUS, 2, 0x1)}, reads=reads)
+    assert trace[1][regs.IRQ_STATUS] & 2
+    assert trace[3][regs.CDR_FREQ] == limit and not trace[3][regs.STATUS] & 4
+    assert trace[4][regs.CDR_FREQ] == 0
+    assert not trace[4][regs.IRQ_STATUS] & 2 and not trace[5]["irq"]
+
+
+def prbs_words(n_lanes, count, skip):
+    """Sample words whose decisions carry PRBS31 bits (skip bits after the all-ones start)."""
+    bits = output.PrbsGenerator().advance(skip + 2 * n_lanes * count)[skip:]
+    pairs = bits.reshape(count, n_lanes, 2)
+    symbols = np.array([[INVERSE_GRAY[tuple(p)] for p in word] for word in pairs])
+    return LEVEL_SAMPLE[symbols], bits.reshape(count, 2 * n_lanes)
+
+
+def flip_bit(samples, m, bit):
+    """Change the sample of word m so that Gray bit number bit of the word flips."""
+    lane = bit // 2
+    pair = list(output.GRAY_BITS[LEVEL_SAMPLE.searchsorted(samples[m, lane])])
+    pair[bit % 2] ^= 1
+    samples[m, lane] = LEVEL_SAMPLE[INVERSE_GRAY[tuple(pair)]]
+
+
+def test_prbs_checker_timing():
+    """The checker takes its enable in Sdet + 1 and changes counters and sync at the end of Sdet + 3."""
+    n_lanes = 32
+    model = started(n_lanes)
+    settle(model, [(regs.PRBS_LOS_THR, 2, 0xF), (regs.IRQ_ENABLE, 4, 0xF)])
+    count = 40
+    samples, _ = prbs_words(n_lanes, count, 0)
+    enable_cycle = 20
+    first = enable_cycle - (DET_STAGE_DFE + 1)
+    flips = {first: 5, first + 3: 7, first + 6: 9, first + 8: 11}
+    for m, bit in flips.items():
+        flip_bit(samples, m, bit)
+    update = {m: m + DET_STAGE_DFE + 3 for m in flips}
+    writes = {enable_cycle - 1: (regs.OUT_CTRL, 4, 0xF), update[first + 6]: (regs.PRBS_ERR_CNT, 0, 0)}
+    reads = (regs.PRBS_ERR_CNT, regs.PRBS_LOS_CNT, regs.STATUS, regs.IRQ_STATUS)
+    trace = record(model, count + 20, lambda c: samples[min(c, count - 1)],
+                   lambda c: int(c < count), writes, reads)
+
+    def errors(cycle):
+        return trace[cycle][regs.PRBS_ERR_CNT]
+
+    # the first enabled word only loads the history, later single-bit errors cost three each
+    assert errors(update[first + 3]) == 0 and errors(update[first + 3] + 1) == 3
+    assert errors(update[first + 6] + 1) == 0
+    assert errors(update[first + 8]) == 0 and errors(update[first + 8] + 1) == 3
+    sync = [trace[c][regs.STATUS] >> 3 & 1 for c in range(len(trace))]
+    assert sync[update[first] + 1] == 0 and sync[update[first] + 2] == 1
+    assert sync[update[first + 3]] == 1 and sync[update[first + 3] + 1] == 0
+    assert sync[update[first + 3] + 2] == 1
+    los = update[first + 3]
+    assert [trace[los + k][regs.PRBS_LOS_CNT] for k in (0, 1)] == [0, 1]
+    assert [trace[los + k][regs.IRQ_STATUS] >> 2 & 1 for k in (0, 1)] == [0, 1]
+    assert [trace[los + k]["irq"] for k in (0, 1)] == [0, 1]
+
+
+def test_prbs_generator_and_precode_timing():
+    """The generator advances on every valid word, gen enable is taken in Sdet + 1, precode in Sdet."""
+    n_lanes = 32
+    model = started(n_lanes)
+    settle(model)
+    count = 30
+    samples, data_bits = prbs_words(n_lanes, count, 1000)
+    gen_cycle = 25
+    precode_cycle = 20
+    writes = {precode_cycle - 1: (regs.OUT_CTRL, 1, 0xF), gen_cycle - 1: (regs.OUT_CTRL, 3, 0xF)}
+    trace = record(model, count + 20, lambda c: samples[min(c, count - 1)],
+                   lambda c: int(c < count), writes)
+    latency = fixed.OUT_LAT_DFE
+    m_gen = gen_cycle - (DET_STAGE_DFE + 1)
+    m_pre = precode_cycle - DET_STAGE_DFE
+    symbols = LEVEL_SAMPLE.searchsorted(samples).reshape(-1)
+    precoded = (symbols + np.concatenate([[0], symbols[:-1]])) % 4
+    precoded_bits = output.GRAY_BITS[precoded].reshape(count, 2 * n_lanes)
+    assert trace[m_pre - 1 + latency]["out_data"] == output.bits_to_int(data_bits[m_pre - 1])
+    assert trace[m_pre + latency]["out_data"] == output.bits_to_int(precoded_bits[m_pre])
+    assert trace[m_gen - 1 + latency]["out_data"] == output.bits_to_int(precoded_bits[m_gen - 1])
+
+    # word 0 is invalid (its y reaches the word before the stream), so m_gen - 1 words advanced
+    generated = output.PrbsGenerator().advance(2 * n_lanes * m_gen)[-2 * n_lanes:]
+    assert trace[m_gen + latency]["out_valid"]
+    assert trace[m_gen + latency]["out_data"] == output.bits_to_int(generated)
+
+
+def test_register_strobe_rules():
+    """Per-lane, AGC_CODE, counter, SWAP and IRQ_STATUS strobes, lane range and THR_ACTIVE extension."""
+    n_lanes = 16
+    model = started(n_lanes)
+    settle(model)
+    gain = regs.GAIN + 4 * 3
+    offset = regs.OFFSET + 4 * 3
+    cases = [
+        (gain, 0x1AB, 0x3, gain, 0x1AB),
+        (gain, 0x055, 0x1, gain, 0x155),
+        (gain, 0x000, 0x2, gain, 0x055),
+        (gain, 0x1FF, 0x0, gain, 0x055),
+        (gain, 0x1FF, 0xC, gain, 0x055),
+        (offset, 0x7F, 0x2, offset, 0),
+        (offset, 0x7F, 0x1, offset, 0xFFFFFFFF),
+        (regs.SKEW + 4, 0x80, 0x1, regs.SKEW + 4, 0xFFFFFF80),
+        (regs.AGC_CODE, 5, 0x2, regs.AGC_CODE, 32),
+        (regs.AGC_CODE, 5, 0x1, regs.AGC_CODE, 5),
+        (regs.SWAP, 0x100, 0xF, regs.SWAP, 0),
+        (regs.SWAP, 0x1, 0x2, regs.SWAP, 0),
+        (regs.OFFSET + 4 * n_lanes, 0x7F, 0xF, regs.OFFSET + 4 * n_lanes, 0),
+    ]
+    zero = np.zeros(n_lanes, dtype=np.int64)
+    for addr, data, strb, check, expected in cases:
+        # leave room for the setup and the three access cycles of a lane access
+        model.step(1, 1, 0, zero)
+        model.step(1, 1, 0, zero)
+        model.step(1, 1, 0, zero, apb_write=(addr, data, strb))
+        model.step(1, 1, 0, zero)
+        assert model.read_reg(check) == expected, f"write {data:#x} strobe {strb:#x} to {addr:#x}"
+    assert model.read_reg(regs.THR_ACTIVE) == 0xFFFFFFD0
+    settle(model, [(regs.ALPHA, 0x3F, 0xF), (regs.TAU, 0x80, 0xF), (regs.SWAP, 2, 0xF)])
+    assert model.read_reg(regs.THR_ACTIVE + 0x1C) == 0x3F
+    assert model.read_reg(regs.THR_ACTIVE + 0x20) == 0xFFFFFF80
+    assert model.read_reg(regs.TAU) == 0x80
+
+
+def test_swap_during_reset_and_release():
+    """A SWAP during rst_n updates the committed copy, and a waiting swap completes in the first reset cycle."""
+    n_lanes = 16
+    model = started(n_lanes)
+    zero = np.zeros(n_lanes, dtype=np.int64)
+    settle(model, [(regs.TAP_SHADOW + 16, 64, 0xF), (regs.SWAP, 1, 0xF)])
+
+    # a swap in flight ends in the first cycle of the data-path reset
+    model.step(1, 1, 0, zero, apb_write=(regs.SWAP, 1, 0xF))
+    states = []
+    for pin in (0, 0, 0):
+        states.append((model.swap_in_flight(0), model.in_reset()[0]))
+        model.step(pin, 1, 0, zero)
+    assert states == [(True, False), (True, False), (False, True)]
+
+    # SWAP while in reset: no mark, the release load carries the committed set
+    model.step(0, 1, 0, zero, apb_write=(regs.TAP_SHADOW + 16, 32, 0xF))
+    model.step(0, 1, 0, zero, apb_write=(regs.SWAP, 1, 0xF))
+    assert not model.swap_in_flight(0)
+    model.step(0, 1, 0, zero, apb_write=(regs.TAP_SHADOW + 16, 16, 0xF))
+    model.step(1, 1, 0, zero)
+    model.step(1, 1, 0, zero)
+    assert not model.in_reset()[0]
+    flight = 0
+    taps = []
+    model.step(1, 1, 0, zero)
+    while model.swap_in_flight(0):
+        assert model.read_reg(regs.SWAP) == 3
+        taps.append(model.read_reg(regs.TAP_ACTIVE + 16))
+        flight += 1
+        model.step(1, 1, 0, zero)
+    assert flight == fixed.OUT_LAT_DFE
+    assert taps[:3] == [128, 128, 128] and set(taps[3:]) == {32}

@@ -1,0 +1,292 @@
+"""Closed-loop PAM4 channel"""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+BAUD_HZ = 53.125e9
+GRAY_TO_LEVEL = {0b00: 0, 0b01: 1, 0b11: 2, 0b10: 3}
+LEVEL_TO_GRAY = {v: k for k, v in GRAY_TO_LEVEL.items()}
+STEPS_PER_UI = 128
+ADC_MIN = -32
+ADC_MAX = 31
+
+
+@dataclass
+class PulseShape:
+    """Raised-cosine pulse through a two-pole low-pass, peak at t = 0."""
+
+    rolloff: float = 0.6
+    pole1_ui: float = 0.55
+    pole2_ui: float = 0.25
+    reflection: float = 0.0
+    reflection_ui: float = 9.0
+    oversample: int = 256
+    pre_ui: int = 8
+    post_ui: int = 32
+
+    def sampled(self):
+        """Return the grid in UI and the pulse on it, normalized to a peak of 1."""
+        over = self.oversample
+        grid = np.arange(-(self.pre_ui + 8) * over, (self.post_ui + 8) * over + 1) / over
+
+        # form the transmit pulse
+        t = grid
+        denom = 1.0 - (2.0 * self.rolloff * t) ** 2
+        safe = np.abs(denom) > 1e-9
+        pulse = np.where(safe, np.sinc(t) * np.cos(np.pi * self.rolloff * t) / np.where(safe, denom, 1.0),
+                         np.pi / 4 * np.sinc(1.0 / (2.0 * self.rolloff)))
+
+        # apply the two poles and the reflection
+        for pole in (self.pole1_ui, self.pole2_ui):
+            if pole > 0:
+                taps = np.exp(-np.arange(0, 12 * pole * over) / (pole * over))
+                pulse = np.convolve(pulse, taps / taps.sum())[: len(grid)]
+        if self.reflection:
+            shift = int(round(self.reflection_ui * over))
+            pulse = pulse + self.reflection * np.concatenate([np.zeros(shift), pulse[:-shift]])
+
+        # centre the peak and normalize
+        peak = int(np.argmax(pulse))
+        pulse = pulse / pulse[peak]
+        return grid - grid[peak], pulse
+
+
+class Pulse:
+    """Pulse table for fast evaluation at h(frac + k) for k = -pre .. post-1."""
+
+    def __init__(self, shape=None):
+        self.shape = shape or PulseShape()
+        grid, values = self.shape.sampled()
+        self.grid = grid
+        self.values = values
+        self.pre = self.shape.pre_ui
+        self.post = self.shape.post_ui
+        over = self.shape.oversample
+        self.over = over
+        offsets = np.arange(-self.pre, self.post)
+        fracs = np.arange(over + 1) / over
+        self.table = np.interp(fracs[:, None] + offsets[None, :], grid, values, left=0.0, right=0.0)
+
+    def at(self, times):
+        """Evaluate the pulse at arbitrary times in UI."""
+        return np.interp(times, self.grid, self.values, left=0.0, right=0.0)
+
+    def cursors(self, phase_ui=0.0):
+        """Return h(phase + k) for k = -pre .. post-1."""
+        return self.at(phase_ui + np.arange(-self.pre, self.post))
+
+    def rows(self, frac):
+        """Return the interpolated table rows for fractional positions in [0, 1)."""
+        pos = frac * self.over
+        index = np.minimum(np.floor(pos).astype(np.int64), self.over - 1)
+        weight = (pos - index)[:, None]
+        return self.table[index] * (1.0 - weight) + self.table[index + 1] * weight
+
+
+class SymbolSource:
+    """Transmit symbols with Gray mapping and the optional 1/(1+D) mod-4 precoder."""
+
+    def __init__(self, seed=1, prbs=False, precode=False, block=1 << 16, pattern=None):
+        self.rng = np.random.default_rng(seed)
+        self.prbs = prbs
+        self.precode = precode
+        self.block = block
+        self.pattern = pattern
+        self.prbs_state = np.ones(31, dtype=np.uint8)
+        self.last_symbol = 0
+        self.bits = np.zeros(0, dtype=np.uint8)
+        self.symbols = np.zeros(0, dtype=np.int8)
+
+    def _prbs_bits(self, count):
+        bits = np.empty(count + 31, dtype=np.uint8)
+        bits[:31] = self.prbs_state
+        for start in range(31, count + 31, 28):
+            stop = min(start + 28, count + 31)
+            bits[start:stop] = bits[start - 28:stop - 28] ^ bits[start - 31:stop - 31]
+        self.prbs_state = bits[-31:].copy()
+        return bits[31:]
+
+    def _extend(self):
+        count = self.block
+        if self.pattern is not None:
+            gray = np.resize(np.asarray(self.pattern, dtype=np.int64), count)
+            bits = np.empty(2 * count, dtype=np.uint8)
+            bits[0::2] = (gray >> 1) & 1
+            bits[1::2] = gray & 1
+        elif self.prbs:
+            bits = self._prbs_bits(2 * count)
+        else:
+            bits = self.rng.integers(0, 2, 2 * count, dtype=np.uint8)
+
+        # map Gray pairs to levels, MSB first
+        pair = (bits[0::2].astype(np.int64) << 1) | bits[1::2]
+        gray_level = np.array([0, 1, 3, 2])[pair]
+
+        # undo the receiver's (d[n] + d[n-1]) mod 4
+        if self.precode:
+            symbols = np.empty(count, dtype=np.int64)
+            last = self.last_symbol
+            for n in range(count):
+                last = (gray_level[n] - last) % 4
+                symbols[n] = last
+            self.last_symbol = last
+        else:
+            symbols = gray_level
+            self.last_symbol = int(symbols[-1])
+        self.bits = np.concatenate([self.bits, bits])
+        self.symbols = np.concatenate([self.symbols, symbols.astype(np.int8)])
+
+    def levels(self, stop):
+        """Return the level indices 0..3 of symbols 0 .. stop-1."""
+        while len(self.symbols) < stop:
+            self._extend()
+        return self.symbols[:stop]
+
+
+@dataclass
+class ChannelConfig:
+    n_lanes: int = 144
+    seed: int = 1
+    shape: PulseShape = field(default_factory=PulseShape)
+    amplitude: float = 6.0
+    snr_db: float = None
+    ppm: float = 0.0
+    sj_amp_ui: float = 0.0
+    sj_freq_hz: float = 0.0
+    phase0_ui: float = 0.0
+    code_delay: int = 2
+    gain_db_per_code: float = 0.25
+    gain_code_centre: int = 32
+    dc_offset: float = 0.0
+    lane_offset: np.ndarray = None
+    lane_gain: np.ndarray = None
+    lane_skew_ui: np.ndarray = None
+    saturation_bursts: tuple = ()
+    prbs: bool = False
+    precode: bool = False
+    pattern: tuple = None
+    quantize: bool = True
+    clock_hz: float = 368.9e6
+
+
+class Channel:
+    """Resamples the pulse response at the phase chosen by the DUT's interpolator code."""
+
+    def __init__(self, config=None, **overrides):
+        cfg = config or ChannelConfig()
+        for key, value in overrides.items():
+            setattr(cfg, key, value)
+        self.cfg = cfg
+        self.n_lanes = cfg.n_lanes
+        self.pulse = Pulse(cfg.shape)
+        self.source = SymbolSource(seed=cfg.seed, prbs=cfg.prbs, precode=cfg.precode, pattern=cfg.pattern)
+        self.noise_rng = np.random.default_rng(cfg.seed + 7919)
+        lanes = np.arange(cfg.n_lanes)
+        self.lane_offset = np.zeros(cfg.n_lanes) if cfg.lane_offset is None else np.asarray(cfg.lane_offset, float)
+        self.lane_gain = np.ones(cfg.n_lanes) if cfg.lane_gain is None else np.asarray(cfg.lane_gain, float)
+        self.lane_skew = np.zeros(cfg.n_lanes) if cfg.lane_skew_ui is None else np.asarray(cfg.lane_skew_ui, float)
+        self.lanes = lanes
+
+        # set the noise from the received signal power at the centre gain code
+        signal_power = 5.0 * cfg.amplitude ** 2 * float(np.sum(self.pulse.cursors() ** 2))
+        self.noise_sigma = 0.0 if cfg.snr_db is None else np.sqrt(signal_power / 10 ** (cfg.snr_db / 10))
+
+        self.cycle = 0
+        self.last_code = None
+        self.phase_steps = 0.0
+        self.phase_history = deque([0.0] * (cfg.code_delay + 1), maxlen=cfg.code_delay + 1)
+        self.sample_phase = []
+        self.records = []
+
+    @property
+    def epsilon(self):
+        return self.cfg.ppm * 1e-6
+
+    def ideal_phase_steps(self, cycle):
+        """Return the interpolator phase in steps that tracks the transmitter at a word, less phase0."""
+        times = cycle * self.n_lanes
+        jitter = self.cfg.sj_amp_ui * np.sin(2 * np.pi * self.cfg.sj_freq_hz / BAUD_HZ * times)
+        return STEPS_PER_UI * (jitter - self.epsilon * times)
+
+    def sample_times(self, cycle, phase_steps):
+        """Return the transmitter-time positions of the word's samples in UI."""
+        j = cycle * self.n_lanes + self.lanes
+        local = (j + phase_steps / STEPS_PER_UI + self.lane_skew) * (1.0 + self.epsilon) + self.cfg.phase0_ui
+        if self.cfg.sj_amp_ui:
+            local = local - self.cfg.sj_amp_ui * np.sin(2 * np.pi * self.cfg.sj_freq_hz / BAUD_HZ * j)
+        return local
+
+    def analog(self, times):
+        """Return the noiseless channel output at the given times, in ADC LSB before the AFE gain."""
+        base = np.floor(times).astype(np.int64)
+        frac = times - base
+        rows = self.pulse.rows(frac)
+        stop = int(base.max()) + self.pulse.pre + 1
+        levels = self.source.levels(stop)
+        index = base[:, None] - np.arange(-self.pulse.pre, self.pulse.post)[None, :]
+        symbols = np.where(index >= 0, levels[np.clip(index, 0, None)] * 2.0 - 3.0, 0.0)
+        return self.cfg.amplitude * np.sum(rows * symbols, axis=1)
+
+    def unwrap(self, pi_code):
+        """Advance the unwrapped interpolator phase by the step to the code seen this cycle."""
+        if self.last_code is None:
+            self.phase_steps = float(pi_code)
+            self.phase_history.extend([self.phase_steps] * self.cfg.code_delay)
+        else:
+            step = ((pi_code - self.last_code + 64) % 128) - 64
+            self.phase_steps += step
+        self.last_code = pi_code
+        self.phase_history.append(self.phase_steps)
+
+    def word(self, pi_code, afe_gain_code=32):
+        """Return the ADC word of this cycle given the codes on the DUT's ports during it."""
+        cfg = self.cfg
+        self.unwrap(int(pi_code))
+        phase = self.phase_history[0]
+        times = self.sample_times(self.cycle, phase)
+        signal = self.analog(times)
+        if self.noise_sigma:
+            signal = signal + self.noise_rng.normal(0.0, self.noise_sigma, self.n_lanes)
+
+        # apply the AFE gain, bursts and per-sub-ADC errors
+        gain = 10 ** ((afe_gain_code - cfg.gain_code_centre) * cfg.gain_db_per_code / 20)
+        for start, length, factor in cfg.saturation_bursts:
+            if start <= self.cycle < start + length:
+                gain *= factor
+        analog = (signal * gain + cfg.dc_offset) * self.lane_gain + self.lane_offset
+
+        self.sample_phase.append(phase)
+        self.cycle += 1
+        if not cfg.quantize:
+            return analog
+        return np.clip(np.floor(analog + 0.5), ADC_MIN, ADC_MAX).astype(np.int64)
+
+    def tx_bits(self, start_symbol, count):
+        """Return the Gray bits of symbols start .. start+count-1 in out_data order."""
+        self.source.levels(start_symbol + count + 1)
+        return self.source.bits[2 * start_symbol: 2 * (start_symbol + count)]
+
+    def sweep_word(self, cycle, phase_steps):
+        """Return an open-loop word sampled at a fixed phase, without advancing the channel."""
+        times = self.sample_times(cycle, phase_steps)
+        signal = self.analog(times)
+        if self.noise_sigma:
+            signal = signal + self.noise_rng.normal(0.0, self.noise_sigma, self.n_lanes)
+        return signal
+
+
+def pack_word(samples, width=6):
+    """Pack lane samples into an integer, lane 0 at the least significant bits."""
+    mask = (1 << width) - 1
+    value = 0
+    for lane, sample in enumerate(np.asarray(samples, dtype=np.int64).tolist()):
+        value |= (sample & mask) << (width * lane)
+    return value
+
+
+def unpack_bits(value, count):
+    """Return the bits of an integer as an array, bit 0 first."""
+    raw = np.frombuffer(int(value).to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little")[:count]

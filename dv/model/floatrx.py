@@ -1,0 +1,201 @@
+"""Floating-point reference receiver"""
+
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from model.channel import ADC_MAX, ADC_MIN, Channel
+
+N_TAPS = 24
+MAIN_TAP = 4
+LEVEL_UNIT = 16.0
+TAP_SCALE = 64.0
+TAP_MAX = 255
+
+
+@dataclass
+class FloatResult:
+    snr_db: float
+    symbols: int
+    bit_errors: int
+    symbol_errors: int
+
+    @property
+    def ber(self):
+        return self.bit_errors / (2.0 * self.symbols)
+
+
+def level_values(alpha=0.0):
+    """Return the four level values and the 1+alpha*D target in y units."""
+    return LEVEL_UNIT * np.array([-3.0, -1.0, 1.0, 3.0]), alpha
+
+
+def ideal_samples(cfg, count, phase_ui=0.0, start=0, noise_seed=None):
+    """Return ADC samples of symbols start..start+count-1 taken at the ideal phase, and the symbols."""
+    channel = Channel(replace(cfg, n_lanes=1))
+    pulse = channel.pulse
+    cursors = pulse.cursors(phase_ui)
+    levels = channel.source.levels(start + count + pulse.pre + 1).astype(np.float64) * 2.0 - 3.0
+    index = np.arange(start, start + count)
+    signal = _align(cfg.amplitude, levels, cursors, pulse, index)
+    rng = np.random.default_rng(cfg.seed + 7919 if noise_seed is None else noise_seed)
+    if channel.noise_sigma:
+        signal = signal + rng.normal(0.0, channel.noise_sigma, count)
+    analog = signal + cfg.dc_offset
+    if cfg.quantize:
+        analog = np.clip(np.floor(analog + 0.5), ADC_MIN, ADC_MAX)
+    return analog, channel.source.levels(start + count)[start:], channel
+
+
+def _align(amplitude, levels, cursors, pulse, index):
+    """Return amplitude * sum_k h(k) a[n - k] for k = -pre .. post-1."""
+    total = np.zeros(len(index))
+    for position, k in enumerate(range(-pulse.pre, pulse.post)):
+        source = index - k
+        valid = (source >= 0) & (source < len(levels))
+        total += cursors[position] * np.where(valid, levels[np.clip(source, 0, len(levels) - 1)], 0.0)
+    return amplitude * total
+
+
+def regressor(samples):
+    """Return the matrix whose row n holds s[n + 4 - k] for k = 0..23."""
+    count = len(samples)
+    padded = np.concatenate([np.zeros(N_TAPS), samples, np.zeros(N_TAPS)])
+    rows = np.empty((count, N_TAPS))
+    for k in range(N_TAPS):
+        rows[:, k] = padded[N_TAPS + MAIN_TAP - k: N_TAPS + MAIN_TAP - k + count]
+    return rows
+
+
+def target(symbols, alpha=0.0):
+    """Return the 1+alpha*D target of the level indices in y units."""
+    value = LEVEL_UNIT * (2.0 * symbols.astype(np.float64) - 3.0)
+    previous = np.concatenate([[value[0]], value[:-1]])
+    return value + alpha * previous
+
+
+def design_taps(cfg, alpha=0.0, phase_ui=0.0, count=200000):
+    """Return MMSE taps (y per ADC LSB) for the channel at the given SNR and phase."""
+    samples, symbols, _ = ideal_samples(cfg, count, phase_ui, noise_seed=cfg.seed + 104729)
+    rows = regressor(samples)[64:-64]
+    goal = target(symbols, alpha)[64:-64]
+    taps, *_ = np.linalg.lstsq(rows, goal, rcond=None)
+    return taps
+
+
+def quantize_taps(taps):
+    """Return the 9-bit register taps (128 is 1.0 on half-LSB x) of float taps."""
+    return np.clip(np.round(taps * TAP_SCALE), -TAP_MAX - 1, TAP_MAX).astype(int)
+
+
+def equalized_pulse(cfg, taps, phase_ui=0.0):
+    """Return the pulse after the FFE at cursors -8..+8, in y per unit symbol."""
+    channel = Channel(replace(cfg, n_lanes=1))
+    pulse = channel.pulse
+    result = np.zeros(17)
+    for position, offset in enumerate(range(-8, 9)):
+        for k in range(N_TAPS):
+            result[position] += taps[k] * pulse.at(phase_ui + offset + MAIN_TAP - k)
+    return cfg.amplitude * result
+
+
+def precursor_target(cfg, register_taps, phase_ui=0.0):
+    """Return tau (in 1/64) that zeroes the detector at the given phase for the register taps."""
+    heq = equalized_pulse(cfg, np.asarray(register_taps) / TAP_SCALE, phase_ui)
+    return int(np.round(64.0 * heq[7] / heq[8]))
+
+
+def slicer(y, alpha=0.0):
+    """Return DFE decisions on the 1+alpha*D target."""
+    levels, _ = level_values()
+    thresholds = np.array([-2.0, 0.0, 2.0]) * LEVEL_UNIT
+    if alpha == 0.0:
+        return np.searchsorted(thresholds, y, side="left").astype(np.int64)
+    decisions = np.empty(len(y), dtype=np.int64)
+    previous = 0
+    for n, value in enumerate(y):
+        previous = int(np.searchsorted(thresholds, value - alpha * levels[previous], side="left"))
+        decisions[n] = previous
+    return decisions
+
+
+def viterbi(y, alpha):
+    """Return the unbounded-traceback Viterbi decisions on the 1+alpha*D target."""
+    levels, _ = level_values()
+    refs = levels[:, None] + alpha * levels[None, :]
+    count = len(y)
+    metric = np.zeros(4)
+    pred = np.empty((count, 4), dtype=np.int8)
+    for n in range(count):
+        cand = metric[None, :] + (y[n] - refs) ** 2
+        pred[n] = np.argmin(cand, axis=1)
+        metric = cand[np.arange(4), pred[n]]
+    state = int(np.argmin(metric))
+    decisions = np.empty(count, dtype=np.int64)
+    for n in range(count - 1, -1, -1):
+        decisions[n] = state
+        state = int(pred[n, state])
+    return decisions
+
+
+def gray_bits(decisions, precode=False):
+    """Return the output bits of level decisions, MSB first, as the output unit forms them."""
+    symbols = np.asarray(decisions, dtype=np.int64)
+    if precode:
+        previous = np.concatenate([[0], symbols[:-1]])
+        symbols = (symbols + previous) % 4
+    gray = np.array([0b00, 0b01, 0b11, 0b10])[symbols]
+    bits = np.empty(2 * len(symbols), dtype=np.uint8)
+    bits[0::2] = gray >> 1
+    bits[1::2] = gray & 1
+    return bits
+
+
+def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, chunk=250_000):
+    """Run the float receiver at ideal timing and return its pre-FEC error counts."""
+    if taps is None:
+        taps = design_taps(cfg, alpha, phase_ui)
+    bit_errors = 0
+    symbol_errors = 0
+    done = 0
+    guard = 64
+    while done < symbols:
+        count = min(chunk, symbols - done)
+        start = max(done - guard, 0)
+        samples, tx, channel = ideal_samples(cfg, count + (done - start) + guard, phase_ui, start,
+                                             noise_seed=cfg.seed + 7919 + done)
+        y = regressor(samples) @ taps
+        decided = viterbi(y, alpha) if mlse else slicer(y, alpha)
+        keep = slice(done - start, done - start + count)
+        rx_bits = gray_bits(decided, cfg.precode)[2 * keep.start: 2 * keep.stop]
+        tx_bits = channel.source.bits[2 * (start + keep.start): 2 * (start + keep.stop)]
+        bit_errors += int(np.count_nonzero(rx_bits != tx_bits))
+        symbol_errors += int(np.count_nonzero(decided[keep] != tx[keep]))
+        done += count
+    return FloatResult(cfg.snr_db, symbols, bit_errors, symbol_errors)
+
+
+def snr_for_ber(cfg, goal=1e-4, alpha=0.0, mlse=False, symbols=1_000_000, low=12.0, high=32.0, steps=7):
+    """Return the SNR in dB at which the float receiver's pre-FEC BER is about goal."""
+    log_goal = np.log10(goal)
+    points = []
+    for _ in range(steps):
+        middle = 0.5 * (low + high)
+        result = run(replace(cfg, snr_db=middle), symbols, alpha, mlse)
+        ber = max(result.ber, 0.5 / (2 * symbols))
+        points.append((middle, np.log10(ber)))
+        if ber > goal:
+            low = middle
+        else:
+            high = middle
+
+    # interpolate between the two nearest points on either side
+    points.sort()
+    above = [p for p in points if p[1] > log_goal]
+    below = [p for p in points if p[1] <= log_goal]
+    if not above or not below:
+        return 0.5 * (low + high)
+    (s1, b1), (s2, b2) = above[-1], below[0]
+    if b1 == b2:
+        return s1
+    return s1 + (log_goal - b1) * (s2 - s1) / (b2 - b1)

@@ -1,0 +1,37 @@
+jw_rxdsp_pkg.sv
+jw_ffe_pkg.sv
+jw_adc_front.sv
+jw_agc_baseline.sv
+jw_apb_regs.sv
+jw_cdr.sv
+jw_cdr_detector.sv
+jw_cdr_lock.sv
+jw_cdr_loop.sv
+jw_csa_tree.sv
+jw_dfe.sv
+jw_dfe_prefix.sv
+jw_ffe.sv
+jw_ffe_subfilter.sv
+jw_lane_sum.sv
+jw_level_est.sv
+jw_mlse.sv
+jw_mlse_acs.sv
+jw_mlse_min4.sv
+jw_mlse_window.sv
+jw_output.sv
+jw_prbs_check.sv
+jw_prbs_gen.sv
+jw_reg_banks.sv
+jw_reset_sync.sv
+jw_rxdsp.sv
+sva/jw_apb_checker.sv
+sva/jw_cdr_checker.sv
+sva/jw_dfe_checker.sv
+sva/jw_ffe_checker.sv
+sva/jw_front_agc_checker.sv
+sva/jw_front_checker.sv
+sva/jw_front_level_checker.sv
+sva/jw_mlse_checker.sv
+sva/jw_mlse_window_checker.sv
+sva/jw_output_checker.sv
+sva/jw_swap_checker.sv
