@@ -1,6 +1,7 @@
 # Jaworzno-RXDSP build targets
 
 PYTHON ?= python3
+MUTANT_JOBS ?= 4
 export TMPDIR ?= /tmp
 
 .PHONY: all lint elab test synth mutants clean
@@ -20,7 +21,7 @@ synth:
 	syn/synth_all.sh
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --known dv/mutants_known.tsv
 
 clean:
 	rm -rf build

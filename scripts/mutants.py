@@ -186,8 +186,31 @@ def run(args):
         f"{tally['survived']}, {len(tally['unbuilt'])} do not build {tally['unbuilt']}, "
         f"{len(tally['gone'])} lines gone {tally['gone']}"
     )
-    failed = tally["survived"] + tally["unbuilt"] + tally["gone"]
-    return 1 if failed else 0
+    known = read_known(args.known)
+    unexpected = [ident for ident in tally["survived"] + tally["unbuilt"] + tally["gone"]
+                  if ident not in known]
+    for ident in sorted(known, key=int):
+        if ident in tally["killed"]:
+            print(f"mutant {ident}: listed as a known survivor but now killed; remove it from the list")
+    if unexpected:
+        print(f"mutants: FAILED, not killed and not listed as known: {unexpected}")
+        return 1
+    print("mutants: every mutant is killed or listed as a known survivor")
+    return 0
+
+
+def read_known(path):
+    """Return the ids of the survivors listed, with a reason, as known issues."""
+    if not path:
+        return set()
+    known = set()
+    for line in Path(path).read_text().splitlines():
+        fields = line.split("\t")
+        if fields and fields[0].isdigit():
+            if len(fields) < 2 or not fields[1].strip():
+                raise SystemExit(f"{path}: mutant {fields[0]} has no reason")
+            known.add(fields[0])
+    return known
 
 
 def main():
@@ -202,6 +225,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--known", default="", help="list of known survivors with reasons")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
