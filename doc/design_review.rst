@@ -20,29 +20,29 @@ does not exist yet or does not pass says so in the last column.
      - high
      - staging copy in the data-path domain, reset only by ``rst_n``; the
        mark travels with every word; ``rst_n`` clears the in-flight state
-     - TBD
+     - ``test_top_stream.py`` ``reset_during_swap`` (both builds); ``test_apb_regs.py``
    * - R2. A gap in ``adc_valid`` freezes the CDR phase while the transmitter
        drifts
      - high
      - an invalid word is a held word: the phase advances at ``freq``
-     - TBD
+     - ``test_top_full.py`` ``lock_minus_200_precoded`` (gaps of 1, 20 and 200 cycles at -200 ppm) and ``lock_plus_200_gaps_burst`` (+200 ppm, see the known issues); ``test_top_stream.py`` ``gaps_bursts_precode``
    * - R3. Release of ``rst_n`` drops the software starting point
      - medium
      - the active banks load from the committed banks on release
-     - TBD
+     - ``test_top_stream.py`` ``resets_in_traffic`` and ``reset_during_swap``; ``test_apb_regs.py``
    * - R4. An adaptive update in flight undoes a swap
      - high
      - per-bank epoch toggled by the mark; stale updates are dropped
-     - TBD
+     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the adaptation is not built
    * - R5. The lock detector reports lock with no information
      - high
      - windows count informative words only and need a minimum of them;
        lock is blocked at the integrator limit and needs few large errors
-     - TBD
+     - ``test_top_full.py`` ``single_level_runs`` and ``integrator_limits``; ``test_cdr_unit.py``
    * - R6. The CDR cannot pull in 200 ppm through its loop delay
      - high
      - frequency sweep while not captured, stopped by the capture test
-     - TBD
+     - ``test_top_full.py`` ``lock_plus_200_gaps_burst``, ``lock_minus_200_precoded``, ``lock_other_offsets``
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
      - ``c[3]`` held at a programmed value while the CDR loop is closed
@@ -59,37 +59,37 @@ does not exist yet or does not pass says so in the last column.
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,
        narrow widths, synthesis per distinct module, layout at reduced size
-     - TBD
+     - ``syn/synth.sh jw_mlse_window``: 196,903 cells, +396 ps at the slow corner; no layout has been run
    * - R11. Two trellis steps per stage do not close at 2.71 ns
      - medium
      - one trellis step per stage with six parallel comparisons
-     - TBD
+     - ``syn/synth.sh jw_mlse_window``: +671 ps register to register at 2.71 ns
    * - R12. The smallest passing window lengths make the disagreement test a
        coin toss
      - medium
      - W and T chosen for 5 or fewer expected disagreements in two million
        symbols at the largest alpha, on three seeds
-     - TBD
+     - ``test_mlse_windows.py``: 0 disagreements on three seeds at alpha 48/64 and 32/64
    * - Asserting one reset alone asynchronously can corrupt the half of the
        block that keeps running
      - high
      - a reset acting alone asserts and releases through the synchronizer;
        only both resets together assert at once
-     - TBD
+     - ``test_apb_regs.py`` ``test_reset_sync_sim``; ``test_top_stream.py`` ``resets_in_traffic``
    * - A data-path reset makes the interpolator code jump, and the
        interpolator supplies the clock
      - high
      - the phase accumulator is cleared only by both resets together
-     - TBD
+     - ``test_cdr_unit.py`` ``datapath_reset_holds_phase``; ``test_top_stream.py`` ``resets_in_traffic``
    * - From a cold start the sweep passes the right frequency before lock
        can be declared, because unequalized ISI blocks the lock test
      - high
      - capture is judged from the detector alone and stops the sweep; the
        error count takes part only in ``cdr_lock``; adaptation waits for
        capture
-     - TBD
+     - ``test_top_full.py`` lock tests (capture stops the sweep); the adaptation hold is specified but the adaptation is not built
    * - A data-path reset activates a half-written shadow bank
      - high
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
-     - TBD
+     - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``

@@ -134,7 +134,7 @@ whose ASAP7 platform provides the libraries:
 
 .. code-block:: text
 
-   syn/synth.sh jw_ffe rtl/jw_ffe.f N_LANES=48
+   syn/synth.sh jw_ffe rtl/jw_rxdsp.f N_LANES=48
 
 The script reads the file list with ``read_slang``, runs ``synth -flatten
 -noabc``, maps flops with ``dfflibmap`` and logic with ``abc -D 2710`` against

@@ -397,7 +397,7 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x400
      - ``CDR_CTRL``
      - RW
-     - 0 cdr_enable (0), 1 cdr_acq_enable (0), 2 cdr_hold_sat (1)
+     - 0 cdr_enable (0), 1 cdr_acq_enable (0), 2 cdr_hold_sat (0)
    * - 0x404
      - ``CDR_GAIN``
      - RW

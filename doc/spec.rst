@@ -330,7 +330,9 @@ Loop filter
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
 ``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and its ``sat`` flag are
 set (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A saturated word is then
-a held word, so an ADC saturation burst leaves the loop where it was. With ``pd = ok ? P : 0``, at the end of cycle
+a held word, so an ADC saturation burst leaves the loop where it was. Note that
+one full-scale sample marks the whole word, so ``cdr_hold_sat`` suits only an
+eye that reaches full scale rarely, and it is clear after reset. With ``pd = ok ? P : 0``, at the end of cycle
 ``t_m + 13``:
 
 .. code-block:: text

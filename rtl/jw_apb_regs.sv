@@ -160,7 +160,7 @@ module jw_apb_regs
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_ADAPT_ANCHOR:    return '{offset: 'h30C, mask: 'h01FF_01FF, reset: 'h0000_0080};
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
-      RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0004};
+      RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0600};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
       RW_CDR_FREQ_LIMIT:  return '{offset: 'h40C, mask: 'h007F_FFFF, reset: 'h0004_0000};

@@ -91,7 +91,7 @@ RW_REGS = {
     ADAPT_LANES: (0xFFFF, 0),
     ADAPT_ANCHOR: (0x1FF01FF, 128),
     LEVEL_MEAN: (0xFF, 0),
-    CDR_CTRL: (0x7, 0x4),
+    CDR_CTRL: (0x7, 0x0),
     CDR_GAIN: (0x1F1F, 0x0600),
     CDR_TR_MIN: (0xFF, 16),
     CDR_FREQ_LIMIT: (0x7FFFFF, 0x040000),

@@ -53,7 +53,7 @@ CONTROL_REGS = [
     ("ADAPT_LANES", 0x308, "RW", {}),
     ("ADAPT_ANCHOR", 0x30C, "RW", {"MAIN": 128}),
     ("LEVEL_MEAN", 0x310, "RW", {}),
-    ("CDR_CTRL", 0x400, "RW", {"HOLD_SAT": 1}),
+    ("CDR_CTRL", 0x400, "RW", {}),
     ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
     ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x040000}),

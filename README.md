@@ -40,17 +40,30 @@ register offsets for software are in `include/jw_rxdsp_regs.h`.
 
 The machine image provides Verilator 5.052, slang, Yosys with `read_slang`,
 and Python 3.11. The Python packages are listed in `dv/requirements.txt`.
+`.ci/run` checks the tools, installs the packages in a fresh virtual
+environment and runs the targets below in that order.
 
-```
-pip install -r dv/requirements.txt
-make lint     # Verilator -Wall and slang on MLSE_EN = 0 and 1
-make elab     # Yosys elaboration, no latches, loops or bad drivers
-make test     # cocotb tests on Verilator
-```
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the `MLSE_EN` = 0 and 1 builds, and Verilator with the bound checkers |
+| `make elab` | Yosys `read_slang` of both builds at 144 lanes, no latch, loop, undriven or multiply driven net |
+| `make mutants` | 29 one-line RTL faults (`dv/mutants.tsv`), each run against its unit test |
+| `make test` | all cocotb and model tests (`python3 -m pytest -v -n auto dv/tests`) |
+| `make synth` | every distinct module synthesized and timed at full size (not run in CI) |
 
-`.ci/run` does all three in a fresh virtual environment.
+The test command is `make test`. Failing tests that are known stay in the
+suite as expected failures and are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
+RESULTS_TABLE
+
+## Documents
+
+| File | Contents |
+| --- | --- |
+| `doc/spec.rst` | arithmetic, pipeline timing and loops of every unit |
+| `doc/interface.rst` | ports, resets, APB behaviour and the register map |
+| `doc/ffe.rst` | FFE structure and the direct against fast-FIR comparison |
+| `doc/design_review.rst` | review findings, fixes and covering tests |
+| `doc/known_issues.rst` | features not built, targets not met, failing tests |
