@@ -7,28 +7,28 @@ module jw_rxdsp
     parameter bit MLSE_EN = 1'b1,
     parameter bit MON_EN  = 1'b0
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            presetn,
-    input  logic                            psel,
-    input  logic                            penable,
-    input  logic                            pwrite,
-    input  logic [          APB_ADDR_W-1:0] paddr,
-    input  logic [          APB_DATA_W-1:0] pwdata,
-    input  logic [        APB_DATA_W/8-1:0] pstrb,
-    input  logic [                     2:0] pprot,
-    output logic                            pready,
-    output logic [          APB_DATA_W-1:0] prdata,
-    output logic                            pslverr,
-    input  logic                            adc_valid,
-    input  logic [   N_LANES*ADC_W-1:0]     adc_data,
-    output logic [          AGC_CODE_W-1:0] afe_gain_code,
-    output logic [                PI_W-1:0] pi_code,
-    output logic [  N_LANES*SKEW_W-1:0]     adc_skew_est,
-    output logic                            out_valid,
-    output logic [       2*N_LANES-1:0]     out_data,
-    output logic                            cdr_lock,
-    output logic                            irq
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      presetn,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [    APB_ADDR_W-1:0] paddr,
+    input  logic [    APB_DATA_W-1:0] pwdata,
+    input  logic [  APB_DATA_W/8-1:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic                      pready,
+    output logic [    APB_DATA_W-1:0] prdata,
+    output logic                      pslverr,
+    input  logic                      adc_valid,
+    input  logic [ N_LANES*ADC_W-1:0] adc_data,
+    output logic [    AGC_CODE_W-1:0] afe_gain_code,
+    output logic [          PI_W-1:0] pi_code,
+    output logic [N_LANES*SKEW_W-1:0] adc_skew_est,
+    output logic                      out_valid,
+    output logic [     2*N_LANES-1:0] out_data,
+    output logic                      cdr_lock,
+    output logic                      irq
 );
 
   // Build checks
@@ -69,24 +69,24 @@ module jw_rxdsp
   );
 
   // Register block
-  jw_cfg_t        regs_dp_cfg;
-  jw_cmd_t        regs_dp_cmd;
-  jw_status_t     dp_regs_status;
-  jw_taps_t       regs_ffe_tap_stage;
-  jw_thr_bank_t   regs_level_thr_stage;
-  logic           regs_front_tap_swap;
-  logic           regs_front_thr_swap;
-  jw_taps_t       ffe_regs_taps;
-  jw_thr_bank_t   level_regs_bank;
-  logic           regs_front_lane_wr;
-  logic     [1:0] regs_front_lane_sel;
-  logic     [8:0] regs_front_lane_index;
-  logic     [8:0] regs_front_lane_wdata;
-  logic           regs_front_lane_rd;
-  logic     [8:0] front_regs_lane_rdata;
+  jw_cfg_t            regs_dp_cfg;
+  jw_cmd_t            regs_dp_cmd;
+  jw_status_t         dp_regs_status;
+  jw_taps_t           regs_ffe_tap_stage;
+  jw_thr_bank_t       regs_level_thr_stage;
+  logic               regs_front_tap_swap;
+  logic               regs_front_thr_swap;
+  jw_taps_t           ffe_regs_taps;
+  jw_thr_bank_t       level_regs_bank;
+  logic               regs_front_lane_wr;
+  logic         [1:0] regs_front_lane_sel;
+  logic         [8:0] regs_front_lane_index;
+  logic         [8:0] regs_front_lane_wdata;
+  logic               regs_front_lane_rd;
+  logic         [8:0] front_regs_lane_rdata;
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  jw_flags_t      out_regs_flags;
+  jw_flags_t          out_regs_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jw_apb_regs #(
@@ -140,47 +140,47 @@ module jw_rxdsp
   jw_adc_front #(
       .N_LANES(N_LANES)
   ) u_adc_front (
-      .clk          (clk),
-      .rst_n        (rst_dp_n),
-      .adc_valid_i  (adc_valid),
-      .adc_data_i   (pin_front_adc_data),
-      .tap_swap_i   (regs_front_tap_swap),
-      .thr_swap_i   (regs_front_thr_swap),
-      .lane_wr_i    (regs_front_lane_wr),
-      .lane_sel_i   (regs_front_lane_sel),
-      .lane_index_i (regs_front_lane_index),
-      .lane_wdata_i (regs_front_lane_wdata),
-      .lane_rd_i    (regs_front_lane_rd),
-      .lane_rdata_o (front_regs_lane_rdata),
-      .xc_o         (front_agc_xc_s2),
-      .xc_flags_o   (front_agc_flags_s2),
-      .skew_o       (front_pin_skew),
-      .clear_sat_i  (regs_dp_cmd.clear_adc_sat),
-      .sat_count_o  (front_regs_sat_count)
+      .clk         (clk),
+      .rst_n       (rst_dp_n),
+      .adc_valid_i (adc_valid),
+      .adc_data_i  (pin_front_adc_data),
+      .tap_swap_i  (regs_front_tap_swap),
+      .thr_swap_i  (regs_front_thr_swap),
+      .lane_wr_i   (regs_front_lane_wr),
+      .lane_sel_i  (regs_front_lane_sel),
+      .lane_index_i(regs_front_lane_index),
+      .lane_wdata_i(regs_front_lane_wdata),
+      .lane_rd_i   (regs_front_lane_rd),
+      .lane_rdata_o(front_regs_lane_rdata),
+      .xc_o        (front_agc_xc_s2),
+      .xc_flags_o  (front_agc_flags_s2),
+      .skew_o      (front_pin_skew),
+      .clear_sat_i (regs_dp_cmd.clear_adc_sat),
+      .sat_count_o (front_regs_sat_count)
   );
 
   // AGC and baseline, S3
-  jw_x_t     [N_LANES-1:0] agc_ffe_x_s3;
-  jw_flags_t               agc_ffe_flags_s3;
-  jw_e_t     [N_LANES-1:0] dfe_dp_e_s10;
-  jw_flags_t               dfe_dp_flags_s10;
+  jw_x_t       [ N_LANES-1:0] agc_ffe_x_s3;
+  jw_flags_t                  agc_ffe_flags_s3;
+  jw_e_t       [ N_LANES-1:0] dfe_dp_e_s10;
+  jw_flags_t                  dfe_dp_flags_s10;
   logic signed [BL_ACC_W-1:0] agc_regs_bl_value;
 
   jw_agc_baseline #(
       .N_LANES(N_LANES)
   ) u_agc_baseline (
-      .clk        (clk),
-      .rst_n      (rst_dp_n),
-      .cfg_i      (regs_dp_cfg),
-      .cmd_i      (regs_dp_cmd),
-      .xc_i       (front_agc_xc_s2),
-      .xc_flags_i (front_agc_flags_s2),
-      .x_o        (agc_ffe_x_s3),
-      .x_flags_o  (agc_ffe_flags_s3),
-      .e_i        (dfe_dp_e_s10),
-      .e_flags_i  (dfe_dp_flags_s10),
-      .agc_code_o (afe_gain_code),
-      .bl_value_o (agc_regs_bl_value)
+      .clk       (clk),
+      .rst_n     (rst_dp_n),
+      .cfg_i     (regs_dp_cfg),
+      .cmd_i     (regs_dp_cmd),
+      .xc_i      (front_agc_xc_s2),
+      .xc_flags_i(front_agc_flags_s2),
+      .x_o       (agc_ffe_x_s3),
+      .x_flags_o (agc_ffe_flags_s3),
+      .e_i       (dfe_dp_e_s10),
+      .e_flags_i (dfe_dp_flags_s10),
+      .agc_code_o(afe_gain_code),
+      .bl_value_o(agc_regs_bl_value)
   );
 
   // FFE, S7
@@ -195,86 +195,86 @@ module jw_rxdsp
   jw_ffe #(
       .N_LANES(N_LANES)
   ) u_ffe (
-      .clk         (clk),
-      .rst_n       (rst_dp_n),
-      .x_i         (agc_ffe_x_s3),
-      .x_flags_i   (agc_ffe_flags_s3),
-      .tap_stage_i (regs_ffe_tap_stage),
-      .upd_valid_i (1'b0),
-      .upd_taps_i  (jw_taps_default()),
-      .upd_epoch_i (1'b0),
-      .y_o         (ffe_dfe_y_s7),
-      .y_flags_o   (ffe_dfe_flags_s7),
-      .taps_o      (ffe_regs_taps),
-      .tap_epoch_o (ffe_regs_tap_epoch),
-      .clear_sat_i (regs_dp_cmd.clear_ffe_sat),
-      .sat_count_o (ffe_regs_sat_count)
+      .clk        (clk),
+      .rst_n      (rst_dp_n),
+      .x_i        (agc_ffe_x_s3),
+      .x_flags_i  (agc_ffe_flags_s3),
+      .tap_stage_i(regs_ffe_tap_stage),
+      .upd_valid_i(1'b0),
+      .upd_taps_i (jw_taps_default()),
+      .upd_epoch_i(1'b0),
+      .y_o        (ffe_dfe_y_s7),
+      .y_flags_o  (ffe_dfe_flags_s7),
+      .taps_o     (ffe_regs_taps),
+      .tap_epoch_o(ffe_regs_tap_epoch),
+      .clear_sat_i(regs_dp_cmd.clear_ffe_sat),
+      .sat_count_o(ffe_regs_sat_count)
   );
 
   // Level tables
   jw_thr_tables_t level_dp_tables;
 
   jw_level_est u_level_est (
-      .clk           (clk),
-      .rst_n         (rst_dp_n),
-      .thr_stage_i   (regs_level_thr_stage),
-      .y_flags_i     (ffe_dfe_flags_s7),
-      .tables_o      (level_dp_tables),
-      .bank_active_o (level_regs_bank)
+      .clk          (clk),
+      .rst_n        (rst_dp_n),
+      .thr_stage_i  (regs_level_thr_stage),
+      .y_flags_i    (ffe_dfe_flags_s7),
+      .tables_o     (level_dp_tables),
+      .bank_active_o(level_regs_bank)
   );
 
   // Speculative DFE, S10
-  jw_d_t     [N_LANES-1:0] dfe_dp_d_s10;
+  jw_d_t [N_LANES-1:0] dfe_dp_d_s10;
   // The DFE copy of y feeds only the MLSE, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
-  jw_y_t     [N_LANES-1:0] dfe_mlse_y_s10;
+  jw_y_t [N_LANES-1:0] dfe_mlse_y_s10;
   /* verilator lint_on UNUSEDSIGNAL */
-  jw_d_t                   dfe_cdr_d_prev_s10;
-  logic      [  CNT_W-1:0] dfe_regs_err_sat_count;
+  jw_d_t               dfe_cdr_d_prev_s10;
+  logic  [  CNT_W-1:0] dfe_regs_err_sat_count;
 
   jw_dfe #(
       .N_LANES(N_LANES)
   ) u_dfe (
-      .clk             (clk),
-      .rst_n           (rst_dp_n),
-      .y_i             (ffe_dfe_y_s7),
-      .y_flags_i       (ffe_dfe_flags_s7),
-      .tables_i        (level_dp_tables),
-      .d_o             (dfe_dp_d_s10),
-      .e_o             (dfe_dp_e_s10),
-      .y_o             (dfe_mlse_y_s10),
-      .d_prev_o        (dfe_cdr_d_prev_s10),
-      .flags_o         (dfe_dp_flags_s10),
-      .clear_sat_i     (regs_dp_cmd.clear_err_sat),
-      .err_sat_count_o (dfe_regs_err_sat_count)
+      .clk            (clk),
+      .rst_n          (rst_dp_n),
+      .y_i            (ffe_dfe_y_s7),
+      .y_flags_i      (ffe_dfe_flags_s7),
+      .tables_i       (level_dp_tables),
+      .d_o            (dfe_dp_d_s10),
+      .e_o            (dfe_dp_e_s10),
+      .y_o            (dfe_mlse_y_s10),
+      .d_prev_o       (dfe_cdr_d_prev_s10),
+      .flags_o        (dfe_dp_flags_s10),
+      .clear_sat_i    (regs_dp_cmd.clear_err_sat),
+      .err_sat_count_o(dfe_regs_err_sat_count)
   );
 
   // Clock recovery
-  logic                       cdr_regs_captured;
-  logic                       cdr_regs_freq_at_limit;
-  logic                       cdr_regs_lock_lost;
-  logic signed [FREQ_W-1:0]   cdr_regs_freq;
-  logic        [  PH_W-1:0]   cdr_regs_phase;
+  logic                     cdr_regs_captured;
+  logic                     cdr_regs_freq_at_limit;
+  logic                     cdr_regs_lock_lost;
+  logic signed [FREQ_W-1:0] cdr_regs_freq;
+  logic        [  PH_W-1:0] cdr_regs_phase;
 
   jw_cdr #(
       .N_LANES(N_LANES)
   ) u_cdr (
-      .clk             (clk),
-      .rst_n           (rst_dp_n),
-      .rst_phase_n     (rst_phase_n),
-      .cfg_i           (regs_dp_cfg),
-      .d_i             (dfe_dp_d_s10),
-      .e_i             (dfe_dp_e_s10),
-      .d_prev_i        (dfe_cdr_d_prev_s10),
-      .flags_i         (dfe_dp_flags_s10),
-      .tables_i        (level_dp_tables),
-      .pi_code_o       (pi_code),
-      .lock_o          (cdr_lock),
-      .captured_o      (cdr_regs_captured),
-      .freq_at_limit_o (cdr_regs_freq_at_limit),
-      .lock_lost_o     (cdr_regs_lock_lost),
-      .freq_o          (cdr_regs_freq),
-      .phase_o         (cdr_regs_phase)
+      .clk            (clk),
+      .rst_n          (rst_dp_n),
+      .rst_phase_n    (rst_phase_n),
+      .cfg_i          (regs_dp_cfg),
+      .d_i            (dfe_dp_d_s10),
+      .e_i            (dfe_dp_e_s10),
+      .d_prev_i       (dfe_cdr_d_prev_s10),
+      .flags_i        (dfe_dp_flags_s10),
+      .tables_i       (level_dp_tables),
+      .pi_code_o      (pi_code),
+      .lock_o         (cdr_lock),
+      .captured_o     (cdr_regs_captured),
+      .freq_at_limit_o(cdr_regs_freq_at_limit),
+      .lock_lost_o    (cdr_regs_lock_lost),
+      .freq_o         (cdr_regs_freq),
+      .phase_o        (cdr_regs_phase)
   );
 
   // Data detector
@@ -285,13 +285,13 @@ module jw_rxdsp
     jw_mlse #(
         .N_LANES(N_LANES)
     ) u_mlse (
-        .clk      (clk),
-        .rst_n    (rst_dp_n),
-        .y_i      (dfe_mlse_y_s10),
-        .flags_i  (dfe_dp_flags_s10),
-        .tables_i (level_dp_tables),
-        .d_o      (det_out_d),
-        .flags_o  (det_out_flags)
+        .clk     (clk),
+        .rst_n   (rst_dp_n),
+        .y_i     (dfe_mlse_y_s10),
+        .flags_i (dfe_dp_flags_s10),
+        .tables_i(level_dp_tables),
+        .d_o     (det_out_d),
+        .flags_o (det_out_flags)
     );
   end else begin : g_dfe_only
     assign det_out_d = dfe_dp_d_s10;
@@ -307,20 +307,20 @@ module jw_rxdsp
   jw_output #(
       .N_LANES(N_LANES)
   ) u_output (
-      .clk              (clk),
-      .rst_n            (rst_dp_n),
-      .cfg_i            (regs_dp_cfg),
-      .d_i              (det_out_d),
-      .flags_i          (det_out_flags),
-      .out_valid_o      (out_valid),
-      .out_data_o       (out_data),
-      .out_flags_o      (out_regs_flags),
-      .prbs_sync_o      (out_regs_prbs_sync),
-      .prbs_sync_lost_o (out_regs_prbs_sync_lost),
-      .clear_err_i      (regs_dp_cmd.clear_prbs_err),
-      .clear_los_i      (regs_dp_cmd.clear_prbs_los),
-      .prbs_err_count_o (out_regs_prbs_err_count),
-      .prbs_los_count_o (out_regs_prbs_los_count)
+      .clk             (clk),
+      .rst_n           (rst_dp_n),
+      .cfg_i           (regs_dp_cfg),
+      .d_i             (det_out_d),
+      .flags_i         (det_out_flags),
+      .out_valid_o     (out_valid),
+      .out_data_o      (out_data),
+      .out_flags_o     (out_regs_flags),
+      .prbs_sync_o     (out_regs_prbs_sync),
+      .prbs_sync_lost_o(out_regs_prbs_sync_lost),
+      .clear_err_i     (regs_dp_cmd.clear_prbs_err),
+      .clear_los_i     (regs_dp_cmd.clear_prbs_los),
+      .prbs_err_count_o(out_regs_prbs_err_count),
+      .prbs_los_count_o(out_regs_prbs_los_count)
   );
 
   // Status

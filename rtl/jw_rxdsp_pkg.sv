@@ -198,7 +198,8 @@ package jw_rxdsp_pkg;
 
   // Clip to a signed width
   function automatic jw_level_t jw_sat_level(input logic signed [REF_W:0] value);
-    if (value > $signed((REF_W + 1)'(2 ** (LEVEL_W - 1) - 1))) return LEVEL_W'(2 ** (LEVEL_W - 1) - 1);
+    if (value > $signed((REF_W + 1)'(2 ** (LEVEL_W - 1) - 1)))
+      return LEVEL_W'(2 ** (LEVEL_W - 1) - 1);
     if (value < -$signed((REF_W + 1)'(2 ** (LEVEL_W - 1)))) return LEVEL_W'(-(2 ** (LEVEL_W - 1)));
     return value[LEVEL_W-1:0];
   endfunction
@@ -212,7 +213,7 @@ package jw_rxdsp_pkg;
     jw_level_t threshold[N_THR];
     logic signed [REF_W:0] level_sum;
     for (int b = 0; b < N_LEVELS; b++) begin
-      alpha_product = $signed({1'b0, bank.alpha}) * bank.level[b] + 32;
+      alpha_product  = $signed({1'b0, bank.alpha}) * bank.level[b] + 32;
       alpha_level[b] = REF_W'(alpha_product >>> ALPHA_W);
     end
     for (int j = 0; j < N_THR; j++) begin
