@@ -74,7 +74,7 @@ Weaknesses found by review or by the tests
      - Reason
    * - ADC saturation burst at +200 ppm (``test_top_full.py``
        ``lock_plus_200_gaps_burst``, expected failure)
-     - after a 30-cycle burst at four times the gain, 16,917 of 109,440 bits
+     - after a 30-cycle burst at four times the gain, 12,007 of 109,440 bits
        are wrong from 200 cycles after the burst, because the CDR takes the
        saturated words as informative; with ``cdr_hold_sat`` set, one
        full-scale sample holds a whole word, and acquisition on the testbench

@@ -253,7 +253,7 @@ async def integrator_limits(dut):
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"
 
 
-BURST = ("after a 30-cycle burst at 4x gain at +200 ppm, 16917 bit errors in 109440 bits from 200 cycles "
+BURST = ("after a 30-cycle burst at 4x gain at +200 ppm, 12007 bit errors in 109440 bits from 200 cycles "
          "after the burst (expected none) with cdr_hold_sat clear; with it set, acquisition on this channel "
          "ends in a false lock (RMS phase error 2544 steps), because one full-scale sample holds a word")
 

@@ -56,7 +56,24 @@ suite as expected failures and are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-RESULTS_TABLE
+All figures below were measured by `make test` (`dv/tests/test_top_full.py`)
+on a 144-lane `MLSE_EN` = 0 build, on the testbench channel with the CDR
+register defaults, except where a row names another command.
+
+| Figure | Target | Measured |
+| --- | --- | --- |
+| Throughput | 144 symbols per cycle, no bubbles | one word per cycle in every test, bit-exact against the model |
+| Lock time from a random phase | within 2,000,000 UI at up to 200 ppm | -200 ppm 681,984 UI; -100 ppm 350,208; 0 ppm 1,161,216; +100 ppm 1,419,264; +200 ppm 1,548,288 |
+| RMS phase error after lock | 2 steps or less | 0.37 to 0.63 steps |
+| Jitter transfer against the linearized loop | within 1 dB at five frequencies | 0.25 MHz 0.38/0.48 dB, 0.5 MHz 1.74/1.79, 1 MHz 4.97/4.92, 2 MHz 0.73/1.06, 4 MHz -7.13/-7.36 (largest difference 0.33 dB) |
+| Pre-FEC BER against the floating-point receiver | within 1.5 times at its 1e-4 SNR, two million symbols | 9.74e-5 against 1.03e-4 at 23.2 dB (ratio 0.94, DFE detector) |
+| Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at alpha 48/64 (`test_mlse_windows.py`) |
+| FFE and MLSE bit exactness | bit-exact against the model | `test_ffe.py` at 32 lanes, `test_mlse.py` at 32 lanes, top level at 16 lanes with both builds |
+| CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
+| `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 196,903 cells, +396 ps (`syn/synth.sh`, before layout) |
+
+The adaptation target is not measured, because the adaptation is not built
+yet. `doc/known_issues.rst` lists this and every other open item.
 
 ## Documents
 
