@@ -16,7 +16,8 @@ for mlse in 0 1; do
   slang --quiet --top jw_rxdsp -G MLSE_EN="${mlse}" "${sources[@]}" || status=1
 done
 
-# Check the bound assertion modules too
+# Check the bound assertion modules too. UNUSEDSIGNAL is waived for this run only,
+# because a checker binds whole port structs and looks at a few of their fields.
 mapfile -t checkers < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp_sva.f | sed 's#^#rtl/#')
 echo "lint: verilator -Wall with checkers"
 verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module jw_rxdsp "${sources[@]}" "${checkers[@]}" || status=1
