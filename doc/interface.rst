@@ -190,6 +190,12 @@ Where requests meet
    * - Adaptive update meeting a swap at a consumer
      - the marked load wins and the update, which carries the old epoch, is
        dropped
+   * - Write of an adaptation register while the adaptation runs
+     - the new value applies from the next cycle; each field is used in the
+       cycle that :doc:`spec` names for it, so a word in the adaptation
+       pipeline can see fields of two writes
+   * - Adaptive update in the cycle of a marked load at the FFE
+     - the marked load wins and the update is dropped, whatever its epoch
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
      - the write wins
    * - Counter write in a cycle where the counter increments
@@ -354,7 +360,7 @@ writes.
      - the active threshold bank, same layout as 0x200 to 0x224,
        sign-extended
 
-.. list-table:: Adaptation (not built yet; storage only)
+.. list-table:: Adaptation
    :header-rows: 1
 
    * - Offset
@@ -364,21 +370,22 @@ writes.
    * - 0x300
      - ``ADAPT_CTRL``
      - RW
-     - 0 FFE adaptation, 1 level adaptation, 2 alpha adaptation, 11:8 step
-       shift, 15:12 decimation shift, 23:16 leakage shift (0)
+     - 0 ffe_adapt, 1 level adaptation, 2 alpha adaptation, 11:8 step
+       shift s, 15:12 decimation shift D, 23:16 leakage shift L (0); bits 1
+       and 2 are storage only until the level estimator adapts
    * - 0x304
      - ``ADAPT_FREEZE``
      - RW
-     - 23:0 per-tap freeze (0)
+     - 23:0 per-tap freeze of c[k] at bit k (0)
    * - 0x308
      - ``ADAPT_LANES``
      - RW
-     - 7:0 first lane, 15:8 lane stride (0)
+     - 7:0 first lane, 15:8 lane stride where 0 acts as 1 (0)
    * - 0x30C
      - ``ADAPT_ANCHOR``
      - RW
-     - 8:0 main-cursor anchor (128), 24:16 c[3] value held while the CDR is
-       closed (0)
+     - 8:0 main-cursor anchor c[4] (128), 24:16 c[3] value held while
+       cdr_enable is set (0); both signed
    * - 0x310
      - ``LEVEL_MEAN``
      - RW

@@ -82,6 +82,9 @@ updates its register at the end of cycle ``c``.
    * - S15
      - ``jw_cdr``
      - phase accumulator and ``pi_code``
+   * - S15
+     - ``jw_ffe_adapt``
+     - tap accumulators and the update presented to the FFE
    * - S10 + MLSE_LAT
      - ``jw_mlse``
      - MLSE decisions (``MLSE_LAT`` = W + 16 + T + 3 = 51)
@@ -246,9 +249,175 @@ is the first one equalized with the staged taps, whether it is valid or not.
 Each load toggles the tap epoch. An adaptive update (a full tap set with an epoch bit) presented in a
 cycle replaces the active set at the end of that cycle if its epoch equals the
 current epoch and no marked load happens in the same cycle; otherwise it is
-dropped. Adaptation is not built yet, so the top level ties the update port
-off. After reset the active set is ``c[4]`` = 128 and all other taps 0, with
+dropped. The updates come from ``jw_ffe_adapt`` (see FFE adaptation). After reset the active set is ``c[4]`` = 128 and all other taps 0, with
 epoch 0, until the release load described in Banks and swaps.
+
+FFE adaptation (jw_ffe_adapt)
+-----------------------------
+
+The adaptation runs sign-sign LMS on the FFE taps. It pairs the error word
+that leaves the DFE at S10 with the samples ``x`` that the FFE took at S3,
+sums the sign products of every tap over a programmed set of lanes, and keeps
+one accumulator per tap. After every period of ``2**D`` counted words it
+updates the accumulators and sends the FFE a complete tap set in one cycle.
+You set it up in ``ADAPT_CTRL``, ``ADAPT_FREEZE``, ``ADAPT_LANES`` and
+``ADAPT_ANCHOR`` (see :doc:`interface`).
+
+.. list-table:: Adaptation fields
+   :header-rows: 1
+
+   * - Field
+     - Register bits
+     - Meaning
+   * - ``ffe_adapt``
+     - ``ADAPT_CTRL[0]``
+     - adaptation enable
+   * - ``s``
+     - ``ADAPT_CTRL[11:8]``
+     - step shift, one product moves a tap by ``2**-s`` LSB
+   * - ``D``
+     - ``ADAPT_CTRL[15:12]``
+     - decimation shift, ``2**D`` counted words per update
+   * - ``L``
+     - ``ADAPT_CTRL[23:16]``
+     - leakage shift, 0 turns leakage off
+   * - ``freeze[k]``
+     - ``ADAPT_FREEZE[k]``
+     - holds tap ``k``
+   * - ``first``, ``stride``
+     - ``ADAPT_LANES[7:0]``, ``[15:8]``
+     - lane set
+   * - ``anchor``
+     - ``ADAPT_ANCHOR[8:0]``
+     - value of ``c[4]``, signed
+   * - ``pre``
+     - ``ADAPT_ANCHOR[24:16]``
+     - value of ``c[3]`` while ``cdr_enable`` is set, signed
+
+Sign products
+~~~~~~~~~~~~~
+
+For ``v`` = ``e`` or ``x``, ``sgn(v)`` is +1 for ``v > 0``, 0 for ``v = 0``
+and -1 for ``v < 0``. For lane ``i`` of word ``m`` at S10, with
+``n = m*N_LANES + i``, and for tap ``k`` = 0 to 23:
+
+.. code-block:: text
+
+   prod[k][i] = (in_set[i] && !sat_lane[i]) ? sgn(e[n]) * sgn(x[n + 4 - k]) : 0
+   T[k]       = sum over i of prod[k][i]
+
+``x[j]`` is the S3 sample of symbol ``j``. The products of word ``m``
+therefore use the last 19 samples before the word (from earlier words, across
+the word edge) and the first 4 samples of word ``m+1``, exactly the samples
+from which the FFE formed ``y[n]``. ``sat_lane[i]`` is the per-lane
+saturation mark of lane ``i`` at S10, and a marked lane adds no product to
+any tap. In this release the per-lane marks are not formed yet and every
+``sat_lane[i]`` is 0.
+
+Lane ``i`` is in the lane set when ``i >= first`` and ``i - first`` is a
+multiple of ``stride``. A stride of 0 acts as 1, so the reset value of
+``ADAPT_LANES`` selects every lane. A stride of ``N_LANES`` or more selects
+``first`` alone, and a ``first`` of ``N_LANES`` or more gives an empty set
+(the word still counts, with every ``T[k]`` = 0). The lane set of word ``m``
+is formed from ``ADAPT_LANES`` as it is in cycle ``t_m + 9``.
+
+Counted words
+~~~~~~~~~~~~~
+
+Word ``m`` is counted when all of the following hold in cycle ``t_m + 10``:
+
+* the S10 word is valid,
+* ``ffe_adapt`` is set,
+* ``cdr_enable`` is clear or the CDR reports ``captured``,
+* ``NSAT <= sat_lane_limit``, where ``NSAT`` is the number of marked lanes of
+  the whole word, whatever the lane set.
+
+``sat_lane_limit`` is a constant 0 in this release, and with no lane marked
+the last condition always holds. A word that is not counted leaves the partial
+sums, the count and the accumulators as they are, so the taps never adapt on
+invalid words or on slipping data while the CDR sweeps. A word with
+``ffe_adapt`` clear also restarts the period.
+
+Periods
+~~~~~~~
+
+Each tap has a partial sum ``P[k]`` and the unit has one word count ``cnt``.
+At the end of cycle ``t_m + 12``, with ``D`` as it is in that cycle:
+
+.. code-block:: text
+
+   if (tap_mark || !ffe_adapt) { P[k] = 0; cnt = 0 }       (before word m is added)
+   done = 0
+   if (counted) {
+     P[k] = P[k] + T[k]; cnt = cnt + 1
+     if (cnt >= 2**D) { S[k] = P[k]; done = 1; P[k] = 0; cnt = 0 }
+   }
+
+``tap_mark`` and ``ffe_adapt`` are those of word ``m`` (the flag at S10 and
+the field in cycle ``t_m + 10``). Word ``m`` completes a period when
+``done`` is set. A smaller ``D`` written in mid-period ends the period on the
+next counted word. ``P`` and ``S`` are exact (24 bits at 144 lanes).
+
+Accumulators
+~~~~~~~~~~~~
+
+Tap ``k`` has a 25-bit signed accumulator ``A[k]`` with 16 fraction bits,
+and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
+``t_m + 14``, for every tap:
+
+.. code-block:: text
+
+   base = tap_mark ? stage[k] * 2**16 : A[k]
+   if (!done)                      A[k] = base
+   else if (k == 4)                A[k] = anchor * 2**16
+   else if (k == 3 && cdr_enable)  A[k] = pre * 2**16
+   else if (freeze[k])             A[k] = base
+   else {
+     delta = S[k] * 2**(16 - s)
+     leak  = (L == 0) ? 0 : floor(base / 2**L)
+     A[k]  = sat_25(base + delta - leak)
+   }
+   if (tap_mark) epoch = !epoch
+
+``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
+cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
+``cdr_enable``, ``freeze`` and ``L`` are used as they are in cycle
+``t_m + 14``. The leakage pulls every adapted tap toward zero, because
+``base - leak`` lies between ``base`` and 0. ``c[4]`` takes the anchor value
+at every update, and ``c[3]`` takes ``pre`` at every update while the CDR
+loop is closed, so their freeze bits have no effect then.
+
+Updates
+~~~~~~~
+
+When word ``m`` completes a period, the unit presents the update in cycle
+``t_m + 15`` for that cycle alone. It carries every ``c[k]`` of the
+accumulators after the step above and the epoch after the toggle. The FFE
+takes it at the end of cycle ``t_m + 15`` when the epochs agree and no marked
+load happens in that cycle, so the first word equalized with it is the word
+on ``adc_data`` in cycle ``t_m + 12``. Otherwise the FFE drops it. ``TAP_ACTIVE`` reads the FFE's active
+set, which is the last accepted update or the last marked load.
+
+Swaps and reset
+~~~~~~~~~~~~~~~
+
+A word that carries ``tap_mark`` reloads every accumulator from the staging
+tap bank at the end of cycle ``t_m + 14``, toggles the epoch and, at the end
+of cycle ``t_m + 12``, drops the partial sums of the earlier words. The
+marked word itself is the first word of the new period, because the FFE
+equalized it with the staged taps. Updates that the unit presents between
+the marked load in the FFE (end of ``t_m + 3``) and the reload carry the old
+epoch and are dropped, and the FFE runs on exactly the staged set until the
+first update of the new period. One epoch bit is enough as long as
+successive tap marks are at least 11 cycles apart. The swap in-flight rule
+keeps them at least ``OUT_LAT + 1`` cycles apart.
+
+``rst_n`` sets every ``A[k]`` to the default tap set times ``2**16``
+(``c[4]`` = 128, other taps 0), the epoch, ``P``, ``S`` and ``cnt`` to 0,
+and clears every pipeline flag, so no update is presented. The release load
+after ``rst_n`` marks a word for the tap bank, which reloads the accumulators
+from the committed bank before any valid word is counted. The adaptation
+therefore starts from software's committed set after every data-path reset.
 
 Level tables (jw_level_est)
 ---------------------------
@@ -554,6 +723,8 @@ Latency summary
      - 10
    * - Phase detector input to ``pi_code``
      - 5
+   * - ``adc_data`` to an adaptive tap update at the FFE
+     - 15
    * - ``adc_data`` to ``pi_code``
      - 15
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 0
