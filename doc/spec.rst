@@ -375,15 +375,17 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    else {
      delta = S[k] * 2**(16 - s)
      leak  = (L == 0) ? 0 : floor(base / 2**L)
-     A[k]  = sat_25(base + delta - leak)
+     A[k]  = sat_25(base - delta - leak)
    }
    if (tap_mark) epoch = !epoch
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
 cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
 ``cdr_enable``, ``freeze`` and ``L`` are used as they are in cycle
-``t_m + 14``. The leakage pulls every adapted tap toward zero, because
-``base - leak`` lies between ``base`` and 0. ``c[4]`` takes the anchor value
+``t_m + 14``. The step is subtracted because ``e = y - ref``, so a positive
+correlation of ``e`` with ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
+pulls every adapted tap toward zero, because ``base - leak`` lies between
+``base`` and 0. ``c[4]`` takes the anchor value
 at every update, and ``c[3]`` takes ``pre`` at every update while the CDR
 loop is closed, so their freeze bits have no effect then.
 
