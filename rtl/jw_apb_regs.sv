@@ -31,6 +31,7 @@ module jw_apb_regs
     output logic         [  APB_DATA_W-1:0] prdata,
     output logic                            pslverr,
     output jw_cfg_t                         cfg_o,
+    output jw_adapt_t                       adapt_cfg_o,
     output jw_cmd_t                         cmd_o,
     input  jw_status_t                      status_i,
     output jw_taps_t                        tap_stage_o,
@@ -682,6 +683,20 @@ module jw_apb_regs
   end
 
   assign cfg_o = cfg;
+
+  // Adaptation fields
+  always_comb begin
+    adapt_cfg_o             = '0;
+    adapt_cfg_o.ffe_adapt   = rw_q[RW_ADAPT_CTRL][0];
+    adapt_cfg_o.step_shift  = rw_q[RW_ADAPT_CTRL][8+:ADAPT_SHIFT_W];
+    adapt_cfg_o.decim_shift = rw_q[RW_ADAPT_CTRL][12+:ADAPT_SHIFT_W];
+    adapt_cfg_o.leak_shift  = rw_q[RW_ADAPT_CTRL][16+:ADAPT_LEAK_W];
+    adapt_cfg_o.freeze      = rw_q[RW_ADAPT_FREEZE][N_TAPS-1:0];
+    adapt_cfg_o.lane_first  = rw_q[RW_ADAPT_LANES][0+:LANE_FIELD_W];
+    adapt_cfg_o.lane_stride = rw_q[RW_ADAPT_LANES][8+:LANE_FIELD_W];
+    adapt_cfg_o.anchor      = rw_q[RW_ADAPT_ANCHOR][0+:TAP_W];
+    adapt_cfg_o.pre_hold    = rw_q[RW_ADAPT_ANCHOR][16+:TAP_W];
+  end
 
   // Command pulses in the completing cycle
   always_comb begin

@@ -70,6 +70,7 @@ module jw_rxdsp
 
   // Register block
   jw_cfg_t            regs_dp_cfg;
+  jw_adapt_t          regs_adapt_cfg;
   jw_cmd_t            regs_dp_cmd;
   jw_status_t         dp_regs_status;
   jw_taps_t           regs_ffe_tap_stage;
@@ -108,6 +109,7 @@ module jw_rxdsp
       .prdata         (prdata),
       .pslverr        (pslverr),
       .cfg_o          (regs_dp_cfg),
+      .adapt_cfg_o    (regs_adapt_cfg),
       .cmd_o          (regs_dp_cmd),
       .status_i       (dp_regs_status),
       .tap_stage_o    (regs_ffe_tap_stage),
@@ -186,11 +188,14 @@ module jw_rxdsp
   // FFE, S7
   jw_y_t     [N_LANES-1:0] ffe_dfe_y_s7;
   jw_flags_t               ffe_dfe_flags_s7;
-  // The tap epoch goes to the adaptation, which is not built in this release
+  // The FFE's own epoch is read only by its checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    ffe_regs_tap_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [  CNT_W-1:0] ffe_regs_sat_count;
+  logic                    adapt_ffe_upd_valid;
+  jw_taps_t                adapt_ffe_upd_taps;
+  logic                    adapt_ffe_upd_epoch;
 
   jw_ffe #(
       .N_LANES(N_LANES)
@@ -200,9 +205,9 @@ module jw_rxdsp
       .x_i        (agc_ffe_x_s3),
       .x_flags_i  (agc_ffe_flags_s3),
       .tap_stage_i(regs_ffe_tap_stage),
-      .upd_valid_i(1'b0),
-      .upd_taps_i (jw_taps_default()),
-      .upd_epoch_i(1'b0),
+      .upd_valid_i(adapt_ffe_upd_valid),
+      .upd_taps_i (adapt_ffe_upd_taps),
+      .upd_epoch_i(adapt_ffe_upd_epoch),
       .y_o        (ffe_dfe_y_s7),
       .y_flags_o  (ffe_dfe_flags_s7),
       .taps_o     (ffe_regs_taps),
@@ -275,6 +280,36 @@ module jw_rxdsp
       .lock_lost_o    (cdr_regs_lock_lost),
       .freq_o         (cdr_regs_freq),
       .phase_o        (cdr_regs_phase)
+  );
+
+  // FFE adaptation, x from S3 and e from S10
+  localparam int AdaptCountW = $clog2(N_LANES + 1);
+  localparam logic [AdaptCountW-1:0] AdaptSatLimit = '0;
+
+  logic [    N_LANES-1:0] dfe_adapt_sat_lane_s10;
+  logic [AdaptCountW-1:0] regs_adapt_sat_limit;
+
+  // The per-lane saturation marks and their limit register are connected when they exist
+  assign dfe_adapt_sat_lane_s10 = '0;
+  assign regs_adapt_sat_limit   = AdaptSatLimit;
+
+  jw_ffe_adapt #(
+      .N_LANES(N_LANES)
+  ) u_ffe_adapt (
+      .clk           (clk),
+      .rst_n         (rst_dp_n),
+      .cfg_i         (regs_adapt_cfg),
+      .cdr_enable_i  (regs_dp_cfg.cdr_enable),
+      .cdr_captured_i(cdr_regs_captured),
+      .x_i           (agc_ffe_x_s3),
+      .e_i           (dfe_dp_e_s10),
+      .flags_i       (dfe_dp_flags_s10),
+      .sat_lane_i    (dfe_adapt_sat_lane_s10),
+      .sat_limit_i   (regs_adapt_sat_limit),
+      .tap_stage_i   (regs_ffe_tap_stage),
+      .upd_valid_o   (adapt_ffe_upd_valid),
+      .upd_taps_o    (adapt_ffe_upd_taps),
+      .upd_epoch_o   (adapt_ffe_upd_epoch)
   );
 
   // Data detector

@@ -57,6 +57,13 @@ package jw_rxdsp_pkg;
   localparam int PD_W = 26;
   localparam int CNT_W = 32;
 
+  // FFE adaptation widths
+  localparam int ADAPT_FRAC = 16;
+  localparam int ADAPT_ACC_W = TAP_W + ADAPT_FRAC;
+  localparam int ADAPT_SHIFT_W = 4;
+  localparam int ADAPT_LEAK_W = 8;
+  localparam int LANE_FIELD_W = 8;
+
   // Register interface
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
@@ -70,6 +77,7 @@ package jw_rxdsp_pkg;
   localparam int STAGE_Y = 7;
   localparam int STAGE_DFE = 10;
   localparam int STAGE_PI = 15;
+  localparam int STAGE_ADAPT = 15;
   localparam int OUT_LAT_DFE = STAGE_DFE + 2;
   localparam int OUT_LAT_MLSE = STAGE_DFE + MLSE_LAT + 2;
   /* verilator lint_on UNUSEDPARAM */
@@ -149,6 +157,19 @@ package jw_rxdsp_pkg;
     logic prbs_chk_enable;
     logic [8:0] prbs_los_thr;
   } jw_cfg_t;
+
+  // FFE adaptation configuration
+  typedef struct packed {
+    logic ffe_adapt;
+    logic [ADAPT_SHIFT_W-1:0] step_shift;
+    logic [ADAPT_SHIFT_W-1:0] decim_shift;
+    logic [ADAPT_LEAK_W-1:0] leak_shift;
+    logic [N_TAPS-1:0] freeze;
+    logic [LANE_FIELD_W-1:0] lane_first;
+    logic [LANE_FIELD_W-1:0] lane_stride;
+    jw_tap_t anchor;
+    jw_tap_t pre_hold;
+  } jw_adapt_t;
 
   // Live status from the data path to the register block
   typedef struct packed {

@@ -11,7 +11,9 @@ jw_csa_tree.sv
 jw_dfe.sv
 jw_dfe_prefix.sv
 jw_ffe.sv
+jw_ffe_adapt.sv
 jw_ffe_subfilter.sv
+jw_lane_set.sv
 jw_lane_sum.sv
 jw_level_est.sv
 jw_mlse.sv
@@ -27,6 +29,7 @@ jw_rxdsp.sv
 sva/jw_apb_checker.sv
 sva/jw_cdr_checker.sv
 sva/jw_dfe_checker.sv
+sva/jw_ffe_adapt_checker.sv
 sva/jw_ffe_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_checker.sv
