@@ -28,12 +28,13 @@ does not exist yet or does not pass says so in the last column.
      - ``test_top_full.py`` ``lock_minus_200_precoded`` (gaps of 1, 20 and 200 cycles at -200 ppm) and ``lock_plus_200_gaps_burst`` (+200 ppm, see the known issues); ``test_top_stream.py`` ``gaps_bursts_precode``
    * - R3. Release of ``rst_n`` drops the software starting point
      - medium
-     - the active banks load from the committed banks on release
-     - ``test_top_stream.py`` ``resets_in_traffic`` and ``reset_during_swap``; ``test_apb_regs.py``
+     - the active banks and the FFE adaptation accumulators load from the
+       committed banks on release
+     - ``test_top_stream.py`` ``resets_in_traffic`` and ``reset_during_swap``; ``test_apb_regs.py``; ``jw_ffe_adapt_checker`` ``a_reload``
    * - R4. An adaptive update in flight undoes a swap
      - high
      - per-bank epoch toggled by the mark; stale updates are dropped
-     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the adaptation is not built
+     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); ``jw_ffe_adapt_checker`` (epoch toggle and reload at the mark); no top-level swap test with adaptation on yet
    * - R5. The lock detector reports lock with no information
      - high
      - windows count informative words only and need a minimum of them;
@@ -46,7 +47,7 @@ does not exist yet or does not pass says so in the last column.
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
      - ``c[3]`` held at a programmed value while the CDR loop is closed
-     - not built (adaptation)
+     - ``jw_ffe_adapt_checker`` ``a_pre_hold``; no run with every loop on yet
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
      - the level mean is held at a programmed value
@@ -87,7 +88,7 @@ does not exist yet or does not pass says so in the last column.
      - capture is judged from the detector alone and stops the sweep; the
        error count takes part only in ``cdr_lock``; adaptation waits for
        capture
-     - ``test_top_full.py`` lock tests (capture stops the sweep); the adaptation hold is specified but the adaptation is not built
+     - ``test_top_full.py`` lock tests (capture stops the sweep); ``jw_ffe_adapt_checker`` ``a_hold_capture`` for the adaptation hold
    * - A data-path reset activates a half-written shadow bank
      - high
      - a committed copy of each bank, written by a swap request and reset

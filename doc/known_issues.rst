@@ -13,10 +13,15 @@ Features not built
 
    * - Item
      - Reason
-   * - FFE and level adaptation (sign-sign LMS, level and alpha estimation)
-     - not built; the FFE update port is tied off at the top, the adaptation
-       registers are storage only, and the adaptation target (within 0.5 dB
-       of the converged MSE in one million UI) is not measured
+   * - Level adaptation (levels and alpha)
+     - not built; ``ADAPT_CTRL`` bits 1 and 2 and ``LEVEL_MEAN`` are storage
+       only, and the adaptation target (within 0.5 dB of the converged MSE in
+       one million UI) is not measured
+   * - Per-lane saturation in the FFE adaptation
+     - the per-lane marks and their limit register are not built, so the top
+       level drives ``sat_lane`` with zeros and the limit with a constant 0;
+       the FFE adaptation neither leaves out saturated lanes nor holds on
+       saturated words until they are connected
    * - ADC-front background estimators (offset, gain, skew)
      - not built; ``adc_skew_est`` carries the software-written ``SKEW``
        registers, which reset to 0
@@ -58,6 +63,11 @@ Targets not met or not measured
    * - CI run time
      - ``.ci/run`` takes about 45 minutes, above the 10-minute aim, mostly
        for the 144-lane build and its closed-loop tests and the mutant runs
+   * - FFE adaptation checks
+     - ``jw_ffe_adapt`` has its bound checker and a 16-lane smoke run
+       (``test_adapt_smoke.py``) only; no model or test written from the
+       specification compares it bit by bit yet, it has no mutants, and it
+       has not been synthesized
    * - Mutants
      - 10 of the 29 drawn mutants survive (``dv/mutants_known.tsv``, each
        with its reason); the sign-off allows two waivers, and none has been

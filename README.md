@@ -31,7 +31,8 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
-| FFE and level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
+| Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
+| Level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
 
 The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
 register offsets for software are in `include/jw_rxdsp_regs.h`.
@@ -72,8 +73,9 @@ register defaults, except where a row names another command.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 196,903 cells, +396 ps (`syn/synth.sh`, before layout) |
 
-The adaptation target is not measured, because the adaptation is not built
-yet. `doc/known_issues.rst` lists this and every other open item.
+The adaptation target is not measured, because the level adaptation is not
+built yet and the FFE adaptation has had only a 16-lane smoke run
+(`dv/tests/test_adapt_smoke.py`). `doc/known_issues.rst` lists this and every other open item.
 
 ## Documents
 
