@@ -1,0 +1,5 @@
+jw_rxdsp_pkg.sv
+jw_lane_sum.sv
+jw_lane_set.sv
+jw_ffe_adapt.sv
+sva/jw_ffe_adapt_checker.sv
