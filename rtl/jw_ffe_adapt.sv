@@ -31,7 +31,8 @@ module jw_ffe_adapt
   localparam int TAIL = N_TAPS - 1 - N_PRE;
   localparam int WINDOW = TAIL + N_LANES + N_PRE;
   localparam int LINE_DEPTH = STAGE_DFE - STAGE_X;
-  localparam int SUM_W = 2 + $clog2(N_LANES);
+  localparam int PRODUCT_W = 2;
+  localparam int SUM_W = PRODUCT_W + $clog2(N_LANES);
   localparam int DECIM_MAX = 2 ** ADAPT_SHIFT_W - 1;
   localparam int PART_W = SUM_W + DECIM_MAX;
   localparam int PERIOD_W = DECIM_MAX + 1;
@@ -64,8 +65,8 @@ module jw_ffe_adapt
     return sign;
   endfunction
 
-  function automatic logic signed [1:0] product(input sign_t error, input sign_t sample,
-                                                input logic lane_on);
+  function automatic logic signed [PRODUCT_W-1:0] product(input sign_t error, input sign_t sample,
+                                                          input logic lane_on);
     logic nonzero;
     nonzero = error.nonzero && sample.nonzero && lane_on;
     return {nonzero && (error.negative ^ sample.negative), nonzero};
@@ -117,7 +118,7 @@ module jw_ffe_adapt
   // Sign products of the S10 word
   sign_t [N_LANES-1:0] e_sign;
   logic [N_LANES-1:0] lane_on;
-  logic signed [N_TAPS-1:0][N_LANES-1:0][1:0] tap_products;
+  logic signed [N_TAPS-1:0][N_LANES-1:0][PRODUCT_W-1:0] tap_products;
 
   for (genvar i = 0; i < N_LANES; i++) begin : g_lane
     assign e_sign[i]  = sign_of(e_i[i]);
@@ -131,7 +132,7 @@ module jw_ffe_adapt
   // Sum the products of every tap and count the marked lanes, two stages each
   tap_sum_t [N_TAPS-1:0] tap_sum_s12;
   tap_sum_t nsat_s12;
-  logic [N_LANES-1:0][1:0] sat_values;
+  logic [N_LANES-1:0][PRODUCT_W-1:0] sat_values;
   // The sums carry their own valid, and the word control below is used instead
   /* verilator lint_off UNUSEDSIGNAL */
   logic [N_TAPS:0] sum_valid;
@@ -140,7 +141,7 @@ module jw_ffe_adapt
   for (genvar k = 0; k < N_TAPS; k++) begin : g_tap_sum
     jw_lane_sum #(
         .N_LANES(N_LANES),
-        .VALUE_W(2),
+        .VALUE_W(PRODUCT_W),
         .SUM_W  (SUM_W)
     ) u_sum (
         .clk     (clk),
@@ -153,12 +154,12 @@ module jw_ffe_adapt
   end
 
   for (genvar i = 0; i < N_LANES; i++) begin : g_sat_value
-    assign sat_values[i] = {1'b0, sat_lane_i[i]};
+    assign sat_values[i] = PRODUCT_W'(sat_lane_i[i]);
   end
 
   jw_lane_sum #(
       .N_LANES(N_LANES),
-      .VALUE_W(2),
+      .VALUE_W(PRODUCT_W),
       .SUM_W  (SUM_W)
   ) u_nsat (
       .clk     (clk),

@@ -283,15 +283,15 @@ module jw_rxdsp
   );
 
   // FFE adaptation, x from S3 and e from S10
-  localparam int AdaptCountW = $clog2(N_LANES + 1);
-  localparam logic [AdaptCountW-1:0] AdaptSatLimit = '0;
+  localparam int ADAPT_COUNT_W = $clog2(N_LANES + 1);
+  localparam logic [ADAPT_COUNT_W-1:0] ADAPT_SAT_LIMIT = '0;
 
-  logic [    N_LANES-1:0] dfe_adapt_sat_lane_s10;
-  logic [AdaptCountW-1:0] regs_adapt_sat_limit;
+  logic [      N_LANES-1:0] dfe_adapt_sat_lane_s10;
+  logic [ADAPT_COUNT_W-1:0] regs_adapt_sat_limit;
 
   // The per-lane saturation marks and their limit register are connected when they exist
   assign dfe_adapt_sat_lane_s10 = '0;
-  assign regs_adapt_sat_limit   = AdaptSatLimit;
+  assign regs_adapt_sat_limit   = ADAPT_SAT_LIMIT;
 
   jw_ffe_adapt #(
       .N_LANES(N_LANES)

@@ -116,13 +116,15 @@ module jw_ffe_adapt_checker
     end
   end
 
-  // Lane set starts at the first lane
+  // Lane set starts at the first lane, once the mask has been loaded after reset
   a_lane_first :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       cfg_i.lane_first
-  ) < LANE_FIELD_W'(N_LANES) |-> lane_mask[$past(
+  ) < LANE_FIELD_W'(N_LANES) |-> ((lane_mask >> $past(
       cfg_i.lane_first
-  )]);
+  )) & N_LANES'(1)) != '0);
 
   a_lane_below_first :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_mask & ((N_LANES'(1) << $past(
