@@ -216,6 +216,22 @@ Where requests meet
    * - Swap request within ``OUT_LAT`` cycles after ``rst_n`` ends
      - waits, because the release load is in flight for both banks and
        ``SWAP`` reads 0b11 until it ends
+   * - ``MON_CMD`` start in the cycle in which a word is accumulated
+     - the start wins and that word is not in the new window
+   * - ``MON_CMD`` stop in the cycle in which a word is accumulated
+     - the word is in the window, which then ends
+   * - Read of a monitor result in the cycle in which it is updated
+     - the value before the update
+   * - ``MON_WORDS`` written during a window
+     - used from the next accumulation; a value at or below ``MON_WORD_CNT``
+       ends the window at the next valid word
+   * - Start or clear while ``done`` is pending after a window end
+     - ``done`` stays clear
+   * - ``MON_HIST_DATA`` read after a ``MON_HIST_SEL`` write
+     - returns the newly selected bin, because the setup cycle of the read
+       separates the two access phases
+   * - ``presetn`` during a window
+     - the window runs on with the default monitor configuration
 
 Registers
 ---------
@@ -495,8 +511,94 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
      - RW
      - 7:0 skew (0), sign-extended on read
 
-The monitor addresses (0x700 to 0x7FF) are reserved for the monitors, which
-are not built. They answer PSLVERR in this release, as any unmapped address
-does.
+The monitor registers below exist only when ``MON_EN`` = 1, and ``BUILD`` bit
+1 then reads 1. With ``MON_EN`` = 0 every address from 0x700 to 0x7FF answers
+PSLVERR, as an unmapped address does. Every monitor register read completes in
+the first cycle of its access phase. The results are defined in :doc:`spec`,
+Monitors.
+
+.. list-table:: Monitors (``MON_EN`` = 1)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x700
+     - ``MON_CMD``
+     - CMD
+     - write: 0 start, 1 stop (both: clear); read: 0 running, 1 done (0)
+   * - 0x704
+     - ``MON_WORDS``
+     - RW
+     - 31:0 mon_words, window length in valid words, 0 runs until a stop (65536)
+   * - 0x708
+     - ``MON_LANES``
+     - RW
+     - 15:0 mon_lane_mask (0xFFFF)
+   * - 0x70C
+     - ``MON_HIST``
+     - RW
+     - 3:0 hist_lane (0), 9:8 hist_shift (0)
+   * - 0x710
+     - ``MON_SLICER_OFF``
+     - RW
+     - 7:0 slicer_off[0] (0), 15:8 slicer_off[1] (0), 23:16 slicer_off[2] (0), each signed
+   * - 0x714
+     - ``MON_HIST_SEL``
+     - RW
+     - 6:0 bin ``32a + k`` (0); a read of ``MON_HIST_DATA`` adds 1 modulo 128
+   * - 0x718
+     - ``MON_HIST_DATA``
+     - RO
+     - 23:0 the bin that ``MON_HIST_SEL`` selected in the cycle before
+   * - 0x720
+     - ``MON_WORD_CNT``
+     - RO
+     - 31:0 words accumulated
+   * - 0x724
+     - ``MON_SYMBOLS_LO``
+     - RO
+     - 31:0 symbols accumulated, bits 31:0
+   * - 0x728
+     - ``MON_SYMBOLS_HI``
+     - RO
+     - 15:0 bits 47:32
+   * - 0x72C
+     - ``MON_NOISE_LO``
+     - RO
+     - 31:0 sum of ``e`` squared, bits 31:0
+   * - 0x730
+     - ``MON_NOISE_HI``
+     - RO
+     - 15:0 bits 47:32
+   * - 0x734
+     - ``MON_SIGNAL_LO``
+     - RO
+     - 31:0 sum of the squared levels, bits 31:0
+   * - 0x738
+     - ``MON_SIGNAL_HI``
+     - RO
+     - 15:0 bits 47:32
+   * - 0x73C
+     - ``MON_SNR``
+     - RO
+     - 15:0 SNR in 1/16 dB, sign-extended
+   * - 0x740 + 4j
+     - ``MON_SLICER_CNT[j]``, j = 0..2
+     - RO
+     - 31:0 second-slicer disagreements at threshold ``j``
+   * - 0x760
+     - ``MON_LIMIT_CNT``
+     - CNT
+     - 31:0 times the frequency integrator reached its limit
+   * - 0x764
+     - ``MON_DET_CNT``
+     - CNT
+     - 31:0 final decisions that differ from the DFE decision
+
+The monitor configuration is reset by ``presetn``, and the window state, the
+results, the histogram and the counters by ``rst_n``. A ``MON_CMD`` write while
+``rst_n`` is asserted is lost.
 
 The register offsets for software are in ``include/jw_rxdsp_regs.h``.

@@ -80,6 +80,29 @@
 #define JW_REG_PRBS_LOS_CNT      0x0508u
 #define JW_REG_PRBS_LOS_THR      0x050Cu
 
+/* Monitors, present when BUILD.MON_EN reads 1 */
+#define JW_REG_MON_CMD            0x0700u
+#define JW_REG_MON_WORDS          0x0704u
+#define JW_REG_MON_LANES          0x0708u
+#define JW_REG_MON_HIST           0x070Cu
+#define JW_REG_MON_SLICER_OFF     0x0710u
+#define JW_REG_MON_HIST_SEL       0x0714u
+#define JW_REG_MON_HIST_DATA      0x0718u
+#define JW_REG_MON_WORD_CNT       0x0720u
+#define JW_REG_MON_SYMBOLS_LO     0x0724u
+#define JW_REG_MON_SYMBOLS_HI     0x0728u
+#define JW_REG_MON_NOISE_LO       0x072Cu
+#define JW_REG_MON_NOISE_HI       0x0730u
+#define JW_REG_MON_SIGNAL_LO      0x0734u
+#define JW_REG_MON_SIGNAL_HI      0x0738u
+#define JW_REG_MON_SNR            0x073Cu
+#define JW_REG_MON_SLICER_CNT_BASE   0x0740u
+#define JW_REG_MON_SLICER_CNT_STRIDE 4u
+#define JW_REG_MON_SLICER_CNT_COUNT  3u
+#define JW_REG_MON_SLICER_CNT(j)  (JW_REG_MON_SLICER_CNT_BASE + JW_REG_MON_SLICER_CNT_STRIDE * (j))
+#define JW_REG_MON_LIMIT_CNT      0x0760u
+#define JW_REG_MON_DET_CNT        0x0764u
+
 /* Per-lane arrays, i < N_LANES (see JW_REG_LANES) */
 #define JW_REG_OFFSET_BASE       0x2000u
 #define JW_REG_OFFSET_STRIDE     4u
@@ -291,5 +314,26 @@
 #define JW_GAIN_VALUE_MASK              0x000001FFu
 #define JW_SKEW_VALUE_SHIFT             0u
 #define JW_SKEW_VALUE_MASK              0x000000FFu
+
+/* Monitor fields */
+#define JW_MON_CMD_START_MASK           0x00000001u
+#define JW_MON_CMD_STOP_MASK            0x00000002u
+#define JW_MON_CMD_RUNNING_MASK         0x00000001u
+#define JW_MON_CMD_DONE_MASK            0x00000002u
+#define JW_MON_LANES_MASK_SHIFT         0u
+#define JW_MON_LANES_MASK_MASK          0x0000FFFFu
+#define JW_MON_HIST_LANE_SHIFT          0u
+#define JW_MON_HIST_LANE_MASK           0x0000000Fu
+#define JW_MON_HIST_SHIFT_SHIFT         8u
+#define JW_MON_HIST_SHIFT_MASK          0x00000300u
+#define JW_MON_SLICER_OFF_SHIFT(j)      (8u * (j))
+#define JW_MON_SLICER_OFF_MASK(j)       (0xFFu << (8u * (j)))
+#define JW_MON_HIST_SEL_BIN_SHIFT       0u
+#define JW_MON_HIST_SEL_BIN_MASK        0x0000001Fu
+#define JW_MON_HIST_SEL_LEVEL_SHIFT     5u
+#define JW_MON_HIST_SEL_LEVEL_MASK      0x00000060u
+#define JW_MON_HIST_DATA_VALUE_MASK     0x00FFFFFFu
+#define JW_MON_WIDE_HI_MASK             0x0000FFFFu
+#define JW_MON_SNR_VALUE_MASK           0x0000FFFFu
 
 #endif

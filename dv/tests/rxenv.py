@@ -71,7 +71,11 @@ def _fields(text):
     return mask, reset
 
 
-def parse_interface(n_lanes, mlse_en):
+# Monitor registers answer only in a MON_EN = 1 build
+MON_WINDOW = (0x700, 0x800)
+
+
+def parse_interface(n_lanes, mlse_en, mon_en=False):
     """Return the register map of doc/interface.rst, keyed by offset."""
     text = (ROOT / "doc" / "interface.rst").read_text()
     regs = {}
@@ -80,6 +84,8 @@ def parse_interface(n_lanes, mlse_en):
     for offset_text, name, kind, fields_text in rows:
         fields_text = " ".join(fields_text.split())
         base = int(offset_text.split()[0], 16)
+        if MON_WINDOW[0] <= base < MON_WINDOW[1] and not mon_en:
+            continue
         mask, reset = _fields(fields_text)
         if name in LANE_ARRAYS:
             continue
@@ -99,7 +105,7 @@ def parse_interface(n_lanes, mlse_en):
         elif name == "THR_ACTIVE":
             continue
         elif name == "BUILD":
-            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (16 << 8) | (16 << 16))
+            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (int(mon_en) << 1) | (16 << 8) | (16 << 16))
         elif name == "LANES":
             regs[base] = Register(name, base, kind, 0, n_lanes)
         elif name == "ID":
