@@ -20,9 +20,15 @@ Features not built
    * - ADC-front background estimators (offset, gain, skew)
      - not built; ``adc_skew_est`` carries the software-written ``SKEW``
        registers, which reset to 0
-   * - Monitors (``MON_EN`` = 1)
-     - not built; a build with ``MON_EN`` = 1 stops at elaboration and the
-       monitor addresses answer PSLVERR
+   * - Monitor reference model
+     - the monitors (``MON_EN`` = 1) are built, but the Python model does not
+       cover them yet; ``test_monitor_smoke.py`` checks only the word and
+       symbol counts, the SNR formula against the read power sums, the
+       histogram total and the second slicer at zero offset
+   * - Monitor timing and area
+     - ``jw_monitor`` has not been synthesized; the ``MON_EN`` = 1 build with
+       the MLSE is elaborated at 32 lanes only, and the DFE delay line adds
+       14,688 flops at 144 lanes
    * - ``make coverage``, ``make formal``, ``make pnr``
      - not written; no layout has been run, and no gate-level test exists
 

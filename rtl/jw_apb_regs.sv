@@ -47,6 +47,8 @@ module jw_apb_regs
     output logic         [             8:0] lane_wdata_o,
     output logic                            lane_rd_o,
     input  logic         [             8:0] lane_rdata_i,
+    output jw_mon_req_t                     mon_req_o,
+    input  logic         [  APB_DATA_W-1:0] mon_rdata_i,
     output logic                            irq_o
 );
 
@@ -107,6 +109,10 @@ module jw_apb_regs
   localparam logic [LANE_STEP_W-1:0] LANE_STEP_LAST = 2'd2;
 
   localparam int IRQ_W = 3;
+
+  // Monitor window at 0x700
+  localparam int MON_WINDOW_LSB = MON_INDEX_W + 2;
+  localparam logic [APB_ADDR_W-MON_WINDOW_LSB-1:0] MON_WINDOW = (APB_ADDR_W - MON_WINDOW_LSB)'('h700 >> MON_WINDOW_LSB);
   localparam int SWAP_W = 2;
 
   // Plain read-write registers
@@ -257,7 +263,8 @@ module jw_apb_regs
     SEL_TAP_ACTIVE,
     SEL_THR_SHADOW,
     SEL_THR_ACTIVE,
-    SEL_LANE
+    SEL_LANE,
+    SEL_MON
   } reg_sel_e;
 
   // Take PWDATA in strobed bytes and OLD elsewhere
@@ -316,6 +323,9 @@ module jw_apb_regs
   logic         [  LANE_SEL_W-1:0] lane_array_q;
   logic         [LANE_INDEX_W-1:0] lane_index_q;
   logic                            error_q;
+  logic         [ MON_INDEX_W-1:0] addr_mon_index;
+  logic         [             1:0] addr_mon_kind;
+  logic         [ MON_INDEX_W-1:0] mon_index_q;
   word_t                           rw_q               [N_RW];
   word_t                           rw_d               [N_RW];
   word_t                           rw_read;
@@ -367,6 +377,8 @@ module jw_apb_regs
   assign addr_bank_index = addr_aligned[BANK_WINDOW_LSB-1:2];
   assign addr_lane_array = addr_aligned[LANE_ARRAY_LSB+:LANE_SEL_W];
   assign addr_lane_index = addr_aligned[2+:LANE_INDEX_W];
+  assign addr_mon_index = addr_aligned[2+:MON_INDEX_W];
+  assign addr_mon_kind = jw_mon_reg_kind(addr_mon_index);
 
   for (genvar r = 0; r < N_RW; r++) begin : g_rw_hit
     localparam rw_reg_t Reg = rw_reg(r);
@@ -404,6 +416,10 @@ module jw_apb_regs
         && {1'b0, addr_lane_index} < LANE_COUNT) begin
       addr_sel = SEL_LANE;
     end
+
+    if (MON_EN && addr_aligned[APB_ADDR_W-1:MON_WINDOW_LSB] == MON_WINDOW && addr_mon_kind[1]) begin
+      addr_sel = SEL_MON;
+    end
   end
 
   always_comb begin
@@ -411,6 +427,7 @@ module jw_apb_regs
       SEL_ID, SEL_BUILD, SEL_LANES, SEL_STATUS, SEL_BL_VALUE, SEL_CDR_FREQ, SEL_CDR_PHASE,
           SEL_TAP_ACTIVE, SEL_THR_ACTIVE:
       addr_read_only = 1'b1;
+      SEL_MON: addr_read_only = addr_mon_kind[0];
       default: addr_read_only = 1'b0;
     endcase
   end
@@ -430,6 +447,7 @@ module jw_apb_regs
       lane_array_q <= addr_lane_array;
       lane_index_q <= addr_lane_index;
       error_q <= addr_error;
+      mon_index_q <= addr_mon_index;
     end
   end
 
@@ -630,6 +648,7 @@ module jw_apb_regs
       SEL_THR_SHADOW:   read_value = thr_word(thr_shadow_q, bank_index_q, 1'b0);
       SEL_THR_ACTIVE:   read_value = thr_word(thr_active_i, bank_index_q, 1'b1);
       SEL_LANE:         read_value = lane_read_value;
+      SEL_MON:          read_value = mon_rdata_i;
       default:          ;
     endcase
   end
@@ -696,5 +715,12 @@ module jw_apb_regs
   end
 
   assign cmd_o = cmd;
+
+  // Monitor register port
+  assign mon_req_o.write = write_done && sel_q == SEL_MON;
+  assign mon_req_o.read = read_done && sel_q == SEL_MON;
+  assign mon_req_o.index = mon_index_q;
+  assign mon_req_o.wdata = pwdata;
+  assign mon_req_o.strb = pstrb;
 
 endmodule

@@ -24,4 +24,10 @@ jw_mlse.sv
 jw_prbs_gen.sv
 jw_prbs_check.sv
 jw_output.sv
+jw_mon_log_table.sv
+jw_mon_snr.sv
+jw_mon_hist.sv
+jw_mon_terms.sv
+jw_mon_det.sv
+jw_monitor.sv
 jw_rxdsp.sv

@@ -35,9 +35,6 @@ module jw_rxdsp
   if (N_LANES % LANE_GROUP != 0) begin : g_lanes_check
     $error("N_LANES must be a multiple of %0d", LANE_GROUP);
   end
-  if (MON_EN) begin : g_monitor_check
-    $error("MON_EN = 1 selects the monitors, which are not built in this release");
-  end
 
   // Resets
   logic both_resets_n;
@@ -84,6 +81,11 @@ module jw_rxdsp
   logic         [8:0] regs_front_lane_wdata;
   logic               regs_front_lane_rd;
   logic         [8:0] front_regs_lane_rdata;
+  // The monitor port is left open when the monitors are not built
+  /* verilator lint_off UNUSEDSIGNAL */
+  jw_mon_req_t        regs_mon_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  jw_apb_word_t       mon_regs_rdata;
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   jw_flags_t          out_regs_flags;
@@ -124,6 +126,8 @@ module jw_rxdsp
       .lane_wdata_o   (regs_front_lane_wdata),
       .lane_rd_o      (regs_front_lane_rd),
       .lane_rdata_i   (front_regs_lane_rdata),
+      .mon_req_o      (regs_mon_req),
+      .mon_rdata_i    (mon_regs_rdata),
       .irq_o          (irq)
   );
 
@@ -322,6 +326,31 @@ module jw_rxdsp
       .prbs_err_count_o(out_regs_prbs_err_count),
       .prbs_los_count_o(out_regs_prbs_los_count)
   );
+
+  // Monitors
+  if (MON_EN) begin : g_monitor
+    jw_monitor #(
+        .N_LANES(N_LANES),
+        .MLSE_EN(MLSE_EN)
+    ) u_monitor (
+        .clk        (clk),
+        .rst_n      (rst_dp_n),
+        .rst_apb_n  (rst_apb_n),
+        .reg_req_i  (regs_mon_req),
+        .reg_rdata_o(mon_regs_rdata),
+        .y_i        (dfe_mlse_y_s10),
+        .d_i        (dfe_dp_d_s10),
+        .e_i        (dfe_dp_e_s10),
+        .d_prev_i   (dfe_cdr_d_prev_s10),
+        .flags_i    (dfe_dp_flags_s10),
+        .tables_i   (level_dp_tables),
+        .det_d_i    (det_out_d),
+        .det_flags_i(det_out_flags),
+        .at_limit_i (cdr_regs_freq_at_limit)
+    );
+  end else begin : g_no_monitor
+    assign mon_regs_rdata = '0;
+  end
 
   // Status
   always_comb begin

@@ -180,6 +180,75 @@ package jw_rxdsp_pkg;
     logic [AGC_CODE_W-1:0] agc_code_value;
   } jw_cmd_t;
 
+  // Monitor widths
+  localparam int MON_WORD_W = 32;
+  localparam int MON_ACC_W = 48;
+  localparam int MON_BIN_W = 24;
+  localparam int MON_BINS = 32;
+  localparam int MON_BIN_CENTRE = 16;
+  localparam int MON_HIST_SEL_W = 7;
+  localparam int MON_SNR_W = 16;
+  localparam int MON_INDEX_W = 6;
+
+  // Monitor register words, counted in 32-bit words from 0x700
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_CMD = 6'h00;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_WORDS = 6'h01;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_LANES = 6'h02;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_HIST = 6'h03;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SLICER_OFF = 6'h04;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_HIST_SEL = 6'h05;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_HIST_DATA = 6'h06;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_WORD_CNT = 6'h08;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SYMBOLS_LO = 6'h09;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SYMBOLS_HI = 6'h0A;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_NOISE_LO = 6'h0B;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_NOISE_HI = 6'h0C;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SIGNAL_LO = 6'h0D;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SIGNAL_HI = 6'h0E;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SNR = 6'h0F;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_SLICER_CNT = 6'h10;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_LIMIT_CNT = 6'h18;
+  localparam logic [MON_INDEX_W-1:0] MON_IDX_DET_CNT = 6'h19;
+
+  // Monitor configuration, written over APB and reset by presetn
+  typedef struct packed {
+    logic [MON_WORD_W-1:0] words;
+    logic [LANE_GROUP-1:0] lane_mask;
+    logic [3:0] hist_lane;
+    logic [1:0] hist_shift;
+    jw_level_t [N_THR-1:0] slicer_off;
+    logic [MON_HIST_SEL_W-1:0] hist_sel;
+  } jw_mon_cfg_t;
+
+  localparam jw_mon_cfg_t MON_CFG_DEFAULT = '{
+      words: MON_WORD_W'(65536),
+      lane_mask: '1,
+      hist_lane: '0,
+      hist_shift: '0,
+      slicer_off: '0,
+      hist_sel: '0
+  };
+
+  // Monitor register access, one completing APB transfer
+  typedef struct packed {
+    logic write;
+    logic read;
+    logic [MON_INDEX_W-1:0] index;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } jw_mon_req_t;
+
+  typedef logic [APB_DATA_W-1:0] jw_apb_word_t;
+
+  // Decode a monitor register word: {mapped, read_only}
+  function automatic logic [1:0] jw_mon_reg_kind(input logic [MON_INDEX_W-1:0] index);
+    if (index <= MON_IDX_HIST_SEL) return 2'b10;
+    if (index == MON_IDX_HIST_DATA) return 2'b11;
+    if (index >= MON_IDX_WORD_CNT && index < MON_IDX_SLICER_CNT + MON_INDEX_W'(N_THR)) return 2'b11;
+    if (index == MON_IDX_LIMIT_CNT || index == MON_IDX_DET_CNT) return 2'b10;
+    return 2'b00;
+  endfunction
+
   // Default threshold bank and default tap set
   localparam jw_thr_bank_t THR_BANK_DEFAULT = '{
       level: {8'sd48, 8'sd16, -8'sd16, -8'sd48},

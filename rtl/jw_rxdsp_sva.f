@@ -10,3 +10,4 @@ sva/jw_cdr_checker.sv
 sva/jw_mlse_window_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_output_checker.sv
+sva/jw_monitor_checker.sv

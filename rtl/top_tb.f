@@ -18,6 +18,12 @@ jw_mlse.sv
 jw_mlse_acs.sv
 jw_mlse_min4.sv
 jw_mlse_window.sv
+jw_mon_det.sv
+jw_mon_hist.sv
+jw_mon_log_table.sv
+jw_mon_snr.sv
+jw_mon_terms.sv
+jw_monitor.sv
 jw_output.sv
 jw_prbs_check.sv
 jw_prbs_gen.sv
@@ -33,5 +39,6 @@ sva/jw_front_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_mlse_window_checker.sv
+sva/jw_monitor_checker.sv
 sva/jw_output_checker.sv
 sva/jw_swap_checker.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Elaborate both shipped builds in Yosys and check for latches, loops and bad drivers
+# Elaborate every shipped build in Yosys and check for latches, loops and bad drivers
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
@@ -10,18 +10,26 @@ mapfile -t sources < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp.f | sed 's#^#rtl/#')
 lanes="${ELAB_LANES:-144}"
 mkdir -p build/elab
 
-for mlse in 0 1; do
-  echo "elab: N_LANES=${lanes} MLSE_EN=${mlse}"
-  log="build/elab/elab_mlse${mlse}.log"
+# The monitors are elaborated at full size with the DFE detector and at 32 lanes with the
+# MLSE, because their logic does not depend on the detector except for the delay line that
+# meets the MLSE output, and a full-size MLSE build with monitors takes far longer.
+mon_mlse_lanes="${ELAB_MON_MLSE_LANES:-32}"
+if [ "${mon_mlse_lanes}" -gt "${lanes}" ]; then mon_mlse_lanes="${lanes}"; fi
+builds=("${lanes} 0 0" "${lanes} 1 0" "${lanes} 0 1" "${mon_mlse_lanes} 1 1")
+
+for build in "${builds[@]}"; do
+  read -r n mlse mon <<<"${build}"
+  echo "elab: N_LANES=${n} MLSE_EN=${mlse} MON_EN=${mon}"
+  log="build/elab/elab_lanes${n}_mlse${mlse}_mon${mon}.log"
   yosys -q -l "${log}" -p "
-    read_slang --top jw_rxdsp -G N_LANES=${lanes} -G MLSE_EN=${mlse} ${sources[*]}
+    read_slang --top jw_rxdsp -G N_LANES=${n} -G MLSE_EN=${mlse} -G MON_EN=${mon} ${sources[*]}
     hierarchy -check -top jw_rxdsp
     proc
     flatten
     opt_clean
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
     check -assert
-  " || { echo "elab: FAILED for MLSE_EN=${mlse}, see ${log}"; exit 1; }
+  " || { echo "elab: FAILED for MLSE_EN=${mlse} MON_EN=${mon}, see ${log}"; exit 1; }
   grep -E "Found and reported|problems" "${log}" || true
 done
 echo "elab: passed"

@@ -153,7 +153,7 @@ class Access:
 class RxEnv:
     """Clock, resets, ADC driver, APB agent and the cycle-by-cycle scoreboard."""
 
-    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000):
+    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000, mon_en=False):
         self.dut = dut
         self.n_lanes = n_lanes
         self.mlse_en = bool(mlse_en)
@@ -161,7 +161,7 @@ class RxEnv:
         self.rng = np.random.default_rng(seed)
         self.log = dut._log
         self.log_every = log_every
-        self.regs = parse_interface(n_lanes, mlse_en)
+        self.regs = parse_interface(n_lanes, mlse_en, mon_en)
         self.model = None
         if model:
             from model.top import TopModel

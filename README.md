@@ -31,7 +31,8 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
-| FFE and level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
+| MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built, not in the model yet |
+| FFE and level adaptation, ADC-front estimators | | not built, see `doc/known_issues.rst` |
 
 The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
 register offsets for software are in `include/jw_rxdsp_regs.h`.
@@ -45,8 +46,8 @@ environment and runs the targets below in that order.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the `MLSE_EN` = 0 and 1 builds, and Verilator with the bound checkers |
-| `make elab` | Yosys `read_slang` of both builds at 144 lanes, no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the four builds (`MLSE_EN` and `MON_EN` 0 and 1), and Verilator with the bound checkers |
+| `make elab` | Yosys `read_slang` at 144 lanes of every build except `MLSE_EN` = `MON_EN` = 1, which runs at 32 lanes; no latch, loop, undriven or multiply driven net |
 | `make mutants` | 29 one-line RTL faults (`dv/mutants.tsv`), each run against its unit test |
 | `make test` | all cocotb and model tests (`python3 -m pytest -v -n auto dv/tests`) |
 | `make synth` | every distinct module synthesized and timed at full size (not run in CI) |
