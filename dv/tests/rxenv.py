@@ -104,6 +104,9 @@ def parse_interface(n_lanes, mlse_en, mon_en=False):
                 regs[base + 4 * j] = Register(f"TOFF{j}", base + 4 * j, "RW", 0xFF, 0)
         elif name == "THR_ACTIVE":
             continue
+        elif name == "MON_SLICER_CNT":
+            for j in range(3):
+                regs[base + 4 * j] = Register(f"MON_SLICER_CNT{j}", base + 4 * j, "RO", 0, 0, True)
         elif name == "BUILD":
             regs[base] = Register(name, base, kind, 0, int(mlse_en) | (int(mon_en) << 1) | (16 << 8) | (16 << 16))
         elif name == "LANES":
