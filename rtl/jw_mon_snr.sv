@@ -47,7 +47,7 @@ module jw_mon_snr
     return scaled[INDEX_W-1:0];
   endfunction
 
-  // Stage 1: leading-one positions
+  // Locate the leading ones
   logic [1:0][MON_ACC_W-1:0] value_q;
   pos_t [1:0] position_q;
   logic [1:0] zero_q;
@@ -64,7 +64,7 @@ module jw_mon_snr
     end
   end
 
-  // Stage 2: table indices
+  // Index the table
   index_t [1:0] index_q;
   pos_t   [1:0] position_s2_q;
   logic   [1:0] zero_s2_q;
@@ -83,7 +83,7 @@ module jw_mon_snr
     end
   end
 
-  // Stage 3: logarithms and their difference
+  // Subtract the logarithms
   logic  [1:0][FRAC_W-1:0] fraction;
   logic  [1:0][ LOG_W-1:0] log_value;
   diff_t                   diff_q;
@@ -105,7 +105,7 @@ module jw_mon_snr
     end
   end
 
-  // Stage 4: scale to 1/16 dB with rounding
+  // Scale to 1/16 dB with rounding
   product_t product;
 
   assign product = product_t'(diff_q) * product_t'(DB_SCALE) + product_t'(2 ** (ROUND_SHIFT - 1));

@@ -48,6 +48,7 @@ module jw_monitor
     return merged;
   endfunction
 
+  // Add, stopping at the top
   function automatic acc_t add_acc(input acc_t value, input acc_t increment);
     logic [MON_ACC_W:0] sum;
     sum = {1'b0, value} + {1'b0, increment};
