@@ -26,9 +26,13 @@ Features not built
        symbol counts, the SNR formula against the read power sums, the
        histogram total and the second slicer at zero offset
    * - Monitor timing and area
-     - ``jw_monitor`` has not been synthesized; the ``MON_EN`` = 1 build with
-       the MLSE is elaborated at 32 lanes only, and the DFE delay line adds
-       14,688 flops at 144 lanes
+     - ``syn/synth.sh jw_monitor`` at 144 lanes with ``MLSE_EN`` = 0 gives
+       110,387 cells and 9,186 flops, and -18,723 ps before buffering on the
+       2,814-fanout enable and clear of the window sums and histogram bins;
+       paths without a large fanout were not separated from these, and the
+       ``MLSE_EN`` = 1 variant (14,688 more flops of delay line) was not
+       synthesized; the ``MON_EN`` = 1 build with the MLSE is elaborated at
+       32 lanes only
    * - ``make coverage``, ``make formal``, ``make pnr``
      - not written; no layout has been run, and no gate-level test exists
 
