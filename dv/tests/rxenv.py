@@ -71,7 +71,11 @@ def _fields(text):
     return mask, reset
 
 
-def parse_interface(n_lanes, mlse_en):
+# Monitor registers answer only in a MON_EN = 1 build
+MON_WINDOW = (0x700, 0x800)
+
+
+def parse_interface(n_lanes, mlse_en, mon_en=False):
     """Return the register map of doc/interface.rst, keyed by offset."""
     text = (ROOT / "doc" / "interface.rst").read_text()
     regs = {}
@@ -80,6 +84,8 @@ def parse_interface(n_lanes, mlse_en):
     for offset_text, name, kind, fields_text in rows:
         fields_text = " ".join(fields_text.split())
         base = int(offset_text.split()[0], 16)
+        if MON_WINDOW[0] <= base < MON_WINDOW[1] and not mon_en:
+            continue
         mask, reset = _fields(fields_text)
         if name in LANE_ARRAYS:
             continue
@@ -98,8 +104,11 @@ def parse_interface(n_lanes, mlse_en):
                 regs[base + 4 * j] = Register(f"TOFF{j}", base + 4 * j, "RW", 0xFF, 0)
         elif name == "THR_ACTIVE":
             continue
+        elif name == "MON_SLICER_CNT":
+            for j in range(3):
+                regs[base + 4 * j] = Register(f"MON_SLICER_CNT{j}", base + 4 * j, "RO", 0, 0, True)
         elif name == "BUILD":
-            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (16 << 8) | (16 << 16))
+            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (int(mon_en) << 1) | (16 << 8) | (16 << 16))
         elif name == "LANES":
             regs[base] = Register(name, base, kind, 0, n_lanes)
         elif name == "ID":
@@ -147,7 +156,7 @@ class Access:
 class RxEnv:
     """Clock, resets, ADC driver, APB agent and the cycle-by-cycle scoreboard."""
 
-    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000):
+    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000, mon_en=False):
         self.dut = dut
         self.n_lanes = n_lanes
         self.mlse_en = bool(mlse_en)
@@ -155,7 +164,7 @@ class RxEnv:
         self.rng = np.random.default_rng(seed)
         self.log = dut._log
         self.log_every = log_every
-        self.regs = parse_interface(n_lanes, mlse_en)
+        self.regs = parse_interface(n_lanes, mlse_en, mon_en)
         self.model = None
         if model:
             from model.top import TopModel
