@@ -17,10 +17,14 @@ mon_mlse_lanes="${ELAB_MON_MLSE_LANES:-32}"
 if [ "${mon_mlse_lanes}" -gt "${lanes}" ]; then mon_mlse_lanes="${lanes}"; fi
 builds=("${lanes} 0 0" "${lanes} 1 0" "${lanes} 0 1" "${mon_mlse_lanes} 1 1")
 
+# Elaborate the builds in parallel, one log each
+pids=()
+logs=()
 for build in "${builds[@]}"; do
   read -r n mlse mon <<<"${build}"
-  echo "elab: N_LANES=${n} MLSE_EN=${mlse} MON_EN=${mon}"
+  echo "elab: starting N_LANES=${n} MLSE_EN=${mlse} MON_EN=${mon}"
   log="build/elab/elab_lanes${n}_mlse${mlse}_mon${mon}.log"
+  logs+=("${log}")
   yosys -q -l "${log}" -p "
     read_slang --top jw_rxdsp -G N_LANES=${n} -G MLSE_EN=${mlse} -G MON_EN=${mon} ${sources[*]}
     hierarchy -check -top jw_rxdsp
@@ -29,7 +33,23 @@ for build in "${builds[@]}"; do
     opt_clean
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
     check -assert
-  " || { echo "elab: FAILED for MLSE_EN=${mlse} MON_EN=${mon}, see ${log}"; exit 1; }
-  grep -E "Found and reported|problems" "${log}" || true
+  " >/dev/null 2>&1 &
+  pids+=($!)
 done
+
+status=0
+for index in "${!builds[@]}"; do
+  if wait "${pids[${index}]}"; then
+    echo "elab: ${builds[${index}]} (N_LANES MLSE_EN MON_EN) passed"
+    grep -E "Found and reported|problems" "${logs[${index}]}" || true
+  else
+    echo "elab: FAILED for ${builds[${index}]} (N_LANES MLSE_EN MON_EN), see ${logs[${index}]}"
+    tail -20 "${logs[${index}]}"
+    status=1
+  fi
+done
+
+if [ "${status}" -ne 0 ]; then
+  exit 1
+fi
 echo "elab: passed"

@@ -7,25 +7,47 @@ command -v verilator >/dev/null || { echo "lint: verilator not found"; exit 1; }
 command -v slang >/dev/null || { echo "lint: slang not found"; exit 1; }
 
 mapfile -t sources < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp.f | sed 's#^#rtl/#')
+mapfile -t checkers < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp_sva.f | sed 's#^#rtl/#')
+logs=build/lint
+mkdir -p "${logs}"
 
-status=0
+# Start every run in the background, one log each
+names=()
+start() {
+  local name=$1
+  shift
+  names+=("${name}")
+  "$@" >"${logs}/${name}.log" 2>&1 &
+  pids+=($!)
+}
+pids=()
+
 for mlse in 0 1; do
   for mon in 0 1; do
-    echo "lint: verilator -Wall, MLSE_EN=${mlse} MON_EN=${mon}"
-    verilator --lint-only -Wall --top-module jw_rxdsp -GMLSE_EN="${mlse}" -GMON_EN="${mon}" \
-      "${sources[@]}" || status=1
-    echo "lint: slang, MLSE_EN=${mlse} MON_EN=${mon}"
-    slang --quiet --top jw_rxdsp -G MLSE_EN="${mlse}" -G MON_EN="${mon}" "${sources[@]}" || status=1
+    start "verilator_mlse${mlse}_mon${mon}" verilator --lint-only -Wall --top-module jw_rxdsp \
+      -GMLSE_EN="${mlse}" -GMON_EN="${mon}" "${sources[@]}"
+    start "slang_mlse${mlse}_mon${mon}" slang --quiet --top jw_rxdsp -G MLSE_EN="${mlse}" \
+      -G MON_EN="${mon}" "${sources[@]}"
   done
 done
 
 # Check the bound assertion modules too. UNUSEDSIGNAL is waived for this run only,
 # because a checker binds whole port structs and looks at a few of their fields.
-mapfile -t checkers < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp_sva.f | sed 's#^#rtl/#')
 for mon in 0 1; do
-  echo "lint: verilator -Wall with checkers, MON_EN=${mon}"
-  verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module jw_rxdsp -GMON_EN="${mon}" \
-    "${sources[@]}" "${checkers[@]}" || status=1
+  start "verilator_checkers_mon${mon}" verilator --lint-only -Wall -Wno-UNUSEDSIGNAL \
+    --top-module jw_rxdsp -GMON_EN="${mon}" "${sources[@]}" "${checkers[@]}"
+done
+
+# Collect the results in a fixed order
+status=0
+for index in "${!names[@]}"; do
+  if wait "${pids[${index}]}"; then
+    echo "lint: ${names[${index}]} passed"
+  else
+    echo "lint: ${names[${index}]} FAILED"
+    cat "${logs}/${names[${index}]}.log"
+    status=1
+  fi
 done
 
 if [ "${status}" -ne 0 ]; then
