@@ -80,7 +80,8 @@ a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
    * - ``adc_skew_est``
      - out
      - 8*N_LANES
-     - per-sub-ADC skew value ``SKEW[i]`` at bits ``8i+7:8i``
+     - per-sub-ADC skew estimate ``SKEW[i]`` at bits ``8i+7:8i``, two's
+       complement, positive when sub-ADC ``i`` samples late
    * - ``out_valid``
      - out
      - 1
@@ -196,6 +197,17 @@ Where requests meet
      - the clear wins and that increment is lost
    * - Per-lane write in a cycle where S2 uses the lane
      - S2 uses the old value; the new value applies from the next cycle
+   * - Per-lane write in the cycle in which an estimator updates the same
+       lane and value
+     - the write wins, and the accumulator restarts from the written value
+       with a zero fraction; other lanes and other values update as usual
+   * - ``GAIN`` write with one strobe while the gain estimator runs
+     - the unstrobed byte comes from the first access cycle, so estimator
+       updates of that lane at the end of the first and second access
+       cycles are lost
+   * - Write of ``EST_CTRL`` or ``EST_*_CFG`` while words are in the
+       estimators
+     - each word uses the fields as they are in its cycle ``t_m + 11``
    * - Read of a live value (``TAP_ACTIVE``, ``CDR_FREQ``, counters)
      - the value as it was in the cycle the access completes, or in its
        first cycle for per-lane arrays
@@ -276,9 +288,8 @@ writes.
    * - 0x040
      - ``EST_CTRL``
      - RW
-     - 0 offset estimator, 1 gain estimator, 2 skew estimator, 7:4 step
-       shift, 11:8 decimation shift (0); storage only until the estimators
-       are built
+     - 0 offset enable, 1 gain enable, 2 skew enable, 4 offset freeze, 5
+       gain freeze, 6 skew freeze (0)
    * - 0x044
      - ``AGC_CTRL``
      - RW
@@ -312,6 +323,18 @@ writes.
      - ``ERR_SAT_CNT``
      - CNT
      - 31:0 clipped ``e`` lanes in valid words
+   * - 0x068
+     - ``EST_OFFSET_CFG``
+     - RW
+     - 2:0 step (0), 11:8 dec (0)
+   * - 0x06C
+     - ``EST_GAIN_CFG``
+     - RW
+     - 2:0 step (0), 11:8 dec (0)
+   * - 0x070
+     - ``EST_SKEW_CFG``
+     - RW
+     - 2:0 step (0), 11:8 dec (0)
 
 .. list-table:: Banks
    :header-rows: 1

@@ -79,6 +79,10 @@ updates its register at the end of cycle ``c``.
    * - S10
      - ``jw_dfe``
      - ``d``, ``e``, ``y`` and ``d_prev``
+   * - S11 to S13
+     - ``jw_front_est``
+     - estimator terms, lane sums and the update of word ``m``, applied at
+       the end of ``t_m + 13``
    * - S15
      - ``jw_cdr``
      - phase accumulator and ``pi_code``
@@ -162,8 +166,125 @@ directly.
 Per-lane offsets, gains and skews are data-path state. They are written and
 read over APB, a write taking effect from the cycle after its access phase,
 and ``rst_n`` returns them to 0, 256 and 0. A lane index of ``N_LANES`` or
-more reads 0 and ignores writes. The background estimators that
-will update them are not built yet.
+more reads 0 and ignores writes. The background estimators below also update
+them.
+
+ADC-front estimators
+~~~~~~~~~~~~~~~~~~~~
+
+``jw_front_est`` estimates the offset, the gain and the skew of every sub-ADC
+from the decisions and errors at S10. Each per-lane value is the integer part
+of an accumulator with ``EST_FRAC_W`` = 12 fraction bits, held in
+``jw_adc_front``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Accumulator
+     - Format
+     - Reset
+     - Integer part
+   * - ``off_acc[i]``
+     - 19-bit signed
+     - 0
+     - ``OFFSET[i] = off_acc[i] >>> 12``, used by S2
+   * - ``gain_acc[i]``
+     - 21-bit unsigned
+     - 256 * 2^12
+     - ``GAIN[i] = gain_acc[i] >> 12``, used by S2
+   * - ``skew_acc[i]``
+     - 20-bit signed
+     - 0
+     - ``SKEW[i] = skew_acc[i] >>> 12``, drives ``adc_skew_est``
+
+APB reads of ``OFFSET``, ``GAIN`` and ``SKEW`` return the integer part. The
+fraction bits cannot be read.
+
+For word ``m`` at S10 and lane ``i``, the terms of the three estimators are
+
+.. code-block:: text
+
+   sgn(v)    = +1 if v > 0, 0 if v = 0, -1 if v < 0
+   lv[i]     = (d[i] >= 2) ? +1 : -1
+   t_off[i]  = -sgn(e[i])
+   t_gain[i] = -sgn(e[i]) * lv[i]
+   t_skew[i] = sgn(e[i]) * sgn(d[i+1] - d[i-1])
+
+``e[i]`` and ``d[i]`` are the error and decision of lane ``i`` of word ``m``,
+which belong to the sample of sub-ADC ``i`` in word ``m``. Lane -1 is the last
+lane of word ``m-1`` and lane ``N_LANES`` is lane 0 of word ``m+1``, taken from
+the S10 words of the cycles before and after, whatever their validity. Until
+the first word after a data-path reset has passed S10, the word before reads
+as invalid, with ``d`` = 0 and no saturation marks. A positive ``t_skew`` means
+that the sub-ADC sampled late, so a positive ``SKEW[i]`` asks the ADC to move
+sub-ADC ``i`` earlier.
+
+A lane contributes (``c[i]`` = 1) unless its saturation mark ``sat[i]`` (input
+``sat_lane_i``, aligned with ``e`` at S10) is set. For the skew estimator,
+lane ``i`` contributes only when ``sat[i-1]``, ``sat[i]`` and ``sat[i+1]`` are
+all clear, with the neighbours taken across word edges as above. Each
+estimator removes the mean over its contributing lanes from its terms, scaled
+by their number:
+
+.. code-block:: text
+
+   Nc   = sum over i of c[i]
+   T    = sum over i of c[i] * t[i]
+   u[i] = c[i] ? Nc * t[i] - T : 0
+
+so the ``u[i]`` of a word add up to exactly 0, and a change common to every
+lane is left to the baseline loop, the AGC and level estimator, and the CDR.
+
+Each estimator has the fields ``enable``, ``freeze``, ``step`` (0 to 7) and
+``dec`` (0 to 15) from ``EST_CTRL`` and its own ``EST_*_CFG`` register (see
+:doc:`interface`). All of them, ``captured`` from the CDR and the saturation
+lane limit are used as they are in cycle ``t_m + 11``. ``NSAT`` is the number
+of lanes of word ``m`` with ``sat`` set, and ``sat_limit`` is the saturation
+lane limit. Until the per-lane saturation marks are connected, ``sat_lane_i``
+is 0 and ``sat_limit`` is the constant 0 at the top level, so no lane is
+marked and no word is held for saturation. The word is eligible for an estimator
+when
+
+.. code-block:: text
+
+   eligible = enable && !freeze && captured && NSAT <= sat_limit && words_valid
+   words_valid = valid(m)                             offset and gain
+   words_valid = valid(m-1) && valid(m) && valid(m+1)   skew
+
+Each estimator keeps a 15-bit decimation counter ``k`` that ``rst_n`` clears,
+and uses one eligible word in ``2**dec``. At the end of cycle ``t_m + 12``:
+
+.. code-block:: text
+
+   apply = eligible && (k mod 2**dec) == 0
+   k     = !enable ? 0 : eligible ? (k + 1) mod 2**15 : k
+
+At the end of cycle ``t_m + 13`` every lane ``i`` of every estimator updates
+its accumulator:
+
+.. code-block:: text
+
+   if (software write of this value completes in t_m + 13)  acc = value * 2**12
+   else if (!enable)  acc = (acc >> 12) * 2**12         (fraction cleared)
+   else if (apply)    acc = clamp(acc + u[i] * 2**step)
+   else               acc unchanged
+
+``clamp`` limits the result to the range of the accumulator (0 to 2^21-1 for
+``gain_acc``). The integer parts change in cycle ``t_m + 14``, so word
+``m + 13`` is the first word that S2 corrects with the update from word
+``m``, and ``adc_skew_est`` and the ``SKEW`` reads change in the same cycle.
+An estimator with ``enable`` clear adds nothing and keeps every integer part
+as software wrote it. A clamped lane breaks the zero sum of that update.
+
+The software write of a lane value and an estimator update of the same lane
+in the same cycle do not conflict: the write wins, and the accumulator
+restarts from the written value with a zero fraction. The other lanes, and the
+other two values of the same lane, update as usual.
+
+``rst_n`` clears the estimator pipeline, the decimation counters and the
+accumulators to their reset values. A reset of the register block alone
+returns ``EST_CTRL`` to 0, so from two cycles after it the fractions are
+cleared and the integer parts hold their values.
 
 AGC and baseline (jw_agc_baseline)
 ----------------------------------
