@@ -54,7 +54,9 @@ does not exist yet or does not pass says so in the last column.
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - the skew estimator removes the mean across lanes
-     - not built (estimators)
+     - ``jw_front_est_checker`` asserts that the lane updates of every word
+       add up to zero; the model comparison and the channel tests are not
+       written (see the known issues)
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,

@@ -17,9 +17,16 @@ Features not built
      - not built; the FFE update port is tied off at the top, the adaptation
        registers are storage only, and the adaptation target (within 0.5 dB
        of the converged MSE in one million UI) is not measured
-   * - ADC-front background estimators (offset, gain, skew)
-     - not built; ``adc_skew_est`` carries the software-written ``SKEW``
-       registers, which reset to 0
+   * - ADC-front estimators against the model
+     - ``jw_front_est`` is built and its bound checker runs in every
+       simulation, but the reference model has no estimators yet, so no
+       test compares estimator updates with the model and the R9 tests
+       (skew estimates centred at a nonzero precursor target, a per-lane
+       skew pattern recovered) do not exist
+   * - Per-lane saturation marks at the ADC-front estimators
+     - ``sat_lane_i`` is tied to 0 and the lane limit to a constant 0 at the
+       top level until the per-lane marks are built, so the estimators never
+       leave out a lane or hold a word for saturation
    * - Monitors (``MON_EN`` = 1)
      - not built; a build with ``MON_EN`` = 1 stops at elaboration and the
        monitor addresses answer PSLVERR
@@ -52,6 +59,10 @@ Targets not met or not measured
        tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
        ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
        none has been checked after buffering in a layout
+   * - ``jw_front_est`` timing
+     - not synthesized; the candidates fan out to every lane accumulator of
+       ``jw_adc_front`` in the stage that adds and clamps, which is the path
+       most likely to need buffering
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate

@@ -1,5 +1,6 @@
 jw_rxdsp_pkg.sv
 jw_lane_sum.sv
+jw_front_acc.sv
 jw_adc_front.sv
 jw_agc_baseline.sv
 jw_level_est.sv

@@ -5,23 +5,25 @@ module jw_adc_front
 #(
     parameter int N_LANES = N_LANES_DEFAULT
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    adc_valid_i,
-    input  jw_adc_t   [N_LANES-1:0] adc_data_i,
-    input  logic                    tap_swap_i,
-    input  logic                    thr_swap_i,
-    input  logic                    lane_wr_i,
-    input  logic      [        1:0] lane_sel_i,
-    input  logic      [        8:0] lane_index_i,
-    input  logic      [        8:0] lane_wdata_i,
-    input  logic                    lane_rd_i,
-    output logic      [        8:0] lane_rdata_o,
-    output jw_xc_t    [N_LANES-1:0] xc_o,
-    output jw_flags_t               xc_flags_o,
-    output jw_skew_t  [N_LANES-1:0] skew_o,
-    input  logic                    clear_sat_i,
-    output logic      [  CNT_W-1:0] sat_count_o
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  adc_valid_i,
+    input  jw_adc_t      [N_LANES-1:0]            adc_data_i,
+    input  logic                                  tap_swap_i,
+    input  logic                                  thr_swap_i,
+    input  logic                                  lane_wr_i,
+    input  logic         [        1:0]            lane_sel_i,
+    input  logic         [        8:0]            lane_index_i,
+    input  logic         [        8:0]            lane_wdata_i,
+    input  logic                                  lane_rd_i,
+    output logic         [        8:0]            lane_rdata_o,
+    input  jw_est_step_t [  N_EST-1:0]            est_step_i,
+    input  jw_est_term_e [N_LANES-1:0][N_EST-1:0] est_term_i,
+    output jw_xc_t       [N_LANES-1:0]            xc_o,
+    output jw_flags_t                             xc_flags_o,
+    output jw_skew_t     [N_LANES-1:0]            skew_o,
+    input  logic                                  clear_sat_i,
+    output logic         [  CNT_W-1:0]            sat_count_o
 );
 
   localparam int LANE_DATA_W = 9;
@@ -43,7 +45,7 @@ module jw_adc_front
     LANE_SEL_SKEW   = 2'd2
   } lane_sel_e;
 
-  // Per-lane corrections
+  // Per-lane corrections, each the integer part of an estimator accumulator
   jw_offset_t [N_LANES-1:0] lane_offset;
   jw_gain_t   [N_LANES-1:0] lane_gain;
   jw_skew_t   [N_LANES-1:0] lane_skew;
@@ -53,29 +55,47 @@ module jw_adc_front
 
     assign lane_hit = lane_wr_i && (lane_index_i == LANE_INDEX_W'(lane));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lane_offset[lane] <= '0;
-      end else if (lane_hit && (lane_sel_i == LANE_SEL_OFFSET)) begin
-        lane_offset[lane] <= lane_wdata_i[OFFSET_W-1:0];
-      end
-    end
+    jw_front_acc #(
+        .VALUE_W     (OFFSET_W),
+        .SIGNED_VALUE(1'b1),
+        .RESET_VALUE (0)
+    ) u_offset (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_i      (lane_hit && (lane_sel_i == LANE_SEL_OFFSET)),
+        .write_value_i(lane_wdata_i[OFFSET_W-1:0]),
+        .step_i       (est_step_i[EST_OFFSET]),
+        .term_i       (est_term_i[lane][EST_OFFSET]),
+        .value_o      (lane_offset[lane])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lane_gain[lane] <= jw_gain_t'(GAIN_ONE);
-      end else if (lane_hit && (lane_sel_i == LANE_SEL_GAIN)) begin
-        lane_gain[lane] <= lane_wdata_i[GAIN_W-1:0];
-      end
-    end
+    jw_front_acc #(
+        .VALUE_W     (GAIN_W),
+        .SIGNED_VALUE(1'b0),
+        .RESET_VALUE (GAIN_ONE)
+    ) u_gain (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_i      (lane_hit && (lane_sel_i == LANE_SEL_GAIN)),
+        .write_value_i(lane_wdata_i[GAIN_W-1:0]),
+        .step_i       (est_step_i[EST_GAIN]),
+        .term_i       (est_term_i[lane][EST_GAIN]),
+        .value_o      (lane_gain[lane])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lane_skew[lane] <= '0;
-      end else if (lane_hit && (lane_sel_i == LANE_SEL_SKEW)) begin
-        lane_skew[lane] <= lane_wdata_i[SKEW_W-1:0];
-      end
-    end
+    jw_front_acc #(
+        .VALUE_W     (SKEW_W),
+        .SIGNED_VALUE(1'b1),
+        .RESET_VALUE (0)
+    ) u_skew (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_i      (lane_hit && (lane_sel_i == LANE_SEL_SKEW)),
+        .write_value_i(lane_wdata_i[SKEW_W-1:0]),
+        .step_i       (est_step_i[EST_SKEW]),
+        .term_i       (est_term_i[lane][EST_SKEW]),
+        .value_o      (lane_skew[lane])
+    );
   end
 
   assign skew_o = lane_skew;

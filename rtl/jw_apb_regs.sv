@@ -31,6 +31,7 @@ module jw_apb_regs
     output logic         [  APB_DATA_W-1:0] prdata,
     output logic                            pslverr,
     output jw_cfg_t                         cfg_o,
+    output jw_est_cfg_t                     est_cfg_o,
     output jw_cmd_t                         cmd_o,
     input  jw_status_t                      status_i,
     output jw_taps_t                        tap_stage_o,
@@ -114,6 +115,9 @@ module jw_apb_regs
     RW_SCRATCH,
     RW_IRQ_ENABLE,
     RW_EST_CTRL,
+    RW_EST_OFFSET_CFG,
+    RW_EST_GAIN_CFG,
+    RW_EST_SKEW_CFG,
     RW_AGC_CTRL,
     RW_AGC_TARGET,
     RW_BL_CTRL,
@@ -151,7 +155,10 @@ module jw_apb_regs
     case (index)
       RW_SCRATCH:         return '{offset: 'h00C, mask: 'hFFFF_FFFF, reset: 'h0000_0000};
       RW_IRQ_ENABLE:      return '{offset: 'h014, mask: 'h0000_0007, reset: 'h0000_0000};
-      RW_EST_CTRL:        return '{offset: 'h040, mask: 'h0000_0FF7, reset: 'h0000_0000};
+      RW_EST_CTRL:        return '{offset: 'h040, mask: 'h0000_0077, reset: 'h0000_0000};
+      RW_EST_OFFSET_CFG:  return '{offset: 'h068, mask: 'h0000_0F07, reset: 'h0000_0000};
+      RW_EST_GAIN_CFG:    return '{offset: 'h06C, mask: 'h0000_0F07, reset: 'h0000_0000};
+      RW_EST_SKEW_CFG:    return '{offset: 'h070, mask: 'h0000_0F07, reset: 'h0000_0000};
       RW_AGC_CTRL:        return '{offset: 'h044, mask: 'h0000_07F7, reset: 'h0000_0144};
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
@@ -211,6 +218,20 @@ module jw_apb_regs
     logic        acq_enable;
     logic        enable;
   } cdr_ctrl_t;
+
+  typedef struct packed {
+    logic [24:0]      unused_31_7;
+    logic [N_EST-1:0] freeze;
+    logic             unused_3;
+    logic [N_EST-1:0] enable;
+  } est_ctrl_t;
+
+  typedef struct packed {
+    logic [19:0]           unused_31_12;
+    logic [EST_DEC_W-1:0]  dec;
+    logic [4:0]            unused_7_3;
+    logic [EST_STEP_W-1:0] step;
+  } est_knob_t;
 
   typedef struct packed {
     logic [18:0] unused_31_13;
@@ -356,6 +377,8 @@ module jw_apb_regs
   agc_target_t                     agc_target;
   bl_ctrl_t                        bl_ctrl;
   cdr_ctrl_t                       cdr_ctrl;
+  est_ctrl_t                       est_ctrl;
+  est_knob_t    [       N_EST-1:0] est_knob;
   cdr_gain_t                       cdr_gain;
   lock_ctrl_t                      lock_ctrl;
   out_ctrl_t                       out_ctrl;
@@ -682,6 +705,23 @@ module jw_apb_regs
   end
 
   assign cfg_o = cfg;
+
+  // Estimator fields
+  assign est_ctrl = est_ctrl_t'(rw_q[RW_EST_CTRL]);
+  assign est_knob[EST_OFFSET] = est_knob_t'(rw_q[RW_EST_OFFSET_CFG]);
+  assign est_knob[EST_GAIN] = est_knob_t'(rw_q[RW_EST_GAIN_CFG]);
+  assign est_knob[EST_SKEW] = est_knob_t'(rw_q[RW_EST_SKEW_CFG]);
+
+  always_comb begin
+    jw_est_ctrl_t [N_EST-1:0] fields;
+    for (int est = 0; est < N_EST; est++) begin
+      fields[est].enable = est_ctrl.enable[est];
+      fields[est].freeze = est_ctrl.freeze[est];
+      fields[est].step   = est_knob[est].step;
+      fields[est].dec    = est_knob[est].dec;
+    end
+    est_cfg_o = fields;
+  end
 
   // Command pulses in the completing cycle
   always_comb begin

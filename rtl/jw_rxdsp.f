@@ -4,7 +4,9 @@ jw_ffe_pkg.sv
 jw_reset_sync.sv
 jw_reg_banks.sv
 jw_apb_regs.sv
+jw_front_acc.sv
 jw_adc_front.sv
+jw_front_est.sv
 jw_lane_sum.sv
 jw_agc_baseline.sv
 jw_csa_tree.sv

@@ -70,6 +70,7 @@ module jw_rxdsp
 
   // Register block
   jw_cfg_t            regs_dp_cfg;
+  jw_est_cfg_t        regs_est_cfg;
   jw_cmd_t            regs_dp_cmd;
   jw_status_t         dp_regs_status;
   jw_taps_t           regs_ffe_tap_stage;
@@ -108,6 +109,7 @@ module jw_rxdsp
       .prdata         (prdata),
       .pslverr        (pslverr),
       .cfg_o          (regs_dp_cfg),
+      .est_cfg_o      (regs_est_cfg),
       .cmd_o          (regs_dp_cmd),
       .status_i       (dp_regs_status),
       .tap_stage_o    (regs_ffe_tap_stage),
@@ -137,6 +139,9 @@ module jw_rxdsp
   assign pin_front_adc_data = adc_data;
   assign adc_skew_est = front_pin_skew;
 
+  jw_est_step_t [N_EST-1:0] est_front_step_s13;
+  jw_est_term_e [N_LANES-1:0][N_EST-1:0] est_front_term_s13;
+
   jw_adc_front #(
       .N_LANES(N_LANES)
   ) u_adc_front (
@@ -152,6 +157,8 @@ module jw_rxdsp
       .lane_wdata_i(regs_front_lane_wdata),
       .lane_rd_i   (regs_front_lane_rd),
       .lane_rdata_o(front_regs_lane_rdata),
+      .est_step_i  (est_front_step_s13),
+      .est_term_i  (est_front_term_s13),
       .xc_o        (front_agc_xc_s2),
       .xc_flags_o  (front_agc_flags_s2),
       .skew_o      (front_pin_skew),
@@ -275,6 +282,30 @@ module jw_rxdsp
       .lock_lost_o    (cdr_regs_lock_lost),
       .freq_o         (cdr_regs_freq),
       .phase_o        (cdr_regs_phase)
+  );
+
+  // ADC-front estimators
+  // The per-lane saturation marks and their limit are tied off until the marks are connected
+  localparam int EST_SAT_LANE_LIMIT = 0;
+
+  logic [N_LANES-1:0] dfe_est_sat_lane_s10;
+
+  assign dfe_est_sat_lane_s10 = '0;
+
+  jw_front_est #(
+      .N_LANES(N_LANES)
+  ) u_front_est (
+      .clk        (clk),
+      .rst_n      (rst_dp_n),
+      .cfg_i      (regs_est_cfg),
+      .captured_i (cdr_regs_captured),
+      .sat_limit_i($clog2(N_LANES + 1)'(EST_SAT_LANE_LIMIT)),
+      .d_i        (dfe_dp_d_s10),
+      .e_i        (dfe_dp_e_s10),
+      .valid_i    (dfe_dp_flags_s10.valid),
+      .sat_lane_i (dfe_est_sat_lane_s10),
+      .step_o     (est_front_step_s13),
+      .term_o     (est_front_term_s13)
   );
 
   // Data detector

@@ -57,6 +57,19 @@ package jw_rxdsp_pkg;
   localparam int PD_W = 26;
   localparam int CNT_W = 32;
 
+  // ADC-front estimators, indexed offset, gain, skew
+  localparam int N_EST = 3;
+  localparam int EST_OFFSET = 0;
+  localparam int EST_GAIN = 1;
+  localparam int EST_SKEW = 2;
+  localparam int EST_FRAC_W = 12;
+  localparam int EST_STEP_W = 3;
+  localparam int EST_STEP_MAX = 2 ** EST_STEP_W - 1;
+  localparam int EST_DEC_W = 4;
+  localparam int EST_DEC_COUNT_W = 15;
+  localparam int EST_DELTA_W = 10;
+  localparam int EST_CAND_W = EST_DELTA_W + EST_STEP_MAX;
+
   // Register interface
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
@@ -179,6 +192,38 @@ package jw_rxdsp_pkg;
     logic agc_code_write;
     logic [AGC_CODE_W-1:0] agc_code_value;
   } jw_cmd_t;
+
+  // Fields of one ADC-front estimator
+  typedef struct packed {
+    logic enable;
+    logic freeze;
+    logic [EST_STEP_W-1:0] step;
+    logic [EST_DEC_W-1:0] dec;
+  } jw_est_ctrl_t;
+
+  // ADC-front estimator configuration from the register block
+  typedef struct packed {
+    jw_est_ctrl_t skew;
+    jw_est_ctrl_t gain;
+    jw_est_ctrl_t offset;
+  } jw_est_cfg_t;
+
+  // Update of one estimator, shared by its lanes. A lane adds the candidate that its term selects.
+  typedef struct packed {
+    logic enable;
+    logic apply;
+    logic signed [EST_CAND_W-1:0] plus;
+    logic signed [EST_CAND_W-1:0] zero;
+    logic signed [EST_CAND_W-1:0] minus;
+  } jw_est_step_t;
+
+  // Term of one lane for one estimator
+  typedef enum logic [1:0] {
+    EST_TERM_NONE  = 2'd0,
+    EST_TERM_ZERO  = 2'd1,
+    EST_TERM_PLUS  = 2'd2,
+    EST_TERM_MINUS = 2'd3
+  } jw_est_term_e;
 
   // Default threshold bank and default tap set
   localparam jw_thr_bank_t THR_BANK_DEFAULT = '{

@@ -1,6 +1,8 @@
 jw_rxdsp_pkg.sv
 jw_ffe_pkg.sv
+jw_front_acc.sv
 jw_adc_front.sv
+jw_front_est.sv
 jw_agc_baseline.sv
 jw_apb_regs.sv
 jw_cdr.sv
@@ -30,6 +32,7 @@ sva/jw_dfe_checker.sv
 sva/jw_ffe_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_checker.sv
+sva/jw_front_est_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_mlse_window_checker.sv

@@ -149,6 +149,8 @@ class FrontBench:
         dut.lane_index_i.value = inputs["index"]
         dut.lane_wdata_i.value = inputs["wdata"]
         dut.clear_sat_i.value = inputs["clear"]
+        dut.est_step_i.value = 0
+        dut.est_term_i.value = 0
 
     def step(self, inputs):
         """Advance the prediction over the end of the current cycle."""

@@ -5,21 +5,23 @@ module jw_front_checker
 #(
     parameter int N_LANES = N_LANES_DEFAULT
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     lane_wr_i,
-    input logic       [        1:0] lane_sel_i,
-    input logic       [        8:0] lane_index_i,
-    input logic       [        8:0] lane_wdata_i,
-    input logic                     lane_rd_i,
-    input logic       [        8:0] lane_rdata_o,
-    input jw_offset_t [N_LANES-1:0] lane_offset,
-    input jw_gain_t   [N_LANES-1:0] lane_gain,
-    input jw_skew_t   [N_LANES-1:0] lane_skew,
-    input logic                     adc_valid_s1,
-    input logic                     xc_valid_s2,
-    input logic                     clear_sat_i,
-    input logic       [  CNT_W-1:0] sat_count_o
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  lane_wr_i,
+    input logic         [        1:0]            lane_sel_i,
+    input logic         [        8:0]            lane_index_i,
+    input logic         [        8:0]            lane_wdata_i,
+    input logic                                  lane_rd_i,
+    input logic         [        8:0]            lane_rdata_o,
+    input jw_offset_t   [N_LANES-1:0]            lane_offset,
+    input jw_gain_t     [N_LANES-1:0]            lane_gain,
+    input jw_skew_t     [N_LANES-1:0]            lane_skew,
+    input jw_est_step_t [  N_EST-1:0]            est_step_i,
+    input jw_est_term_e [N_LANES-1:0][N_EST-1:0] est_term_i,
+    input logic                                  adc_valid_s1,
+    input logic                                  xc_valid_s2,
+    input logic                                  clear_sat_i,
+    input logic         [  CNT_W-1:0]            sat_count_o
 );
 
   localparam int LANE_DATA_W = 9;
@@ -77,6 +79,34 @@ module jw_front_checker
     read_expect_d2 <= read_expect_d1;
   end
 
+  // Mark the lane values that may change at the end of this cycle
+  logic [N_LANES-1:0][N_EST-1:0] may_change_q;
+  jw_offset_t [N_LANES-1:0] offset_prev;
+  jw_gain_t [N_LANES-1:0] gain_prev;
+  jw_skew_t [N_LANES-1:0] skew_prev;
+  logic [N_LANES-1:0] unexpected_change;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      for (int est = 0; est < N_EST; est++) begin
+        may_change_q[lane][est] <= (lane_wr_i && lane_index_i == 9'(lane) && lane_sel_i == 2'(est))
+            || (est_step_i[est].apply && est_term_i[lane][est] != EST_TERM_NONE);
+      end
+    end
+    offset_prev <= lane_offset;
+    gain_prev   <= lane_gain;
+    skew_prev   <= lane_skew;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      unexpected_change[lane] =
+          (lane_offset[lane] != offset_prev[lane] && !may_change_q[lane][EST_OFFSET])
+          || (lane_gain[lane] != gain_prev[lane] && !may_change_q[lane][EST_GAIN])
+          || (lane_skew[lane] != skew_prev[lane] && !may_change_q[lane][EST_SKEW]);
+    end
+  end
+
   // Keep the previous counter value
   logic [CNT_W-1:0] sat_count_prev;
 
@@ -104,6 +134,11 @@ module jw_front_checker
       lane_wr_i && (lane_index_i < 9'(N_LANES)) && (lane_sel_i != 2'd3) |=>
       (written_field == written_value))
   else $error("lane write did not land");
+
+  // Lane values change only by a write or an estimator update
+  a_lane_change :
+  assert property (@(posedge clk) disable iff (!rst_n) unexpected_change == '0)
+  else $error("lane value changed without a write or an update");
 
   // Saturation counter clears, never falls and never wraps
   a_sat_clear :
@@ -138,6 +173,8 @@ bind jw_adc_front jw_front_checker #(
     .lane_offset (lane_offset),
     .lane_gain   (lane_gain),
     .lane_skew   (lane_skew),
+    .est_step_i  (est_step_i),
+    .est_term_i  (est_term_i),
     .adc_valid_s1(adc_flags_s1.valid),
     .xc_valid_s2 (xc_flags_o.valid),
     .clear_sat_i (clear_sat_i),

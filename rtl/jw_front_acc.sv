@@ -1,0 +1,86 @@
+// Per-lane correction accumulator
+
+module jw_front_acc
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int VALUE_W      = OFFSET_W,
+    parameter bit SIGNED_VALUE = 1'b1,
+    parameter int RESET_VALUE  = 0
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       write_i,
+    input  logic         [VALUE_W-1:0] write_value_i,
+    input  jw_est_step_t               step_i,
+    input  jw_est_term_e               term_i,
+    output logic         [VALUE_W-1:0] value_o
+);
+
+  localparam int ACC_W = VALUE_W + EST_FRAC_W;
+  localparam int WIDE_W = ((ACC_W + 1 > EST_CAND_W) ? ACC_W + 1 : EST_CAND_W) + 1;
+  localparam logic signed [WIDE_W-1:0] ACC_MAX =
+      SIGNED_VALUE ? (WIDE_W'(1) <<< (ACC_W - 1)) - 1 : (WIDE_W'(1) <<< ACC_W) - 1;
+  localparam logic signed [WIDE_W-1:0] ACC_MIN = SIGNED_VALUE ? -(WIDE_W'(1) <<< (ACC_W - 1)) : '0;
+
+  logic [ACC_W-1:0] acc_q;
+
+  // Select the candidate of this lane
+  logic signed [EST_CAND_W-1:0] delta;
+
+  always_comb begin
+    unique case (term_i)
+      EST_TERM_PLUS:  delta = step_i.plus;
+      EST_TERM_ZERO:  delta = step_i.zero;
+      EST_TERM_MINUS: delta = step_i.minus;
+      default:        delta = '0;
+    endcase
+  end
+
+  // Add and clamp to the accumulator range
+  logic signed [WIDE_W-1:0] acc_wide;
+  logic signed [WIDE_W-1:0] sum;
+  logic        [ ACC_W-1:0] acc_sum;
+
+  assign acc_wide = SIGNED_VALUE ? WIDE_W'($signed(acc_q)) : WIDE_W'($signed({1'b0, acc_q}));
+  assign sum = acc_wide + WIDE_W'(delta);
+
+  always_comb begin
+    if (sum > ACC_MAX) begin
+      acc_sum = ACC_MAX[ACC_W-1:0];
+    end else if (sum < ACC_MIN) begin
+      acc_sum = ACC_MIN[ACC_W-1:0];
+    end else begin
+      acc_sum = sum[ACC_W-1:0];
+    end
+  end
+
+  // Write wins, then a disabled estimator clears the fraction, then the update
+  logic             acc_load;
+  logic [ACC_W-1:0] acc_next;
+
+  always_comb begin
+    acc_load = 1'b0;
+    acc_next = acc_q;
+    if (write_i) begin
+      acc_load = 1'b1;
+      acc_next = {write_value_i, {EST_FRAC_W{1'b0}}};
+    end else if (!step_i.enable) begin
+      acc_load = |acc_q[EST_FRAC_W-1:0];
+      acc_next = {acc_q[ACC_W-1:EST_FRAC_W], {EST_FRAC_W{1'b0}}};
+    end else if (step_i.apply && term_i != EST_TERM_NONE) begin
+      acc_load = 1'b1;
+      acc_next = acc_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= {VALUE_W'(RESET_VALUE), {EST_FRAC_W{1'b0}}};
+    end else if (acc_load) begin
+      acc_q <= acc_next;
+    end
+  end
+
+  assign value_o = acc_q[ACC_W-1:EST_FRAC_W];
+
+endmodule

@@ -31,7 +31,8 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
-| FFE and level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
+| ADC-front offset, gain and skew estimators | `jw_front_est` | built, not yet compared with the model |
+| FFE and level adaptation, monitors | | not built, see `doc/known_issues.rst` |
 
 The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
 register offsets for software are in `include/jw_rxdsp_regs.h`.
