@@ -71,6 +71,7 @@ class EstModel:
         self.n = n
         self.history = [Word(n)] * 4
         self.count = [0] * N_EST
+        self.fresh = True
 
     def push(self, word):
         self.history = self.history[1:] + [word]
@@ -108,6 +109,11 @@ class EstModel:
                           (-count - total) << step))
         codes = np.where(terms > 0, TERM_PLUS, np.where(terms < 0, TERM_MINUS, TERM_ZERO))
         codes = np.where(used, codes, TERM_NONE)
+
+        # The first outputs after reset come from reset registers, not from a word of zeros
+        if self.fresh:
+            self.fresh = False
+            return [(0, 0, 0, 0, 0)] * N_EST, np.zeros((n, N_EST), dtype=np.int64)
         return steps, codes
 
 
@@ -177,6 +183,7 @@ class EstBench:
 @cocotb.test(timeout_time=3, timeout_unit="ms")
 async def front_est_random(dut):
     """Random words, marks, holds and fields against the specification, with a reset in traffic."""
+    dut.rst_n.value = 0
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     bench = EstBench(dut, seed=41)
     n = bench.n
