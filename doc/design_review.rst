@@ -55,8 +55,8 @@ does not exist yet or does not pass says so in the last column.
      - medium
      - the skew estimator removes the mean across lanes
      - ``jw_front_est_checker`` asserts that the lane updates of every word
-       add up to zero; the model comparison and the channel tests are not
-       written (see the known issues)
+       add up to zero, in ``test_front_est.py`` and every top-level run; the
+       channel tests are not written (see the known issues)
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,

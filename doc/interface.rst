@@ -200,7 +200,7 @@ Where requests meet
    * - Per-lane write in the cycle in which an estimator updates the same
        lane and value
      - the write wins, and the accumulator restarts from the written value
-       with a zero fraction; other lanes and other values update as usual
+       with a zero fraction, while other lanes and values update as usual
    * - ``GAIN`` write with one strobe while the gain estimator runs
      - the unstrobed byte comes from the first access cycle, so estimator
        updates of that lane at the end of the first and second access

@@ -18,11 +18,12 @@ Features not built
        registers are storage only, and the adaptation target (within 0.5 dB
        of the converged MSE in one million UI) is not measured
    * - ADC-front estimators against the model
-     - ``jw_front_est`` is built and its bound checker runs in every
-       simulation, but the reference model has no estimators yet, so no
-       test compares estimator updates with the model and the R9 tests
-       (skew estimates centred at a nonzero precursor target, a per-lane
-       skew pattern recovered) do not exist
+     - the reference model has no estimators yet; ``test_front_est.py``
+       checks ``jw_front_est`` at 16 lanes against its own reading of the
+       specification, and the top-level run only shows two disturbed lanes
+       moving the right way, so no top-level test compares the lane values
+       with the model and the R9 tests (skew estimates centred at a nonzero
+       precursor target, a per-lane skew pattern recovered) do not exist
    * - Per-lane saturation marks at the ADC-front estimators
      - ``sat_lane_i`` is tied to 0 and the lane limit to a constant 0 at the
        top level until the per-lane marks are built, so the estimators never
@@ -59,10 +60,11 @@ Targets not met or not measured
        tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
        ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
        none has been checked after buffering in a layout
-   * - ``jw_front_est`` timing
-     - not synthesized; the candidates fan out to every lane accumulator of
-       ``jw_adc_front`` in the stage that adds and clamps, which is the path
-       most likely to need buffering
+   * - ADC-front estimator timing
+     - ``jw_front_est`` alone meets 2.71 ns at 144 lanes before layout
+       (15,855 cells, +1,535 ps); the lane accumulators in ``jw_adc_front``,
+       where the candidates fan out to every lane in the stage that adds and
+       clamps, have not been timed with them
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate

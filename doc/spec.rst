@@ -276,10 +276,10 @@ its accumulator:
 An estimator with ``enable`` clear adds nothing and keeps every integer part
 as software wrote it. A clamped lane breaks the zero sum of that update.
 
-The software write of a lane value and an estimator update of the same lane
-in the same cycle do not conflict: the write wins, and the accumulator
-restarts from the written value with a zero fraction. The other lanes, and the
-other two values of the same lane, update as usual.
+When a software write of a lane value and an estimator update of the same
+value fall in the same cycle, the write wins, and the accumulator restarts
+from the written value with a zero fraction. The other lanes, and the other
+two values of the same lane, update as usual.
 
 ``rst_n`` clears the estimator pipeline, the decimation counters and the
 accumulators to their reset values. A reset of the register block alone
