@@ -60,11 +60,13 @@ Targets not met or not measured
        tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
        ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
        none has been checked after buffering in a layout
-   * - ADC-front estimator timing
-     - ``jw_front_est`` alone meets 2.71 ns at 144 lanes before layout
-       (15,855 cells, +1,535 ps); the lane accumulators in ``jw_adc_front``,
-       where the candidates fan out to every lane in the stage that adds and
-       clamps, have not been timed with them
+   * - ADC-front timing with the estimators
+     - at 144 lanes before layout, ``jw_front_est`` has 15,855 cells and
+       +1,535 ps, and ``jw_adc_front`` has 149,104 cells, +1,315 ps register
+       to register and +605 ps from ``est_step_i`` (fanout 144, unbuffered)
+       to the lane accumulators; the worst front path is now ``adc_valid_i``,
+       the S1 load enable with an unbuffered fanout of 1,729, at -2,899 ps
+       under the 540 ps input budget
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate
