@@ -228,7 +228,7 @@ module jw_front_est
     end
   end
 
-  // Remove the mean: a lane adds used_count * t - term_sum, shifted by the step
+  // Form the candidates used_count * t - term_sum, shifted by the step
   jw_est_step_t [N_EST-1:0]                      step;
   logic         [N_EST-1:0]                      eligible;
   logic         [N_EST-1:0][EST_DEC_COUNT_W-1:0] dec_count_q;
