@@ -38,6 +38,24 @@ Features not built
        ``MLSE_EN`` = 1 variant (14,688 more flops of delay line) was not
        synthesized; the ``MON_EN`` = 1 build with the MLSE is elaborated at
        32 lanes only
+   * - FFE and level adaptation (sign-sign LMS, level and alpha estimation)
+     - not built; the FFE update port is tied off at the top, the adaptation
+       registers are storage only, and the adaptation target (within 0.5 dB
+       of the converged MSE in one million UI) is not measured
+   * - ADC-front estimators against the model
+     - the reference model has no estimators yet; ``test_front_est.py``
+       checks ``jw_front_est`` at 16 lanes against its own reading of the
+       specification, and the top-level run only shows two disturbed lanes
+       moving the right way, so no top-level test compares the lane values
+       with the model and the R9 tests (skew estimates centred at a nonzero
+       precursor target, a per-lane skew pattern recovered) do not exist
+   * - Per-lane saturation marks at the ADC-front estimators
+     - ``sat_lane_i`` is tied to 0 and the lane limit to a constant 0 at the
+       top level until the per-lane marks are built, so the estimators never
+       leave out a lane or hold a word for saturation
+   * - Monitors (``MON_EN`` = 1)
+     - not built; a build with ``MON_EN`` = 1 stops at elaboration and the
+       monitor addresses answer PSLVERR
    * - ``make coverage``, ``make formal``, ``make pnr``
      - not written; no layout has been run, and no gate-level test exists
 
@@ -67,6 +85,13 @@ Targets not met or not measured
        tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
        ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
        none has been checked after buffering in a layout
+   * - ADC-front timing with the estimators
+     - at 144 lanes before layout, ``jw_front_est`` has 15,855 cells and
+       +1,535 ps, and ``jw_adc_front`` has 149,104 cells, +1,315 ps register
+       to register and +605 ps from ``est_step_i`` (fanout 144, unbuffered)
+       to the lane accumulators; the worst front path is now ``adc_valid_i``,
+       the S1 load enable with an unbuffered fanout of 1,729, at -2,899 ps
+       under the 540 ps input budget
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate

@@ -34,6 +34,8 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
 | Level adaptation, ADC-front estimators | | not built, see `doc/known_issues.rst` |
+| ADC-front offset, gain and skew estimators | `jw_front_est` | built, not yet compared with the model |
+| FFE and level adaptation, monitors | | not built, see `doc/known_issues.rst` |
 
 The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
 register offsets for software are in `include/jw_rxdsp_regs.h`.
