@@ -312,6 +312,11 @@ writes.
      - ``ERR_SAT_CNT``
      - CNT
      - 31:0 clipped ``e`` lanes in valid words
+   * - 0x064
+     - ``SAT_LANE_LIMIT``
+     - RW
+     - 8:0 sat_lane_limit (36), marked lanes a word may have before the
+       loops with their hold bit set hold on it
 
 .. list-table:: Banks
    :header-rows: 1

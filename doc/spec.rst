@@ -69,7 +69,7 @@ updates its register at the end of cycle ``c``.
      - input register: samples, valid, swap marks
    * - S2
      - ``jw_adc_front``
-     - corrected sample ``xc`` and the saturated flag
+     - corrected sample ``xc``, the saturated flag and the full-scale bits
    * - S3
      - ``jw_agc_baseline``
      - ``x`` after the baseline subtract
@@ -92,7 +92,8 @@ updates its register at the end of cycle ``c``.
 Every word carries the flags of ``jw_flags_t``: ``valid``, ``sat`` (a sample
 of the word was at full scale), ``tap_mark`` and ``thr_mark`` (the swap marks
 of the two banks). Flags travel with the word unchanged except ``valid``,
-which each unit forms as stated below.
+which each unit forms as stated below. A per-lane saturation mark travels
+beside the flags (see Saturated lanes).
 
 Number formats
 --------------
@@ -153,10 +154,13 @@ cycle of S1:
    v     = 2*s[i] + off[i]
    xc[i] = (v * g[i] + 128) >>> 8
 
-The word's ``sat`` flag is set when any sample is -32 or +31, on every word,
-valid or not. The ADC saturation counter adds the number of full-scale samples
+The full-scale bit ``fs[i]`` of a lane is set when its sample is -32 or +31,
+and the word's ``sat`` flag is the OR of the ``fs`` bits. Both are formed on
+every word, valid or not, and travel beside the data (see Saturated lanes).
+The ADC saturation counter adds the number of full-scale samples
 of every valid word ``m`` at the end of cycle ``t_m + 3``. The S1 samples,
-``xc`` and ``x`` reset to 0, so the words that follow a reset are known. The per-lane skew values are not applied. They drive ``adc_skew_est``
+``xc``, ``x`` and the ``fs`` bits reset to 0, so the words that follow a reset
+are known. The per-lane skew values are not applied. They drive ``adc_skew_est``
 directly.
 
 Per-lane offsets, gains and skews are data-path state. They are written and
@@ -182,10 +186,10 @@ Baseline loop
 ~~~~~~~~~~~~~
 
 The baseline loop takes the error word that leaves the DFE at S10. For word
-``m`` at S10, ``E_m`` is the sum of its ``N_LANES`` errors, and the word is
-considered when it is valid, ``bl_enable`` is set, ``bl_freeze`` is clear,
-and not both ``bl_hold_sat`` and its ``sat`` flag are set. At the end of
-cycle ``t_m + 12``:
+``m`` at S10, ``E_m`` is the sum of the errors of its unmarked lanes (those
+with ``sat_lane[i]`` clear), and the word is considered when it is valid,
+``bl_enable`` is set, ``bl_freeze`` is clear, and not both ``bl_hold_sat`` and
+``sat_over`` are set. At the end of cycle ``t_m + 12``:
 
 .. code-block:: text
 
@@ -196,10 +200,14 @@ AGC
 ~~~
 
 The AGC measures ``x`` at S3. For word ``m``, ``A_m`` is the sum of ``|x[i]|``
-over all lanes, and the word is considered when it is valid, ``agc_enable``
-is set, ``agc_freeze`` is clear, and not both ``agc_hold_sat`` and ``sat``
-are set. The AGC has an accumulator ``acc`` and a word count ``cnt``. At the
-end of cycle ``t_m + 5``:
+over all lanes, and ``NFS_m`` is the number of its full-scale samples (lanes
+with ``fs[i]`` set). The word is considered when it is valid, ``agc_enable``
+is set, ``agc_freeze`` is clear, and not both ``agc_hold_sat`` is set and
+``NFS_m > sat_lane_limit``, with ``sat_lane_limit`` as it is in cycle
+``t_m + 5``. Clipped lanes stay in ``A_m``, because a clipped sample still
+reads large and leaving it out would pull the gain up into the clipping. The
+AGC has an accumulator ``acc`` and a word count ``cnt``. At the end of cycle
+``t_m + 5``:
 
 .. code-block:: text
 
@@ -302,6 +310,94 @@ The result equals a serial DFE. The RTL forms the 4-to-4 map of each lane
 from its 12 comparisons, composes the maps in a parallel prefix, and keeps a
 single 2-bit 4-to-1 select as the only recursion from word to word.
 
+Saturated lanes
+---------------
+
+A full-scale sample is clipped, so the symbol it belongs to and the decision
+errors around it are wrong by an unknown amount. The loops therefore judge
+saturation lane by lane and leave out only the terms that depend on a clipped
+sample. A whole word holds a loop only when it has too many such lanes.
+
+The ``fs`` bits of S2 are registered with ``x`` at S3. The FFE marks lane
+``i`` of the ``y`` word ``m`` when the sample of the same symbol or of either
+neighbour was at full scale:
+
+.. code-block:: text
+
+   sat_lane[i] = fs[n-1] | fs[n] | fs[n+1]        n = m*N_LANES + i
+
+The bits are taken from the S3 words ``m-1``, ``m`` and ``m+1``, so
+``fs[n-1]`` of lane 0 is the last lane of word ``m-1`` and ``fs[n+1]`` of the
+last lane is lane 0 of word ``m+1``. These three samples meet the main cursor
+and the two largest neighbouring taps, and a clipped sample further away moves
+``y`` by a small tap only. The marks are formed on every word, valid or not,
+and the DFE carries them unchanged to S10. At S10 the word also carries
+
+.. code-block:: text
+
+   NSAT     = number of lanes with sat_lane[i] set
+   sat_over = NSAT > sat_lane_limit
+
+with ``sat_lane_limit`` (register ``SAT_LANE_LIMIT``) as it is in cycle
+``t_m + 9``. The DFE drives ``sat_lane`` and ``sat_over`` at S10 beside ``e``
+for every loop that takes ``e`` there. The ``sat`` flag keeps its meaning for
+the ADC saturation counter.
+
+.. list-table:: Saturation rules of the loops
+   :header-rows: 1
+
+   * - Loop
+     - Terms left out
+     - Whole word held when
+   * - Baseline
+     - ``e[i]`` of every lane with ``sat_lane[i]``
+     - ``bl_hold_sat`` and ``sat_over``
+   * - AGC
+     - none
+     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``
+   * - CDR detector term and transition
+     - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
+     - ``cdr_hold_sat`` and ``sat_over``
+   * - CDR lock error count ``NE``
+     - lane ``i`` when ``sat_lane[i]``
+     - ``cdr_hold_sat`` and ``sat_over``
+
+The default limit is 36 lanes, a quarter of a 144-lane word. On the testbench
+channel a word of ordinary data has at most 7 full-scale samples and 18 marked
+lanes (channel model, 2,000 words at each of four fixed phases), while a burst
+at four times the gain marks 122 lanes or more. A reduced build with 36 lanes
+or fewer never reaches the default limit, so you must program a smaller one
+there if a test needs the word hold.
+
+Recovery after a burst
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``m_b`` be the last word with a full-scale sample, and let the CDR be
+locked before the burst. These bounds hold with ``cdr_hold_sat`` set or clear
+and with the other registers at their defaults:
+
+* Decisions of word ``m_b + 2`` and later carry no error caused by the burst.
+  The FFE spreads a clipped sample over at most 19 lanes of the next word, and
+  the MLSE windows that reach those lanes decide symbols of word ``m_b + 1``
+  at the latest. On the ``MLSE_EN`` = 0 build the bound assumes ``alpha`` = 0,
+  because a 1-tap decision feedback can carry a wrong decision further.
+* With the hold bits set, a word over the limit leaves ``B``, the AGC, ``freq``,
+  the sweep and the lock windows exactly where an invalid word would, and
+  ``pi_code`` moves on at ``freq``. With ``cdr_hold_sat`` clear, a burst at
+  four times the gain leaves so few unmarked transitions that nearly every
+  word falls below ``cdr_tr_min`` and is held by the transition rule, and the
+  few terms that remain move the phase by less than the eye margin.
+* ``cdr_lock`` stays high. A held word does not count in a lock window, and a
+  window with fewer than ``lock_min_words`` counted words changes nothing. If
+  lock is lost all the same, it is declared again within
+  ``(lock_count + 1) * 2**lock_window`` words after ``m_b`` (512 at the
+  defaults).
+
+``cdr_hold_sat`` resets to 0, because the lane rule alone holds the CDR
+through a full-scale burst. Set it where the analog gain can step by less
+than full scale, so that words with many clipped lanes and some unmarked
+transitions do not steer the phase.
+
 CDR (jw_cdr)
 ------------
 
@@ -309,15 +405,19 @@ Phase detector
 ~~~~~~~~~~~~~~
 
 For lane ``i`` of the S10 word, with lane ``i-1`` of lane 0 taken as the
-previous word (``d_prev`` from the DFE and the error of its last lane, which
-the CDR keeps every cycle):
+previous word (``d_prev`` from the DFE, and the error and ``sat_lane`` bit of
+its last lane, which the CDR keeps every cycle):
 
 .. code-block:: text
 
-   tr[i] = d[i] != d[i-1]
+   q[i]  = !sat_lane[i] && !sat_lane[i-1]
+   tr[i] = q[i] && (d[i] != d[i-1])
    p[i]  = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
    P     = sum of p[i]           NTR = sum of tr[i]
-   NE    = number of lanes with |e[i]| > lock_e_thr
+   NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
+
+A term uses the symbols ``n`` and ``n-1``, so it is left out when either lane
+is marked (see Saturated lanes).
 
 ``e[i-1]`` estimates ``h(-1) * level[d[i]]``, so ``P`` is zero on average
 where the first precursor of the equalized pulse equals ``tau/64`` of the main
@@ -328,11 +428,9 @@ Loop filter
 ~~~~~~~~~~~
 
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
-``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and its ``sat`` flag are
-set (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A saturated word is then
-a held word, so an ADC saturation burst leaves the loop where it was. Note that
-one full-scale sample marks the whole word, so ``cdr_hold_sat`` suits only an
-eye that reaches full scale rarely, and it is clear after reset. With ``pd = ok ? P : 0``, at the end of cycle
+``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and ``sat_over`` are set
+(``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
+limit is then a held word. With ``pd = ok ? P : 0``, at the end of cycle
 ``t_m + 13``:
 
 .. code-block:: text
@@ -346,8 +444,8 @@ eye that reaches full scale rarely, and it is clear after reset. With ``pd = ok 
    if (sweep != 0 && f1 <= -sweep_limit) dir = 0
 
 ``inc`` uses ``freq`` before this update. When ``cdr_enable`` is clear,
-``inc``, ``freq``, ``dir`` and ``at_limit`` are 0. The CDR keeps the error of
-the last lane of every S10 word, valid or not, and ``rst_n`` clears it. At the end of cycle ``t_m + 14`` the
+``inc``, ``freq``, ``dir`` and ``at_limit`` are 0. The CDR keeps the error and the ``sat_lane`` bit of
+the last lane of every S10 word, valid or not, and ``rst_n`` clears them. At the end of cycle ``t_m + 14`` the
 phase accumulator adds ``inc`` modulo 2^23, and ``pi_code`` is its top 7 bits,
 so ``pi_code`` reflects word ``m`` in cycle ``t_m + 15``. This is 5 cycles
 from the detector input and 15 cycles from ``adc_data``. The clamp keeps every

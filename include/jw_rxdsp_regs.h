@@ -23,6 +23,7 @@
 #define JW_REG_ADC_SAT_CNT       0x0058u
 #define JW_REG_FFE_SAT_CNT       0x005Cu
 #define JW_REG_ERR_SAT_CNT       0x0060u
+#define JW_REG_SAT_LANE_LIMIT    0x0064u
 
 /* Tap bank */
 #define JW_REG_TAP_SHADOW_BASE   0x0100u
@@ -177,6 +178,10 @@
 #define JW_BL_CTRL_SHIFT_MASK         0x000000F0u
 #define JW_BL_VALUE_VALUE_SHIFT       0u
 #define JW_BL_VALUE_VALUE_MASK        0x000FFFFFu
+
+/* SAT_LANE_LIMIT */
+#define JW_SAT_LANE_LIMIT_SHIFT       0u
+#define JW_SAT_LANE_LIMIT_MASK        0x000001FFu
 
 /* Counters, cleared by any write */
 #define JW_ADC_SAT_CNT_VALUE_SHIFT    0u
