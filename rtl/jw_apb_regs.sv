@@ -117,6 +117,7 @@ module jw_apb_regs
     RW_AGC_CTRL,
     RW_AGC_TARGET,
     RW_BL_CTRL,
+    RW_SAT_LANE_LIMIT,
     RW_ADAPT_CTRL,
     RW_ADAPT_FREEZE,
     RW_ADAPT_LANES,
@@ -155,6 +156,7 @@ module jw_apb_regs
       RW_AGC_CTRL:        return '{offset: 'h044, mask: 'h0000_07F7, reset: 'h0000_0144};
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
+      RW_SAT_LANE_LIMIT:  return '{offset: 'h064, mask: 'h0000_01FF, reset: 'h0000_0024};
       RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_0000};
       RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0000};
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
@@ -658,6 +660,7 @@ module jw_apb_regs
     cfg.bl_freeze = bl_ctrl.freeze;
     cfg.bl_hold_sat = bl_ctrl.hold_sat;
     cfg.bl_shift = bl_ctrl.shift;
+    cfg.sat_lane_limit = rw_q[RW_SAT_LANE_LIMIT][SAT_LIMIT_W-1:0];
     cfg.cdr_enable = cdr_ctrl.enable;
     cfg.cdr_acq_enable = cdr_ctrl.acq_enable;
     cfg.cdr_hold_sat = cdr_ctrl.hold_sat;

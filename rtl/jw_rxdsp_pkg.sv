@@ -56,6 +56,7 @@ package jw_rxdsp_pkg;
   localparam int PI_STEP_MAX = 6;
   localparam int PD_W = 26;
   localparam int CNT_W = 32;
+  localparam int SAT_LIMIT_W = 9;
 
   // Register interface
   localparam int APB_ADDR_W = 14;
@@ -96,6 +97,7 @@ package jw_rxdsp_pkg;
   typedef logic signed [SKEW_W-1:0] jw_skew_t;
   typedef logic signed [TAP_W-1:0] jw_tap_t;
   typedef jw_tap_t [N_TAPS-1:0] jw_taps_t;
+  typedef logic [SAT_LIMIT_W-1:0] jw_sat_limit_t;
 
   // Threshold bank as software programs it
   typedef struct packed {
@@ -127,6 +129,7 @@ package jw_rxdsp_pkg;
     logic bl_freeze;
     logic bl_hold_sat;
     logic [3:0] bl_shift;
+    jw_sat_limit_t sat_lane_limit;
     logic cdr_enable;
     logic cdr_acq_enable;
     logic cdr_hold_sat;
