@@ -19,6 +19,7 @@ module jw_adc_front
     output logic      [        8:0] lane_rdata_o,
     output jw_xc_t    [N_LANES-1:0] xc_o,
     output jw_flags_t               xc_flags_o,
+    output logic      [N_LANES-1:0] xc_fs_o,
     output jw_skew_t  [N_LANES-1:0] skew_o,
     input  logic                    clear_sat_i,
     output logic      [  CNT_W-1:0] sat_count_o
@@ -201,6 +202,14 @@ module jw_adc_front
     end else begin
       xc_flags_o     <= adc_flags_s1;
       xc_flags_o.sat <= |adc_full_scale;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xc_fs_o <= '0;
+    end else begin
+      xc_fs_o <= adc_full_scale;
     end
   end
 

@@ -14,13 +14,17 @@ module jw_agc_baseline
     /* verilator lint_on UNUSEDSIGNAL */
     input  jw_xc_t      [   N_LANES-1:0] xc_i,
     input  jw_flags_t                    xc_flags_i,
+    input  logic        [   N_LANES-1:0] xc_fs_i,
     output jw_x_t       [   N_LANES-1:0] x_o,
     output jw_flags_t                    x_flags_o,
+    output logic        [   N_LANES-1:0] x_fs_o,
     input  jw_e_t       [   N_LANES-1:0] e_i,
-    // The baseline loop reads only the valid and sat flags of the error word
+    // The baseline loop reads only the valid flag of the error word
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_flags_t                    e_flags_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [   N_LANES-1:0] sat_lane_i,
+    input  logic                         sat_over_i,
     output logic        [AGC_CODE_W-1:0] agc_code_o,
     output logic signed [  BL_ACC_W-1:0] bl_value_o
 );
@@ -40,6 +44,8 @@ module jw_agc_baseline
   localparam int AGC_CODE_MAX = 2 ** AGC_CODE_W - 1;
   localparam int BL_MAX = 2 ** (BL_ACC_W - 1) - 1;
   localparam int BL_MIN = -(2 ** (BL_ACC_W - 1));
+  localparam int FULL_SCALE_VALUE_W = 2;
+  localparam int FULL_SCALE_COUNT_W = FULL_SCALE_VALUE_W + $clog2(N_LANES);
 
   // Subtract the baseline
   logic signed [BL_INT_W-1:0] bl_subtract;
@@ -72,12 +78,18 @@ module jw_agc_baseline
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_fs_o <= '0;
+    end else begin
+      x_fs_o <= xc_fs_i;
+    end
+  end
+
   // Sum the magnitudes of the S3 word
   logic        [    N_LANES-1:0][MAGNITUDE_W-1:0] x_magnitude;
   logic                                           amplitude_valid_s5;
   logic signed [AMPLITUDE_W-1:0]                  amplitude_s5;
-  logic                                           amplitude_sat_s4;
-  logic                                           amplitude_sat_s5;
 
   always_comb begin
     logic signed [MAGNITUDE_W-1:0] x_wide;
@@ -100,15 +112,35 @@ module jw_agc_baseline
       .sum_o   (amplitude_s5)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amplitude_sat_s4 <= 1'b0;
-      amplitude_sat_s5 <= 1'b0;
-    end else begin
-      amplitude_sat_s4 <= x_flags_o.sat;
-      amplitude_sat_s5 <= amplitude_sat_s4;
+  // Count the full-scale samples of the S3 word
+  logic        [           N_LANES-1:0][FULL_SCALE_VALUE_W-1:0] full_scale_value;
+  // The count of a valid word is never negative, and only valid words are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                         full_scale_valid_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [FULL_SCALE_COUNT_W-1:0]                         full_scale_count_s5;
+  logic                                                         full_scale_over_s5;
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      full_scale_value[lane] = FULL_SCALE_VALUE_W'(x_fs_o[lane]);
     end
   end
+
+  jw_lane_sum #(
+      .N_LANES(N_LANES),
+      .VALUE_W(FULL_SCALE_VALUE_W),
+      .SUM_W  (FULL_SCALE_COUNT_W)
+  ) u_full_scale_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (x_flags_o.valid),
+      .values_i(full_scale_value),
+      .valid_o (full_scale_valid_s5),
+      .sum_o   (full_scale_count_s5)
+  );
+
+  assign full_scale_over_s5 = unsigned'(full_scale_count_s5) > FULL_SCALE_COUNT_W'(cfg_i.sat_lane_limit);
 
   // Accumulate the AGC window
   logic                 agc_considered;
@@ -119,7 +151,7 @@ module jw_agc_baseline
   logic                 agc_window_end;
 
   assign agc_considered = amplitude_valid_s5 && cfg_i.agc_enable && !cfg_i.agc_freeze
-      && !(cfg_i.agc_hold_sat && amplitude_sat_s5);
+      && !(cfg_i.agc_hold_sat && full_scale_over_s5);
   assign agc_acc_next = agc_acc_q + AGC_ACC_W'(unsigned'(amplitude_s5));
   assign agc_cnt_next = agc_cnt_q + 1'b1;
   assign agc_window_end = (agc_cnt_next >> cfg_i.agc_window) != '0;
@@ -181,11 +213,18 @@ module jw_agc_baseline
     end
   end
 
-  // Sum the errors of the S10 word
+  // Sum the errors of the unmarked lanes of the S10 word
+  jw_e_t       [N_LANES-1:0] e_kept;
   logic                      bl_valid_s12;
   logic signed [E_SUM_W-1:0] e_sum_s12;
-  logic                      bl_sat_s11;
-  logic                      bl_sat_s12;
+  logic                      bl_over_s11;
+  logic                      bl_over_s12;
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      e_kept[lane] = sat_lane_i[lane] ? '0 : e_i[lane];
+    end
+  end
 
   jw_lane_sum #(
       .N_LANES(N_LANES),
@@ -195,18 +234,18 @@ module jw_agc_baseline
       .clk     (clk),
       .rst_n   (rst_n),
       .valid_i (e_flags_i.valid),
-      .values_i(e_i),
+      .values_i(e_kept),
       .valid_o (bl_valid_s12),
       .sum_o   (e_sum_s12)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bl_sat_s11 <= 1'b0;
-      bl_sat_s12 <= 1'b0;
+      bl_over_s11 <= 1'b0;
+      bl_over_s12 <= 1'b0;
     end else begin
-      bl_sat_s11 <= e_flags_i.sat;
-      bl_sat_s12 <= bl_sat_s11;
+      bl_over_s11 <= sat_over_i;
+      bl_over_s12 <= bl_over_s11;
     end
   end
 
@@ -215,7 +254,7 @@ module jw_agc_baseline
   logic signed [BL_ACC_W:0] bl_sum;
 
   assign bl_considered = bl_valid_s12 && cfg_i.bl_enable && !cfg_i.bl_freeze
-      && !(cfg_i.bl_hold_sat && bl_sat_s12);
+      && !(cfg_i.bl_hold_sat && bl_over_s12);
   assign bl_sum = (BL_ACC_W + 1)'(bl_value_o) + (BL_ACC_W + 1)'(e_sum_s12 >>> cfg_i.bl_shift);
 
   always_ff @(posedge clk or negedge rst_n) begin

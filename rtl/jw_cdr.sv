@@ -16,6 +16,8 @@ module jw_cdr
     input  jw_e_t          [N_LANES-1:0] e_i,
     input  logic           [    D_W-1:0] d_prev_i,
     input  jw_flags_t                    flags_i,
+    input  logic           [N_LANES-1:0] sat_lane_i,
+    input  logic                         sat_over_i,
     input  jw_thr_tables_t               tables_i,
     output logic           [   PI_W-1:0] pi_code_o,
     output logic                         lock_o,
@@ -33,12 +35,12 @@ module jw_cdr
     $error("N_LANES must be a multiple of %0d", LANE_GROUP);
   end
 
-  // Treat a saturated word as held when software asks for it
+  // Hold on a word over the saturation limit when software asks for it
   jw_flags_t detector_flags_s10;
 
   always_comb begin
     detector_flags_s10 = flags_i;
-    detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && flags_i.sat);
+    detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && sat_over_i);
   end
 
   // Detect the phase error, S10 to S13
@@ -58,6 +60,7 @@ module jw_cdr
       .e_i        (e_i),
       .d_prev_i   (d_prev_i),
       .flags_i    (detector_flags_s10),
+      .sat_lane_i (sat_lane_i),
       .tables_i   (tables_i),
       .pd_sum_o   (detector_loop_pd_s13),
       .pd_abs_o   (detector_lock_pd_abs_s13),

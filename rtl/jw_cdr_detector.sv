@@ -16,6 +16,7 @@ module jw_cdr_detector
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_flags_t                         flags_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [     N_LANES-1:0] sat_lane_i,
     // The detector uses only the level and tau_level tables.
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_thr_tables_t                    tables_i,
@@ -59,14 +60,17 @@ module jw_cdr_detector
   assign word_level     = flags_i.thr_mark ? tables_i.level : level_q;
   assign word_tau_level = flags_i.thr_mark ? tables_i.tau_level : tau_level_q;
 
-  // Keep the last error of the word
+  // Keep the last error and saturation mark of the word
   jw_e_t e_last_q;
+  logic  sat_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e_last_q <= '0;
+      e_last_q   <= '0;
+      sat_last_q <= 1'b0;
     end else begin
-      e_last_q <= e_i[N_LANES-1];
+      e_last_q   <= e_i[N_LANES-1];
+      sat_last_q <= sat_lane_i[N_LANES-1];
     end
   end
 
@@ -75,13 +79,15 @@ module jw_cdr_detector
   // table bits see only a select and a subtract in this cycle.
   jw_d_t [N_LANES:0] d_before;
   jw_e_t [N_LANES:0] e_before;
+  logic [N_LANES:0] sat_before;
   diff_t [N_LANES-1:0] diff;
   jw_level_t [N_LANES-1:0] factor;
   logic [N_LANES-1:0] change;
   logic [N_LANES-1:0] err_large;
 
-  assign d_before = {d_i, d_prev_i};
-  assign e_before = {e_i, e_last_q};
+  assign d_before   = {d_i, d_prev_i};
+  assign e_before   = {e_i, e_last_q};
+  assign sat_before = {sat_lane_i, sat_last_q};
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
@@ -90,13 +96,13 @@ module jw_cdr_detector
       logic [E_W-1:0] magnitude;
 
       symbol = d_i[lane];
-      change[lane] = symbol != d_before[lane];
+      change[lane] = !sat_lane_i[lane] && !sat_before[lane] && (symbol != d_before[lane]);
       diff[lane] = change[lane] ? diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]) : '0;
       factor[lane] = word_level[symbol];
 
       error = e_i[lane];
       magnitude = error[E_W-1] ? E_W'(-error) : E_W'(error);
-      err_large[lane] = magnitude > {1'b0, e_thr_i};
+      err_large[lane] = !sat_lane_i[lane] && (magnitude > {1'b0, e_thr_i});
     end
   end
 

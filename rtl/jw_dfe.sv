@@ -9,6 +9,8 @@ module jw_dfe
     input  logic                         rst_n,
     input  jw_y_t          [N_LANES-1:0] y_i,
     input  jw_flags_t                    y_flags_i,
+    input  logic           [N_LANES-1:0] y_sat_lane_i,
+    input  jw_sat_limit_t                sat_limit_i,
     // The DFE reads only the threshold and reference parts of the tables
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_thr_tables_t               tables_i,
@@ -18,6 +20,8 @@ module jw_dfe
     output jw_y_t          [N_LANES-1:0] y_o,
     output logic           [    D_W-1:0] d_prev_o,
     output jw_flags_t                    flags_o,
+    output logic           [N_LANES-1:0] sat_lane_o,
+    output logic                         sat_over_o,
     input  logic                         clear_sat_i,
     output logic           [  CNT_W-1:0] err_sat_count_o
 );
@@ -101,6 +105,51 @@ module jw_dfe
       flags_s8 <= y_flags_i;
       flags_s9 <= flags_s8;
       flags_o  <= flags_s9;
+    end
+  end
+
+  // Carry the saturation marks and count them
+  logic [N_LANES-1:0] sat_lane_s8;
+  logic [N_LANES-1:0] sat_lane_s9;
+  logic [N_GROUPS-1:0][GROUP_COUNT_W-1:0] sat_group_count;
+  logic [N_GROUPS-1:0][GROUP_COUNT_W-1:0] sat_group_count_s8;
+  logic [WORD_COUNT_W-1:0] sat_word_count;
+  logic [WORD_COUNT_W-1:0] sat_word_count_s9;
+  logic sat_over;
+
+  always_comb begin
+    for (int group = 0; group < N_GROUPS; group++) begin
+      sat_group_count[group] = '0;
+      for (int lane = 0; lane < LANE_GROUP; lane++) begin
+        sat_group_count[group] += GROUP_COUNT_W'(y_sat_lane_i[group*LANE_GROUP+lane]);
+      end
+    end
+  end
+
+  always_comb begin
+    sat_word_count = '0;
+    for (int group = 0; group < N_GROUPS; group++) begin
+      sat_word_count += WORD_COUNT_W'(sat_group_count_s8[group]);
+    end
+  end
+
+  assign sat_over = (SAT_LIMIT_W + 1)'(sat_word_count_s9) > (SAT_LIMIT_W + 1)'(sat_limit_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_lane_s8        <= '0;
+      sat_lane_s9        <= '0;
+      sat_lane_o         <= '0;
+      sat_group_count_s8 <= '0;
+      sat_word_count_s9  <= '0;
+      sat_over_o         <= 1'b0;
+    end else begin
+      sat_lane_s8        <= y_sat_lane_i;
+      sat_lane_s9        <= sat_lane_s8;
+      sat_lane_o         <= sat_lane_s9;
+      sat_group_count_s8 <= sat_group_count;
+      sat_word_count_s9  <= sat_word_count;
+      sat_over_o         <= sat_over;
     end
   end
 

@@ -13,12 +13,14 @@ module jw_ffe
     /* verilator lint_on SYNCASYNCNET */
     input  jw_x_t     [N_LANES-1:0] x_i,
     input  jw_flags_t               x_flags_i,
+    input  logic      [N_LANES-1:0] x_fs_i,
     input  jw_taps_t                tap_stage_i,
     input  logic                    upd_valid_i,
     input  jw_taps_t                upd_taps_i,
     input  logic                    upd_epoch_i,
     output jw_y_t     [N_LANES-1:0] y_o,
     output jw_flags_t               y_flags_o,
+    output logic      [N_LANES-1:0] sat_lane_o,
     output jw_taps_t                taps_o,
     output logic                    tap_epoch_o,
     input  logic                    clear_sat_i,
@@ -137,6 +139,41 @@ module jw_ffe
       end
     end
   end
+
+  // Mark every lane whose own or neighbouring sample was at full scale
+  logic [N_LANES-1:0] full_scale_s4;
+  logic [N_LANES-1:0] full_scale_s5;
+  logic full_scale_last_s5;
+  logic [N_LANES+1:0] full_scale_span;
+  logic [N_LANES-1:0] sat_lane_s5;
+  logic [N_LANES-1:0] sat_lane_s6;
+  logic [N_LANES-1:0] sat_lane_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_scale_s4      <= '0;
+      full_scale_s5      <= '0;
+      full_scale_last_s5 <= 1'b0;
+      sat_lane_s6        <= '0;
+      sat_lane_s7        <= '0;
+    end else begin
+      full_scale_s4      <= x_fs_i;
+      full_scale_s5      <= full_scale_s4;
+      full_scale_last_s5 <= full_scale_s5[N_LANES-1];
+      sat_lane_s6        <= sat_lane_s5;
+      sat_lane_s7        <= sat_lane_s6;
+    end
+  end
+
+  assign full_scale_span = {full_scale_s4[0], full_scale_s5, full_scale_last_s5};
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      sat_lane_s5[lane] = |full_scale_span[lane+:3];
+    end
+  end
+
+  assign sat_lane_o = sat_lane_s7;
 
   // Lay out the samples from the oldest tail sample to the last look-ahead sample
   assign window = {x_s4[N_PRE-1:0], x_s5, tail_s5};

@@ -131,6 +131,7 @@ module jw_rxdsp
   jw_adc_t   [N_LANES-1:0] pin_front_adc_data;
   jw_xc_t    [N_LANES-1:0] front_agc_xc_s2;
   jw_flags_t               front_agc_flags_s2;
+  logic      [N_LANES-1:0] front_agc_fs_s2;
   jw_skew_t  [N_LANES-1:0] front_pin_skew;
   logic      [  CNT_W-1:0] front_regs_sat_count;
 
@@ -154,6 +155,7 @@ module jw_rxdsp
       .lane_rdata_o(front_regs_lane_rdata),
       .xc_o        (front_agc_xc_s2),
       .xc_flags_o  (front_agc_flags_s2),
+      .xc_fs_o     (front_agc_fs_s2),
       .skew_o      (front_pin_skew),
       .clear_sat_i (regs_dp_cmd.clear_adc_sat),
       .sat_count_o (front_regs_sat_count)
@@ -162,8 +164,11 @@ module jw_rxdsp
   // AGC and baseline, S3
   jw_x_t       [ N_LANES-1:0] agc_ffe_x_s3;
   jw_flags_t                  agc_ffe_flags_s3;
+  logic        [ N_LANES-1:0] agc_ffe_fs_s3;
   jw_e_t       [ N_LANES-1:0] dfe_dp_e_s10;
   jw_flags_t                  dfe_dp_flags_s10;
+  logic        [ N_LANES-1:0] dfe_dp_sat_lane_s10;
+  logic                       dfe_dp_sat_over_s10;
   logic signed [BL_ACC_W-1:0] agc_regs_bl_value;
 
   jw_agc_baseline #(
@@ -175,10 +180,14 @@ module jw_rxdsp
       .cmd_i     (regs_dp_cmd),
       .xc_i      (front_agc_xc_s2),
       .xc_flags_i(front_agc_flags_s2),
+      .xc_fs_i   (front_agc_fs_s2),
       .x_o       (agc_ffe_x_s3),
       .x_flags_o (agc_ffe_flags_s3),
+      .x_fs_o    (agc_ffe_fs_s3),
       .e_i       (dfe_dp_e_s10),
       .e_flags_i (dfe_dp_flags_s10),
+      .sat_lane_i(dfe_dp_sat_lane_s10),
+      .sat_over_i(dfe_dp_sat_over_s10),
       .agc_code_o(afe_gain_code),
       .bl_value_o(agc_regs_bl_value)
   );
@@ -186,6 +195,7 @@ module jw_rxdsp
   // FFE, S7
   jw_y_t     [N_LANES-1:0] ffe_dfe_y_s7;
   jw_flags_t               ffe_dfe_flags_s7;
+  logic      [N_LANES-1:0] ffe_dfe_sat_lane_s7;
   // The tap epoch goes to the adaptation, which is not built in this release
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    ffe_regs_tap_epoch;
@@ -199,12 +209,14 @@ module jw_rxdsp
       .rst_n      (rst_dp_n),
       .x_i        (agc_ffe_x_s3),
       .x_flags_i  (agc_ffe_flags_s3),
+      .x_fs_i     (agc_ffe_fs_s3),
       .tap_stage_i(regs_ffe_tap_stage),
       .upd_valid_i(1'b0),
       .upd_taps_i (jw_taps_default()),
       .upd_epoch_i(1'b0),
       .y_o        (ffe_dfe_y_s7),
       .y_flags_o  (ffe_dfe_flags_s7),
+      .sat_lane_o (ffe_dfe_sat_lane_s7),
       .taps_o     (ffe_regs_taps),
       .tap_epoch_o(ffe_regs_tap_epoch),
       .clear_sat_i(regs_dp_cmd.clear_ffe_sat),
@@ -239,12 +251,16 @@ module jw_rxdsp
       .rst_n          (rst_dp_n),
       .y_i            (ffe_dfe_y_s7),
       .y_flags_i      (ffe_dfe_flags_s7),
+      .y_sat_lane_i   (ffe_dfe_sat_lane_s7),
+      .sat_limit_i    (regs_dp_cfg.sat_lane_limit),
       .tables_i       (level_dp_tables),
       .d_o            (dfe_dp_d_s10),
       .e_o            (dfe_dp_e_s10),
       .y_o            (dfe_mlse_y_s10),
       .d_prev_o       (dfe_cdr_d_prev_s10),
       .flags_o        (dfe_dp_flags_s10),
+      .sat_lane_o     (dfe_dp_sat_lane_s10),
+      .sat_over_o     (dfe_dp_sat_over_s10),
       .clear_sat_i    (regs_dp_cmd.clear_err_sat),
       .err_sat_count_o(dfe_regs_err_sat_count)
   );
@@ -267,6 +283,8 @@ module jw_rxdsp
       .e_i            (dfe_dp_e_s10),
       .d_prev_i       (dfe_cdr_d_prev_s10),
       .flags_i        (dfe_dp_flags_s10),
+      .sat_lane_i     (dfe_dp_sat_lane_s10),
+      .sat_over_i     (dfe_dp_sat_over_s10),
       .tables_i       (level_dp_tables),
       .pi_code_o      (pi_code),
       .lock_o         (cdr_lock),
