@@ -35,3 +35,8 @@ sva/jw_mlse_checker.sv
 sva/jw_mlse_window_checker.sv
 sva/jw_output_checker.sv
 sva/jw_swap_checker.sv
+sva/jw_front_sat_checker.sv
+sva/jw_agc_sat_checker.sv
+sva/jw_ffe_sat_checker.sv
+sva/jw_dfe_sat_checker.sv
+sva/jw_cdr_sat_checker.sv

@@ -1,0 +1,106 @@
+// AGC and baseline saturation checker
+
+module jw_agc_sat_checker
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    agc_enable,
+    input logic                                    agc_freeze,
+    input logic                                    agc_hold_sat,
+    input logic                                    bl_hold_sat,
+    input jw_sat_limit_t                           sat_lane_limit,
+    input logic                                    x_valid_s3,
+    input logic          [            N_LANES-1:0] x_fs_o,
+    input logic                                    amplitude_valid_s5,
+    input logic                                    agc_considered,
+    input logic                                    e_valid_s10,
+    input logic          [            N_LANES-1:0] sat_lane_i,
+    input logic                                    sat_over_i,
+    input logic signed   [E_W+$clog2(N_LANES)-1:0] e_sum_s12,
+    input logic                                    bl_considered
+);
+
+  localparam int COUNT_W = SAT_LIMIT_W + 1;
+
+  // Count the full-scale samples of the S3 word and follow it to S5
+  logic [COUNT_W-1:0] fs_count_s4;
+  logic [COUNT_W-1:0] fs_count_s5;
+  logic valid_s4;
+  logic valid_s5;
+  logic all_marked_s11;
+  logic all_marked_s12;
+  logic over_s11;
+  logic over_s12;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_count_s4    <= '0;
+      fs_count_s5    <= '0;
+      valid_s4       <= 1'b0;
+      valid_s5       <= 1'b0;
+      all_marked_s11 <= 1'b0;
+      all_marked_s12 <= 1'b0;
+      over_s11       <= 1'b0;
+      over_s12       <= 1'b0;
+    end else begin
+      fs_count_s4    <= COUNT_W'($countones(x_fs_o));
+      fs_count_s5    <= fs_count_s4;
+      valid_s4       <= x_valid_s3;
+      valid_s5       <= valid_s4;
+      all_marked_s11 <= e_valid_s10 && (&sat_lane_i);
+      all_marked_s12 <= all_marked_s11;
+      over_s11       <= sat_over_i;
+      over_s12       <= over_s11;
+    end
+  end
+
+  // The assertions sample the asynchronous reset, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // A word over the limit is held and a word within it is taken
+  a_agc_holds_over_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agc_hold_sat && (fs_count_s5 > COUNT_W'(sat_lane_limit)) |-> !agc_considered)
+  else $error("AGC took a word over the saturation limit");
+
+  a_agc_takes_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s5 && amplitude_valid_s5 && agc_enable && !agc_freeze
+      && (!agc_hold_sat || (fs_count_s5 <= COUNT_W'(sat_lane_limit))) |-> agc_considered)
+  else $error("AGC held a word within the saturation limit");
+
+  // The baseline sum leaves out marked lanes and holds on words over the limit
+  a_bl_sum_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) all_marked_s12 |-> (e_sum_s12 == '0))
+  else $error("baseline summed the error of a marked lane");
+
+  a_bl_holds_over_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) bl_hold_sat && over_s12 |-> !bl_considered)
+  else $error("baseline took a word over the saturation limit");
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind jw_agc_baseline jw_agc_sat_checker #(
+    .N_LANES(N_LANES)
+) u_agc_sat_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .agc_enable        (cfg_i.agc_enable),
+    .agc_freeze        (cfg_i.agc_freeze),
+    .agc_hold_sat      (cfg_i.agc_hold_sat),
+    .bl_hold_sat       (cfg_i.bl_hold_sat),
+    .sat_lane_limit    (cfg_i.sat_lane_limit),
+    .x_valid_s3        (x_flags_o.valid),
+    .x_fs_o            (x_fs_o),
+    .amplitude_valid_s5(amplitude_valid_s5),
+    .agc_considered    (agc_considered),
+    .e_valid_s10       (e_flags_i.valid),
+    .sat_lane_i        (sat_lane_i),
+    .sat_over_i        (sat_over_i),
+    .e_sum_s12         (e_sum_s12),
+    .bl_considered     (bl_considered)
+);
