@@ -314,6 +314,9 @@ class Bench:
         dut.e_i.value = pack_lanes(word.e, 8)
         dut.d_prev_i.value = word.d_prev
         dut.flags_i.value = word.flags()
+        # the word flag sat stands for a word over the lane limit, with no lane marked
+        dut.sat_lane_i.value = 0
+        dut.sat_over_i.value = (word.other_flags >> 1) & 1
         dut.tables_i.value = word.tables.pack()
         self.d_last = word.d[-1]
         if not word.rst_n:

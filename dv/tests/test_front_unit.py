@@ -386,6 +386,11 @@ class AgcBench:
         dut.xc_flags_i.value = inputs["xc_flags"]
         dut.e_i.value = pack_lanes(inputs["e"], E_W)
         dut.e_flags_i.value = inputs["e_flags"]
+        # map the word flag onto the lane marks: one full-scale lane against a limit of 0, and the
+        # over-limit bit of the error word
+        dut.xc_fs_i.value = unpack_flags(inputs["xc_flags"])["sat"]
+        dut.sat_lane_i.value = 0
+        dut.sat_over_i.value = unpack_flags(inputs["e_flags"])["sat"]
 
     def step(self, inputs):
         if not inputs["rst_n"]:
