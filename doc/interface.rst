@@ -455,6 +455,11 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
      - ``CDR_PHASE``
      - RO
      - 22:0 phase accumulator
+   * - 0x438
+     - ``CDR_CAPTURE_THR``
+     - RW
+     - 23:0 capture_thr (3072), mean ``P`` against the sweep that counts
+       as tracking
 
 .. list-table:: Output and PRBS
    :header-rows: 1

@@ -468,7 +468,8 @@ whose count is ``2**lock_window - 1`` or more is the last of its window, so a
 smaller ``lock_window`` ends the current window at once.
 During a window the CDR counts ``nw``, the informative words, and adds
 ``sabs``, the sum of ``|P|`` over them, and ``ne``, the sum of ``NE`` over
-them (both saturating at 2^32-1). ``lim`` records whether ``at_limit`` was
+them (both saturating at 2^32-1), and ``spd``, the signed sum of ``P`` over
+them (saturating at -(2^32-1) and 2^32-1). ``lim`` records whether ``at_limit`` was
 true in any cycle of the window. In the last cycle of a window, after that
 cycle's update, the window is judged and the counts restart:
 
@@ -479,18 +480,39 @@ cycle's update, the window is judged and the counts restart:
    f_ok    = |freq - f_start| <= lock_freq_thr && !lim
    e_ok    = ne <= lock_e_max
    good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
+   sweep   = cdr_acq_enable && !captured && sweep_step != 0
+   pull    = dir ? spd : -spd
+   cap_ok  = sweep ? (pull >= capture_thr * 2**lock_window) : pd_ok
 
 ``f_start`` is ``freq`` at the end of the previous window. An uncounted
 window changes nothing. For a counted window, capture and lock each keep a
 run counter:
 
-* Not captured: the run counts windows with ``pd_ok`` and clears on any other;
+* Not captured: the run counts windows with ``cap_ok`` and clears on any other;
   at ``lock_count`` windows ``captured`` sets. Captured: the run counts windows
   without ``pd_ok``; at ``loss_count`` windows ``captured`` clears.
 * Not locked: the run counts ``good`` windows; at ``lock_count`` windows
   ``cdr_lock`` sets. Locked: the run counts windows that are not ``good``; at
   ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
   interrupt ``LOCK_LOST`` are set.
+
+``sweep``, ``dir`` and ``captured`` in these tests are their values before
+the judging cycle's update, and ``spd`` includes that cycle's word.
+
+While the loop tracks the sweep, its integrator must cancel ``sweep_step`` on
+every informative word, so the mean of ``P`` stands at about
+``sweep_step * 2**ki_shift`` against the sweep (4,608 at the defaults). A
+slipping loop averages ``P`` toward zero over every beat. Capture during the
+sweep is therefore judged from the signed mean, because noise lifts the mean
+``|P|`` of a slipping loop to the tracking level. On the integer loop model of
+the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
+(21.2 dB) with 0.04 UI of sinusoidal jitter at 0.25 MHz, the signed mean is
+4,100 to 5,200 while tracking and below 2,600 while slipping. A test on the
+mean ``|P|`` alone declares capture there while the loop still slips, after
+895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
+locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
+level, so you must scale it with ``sweep_step * 2**ki_shift`` when you change
+either.
 
 A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
 the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in

@@ -74,6 +74,7 @@
 #define JW_REG_LOCK_E_MAX        0x042Cu
 #define JW_REG_CDR_FREQ          0x0430u
 #define JW_REG_CDR_PHASE         0x0434u
+#define JW_REG_CDR_CAPTURE_THR   0x0438u
 
 /* Output and PRBS */
 #define JW_REG_OUT_CTRL          0x0500u
@@ -278,6 +279,8 @@
 #define JW_CDR_PHASE_FRAC_MASK          0x0000FFFFu
 #define JW_CDR_PHASE_CODE_SHIFT         16u
 #define JW_CDR_PHASE_CODE_MASK          0x007F0000u
+#define JW_CDR_CAPTURE_THR_VALUE_SHIFT  0u
+#define JW_CDR_CAPTURE_THR_VALUE_MASK   0x00FFFFFFu
 
 /* Output and PRBS */
 #define JW_OUT_CTRL_PRECODE_EN_SHIFT    0u

@@ -135,6 +135,7 @@ module jw_apb_regs
     RW_LOCK_FREQ_THR,
     RW_LOCK_E_THR,
     RW_LOCK_E_MAX,
+    RW_CDR_CAPTURE_THR,
     RW_OUT_CTRL,
     RW_PRBS_LOS_THR,
     RW_COUNT
@@ -174,6 +175,7 @@ module jw_apb_regs
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
       RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0800};
+      RW_CDR_CAPTURE_THR: return '{offset: 'h438, mask: 'h00FF_FFFF, reset: 'h0000_0C00};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};
       default:            return '0;
@@ -670,6 +672,7 @@ module jw_apb_regs
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
     cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
     cfg.cdr_sweep_limit = rw_q[RW_CDR_SWEEP_LIMIT][$bits(cfg.cdr_sweep_limit)-1:0];
+    cfg.cdr_capture_thr = rw_q[RW_CDR_CAPTURE_THR][$bits(cfg.cdr_capture_thr)-1:0];
     cfg.lock_window = lock_ctrl.window;
     cfg.lock_count = lock_ctrl.lock_count;
     cfg.loss_count = lock_ctrl.loss_count;

@@ -75,6 +75,8 @@ module jw_cdr
   logic signed [FREQ_W-1:0] loop_lock_freq_next;
   logic                     loop_lock_freq_steady;
   logic                     loop_lock_at_limit;
+  logic                     loop_lock_sweep_on;
+  logic                     loop_lock_sweep_down;
   logic signed [FREQ_W-1:0] lock_loop_freq_start;
   logic                     lock_loop_captured;
 
@@ -102,7 +104,9 @@ module jw_cdr
       .freq_o       (freq_o),
       .freq_next_o  (loop_lock_freq_next),
       .freq_steady_o(loop_lock_freq_steady),
-      .at_limit_o   (loop_lock_at_limit)
+      .at_limit_o   (loop_lock_at_limit),
+      .sweep_on_o   (loop_lock_sweep_on),
+      .sweep_down_o (loop_lock_sweep_down)
   );
 
   assign freq_at_limit_o = loop_lock_at_limit;
@@ -120,8 +124,12 @@ module jw_cdr
       .min_words_i  (cfg_i.lock_min_words),
       .pd_thr_i     (cfg_i.lock_pd_thr),
       .e_max_i      (cfg_i.lock_e_max),
+      .capture_thr_i(cfg_i.cdr_capture_thr),
       .ok_i         (loop_lock_ok),
       .pd_abs_i     (detector_lock_pd_abs_s13),
+      .pd_sum_i     (detector_loop_pd_s13),
+      .sweep_on_i   (loop_lock_sweep_on),
+      .sweep_down_i (loop_lock_sweep_down),
       .err_count_i  (detector_lock_err_count_s13),
       .freq_next_i  (loop_lock_freq_next),
       .freq_steady_i(loop_lock_freq_steady),

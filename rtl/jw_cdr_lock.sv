@@ -14,8 +14,12 @@ module jw_cdr_lock
     input  logic        [            15:0] min_words_i,
     input  logic        [            23:0] pd_thr_i,
     input  logic        [            23:0] e_max_i,
+    input  logic        [            23:0] capture_thr_i,
     input  logic                           ok_i,
     input  logic        [        PD_W-2:0] pd_abs_i,
+    input  logic signed [        PD_W-1:0] pd_sum_i,
+    input  logic                           sweep_on_i,
+    input  logic                           sweep_down_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic signed [      FREQ_W-1:0] freq_next_i,
     input  logic                           freq_steady_i,
@@ -36,11 +40,15 @@ module jw_cdr_lock
   typedef logic [WORDS_W-1:0] words_t;
   typedef logic [RUN_W-1:0] run_t;
   typedef logic signed [TEST_W-1:0] test_t;
+  typedef logic signed [TEST_W-1:0] signed_total_t;
+
+  localparam signed_total_t SIGNED_MAX = signed_total_t'({CNT_W{1'b1}});
 
   count_t window_count_q;
   words_t words_q;
   count_t pd_total_q;
   count_t err_total_q;
+  signed_total_t pd_signed_q;
   logic limit_seen_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
@@ -72,6 +80,22 @@ module jw_cdr_lock
   assign pd_total_next = pd_total_sum[CNT_W] ? '1 : pd_total_sum[CNT_W-1:0];
   assign err_total_next = err_total_sum[CNT_W] ? '1 : err_total_sum[CNT_W-1:0];
   assign limit_seen_next = limit_seen_q || at_limit_i;
+
+  // Add the signed detector output of the window
+  signed_total_t pd_signed_sum;
+  signed_total_t pd_signed_next;
+
+  assign pd_signed_sum = pd_signed_q + (ok_i ? signed_total_t'(pd_sum_i) : '0);
+
+  always_comb begin
+    if (pd_signed_sum > SIGNED_MAX) begin
+      pd_signed_next = SIGNED_MAX;
+    end else if (pd_signed_sum < -SIGNED_MAX) begin
+      pd_signed_next = -SIGNED_MAX;
+    end else begin
+      pd_signed_next = pd_signed_sum;
+    end
+  end
 
   // Form the detector bound
   // Compare the total with (pd_thr + 1) * 2**lock_window - 1 instead of shifting the total,
@@ -106,6 +130,23 @@ module jw_cdr_lock
       !(ok_i ? pd_room_word[TEST_W-1] : pd_room[TEST_W-1]);
   assign freq_ok = freq_steady_i && !limit_seen_next;
   assign err_ok = !(ok_i ? err_room_word[TEST_W-1] : err_room[TEST_W-1]);
+
+  // Test the pull against the sweep
+  // While the loop tracks the sweep its integrator cancels the sweep step on every word, so the
+  // window's signed sum stands against the sweep. Noise lifts the mean |P| of a slipping loop
+  // toward the tracking level, but not this sum.
+  logic [WIDE_W-1:0] capture_bound_wide;
+  signed_total_t capture_bound;
+  logic capture_bound_over;
+  logic restore_ok;
+  logic capture_ok;
+
+  assign capture_bound_wide = WIDE_W'(capture_thr_i) << lock_window_i;
+  assign capture_bound = signed_total_t'(capture_bound_wide[CNT_W-1:0]);
+  assign capture_bound_over = |capture_bound_wide[WIDE_W-1:CNT_W];
+  assign restore_ok = !capture_bound_over && (sweep_down_i ? (pd_signed_next >= capture_bound)
+      : (pd_signed_next <= -capture_bound));
+  assign capture_ok = sweep_on_i ? restore_ok : pd_ok;
   assign good = captured_q && pd_ok && freq_ok && err_ok;
 
   // Count the capture and lock runs
@@ -121,7 +162,7 @@ module jw_cdr_lock
   run_t lock_run_next;
 
   assign judge = window_last && counted;
-  assign capture_step = captured_q ? !pd_ok : pd_ok;
+  assign capture_step = captured_q ? !pd_ok : capture_ok;
   assign lock_step = lock_q ? !good : good;
   assign capture_limit = captured_q ? loss_count_i : lock_count_i;
   assign lock_limit = lock_q ? loss_count_i : lock_count_i;
@@ -136,6 +177,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= '0;
@@ -143,6 +185,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= '0;
@@ -150,6 +193,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= freq_next_i;
@@ -157,6 +201,7 @@ module jw_cdr_lock
       window_count_q <= window_count_q + 1'b1;
       words_q        <= words_next;
       pd_total_q     <= pd_total_next;
+      pd_signed_q    <= pd_signed_next;
       err_total_q    <= err_total_next;
       limit_seen_q   <= limit_seen_next;
     end

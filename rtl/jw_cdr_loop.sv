@@ -26,7 +26,9 @@ module jw_cdr_loop
     output logic signed [      FREQ_W-1:0] freq_o,
     output logic signed [      FREQ_W-1:0] freq_next_o,
     output logic                           freq_steady_o,
-    output logic                           at_limit_o
+    output logic                           at_limit_o,
+    output logic                           sweep_on_o,
+    output logic                           sweep_down_o
 );
 
   localparam int FILTER_W = PD_W + 1;
@@ -181,6 +183,8 @@ module jw_cdr_loop
   end
 
   assign freq_o = freq_q;
-  assign inc_o  = PH_W'(inc_q);
+  assign sweep_on_o = sweep_on;
+  assign sweep_down_o = dir_q;
+  assign inc_o = PH_W'(inc_q);
 
 endmodule

@@ -139,6 +139,7 @@ package jw_rxdsp_pkg;
     logic [FREQ_W-2:0] cdr_freq_limit;
     logic [15:0] cdr_sweep_step;
     logic [FREQ_W-2:0] cdr_sweep_limit;
+    logic [23:0] cdr_capture_thr;
     logic [4:0] lock_window;
     logic [7:0] lock_count;
     logic [7:0] loss_count;
