@@ -74,15 +74,20 @@ Weaknesses found by review or by the tests
      - Reason
    * - ADC saturation burst at +200 ppm (``test_top_full.py``
        ``lock_plus_200_gaps_burst``, expected failure)
-     - after a 30-cycle burst at four times the gain, 12,007 of 109,440 bits
-       are wrong from 200 cycles after the burst, because the CDR takes the
-       saturated words as informative; with ``cdr_hold_sat`` set, one
-       full-scale sample holds a whole word, and acquisition on the testbench
-       channel ends in a false lock with an RMS phase error of 2,544 steps
+     - the per-lane saturation rule and its recovery bounds (see the
+       specification, Saturated lanes) are built, but the burst has not been
+       simulated on a 144-lane build with them, so the bounds are not yet
+       measured there
    * - Capture margin
-     - on the testbench channel the mean ``|P|`` while the loop tracks the
-       sweep is about 4.6k against 6.4k while slipping, so a noisier channel
-       can miss a pass of the sweep and take longer than two million UI
+     - the capture test during the sweep now uses the signed mean of ``P``
+       (``CDR_CAPTURE_THR``); it locks 2 dB below the floating-point 1e-4
+       point with 0.04 UI of jitter at 0.25 MHz on the loop-design model of
+       ``dv/model/cdr_linear.py`` with the new test added (681,840 UI at
+       -200 ppm, 1,566,576 UI at +200 ppm), not yet on a 144-lane build
+   * - Reference model
+     - ``dv/model`` does not yet follow the saturated-lane rules or the
+       signed capture test, so top-level tests that compare against it
+       disagree on words with full-scale samples and during acquisition
    * - CDR defaults
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the
