@@ -12,6 +12,7 @@ sva/jw_agc_sat_checker.sv
 sva/jw_ffe_sat_checker.sv
 sva/jw_dfe_sat_checker.sv
 sva/jw_cdr_sat_checker.sv
+sva/jw_cdr_capture_checker.sv
 sva/jw_mlse_window_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_output_checker.sv
