@@ -377,10 +377,12 @@ locked before the burst. These bounds hold with ``cdr_hold_sat`` set or clear
 and with the other registers at their defaults:
 
 * Decisions of word ``m_b + 2`` and later carry no error caused by the burst.
-  The FFE spreads a clipped sample over at most 19 lanes of the next word, and
-  the MLSE windows that reach those lanes decide symbols of word ``m_b + 1``
-  at the latest. On the ``MLSE_EN`` = 0 build the bound assumes ``alpha`` = 0,
-  because a 1-tap decision feedback can carry a wrong decision further.
+  The FFE spreads a clipped sample over the next 19 symbols, and the MLSE
+  windows that reach those symbols decide at most 50 symbols past the clipped
+  one, which is within word ``m_b + 1`` at 144 lanes. On the ``MLSE_EN`` = 0
+  build the bound assumes ``alpha`` = 0, because a 1-tap decision feedback
+  can carry a wrong decision further. A reduced build with fewer lanes
+  reaches further in words (``m_b + 3`` at 16 lanes with ``MLSE_EN`` = 0).
 * With the hold bits set, a word over the limit leaves ``B``, the AGC, ``freq``,
   the sweep and the lock windows exactly where an invalid word would, and
   ``pi_code`` moves on at ``freq``. With ``cdr_hold_sat`` clear, a burst at
