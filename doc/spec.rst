@@ -386,9 +386,9 @@ and with the other registers at their defaults:
 * With the hold bits set, a word over the limit leaves ``B``, the AGC, ``freq``,
   the sweep and the lock windows exactly where an invalid word would, and
   ``pi_code`` moves on at ``freq``. With ``cdr_hold_sat`` clear, a burst at
-  four times the gain leaves so few unmarked transitions that nearly every
-  word falls below ``cdr_tr_min`` and is held by the transition rule, and the
-  few terms that remain move the phase by less than the eye margin.
+  four times the gain leaves 8 unmarked lanes in a word on average (channel
+  model), so most burst words fall below ``cdr_tr_min`` and are held by the
+  transition rule.
 * ``cdr_lock`` stays high. A held word does not count in a lock window, and a
   window with fewer than ``lock_min_words`` counted words changes nothing. If
   lock is lost all the same, it is declared again within
