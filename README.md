@@ -22,12 +22,12 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 
 | Unit | Module | State |
 | --- | --- | --- |
-| ADC front: per-lane offset and gain, full-scale detection | `jw_adc_front` | built |
+| ADC front: per-lane offset and gain, per-lane full-scale marks | `jw_adc_front` | built |
 | AGC and baseline loop | `jw_agc_baseline` | built |
 | 24-tap FFE, 144 outputs per cycle | `jw_ffe` | built |
 | Level tables from the threshold bank | `jw_level_est` | built (manual part) |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR with sweep, capture and lock detection | `jw_cdr` | built |
+| Mueller-Muller CDR with sweep, signed capture test and lock detection | `jw_cdr` | built |
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
