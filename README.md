@@ -72,8 +72,10 @@ register defaults, except where a row names another command.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 196,903 cells, +396 ps (`syn/synth.sh`, before layout) |
 
-The adaptation target is not measured, because the adaptation is not built
-yet. `doc/known_issues.rst` lists this and every other open item.
+The lock, jitter and error-rate figures were measured before the per-lane
+saturation rule and the signed capture test were built, and have not been
+measured again on a 144-lane build since. The adaptation target is not
+measured, because the adaptation is not built yet. `doc/known_issues.rst` lists this and every other open item.
 
 ## Documents
 
