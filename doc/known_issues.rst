@@ -74,10 +74,15 @@ Weaknesses found by review or by the tests
      - Reason
    * - ADC saturation burst at +200 ppm (``test_top_full.py``
        ``lock_plus_200_gaps_burst``, expected failure)
-     - the per-lane saturation rule and its recovery bounds (see the
-       specification, Saturated lanes) are built, but the burst has not been
-       simulated on a 144-lane build with them, so the bounds are not yet
-       measured there
+     - the per-lane saturation rule is built (see the specification,
+       Saturated lanes), but the burst has not been simulated on a 144-lane
+       build with it. On a 16-lane build at 0 ppm, tracking only, a 30-word
+       burst at four times the gain left no bit error from word ``m_b + 2``
+       on (0 in 19,136 bits from ``m_b + 3``) with the hold bits set and
+       clear, and ``freq`` did not move. On the loop-design model at 144
+       lanes with the lane rule added, the same burst moved the phase by at
+       most 1.6 steps at +200 and -200 ppm, with ``cdr_hold_sat`` set or
+       clear, and ``cdr_lock`` stayed high
    * - Capture margin
      - the capture test during the sweep now uses the signed mean of ``P``
        (``CDR_CAPTURE_THR``); it locks 2 dB below the floating-point 1e-4
