@@ -82,7 +82,9 @@ Weaknesses found by review or by the tests
        clear, and ``freq`` did not move. On the loop-design model at 144
        lanes with the lane rule added, the same burst moved the phase by at
        most 1.6 steps at +200 and -200 ppm, with ``cdr_hold_sat`` set or
-       clear, and ``cdr_lock`` stayed high
+       clear, and ``cdr_lock`` stayed high (without the lane rule and with
+       ``cdr_hold_sat`` clear, 402 steps and 746 cycles without lock at
+       +200 ppm)
    * - Capture margin
      - the capture test during the sweep now uses the signed mean of ``P``
        (``CDR_CAPTURE_THR``); it locks 2 dB below the floating-point 1e-4
