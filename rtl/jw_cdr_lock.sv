@@ -134,7 +134,8 @@ module jw_cdr_lock
   // Test the pull against the sweep
   // While the loop tracks the sweep its integrator cancels the sweep step on every word, so the
   // window's signed sum stands against the sweep. Noise lifts the mean |P| of a slipping loop
-  // toward the tracking level, but not this sum.
+  // toward the tracking level, but not this sum. The bound never exceeds the saturation value,
+  // so the sum before saturation gives the same result and keeps the clamp off this path.
   logic [WIDE_W-1:0] capture_bound_wide;
   signed_total_t capture_bound;
   logic capture_bound_over;
@@ -144,8 +145,8 @@ module jw_cdr_lock
   assign capture_bound_wide = WIDE_W'(capture_thr_i) << lock_window_i;
   assign capture_bound = signed_total_t'(capture_bound_wide[CNT_W-1:0]);
   assign capture_bound_over = |capture_bound_wide[WIDE_W-1:CNT_W];
-  assign restore_ok = !capture_bound_over && (sweep_down_i ? (pd_signed_next >= capture_bound)
-      : (pd_signed_next <= -capture_bound));
+  assign restore_ok = !capture_bound_over && (sweep_down_i ? (pd_signed_sum >= capture_bound)
+      : (pd_signed_sum <= -capture_bound));
   assign capture_ok = sweep_on_i ? restore_ok : pd_ok;
   assign good = captured_q && pd_ok && freq_ok && err_ok;
 
