@@ -482,9 +482,9 @@ cycle's update, the window is judged and the counts restart:
    f_ok    = |freq - f_start| <= lock_freq_thr && !lim
    e_ok    = ne <= lock_e_max
    good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
-   sweep   = cdr_acq_enable && !captured && sweep_step != 0
-   pull    = dir ? spd : -spd
-   cap_ok  = sweep ? (pull >= capture_thr * 2**lock_window) : pd_ok
+   sweeping = cdr_acq_enable && !captured && sweep_step != 0
+   pull     = dir ? spd : -spd
+   cap_ok   = sweeping ? (pull >= capture_thr * 2**lock_window) : pd_ok
 
 ``f_start`` is ``freq`` at the end of the previous window. An uncounted
 window changes nothing. For a counted window, capture and lock each keep a
@@ -498,7 +498,7 @@ run counter:
   ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
   interrupt ``LOCK_LOST`` are set.
 
-``sweep``, ``dir`` and ``captured`` in these tests are their values before
+``sweeping``, ``dir`` and ``captured`` in these tests are their values before
 the judging cycle's update, and ``spd`` includes that cycle's word.
 
 While the loop tracks the sweep, its integrator must cancel ``sweep_step`` on
@@ -509,7 +509,7 @@ sweep is therefore judged from the signed mean, because noise lifts the mean
 ``|P|`` of a slipping loop to the tracking level. On the integer loop model of
 the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
 (21.2 dB) with 0.04 UI of sinusoidal jitter at 0.25 MHz, the signed mean is
-4,100 to 5,200 while tracking and below 2,600 while slipping. A test on the
+4,000 to 5,200 while tracking and below 2,600 while slipping. A test on the
 mean ``|P|`` alone declares capture there while the loop still slips, after
 895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
 locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
