@@ -345,6 +345,11 @@ writes.
      - ``ERR_SAT_CNT``
      - CNT
      - 31:0 clipped ``e`` lanes in valid words
+   * - 0x064
+     - ``SAT_LANE_LIMIT``
+     - RW
+     - 8:0 sat_lane_limit (36), marked lanes a word may have before the
+       loops with their hold bit set hold on it
    * - 0x068
      - ``EST_OFFSET_CFG``
      - RW
@@ -496,6 +501,11 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
      - ``CDR_PHASE``
      - RO
      - 22:0 phase accumulator
+   * - 0x438
+     - ``CDR_CAPTURE_THR``
+     - RW
+     - 23:0 capture_thr (3072), mean ``P`` against the sweep that counts
+       as tracking
 
 .. list-table:: Output and PRBS
    :header-rows: 1

@@ -119,15 +119,27 @@ Weaknesses found by review or by the tests
      - Reason
    * - ADC saturation burst at +200 ppm (``test_top_full.py``
        ``lock_plus_200_gaps_burst``, expected failure)
-     - after a 30-cycle burst at four times the gain, 12,007 of 109,440 bits
-       are wrong from 200 cycles after the burst, because the CDR takes the
-       saturated words as informative; with ``cdr_hold_sat`` set, one
-       full-scale sample holds a whole word, and acquisition on the testbench
-       channel ends in a false lock with an RMS phase error of 2,544 steps
+     - the per-lane saturation rule is built (see the specification,
+       Saturated lanes), but the burst has not been simulated on a 144-lane
+       build with it. On a 16-lane build at 0 ppm, tracking only, a 30-word
+       burst at four times the gain left no bit error from word ``m_b + 2``
+       on (0 in 19,136 bits from ``m_b + 3``) with the hold bits set and
+       clear, and ``freq`` did not move. On the loop-design model at 144
+       lanes with the lane rule added, the same burst moved the phase by at
+       most 1.6 steps at +200 and -200 ppm, with ``cdr_hold_sat`` set or
+       clear, and ``cdr_lock`` stayed high (without the lane rule and with
+       ``cdr_hold_sat`` clear, 402 steps and 746 cycles without lock at
+       +200 ppm)
    * - Capture margin
-     - on the testbench channel the mean ``|P|`` while the loop tracks the
-       sweep is about 4.6k against 6.4k while slipping, so a noisier channel
-       can miss a pass of the sweep and take longer than two million UI
+     - the capture test during the sweep now uses the signed mean of ``P``
+       (``CDR_CAPTURE_THR``); it locks 2 dB below the floating-point 1e-4
+       point with 0.04 UI of jitter at 0.25 MHz on the loop-design model of
+       ``dv/model/cdr_linear.py`` with the new test added (681,840 UI at
+       -200 ppm, 1,566,576 UI at +200 ppm), not yet on a 144-lane build
+   * - Reference model
+     - ``dv/model`` does not yet follow the saturated-lane rules or the
+       signed capture test, so top-level tests that compare against it
+       disagree on words with full-scale samples and during acquisition
    * - CDR defaults
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the

@@ -23,6 +23,7 @@
 #define JW_REG_ADC_SAT_CNT       0x0058u
 #define JW_REG_FFE_SAT_CNT       0x005Cu
 #define JW_REG_ERR_SAT_CNT       0x0060u
+#define JW_REG_SAT_LANE_LIMIT    0x0064u
 #define JW_REG_EST_OFFSET_CFG    0x0068u
 #define JW_REG_EST_GAIN_CFG      0x006Cu
 #define JW_REG_EST_SKEW_CFG      0x0070u
@@ -76,6 +77,7 @@
 #define JW_REG_LOCK_E_MAX        0x042Cu
 #define JW_REG_CDR_FREQ          0x0430u
 #define JW_REG_CDR_PHASE         0x0434u
+#define JW_REG_CDR_CAPTURE_THR   0x0438u
 
 /* Output and PRBS */
 #define JW_REG_OUT_CTRL          0x0500u
@@ -220,6 +222,10 @@
 #define JW_BL_VALUE_VALUE_SHIFT       0u
 #define JW_BL_VALUE_VALUE_MASK        0x000FFFFFu
 
+/* SAT_LANE_LIMIT */
+#define JW_SAT_LANE_LIMIT_SHIFT       0u
+#define JW_SAT_LANE_LIMIT_MASK        0x000001FFu
+
 /* Counters, cleared by any write */
 #define JW_ADC_SAT_CNT_VALUE_SHIFT    0u
 #define JW_ADC_SAT_CNT_VALUE_MASK     0xFFFFFFFFu
@@ -315,6 +321,8 @@
 #define JW_CDR_PHASE_FRAC_MASK          0x0000FFFFu
 #define JW_CDR_PHASE_CODE_SHIFT         16u
 #define JW_CDR_PHASE_CODE_MASK          0x007F0000u
+#define JW_CDR_CAPTURE_THR_VALUE_SHIFT  0u
+#define JW_CDR_CAPTURE_THR_VALUE_MASK   0x00FFFFFFu
 
 /* Output and PRBS */
 #define JW_OUT_CTRL_PRECODE_EN_SHIFT    0u

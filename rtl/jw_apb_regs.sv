@@ -128,6 +128,7 @@ module jw_apb_regs
     RW_AGC_CTRL,
     RW_AGC_TARGET,
     RW_BL_CTRL,
+    RW_SAT_LANE_LIMIT,
     RW_ADAPT_CTRL,
     RW_ADAPT_FREEZE,
     RW_ADAPT_LANES,
@@ -145,6 +146,7 @@ module jw_apb_regs
     RW_LOCK_FREQ_THR,
     RW_LOCK_E_THR,
     RW_LOCK_E_MAX,
+    RW_CDR_CAPTURE_THR,
     RW_OUT_CTRL,
     RW_PRBS_LOS_THR,
     RW_COUNT
@@ -169,6 +171,7 @@ module jw_apb_regs
       RW_AGC_CTRL:        return '{offset: 'h044, mask: 'h0000_07F7, reset: 'h0000_0144};
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
+      RW_SAT_LANE_LIMIT:  return '{offset: 'h064, mask: 'h0000_01FF, reset: 'h0000_0024};
       RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_0000};
       RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0000};
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
@@ -186,6 +189,7 @@ module jw_apb_regs
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
       RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0800};
+      RW_CDR_CAPTURE_THR: return '{offset: 'h438, mask: 'h00FF_FFFF, reset: 'h0000_0C00};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};
       default:            return '0;
@@ -701,6 +705,7 @@ module jw_apb_regs
     cfg.bl_freeze = bl_ctrl.freeze;
     cfg.bl_hold_sat = bl_ctrl.hold_sat;
     cfg.bl_shift = bl_ctrl.shift;
+    cfg.sat_lane_limit = rw_q[RW_SAT_LANE_LIMIT][SAT_LIMIT_W-1:0];
     cfg.cdr_enable = cdr_ctrl.enable;
     cfg.cdr_acq_enable = cdr_ctrl.acq_enable;
     cfg.cdr_hold_sat = cdr_ctrl.hold_sat;
@@ -710,6 +715,7 @@ module jw_apb_regs
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
     cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
     cfg.cdr_sweep_limit = rw_q[RW_CDR_SWEEP_LIMIT][$bits(cfg.cdr_sweep_limit)-1:0];
+    cfg.cdr_capture_thr = rw_q[RW_CDR_CAPTURE_THR][$bits(cfg.cdr_capture_thr)-1:0];
     cfg.lock_window = lock_ctrl.window;
     cfg.lock_count = lock_ctrl.lock_count;
     cfg.loss_count = lock_ctrl.loss_count;

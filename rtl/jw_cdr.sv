@@ -16,6 +16,8 @@ module jw_cdr
     input  jw_e_t          [N_LANES-1:0] e_i,
     input  logic           [    D_W-1:0] d_prev_i,
     input  jw_flags_t                    flags_i,
+    input  logic           [N_LANES-1:0] sat_lane_i,
+    input  logic                         sat_over_i,
     input  jw_thr_tables_t               tables_i,
     output logic           [   PI_W-1:0] pi_code_o,
     output logic                         lock_o,
@@ -33,12 +35,12 @@ module jw_cdr
     $error("N_LANES must be a multiple of %0d", LANE_GROUP);
   end
 
-  // Treat a saturated word as held when software asks for it
+  // Hold on a word over the saturation limit when software asks for it
   jw_flags_t detector_flags_s10;
 
   always_comb begin
     detector_flags_s10 = flags_i;
-    detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && flags_i.sat);
+    detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && sat_over_i);
   end
 
   // Detect the phase error, S10 to S13
@@ -58,6 +60,7 @@ module jw_cdr
       .e_i        (e_i),
       .d_prev_i   (d_prev_i),
       .flags_i    (detector_flags_s10),
+      .sat_lane_i (sat_lane_i),
       .tables_i   (tables_i),
       .pd_sum_o   (detector_loop_pd_s13),
       .pd_abs_o   (detector_lock_pd_abs_s13),
@@ -72,6 +75,8 @@ module jw_cdr
   logic signed [FREQ_W-1:0] loop_lock_freq_next;
   logic                     loop_lock_freq_steady;
   logic                     loop_lock_at_limit;
+  logic                     loop_lock_sweep_on;
+  logic                     loop_lock_sweep_down;
   logic signed [FREQ_W-1:0] lock_loop_freq_start;
   logic                     lock_loop_captured;
 
@@ -99,7 +104,9 @@ module jw_cdr
       .freq_o       (freq_o),
       .freq_next_o  (loop_lock_freq_next),
       .freq_steady_o(loop_lock_freq_steady),
-      .at_limit_o   (loop_lock_at_limit)
+      .at_limit_o   (loop_lock_at_limit),
+      .sweep_on_o   (loop_lock_sweep_on),
+      .sweep_down_o (loop_lock_sweep_down)
   );
 
   assign freq_at_limit_o = loop_lock_at_limit;
@@ -117,8 +124,12 @@ module jw_cdr
       .min_words_i  (cfg_i.lock_min_words),
       .pd_thr_i     (cfg_i.lock_pd_thr),
       .e_max_i      (cfg_i.lock_e_max),
+      .capture_thr_i(cfg_i.cdr_capture_thr),
       .ok_i         (loop_lock_ok),
       .pd_abs_i     (detector_lock_pd_abs_s13),
+      .pd_sum_i     (detector_loop_pd_s13),
+      .sweep_on_i   (loop_lock_sweep_on),
+      .sweep_down_i (loop_lock_sweep_down),
       .err_count_i  (detector_lock_err_count_s13),
       .freq_next_i  (loop_lock_freq_next),
       .freq_steady_i(loop_lock_freq_steady),

@@ -139,6 +139,7 @@ module jw_rxdsp
   jw_adc_t   [N_LANES-1:0] pin_front_adc_data;
   jw_xc_t    [N_LANES-1:0] front_agc_xc_s2;
   jw_flags_t               front_agc_flags_s2;
+  logic      [N_LANES-1:0] front_agc_fs_s2;
   jw_skew_t  [N_LANES-1:0] front_pin_skew;
   logic      [  CNT_W-1:0] front_regs_sat_count;
 
@@ -167,6 +168,7 @@ module jw_rxdsp
       .est_term_i  (est_front_term_s13),
       .xc_o        (front_agc_xc_s2),
       .xc_flags_o  (front_agc_flags_s2),
+      .xc_fs_o     (front_agc_fs_s2),
       .skew_o      (front_pin_skew),
       .clear_sat_i (regs_dp_cmd.clear_adc_sat),
       .sat_count_o (front_regs_sat_count)
@@ -175,8 +177,11 @@ module jw_rxdsp
   // AGC and baseline, S3
   jw_x_t       [ N_LANES-1:0] agc_ffe_x_s3;
   jw_flags_t                  agc_ffe_flags_s3;
+  logic        [ N_LANES-1:0] agc_ffe_fs_s3;
   jw_e_t       [ N_LANES-1:0] dfe_dp_e_s10;
   jw_flags_t                  dfe_dp_flags_s10;
+  logic        [ N_LANES-1:0] dfe_dp_sat_lane_s10;
+  logic                       dfe_dp_sat_over_s10;
   logic signed [BL_ACC_W-1:0] agc_regs_bl_value;
 
   jw_agc_baseline #(
@@ -188,10 +193,14 @@ module jw_rxdsp
       .cmd_i     (regs_dp_cmd),
       .xc_i      (front_agc_xc_s2),
       .xc_flags_i(front_agc_flags_s2),
+      .xc_fs_i   (front_agc_fs_s2),
       .x_o       (agc_ffe_x_s3),
       .x_flags_o (agc_ffe_flags_s3),
+      .x_fs_o    (agc_ffe_fs_s3),
       .e_i       (dfe_dp_e_s10),
       .e_flags_i (dfe_dp_flags_s10),
+      .sat_lane_i(dfe_dp_sat_lane_s10),
+      .sat_over_i(dfe_dp_sat_over_s10),
       .agc_code_o(afe_gain_code),
       .bl_value_o(agc_regs_bl_value)
   );
@@ -199,6 +208,7 @@ module jw_rxdsp
   // FFE, S7
   jw_y_t     [N_LANES-1:0] ffe_dfe_y_s7;
   jw_flags_t               ffe_dfe_flags_s7;
+  logic      [N_LANES-1:0] ffe_dfe_sat_lane_s7;
   // The FFE's own epoch is read only by its checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    ffe_regs_tap_epoch;
@@ -215,12 +225,14 @@ module jw_rxdsp
       .rst_n      (rst_dp_n),
       .x_i        (agc_ffe_x_s3),
       .x_flags_i  (agc_ffe_flags_s3),
+      .x_fs_i     (agc_ffe_fs_s3),
       .tap_stage_i(regs_ffe_tap_stage),
       .upd_valid_i(adapt_ffe_upd_valid),
       .upd_taps_i (adapt_ffe_upd_taps),
       .upd_epoch_i(adapt_ffe_upd_epoch),
       .y_o        (ffe_dfe_y_s7),
       .y_flags_o  (ffe_dfe_flags_s7),
+      .sat_lane_o (ffe_dfe_sat_lane_s7),
       .taps_o     (ffe_regs_taps),
       .tap_epoch_o(ffe_regs_tap_epoch),
       .clear_sat_i(regs_dp_cmd.clear_ffe_sat),
@@ -255,12 +267,16 @@ module jw_rxdsp
       .rst_n          (rst_dp_n),
       .y_i            (ffe_dfe_y_s7),
       .y_flags_i      (ffe_dfe_flags_s7),
+      .y_sat_lane_i   (ffe_dfe_sat_lane_s7),
+      .sat_limit_i    (regs_dp_cfg.sat_lane_limit),
       .tables_i       (level_dp_tables),
       .d_o            (dfe_dp_d_s10),
       .e_o            (dfe_dp_e_s10),
       .y_o            (dfe_mlse_y_s10),
       .d_prev_o       (dfe_cdr_d_prev_s10),
       .flags_o        (dfe_dp_flags_s10),
+      .sat_lane_o     (dfe_dp_sat_lane_s10),
+      .sat_over_o     (dfe_dp_sat_over_s10),
       .clear_sat_i    (regs_dp_cmd.clear_err_sat),
       .err_sat_count_o(dfe_regs_err_sat_count)
   );
@@ -283,6 +299,8 @@ module jw_rxdsp
       .e_i            (dfe_dp_e_s10),
       .d_prev_i       (dfe_cdr_d_prev_s10),
       .flags_i        (dfe_dp_flags_s10),
+      .sat_lane_i     (dfe_dp_sat_lane_s10),
+      .sat_over_i     (dfe_dp_sat_over_s10),
       .tables_i       (level_dp_tables),
       .pi_code_o      (pi_code),
       .lock_o         (cdr_lock),
@@ -294,15 +312,13 @@ module jw_rxdsp
   );
 
   // FFE adaptation, x from S3 and e from S10
-  localparam int ADAPT_COUNT_W = $clog2(N_LANES + 1);
-  localparam logic [ADAPT_COUNT_W-1:0] ADAPT_SAT_LIMIT = '0;
+  localparam int LOOP_COUNT_W = $clog2(N_LANES + 1);
 
-  logic [      N_LANES-1:0] dfe_adapt_sat_lane_s10;
-  logic [ADAPT_COUNT_W-1:0] regs_adapt_sat_limit;
+  logic [LOOP_COUNT_W-1:0] regs_loop_sat_limit;
 
-  // The per-lane saturation marks and their limit register are connected when they exist
-  assign dfe_adapt_sat_lane_s10 = '0;
-  assign regs_adapt_sat_limit   = ADAPT_SAT_LIMIT;
+  // Clamp the lane limit to the lane count, which leaves every comparison with a count unchanged
+  assign regs_loop_sat_limit = (regs_dp_cfg.sat_lane_limit > SAT_LIMIT_W'(N_LANES)) ?
+      LOOP_COUNT_W'(N_LANES) : LOOP_COUNT_W'(regs_dp_cfg.sat_lane_limit);
 
   jw_ffe_adapt #(
       .N_LANES(N_LANES)
@@ -315,8 +331,8 @@ module jw_rxdsp
       .x_i           (agc_ffe_x_s3),
       .e_i           (dfe_dp_e_s10),
       .flags_i       (dfe_dp_flags_s10),
-      .sat_lane_i    (dfe_adapt_sat_lane_s10),
-      .sat_limit_i   (regs_adapt_sat_limit),
+      .sat_lane_i    (dfe_dp_sat_lane_s10),
+      .sat_limit_i   (regs_loop_sat_limit),
       .tap_stage_i   (regs_ffe_tap_stage),
       .upd_valid_o   (adapt_ffe_upd_valid),
       .upd_taps_o    (adapt_ffe_upd_taps),
@@ -324,13 +340,6 @@ module jw_rxdsp
   );
 
   // ADC-front estimators
-  // The per-lane saturation marks and their limit are tied off until the marks are connected
-  localparam int EST_SAT_LANE_LIMIT = 0;
-
-  logic [N_LANES-1:0] dfe_est_sat_lane_s10;
-
-  assign dfe_est_sat_lane_s10 = '0;
-
   jw_front_est #(
       .N_LANES(N_LANES)
   ) u_front_est (
@@ -338,11 +347,11 @@ module jw_rxdsp
       .rst_n      (rst_dp_n),
       .cfg_i      (regs_est_cfg),
       .captured_i (cdr_regs_captured),
-      .sat_limit_i($clog2(N_LANES + 1)'(EST_SAT_LANE_LIMIT)),
+      .sat_limit_i(regs_loop_sat_limit),
       .d_i        (dfe_dp_d_s10),
       .e_i        (dfe_dp_e_s10),
       .valid_i    (dfe_dp_flags_s10.valid),
-      .sat_lane_i (dfe_est_sat_lane_s10),
+      .sat_lane_i (dfe_dp_sat_lane_s10),
       .step_o     (est_front_step_s13),
       .term_o     (est_front_term_s13)
   );

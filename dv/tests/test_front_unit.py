@@ -43,9 +43,9 @@ TABLE_SETTLE = 3
 CFG_FIELDS = [
     ("agc_enable", 1), ("agc_freeze", 1), ("agc_hold_sat", 1), ("agc_window", 4), ("agc_step", 3),
     ("agc_target", 6), ("agc_tolerance", 6), ("bl_enable", 1), ("bl_freeze", 1),
-    ("bl_hold_sat", 1), ("bl_shift", 4), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
+    ("bl_hold_sat", 1), ("bl_shift", 4), ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
     ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_tr_min", 8), ("cdr_freq_limit", 23),
-    ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("lock_window", 5), ("lock_count", 8),
+    ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("cdr_capture_thr", 24), ("lock_window", 5), ("lock_count", 8),
     ("loss_count", 8), ("lock_min_words", 16), ("lock_pd_thr", 24), ("lock_freq_thr", 24),
     ("lock_e_thr", 7), ("lock_e_max", 24), ("precode_enable", 1), ("prbs_gen_enable", 1),
     ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
@@ -388,6 +388,11 @@ class AgcBench:
         dut.xc_flags_i.value = inputs["xc_flags"]
         dut.e_i.value = pack_lanes(inputs["e"], E_W)
         dut.e_flags_i.value = inputs["e_flags"]
+        # map the word flag onto the lane marks: one full-scale lane against a limit of 0, and the
+        # over-limit bit of the error word
+        dut.xc_fs_i.value = unpack_flags(inputs["xc_flags"])["sat"]
+        dut.sat_lane_i.value = 0
+        dut.sat_over_i.value = unpack_flags(inputs["e_flags"])["sat"]
 
     def step(self, inputs):
         if not inputs["rst_n"]:

@@ -22,12 +22,12 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 
 | Unit | Module | State |
 | --- | --- | --- |
-| ADC front: per-lane offset and gain, full-scale detection | `jw_adc_front` | built |
+| ADC front: per-lane offset and gain, per-lane full-scale marks | `jw_adc_front` | built |
 | AGC and baseline loop | `jw_agc_baseline` | built |
 | 24-tap FFE, 144 outputs per cycle | `jw_ffe` | built |
 | Level tables from the threshold bank | `jw_level_est` | built (manual part) |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR with sweep, capture and lock detection | `jw_cdr` | built |
+| Mueller-Muller CDR with sweep, signed capture test and lock detection | `jw_cdr` | built |
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
@@ -79,6 +79,10 @@ register defaults, except where a row names another command.
 The adaptation target is not measured, because the level adaptation is not
 built yet and the FFE adaptation has had only a 16-lane smoke run
 (`dv/tests/test_adapt_smoke.py`). `doc/known_issues.rst` lists this and every other open item.
+The lock, jitter and error-rate figures were measured before the per-lane
+saturation rule and the signed capture test were built, and have not been
+measured again on a 144-lane build since. The adaptation target is not
+measured, because the adaptation is not built yet. `doc/known_issues.rst` lists this and every other open item.
 
 ## Documents
 
