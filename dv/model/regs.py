@@ -65,6 +65,28 @@ PRBS_ERR_CNT = 0x504
 PRBS_LOS_CNT = 0x508
 PRBS_LOS_THR = 0x50C
 
+# monitors, mapped only when MON_EN = 1
+MON_CMD = 0x700
+MON_WORDS = 0x704
+MON_LANES = 0x708
+MON_HIST = 0x70C
+MON_SLICER_OFF = 0x710
+MON_HIST_SEL = 0x714
+MON_HIST_DATA = 0x718
+MON_WORD_CNT = 0x720
+MON_SYMBOLS_LO = 0x724
+MON_SYMBOLS_HI = 0x728
+MON_NOISE_LO = 0x72C
+MON_NOISE_HI = 0x730
+MON_SIGNAL_LO = 0x734
+MON_SIGNAL_HI = 0x738
+MON_SNR = 0x73C
+MON_SLICER_CNT = 0x740
+MON_LIMIT_CNT = 0x760
+MON_DET_CNT = 0x764
+MON_FIRST = 0x700
+MON_LAST = 0x7FF
+
 # per-lane arrays
 OFFSET = 0x2000
 GAIN = 0x2800
@@ -113,6 +135,18 @@ for _a in range(4):
 for _j in range(3):
     RW_REGS[TOFF + 4 * _j] = (0xFF, 0)
 
+MON_RW_REGS = {
+    MON_WORDS: (0xFFFFFFFF, 65536),
+    MON_LANES: (0xFFFF, 0xFFFF),
+    MON_HIST: (0x30F, 0),
+    MON_SLICER_OFF: (0xFFFFFF, 0),
+    MON_HIST_SEL: (0x7F, 0),
+}
+MON_RO_REGS = {MON_HIST_DATA, MON_WORD_CNT, MON_SYMBOLS_LO, MON_SYMBOLS_HI, MON_NOISE_LO, MON_NOISE_HI,
+               MON_SIGNAL_LO, MON_SIGNAL_HI, MON_SNR}
+MON_RO_REGS |= {MON_SLICER_CNT + 4 * j for j in range(3)}
+MON_COUNTERS = (MON_LIMIT_CNT, MON_DET_CNT)
+
 COUNTERS = (ADC_SAT_CNT, FFE_SAT_CNT, ERR_SAT_CNT, PRBS_ERR_CNT, PRBS_LOS_CNT)
 RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE}
 RO_REGS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
@@ -143,11 +177,14 @@ def lane_address(addr, n_lanes):
 class RegisterFile:
     """Software-visible storage of the register block (reset by presetn)."""
 
-    def __init__(self):
+    def __init__(self, mon_en=False):
+        self.mon_en = bool(mon_en)
         self.reset()
 
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGS.items()}
+        if self.mon_en:
+            self.values.update({addr: reset for addr, (_, reset) in MON_RW_REGS.items()})
         self.irq_status = 0
         self.committed_taps = self.shadow_taps()
         self.committed_thr = self.shadow_thr()
@@ -155,6 +192,8 @@ class RegisterFile:
     def kind(self, addr, n_lanes):
         """Classify an address: rw, ro, w1c, cmd, cnt, agc, lane or None (unmapped)."""
         addr &= 0x3FFC
+        if MON_FIRST <= addr <= MON_LAST:
+            return monitor_kind(addr) if self.mon_en else None
         if addr in RW_REGS:
             return "rw"
         if addr in RO_REGS:
@@ -178,7 +217,7 @@ class RegisterFile:
         return kind is None or (write and kind == "ro")
 
     def write_rw(self, addr, data, strb):
-        mask, _ = RW_REGS[addr]
+        mask, _ = RW_REGS[addr] if addr in RW_REGS else MON_RW_REGS[addr]
         keep = strobe_mask(strb)
         self.values[addr] = ((self.values[addr] & ~keep) | (data & keep)) & mask
 
@@ -232,6 +271,35 @@ class RegisterFile:
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
         }
+
+
+    def mon_cfg(self):
+        """Monitor configuration fields, defaults when the monitors are not built."""
+        v = self.values
+        words = v.get(MON_WORDS, MON_RW_REGS[MON_WORDS][1])
+        hist = v.get(MON_HIST, 0)
+        offsets = v.get(MON_SLICER_OFF, 0)
+        return {
+            "mon_words": words,
+            "mon_lane_mask": v.get(MON_LANES, 0xFFFF),
+            "hist_lane": field(hist, 0, 4),
+            "hist_shift": field(hist, 8, 2),
+            "slicer_off": tuple(wrap_signed(field(offsets, 8 * j, 8), 8) for j in range(3)),
+            "hist_sel": v.get(MON_HIST_SEL, 0),
+        }
+
+
+def monitor_kind(addr):
+    """Kind of a monitor address when the monitors are built."""
+    if addr in MON_RW_REGS:
+        return "rw"
+    if addr in MON_RO_REGS:
+        return "ro"
+    if addr == MON_CMD:
+        return "cmd"
+    if addr in MON_COUNTERS:
+        return "cnt"
+    return None
 
 
 def build_value(mlse_en, mon_en=0):

@@ -12,6 +12,7 @@ from .fixed import (MLSE_LAT, N_PRE, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC,
                     STAGE_IN, STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
 from .front import Agc, correct, full_scale, subtract_baseline, baseline_update
 from .mlse import mlse_word
+from .monitor import Monitor
 from .output import PrbsChecker, PrbsGenerator, bits_to_int, gray_bits
 from .tables import ThrBank, make_tables
 
@@ -97,10 +98,11 @@ class TopModel:
     of a domain asserts leaves nothing in that domain.
     """
 
-    def __init__(self, n_lanes=144, mlse_en=True):
+    def __init__(self, n_lanes=144, mlse_en=True, mon_en=False):
         assert n_lanes % 16 == 0
         self.n_lanes = n_lanes
         self.mlse_en = bool(mlse_en)
+        self.mon_en = bool(mon_en)
         self.det_stage = STAGE_DFE + (MLSE_LAT if self.mlse_en else 0)
         self.out_lat = OUT_LAT_MLSE if self.mlse_en else OUT_LAT_DFE
         self.out_stage = self.det_stage + 2
@@ -112,7 +114,7 @@ class TopModel:
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
         self.sync_por = [0, 0]
-        self.regs = r.RegisterFile()
+        self.regs = r.RegisterFile(mon_en=self.mon_en)
         self.cdr = CdrLoop()
         self.reset_datapath()
         self.gain_history = deque(maxlen=3)
@@ -147,6 +149,7 @@ class TopModel:
         self.prbs_gen = PrbsGenerator()
         self.prbs_chk = PrbsChecker()
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+        self.monitor = Monitor(n, self.mlse_en) if self.mon_en else None
 
     # queries
     def swap_in_flight(self, bank):
@@ -189,10 +192,12 @@ class TopModel:
             name, width, signed = r.LANE_FIELD[base]
             value = int(getattr(self, name)[lane])
             return value & 0xFFFFFFFF if signed else value
+        if r.MON_FIRST <= addr <= r.MON_LAST:
+            return self.read_monitor(addr)
         if addr == r.ID:
             return r.ID_VALUE
         if addr == r.BUILD:
-            return r.build_value(self.mlse_en)
+            return r.build_value(self.mlse_en, self.mon_en)
         if addr == r.LANES:
             return self.n_lanes
         if addr == r.IRQ_STATUS:
@@ -224,6 +229,25 @@ class TopModel:
             return int(values[index]) & 0xFFFFFFFF
         return 0
 
+    def read_monitor(self, addr):
+        mon = self.monitor
+        wide = {r.MON_SYMBOLS_LO: mon.symbols, r.MON_NOISE_LO: mon.noise, r.MON_SIGNAL_LO: mon.signal}
+        if addr in wide:
+            return wide[addr] & 0xFFFFFFFF
+        if addr - 4 in wide:
+            return wide[addr - 4] >> 32
+        if r.MON_SLICER_CNT <= addr < r.MON_SLICER_CNT + 12:
+            return mon.slicer[(addr - r.MON_SLICER_CNT) >> 2]
+        values = {
+            r.MON_CMD: mon.status(),
+            r.MON_HIST_DATA: mon.hist_data,
+            r.MON_WORD_CNT: mon.words,
+            r.MON_SNR: mon.snr & 0xFFFFFFFF,
+            r.MON_LIMIT_CNT: mon.limit_count,
+            r.MON_DET_CNT: mon.det_count,
+        }
+        return values[addr]
+
     def outputs(self):
         out = self.pipe[self.out_stage]
         return {
@@ -237,10 +261,11 @@ class TopModel:
         }
 
     # one cycle
-    def step(self, rst_n, presetn, adc_valid, adc_data, apb_write=None):
+    def step(self, rst_n, presetn, adc_valid, adc_data, apb_write=None, apb_read=None):
         """Return the outputs during this cycle, then advance to the end of it.
 
-        apb_write is (addr, data, strb) of a write whose access completes in this cycle.
+        apb_write is (addr, data, strb) of a write whose access completes in this cycle, and
+        apb_read the address of a read that completes in it without an error.
         """
         por = not rst_n and not presetn
         if por:
@@ -285,7 +310,7 @@ class TopModel:
         # data path, then its reset
         events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
         if not dp_reset_now:
-            events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release)
+            events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release, write)
             if write is not None:
                 self.datapath_write(write)
         if dp_reset_now or dp_reset_next:
@@ -297,6 +322,9 @@ class TopModel:
         # register block, then its reset
         if not apb_reset_now:
             self.register_cycle(write, swap_request, events)
+            if apb_read is not None and self.mon_en and apb_read & 0x3FFC == r.MON_HIST_DATA:
+                select = self.regs.values[r.MON_HIST_SEL]
+                self.regs.values[r.MON_HIST_SEL] = (select + 1) & 0x7F
         if apb_reset_now or apb_reset_next:
             self.regs.reset()
             self.irq_pin = 0
@@ -338,7 +366,7 @@ class TopModel:
         # load the irq flop
         self.irq_pin = int((reg.irq_status & reg.values[r.IRQ_ENABLE]) != 0)
 
-    def datapath_cycle(self, cfg, adc_valid, adc_data, swap_request, release):
+    def datapath_cycle(self, cfg, adc_valid, adc_data, swap_request, release, write=None):
         """Advance the data path by one cycle; returns the events for the status register."""
         n = self.n_lanes
         pipe = self.pipe
@@ -489,6 +517,17 @@ class TopModel:
             new.samples = pipe[STAGE_IN].samples
         new.valid = bool(adc_valid)
         new.tap_mark, new.thr_mark = marks
+
+        # monitors, with this cycle's MON_CMD write or counter clear
+        if self.monitor is not None:
+            command = None
+            clear = None
+            if write is not None and write[0] == r.MON_CMD:
+                command = write[1] & r.strobe_mask(write[2]) & 0x3
+            elif write is not None and write[0] in r.MON_COUNTERS:
+                clear = "limit" if write[0] == r.MON_LIMIT_CNT else "det"
+            self.monitor.step(pipe, self.det_stage, staged_tables, self.regs.mon_cfg(), events["at_limit"],
+                              command, clear)
 
         # shift the pipeline
         self.pipe = [None, new] + pipe[1:self.depth]

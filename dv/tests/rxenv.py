@@ -23,6 +23,7 @@ BLOCK_PI_LAT = 15
 # register map from the interface document
 LANE_ARRAYS = {"OFFSET": (0x2000, 7, True, 0), "GAIN": (0x2800, 9, False, 256), "SKEW": (0x3000, 8, True, 0)}
 LANE_SPAN = 0x800
+MON_SPAN = range(0x700, 0x800)
 
 
 @dataclass
@@ -71,7 +72,7 @@ def _fields(text):
     return mask, reset
 
 
-def parse_interface(n_lanes, mlse_en):
+def parse_interface(n_lanes, mlse_en, mon_en=False):
     """Return the register map of doc/interface.rst, keyed by offset."""
     text = (ROOT / "doc" / "interface.rst").read_text()
     regs = {}
@@ -81,7 +82,7 @@ def parse_interface(n_lanes, mlse_en):
         fields_text = " ".join(fields_text.split())
         base = int(offset_text.split()[0], 16)
         mask, reset = _fields(fields_text)
-        if name in LANE_ARRAYS:
+        if name in LANE_ARRAYS or base in MON_SPAN:
             continue
         if name == "TAP_SHADOW":
             for k in range(24):
@@ -99,7 +100,7 @@ def parse_interface(n_lanes, mlse_en):
         elif name == "THR_ACTIVE":
             continue
         elif name == "BUILD":
-            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (16 << 8) | (16 << 16))
+            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (int(mon_en) << 1) | (16 << 8) | (16 << 16))
         elif name == "LANES":
             regs[base] = Register(name, base, kind, 0, n_lanes)
         elif name == "ID":
@@ -147,19 +148,20 @@ class Access:
 class RxEnv:
     """Clock, resets, ADC driver, APB agent and the cycle-by-cycle scoreboard."""
 
-    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000):
+    def __init__(self, dut, n_lanes, mlse_en, channel=None, model=True, seed=1, log_every=2000, mon_en=False):
         self.dut = dut
         self.n_lanes = n_lanes
         self.mlse_en = bool(mlse_en)
+        self.mon_en = bool(mon_en)
         self.channel = channel
         self.rng = np.random.default_rng(seed)
         self.log = dut._log
         self.log_every = log_every
-        self.regs = parse_interface(n_lanes, mlse_en)
+        self.regs = parse_interface(n_lanes, mlse_en, mon_en)
         self.model = None
         if model:
             from model.top import TopModel
-            self.model = TopModel(n_lanes=n_lanes, mlse_en=self.mlse_en)
+            self.model = TopModel(n_lanes=n_lanes, mlse_en=self.mlse_en, mon_en=self.mon_en)
 
         # pins of the current cycle
         self.rst_n = 0
@@ -171,6 +173,7 @@ class RxEnv:
 
         # APB agent
         self.queue = []
+        self.read_done = None
         self.current = None
         self.phase = "idle"
         self.accesses = []
@@ -253,6 +256,9 @@ class RxEnv:
         name, lane = self._lane_address(addr)
         if name is not None:
             return lane >= self.n_lanes
+        if addr in MON_SPAN:
+            from model.regs import RegisterFile
+            return RegisterFile(mon_en=self.mon_en).error(addr, access.write, self.n_lanes)
         reg = self.regs.get(addr)
         if reg is None:
             return True
@@ -285,6 +291,7 @@ class RxEnv:
         """Check this cycle's APB response and return the write completing in it."""
         cycle = self.cycle
         completed = None
+        self.read_done = None
         access = self.current
         if self.phase == "access":
             expected = self._ready_expected(access, cycle)
@@ -298,6 +305,8 @@ class RxEnv:
                 if access.error != self.expected_error(access):
                     self._apb_error(f"cycle {cycle}: PSLVERR {pslverr} for {access.addr:#x}")
                 if not access.write:
+                    if not access.error:
+                        self.read_done = access.addr & 0x3FFC
                     if access.error:
                         access.expected = 0
                     if access.expected is not None and prdata != access.expected:
@@ -413,7 +422,7 @@ class RxEnv:
 
             # step the model and compare
             if self.model is not None:
-                expected = self.model.step(rst_n, presetn, int(valid), samples, write)
+                expected = self.model.step(rst_n, presetn, int(valid), samples, write, apb_read=self.read_done)
                 if self.compare:
                     self._check(expected, outputs)
             if not rst_n and not presetn:
