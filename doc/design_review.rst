@@ -93,3 +93,14 @@ does not exist yet or does not pass says so in the last column.
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
      - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``
+   * - F12. The second slicer takes new thresholds on a different word from
+       the DFE, so at zero offset it disagrees with the main slicer around a
+       threshold swap
+     - low
+     - the monitor keeps its own copy of the tables and loads it on the S10
+       word that carries ``thr_mark``, so every word is measured with the
+       tables that decided it
+     - ``test_top_monitor.py`` ``monitor_exact`` on both builds: three
+       threshold swaps (levels, offsets and ``alpha``) and the release load
+       after ``rst_n`` at zero offset, with no disagreement; adaptive table
+       updates are not built and are not covered

@@ -176,6 +176,9 @@ async def monitor_exact(dut):
     await env.cycles(20)
     await env.write(r.MON_CMD, 3)
     await env.read(r.MON_CMD)
+    await env.cycles(8)
+    cleared = await env.read(r.MON_CMD)
+    assert cleared.rdata == 0, f"MON_CMD reads {cleared.rdata:#x} after a clear of a running window"
     await env.write(r.MON_CMD, 2)
     await env.write(r.MON_CMD, 1)
     await env.cycles(60)
