@@ -47,19 +47,19 @@ def word_terms(y, d, e, d_prev, tables, lane_mask, hist_lane, hist_shift, slicer
     lanes = np.arange(n_lanes)
     previous = np.concatenate([[int(d_prev)], d[:-1]])
 
-    # monitored set
+    # select the monitored lanes
     member = ((lane_mask >> (lanes % LANE_GROUP)) & 1).astype(bool)
     noise = int((e[member] ** 2).sum())
     signal = int((tables.level[d[member]] ** 2).sum())
 
-    # second slicer against the main decision
+    # compare the second slicer with the main decision
     misses = []
     for j in range(3):
         moved = tables.spec_thr[j][previous] + int(slicer_off[j])
         second = y > moved
         misses.append(int(np.count_nonzero((second != (d > j))[member])))
 
-    # histogram lanes
+    # bin the histogram lanes
     picked = lanes % LANE_GROUP == hist_lane
     residual = y[picked] - tables.level[d[picked]]
     bins = 32 * d[picked] + np.clip((residual >> hist_shift) + 16, 0, 31)
@@ -111,17 +111,17 @@ class Monitor:
         command is the MON_CMD value of a write completing in this cycle (or None), and
         counter_clear names the monitor counter that such a write clears.
         """
-        # registered histogram read and SNR pipeline
+        # register the histogram read and the SNR
         self.hist_data = int(self.bins[cfg["hist_sel"]])
         self.powers.append((self.signal, self.noise))
         self.snr = snr_sixteenths(*self.powers[0])
 
-        # integrator-limit events, counted one cycle late
+        # count integrator-limit events one cycle late
         limit_count = self.limit_count + int(self.limit_pending)
         self.limit_pending = bool(at_limit) and not self.limit_before
         self.limit_before = bool(at_limit)
 
-        # final against tentative decisions
+        # count final decisions that differ from the DFE
         det_count = self.det_count
         word = pipe[det_stage + DET_COUNT_DELAY]
         if self.mlse_en and word.det_valid:
@@ -129,7 +129,7 @@ class Monitor:
         self.limit_count = 0 if counter_clear == "limit" else min(limit_count, COUNT_MAX)
         self.det_count = 0 if counter_clear == "det" else min(det_count, COUNT_MAX)
 
-        # window: accumulate the word whose terms were formed two cycles ago
+        # accumulate the word whose terms were formed two cycles ago
         was_running = self.running
         ended = False
         terms = self.terms[0]
@@ -155,7 +155,7 @@ class Monitor:
         if ended:
             self.done_cycle = self.cycle + DONE_DELAY
 
-        # per-word terms of the S10 word, with the monitor's own tables
+        # form the terms of the S10 word with the monitor's own tables
         word = pipe[TERMS_CYCLE]
         if word.thr_mark:
             self.tables = staged_tables

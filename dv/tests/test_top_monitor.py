@@ -119,13 +119,13 @@ async def monitor_exact(dut):
     for addr in (r.MON_CMD, r.MON_WORDS, r.MON_LANES, r.MON_HIST, r.MON_SLICER_OFF, r.MON_HIST_SEL, r.MON_SNR):
         await env.read(addr)
 
-    # holes of the monitor range and writes to its read-only registers answer PSLVERR
+    # probe the holes of the monitor range and its read-only registers
     for addr in (0x71C, 0x74C, 0x768, 0x7FC):
         await env.read(addr)
     for addr in (r.MON_SNR, r.MON_HIST_DATA, r.MON_WORD_CNT, 0x7F0):
         await env.write(addr, 0x1234)
 
-    # byte strobes of the configuration registers
+    # write the configuration registers byte by byte
     await env.write(r.MON_WORDS, 0xAABBCCDD, strb=0x2)
     await env.write(r.MON_SLICER_OFF, 0x00F00000, strb=0x4)
     await env.write(r.MON_HIST, 0x0301, strb=0x2)
@@ -135,7 +135,7 @@ async def monitor_exact(dut):
     await env.write(r.MON_HIST, 0)
     await env.cycles(400)
 
-    # plain window on every lane
+    # run a plain window on every lane
     await window(env, 300)
     result = await read_results(env)
     histogram = await read_histogram(env)
@@ -146,7 +146,7 @@ async def monitor_exact(dut):
     assert result["slicer"] == [0, 0, 0], "second slicer disagrees at zero offset"
     assert sum(histogram) == 300 * (N_LANES // 16)
 
-    # lane mask, histogram lane and shift, slicer offsets
+    # set a lane mask, a histogram lane and shift, and slicer offsets
     await env.write(r.MON_LANES, 0x5A3C)
     await env.write(r.MON_HIST, 7 | (2 << 8))
     await env.write(r.MON_SLICER_OFF, 10 | ((-11 & 0xFF) << 8) | (12 << 16))
@@ -157,7 +157,7 @@ async def monitor_exact(dut):
     assert result["symbols"] == 200 * bin(0x5A3C).count("1") * (N_LANES // 16)
     assert all(count > 0 for count in result["slicer"]), "offsets inside the eye should disagree sometimes"
 
-    # live reads, then a stop of an unbounded window
+    # read live values, then stop an unbounded window
     await env.write(r.MON_SLICER_OFF, 0)
     await env.write(r.MON_WORDS, 0)
     await env.write(r.MON_CMD, 1)
@@ -168,7 +168,7 @@ async def monitor_exact(dut):
     await wait_done(env, 40, poll=1)
     await read_results(env)
 
-    # a start while running, a clear, a stop while idle, and a short MON_WORDS during a window
+    # restart, clear, stop while idle, and shorten a running window
     await env.write(r.MON_WORDS, 500)
     await env.write(r.MON_CMD, 1)
     await env.cycles(30)
@@ -186,10 +186,11 @@ async def monitor_exact(dut):
     await wait_done(env, 40, poll=1)
     await read_results(env)
 
-    # threshold swaps during a window at zero offset never make the second slicer disagree
+    # swap thresholds during a window at zero offset
     await env.write(r.MON_WORDS, 0)
     await env.write(r.MON_CMD, 1)
-    banks = [((-50, -15, 17, 46), (2, -1, 3), 0), ((-46, -17, 15, 50), (0, 0, 0), 6), ((-48, -16, 16, 48), (0, 0, 0), 0)]
+    banks = [((-50, -15, 17, 46), (2, -1, 3), 0), ((-46, -17, 15, 50), (0, 0, 0), 6),
+             ((-48, -16, 16, 48), (0, 0, 0), 0)]
     for levels, offsets, alpha in banks:
         for a, level in enumerate(levels):
             await env.write(r.LEVEL + 4 * a, level & 0xFF)
@@ -204,7 +205,7 @@ async def monitor_exact(dut):
     env.log.info("window across three threshold swaps: %d words, slicer %s", result["words"], result["slicer"])
     assert result["slicer"] == [0, 0, 0], "second slicer disagrees with the main slicer across swaps"
 
-    # integrator-limit events and their clear
+    # pin the integrator at a small limit, then clear the count
     await env.write(r.CDR_FREQ_LIMIT, 64)
     await env.cycles(300)
     limit = await env.read(r.MON_LIMIT_CNT)
@@ -215,7 +216,7 @@ async def monitor_exact(dut):
     env.log.info("integrator reached its limit %d times", limit.rdata)
     assert limit.rdata > 0
 
-    # final against tentative decisions on a 1+alpha*D target
+    # count final against tentative decisions on a 1+alpha*D target
     await env.write(r.ALPHA, 12)
     await env.write(r.SWAP, 2)
     await env.cycles(400)
@@ -228,7 +229,7 @@ async def monitor_exact(dut):
     await env.write(r.ALPHA, 0)
     await env.write(r.SWAP, 2)
 
-    # data-path reset and register reset in mid-window
+    # reset each domain in mid-window
     await env.write(r.MON_WORDS, 3000)
     await env.write(r.MON_LANES, 0x0FF0)
     await env.write(r.MON_CMD, 1)
@@ -245,7 +246,7 @@ async def monitor_exact(dut):
     env.log.info("window across the release load and presetn: %d words, slicer %s", result["words"], result["slicer"])
     assert result["words"] > 0 and result["slicer"] == [0, 0, 0]
 
-    # random operations
+    # run random monitor operations
     for _ in range(40):
         choice = int(rng.integers(0, 8))
         if choice == 0:
@@ -366,7 +367,7 @@ async def eye_contour(dut):
     await env.write(r.MON_WORDS, EYE_WORDS)
     first = env.cycle
 
-    # scan upward, then downward, until every threshold has reached the ratio
+    # scan up, then down, until every threshold reaches the ratio
     edges = [[None, None] for _ in range(3)]
     for side, sign in ((0, 1), (1, -1)):
         for step in range(1, 41):
@@ -383,7 +384,7 @@ async def eye_contour(dut):
                 break
     measured = [sum(edge for edge in pair if edge is not None) for pair in edges]
 
-    # reference eye at the ideal phase with ideal taps, or at the phase the CDR sampled
+    # form the reference eye at the ideal phase or at the sampled phase
     lead = float(np.mean([env.word_times[c] - c * N_LANES for c in range(first, env.cycle)]))
     if EYE_PHASE == "ideal":
         expected = float_eye(cfg, floatrx.design_taps(cfg, count=60000), 0.0)
@@ -493,4 +494,5 @@ def test_monitor_ports_unchanged_sim(mlse_en, tmp_path):
     assert traces[0].shape == traces[1].shape, f"trace lengths {traces[0].shape} and {traces[1].shape}"
     differ = np.nonzero(np.any(traces[0] != traces[1], axis=1))[0]
     print(f"compared {len(traces[0])} cycles of port values, {len(differ)} differ")
-    assert len(differ) == 0, f"ports differ from cycle {differ[0]}: {traces[0][differ[0]]} against {traces[1][differ[0]]}"
+    assert len(differ) == 0, \
+        f"ports differ from cycle {differ[0]}: {traces[0][differ[0]]} against {traces[1][differ[0]]}"
