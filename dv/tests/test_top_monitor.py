@@ -90,7 +90,9 @@ async def read_results(env):
 
 async def read_histogram(env):
     await env.write(r.MON_HIST_SEL, 0)
-    return [(await env.read(r.MON_HIST_DATA)).rdata for _ in range(128)]
+    bins = [(await env.read(r.MON_HIST_DATA)).rdata for _ in range(128)]
+    await env.read(r.MON_HIST_SEL)
+    return bins
 
 
 async def pulse(env, name, length=6):
