@@ -92,12 +92,14 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
-   * - Eye opening against the floating-point receiver
-       (``test_top_monitor.py`` ``test_monitor_eye_sim[ideal]``, expected
-       failure)
-     - on the 16-lane build at a channel SNR of 24 dB the CDR settles
-       0.067 UI before the pulse peak, where the floating-point receiver
-       samples, so the scan opens 7 to 8 ``y`` units against 11 to 12 and the
-       detector SNR is 17.3 dB against 19.1 dB; at the sampled phase the
-       floating-point receiver opens 7 to 8 units and the scan agrees within
-       one unit, so the loss is in the CDR lock point, not in the monitor
+   * - Eye opening against the floating-point receiver on the 16-lane
+       build (``test_top_monitor.py`` ``test_monitor_eye_sim[ideal]``,
+       expected failure)
+     - at a channel SNR of 24 dB the 16-lane CDR (``ki_shift`` 11,
+       ``cdr_tr_min`` 4) settles 0.067 UI before the pulse peak, where the
+       floating-point receiver samples, so the scan opens 7 to 8 ``y`` units
+       against 11 to 12 and the detector SNR is 17.3 dB against 19.1 dB; at
+       the sampled phase the floating-point receiver opens 7 to 8 units and
+       the scan agrees within one unit, and the 144-lane build samples at
+       -0.011 UI and passes, so the loss is in the reduced CDR's lock point,
+       not in the monitor

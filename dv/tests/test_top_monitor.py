@@ -474,9 +474,9 @@ def test_monitor_snr_sim():
     run_monitor("snr_estimate", 0)
 
 
-EYE_IDEAL = ("the CDR samples about 0.07 UI before the pulse peak on the 16-lane testbench channel at 24 dB, so the "
-             "detector SNR is 17.3 dB against 19.1 dB for the floating-point receiver at ideal timing and the scan "
-             "opens 7 to 8 y units against 11 to 12")
+EYE_IDEAL = ("on the 16-lane build the CDR samples 0.067 UI before the pulse peak at 24 dB, so the scan opens 7 to 8 "
+             "y units against 11 to 12 for the floating-point receiver at ideal timing; the 144-lane build samples "
+             "at -0.011 UI and passes")
 
 
 @pytest.mark.parametrize("phase", [pytest.param("ideal", marks=pytest.mark.xfail(strict=False, reason=EYE_IDEAL)),

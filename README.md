@@ -72,8 +72,8 @@ register defaults, except where a row names another command.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 196,903 cells, +396 ps (`syn/synth.sh`, before layout) |
 | Monitor registers (`MON_EN` = 1) | bit-exact against the model | every monitor read of about 4,000 cycles with windows, swaps and both resets, 16 lanes, both builds (`test_top_monitor.py`) |
-| SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 20 dB channel +0.22 dB (14.38 against 14.15), 24 dB 0.00 (17.25), 28 dB -0.02 (19.50 against 19.52), 16 lanes (`test_top_monitor.py`) |
-| Eye-contour scan against the floating-point receiver | openings within 3 `y` units at a ratio of 1e-3 | 7, 8, 7 against 11, 12, 11 at ideal timing (expected failure, the CDR samples 0.067 UI early); 7, 8, 7 against 7, 7, 8 at the sampled phase, 16 lanes at 24 dB (`test_top_monitor.py`) |
+| SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 144 lanes: 20 dB channel +0.07 dB (15.44 against 15.37), 24 dB -0.03 (19.00 against 19.03), 28 dB +0.03 (22.31 against 22.28); 16 lanes: +0.22, 0.00, -0.02 (`test_top_monitor.py`, `JW_MON_LANES` = 144 for the first) |
+| Eye-contour scan against the floating-point receiver | openings within 3 `y` units at a ratio of 1e-3 | 144 lanes at 24 dB: 13, 12, 11 against 11, 12, 11 at ideal timing; 16 lanes: 7, 8, 7 against 11, 12, 11 (expected failure, the reduced CDR samples 0.067 UI early) and against 7, 7, 8 at the sampled phase (`test_top_monitor.py`) |
 | Ports with and without the monitors | identical on the same stimulus | 0 of 2,436 cycles differ (`MLSE_EN` = 0) and 0 of 2,423 (`MLSE_EN` = 1), 16 lanes (`test_top_monitor.py`) |
 
 The adaptation target is not measured, because the adaptation is not built
