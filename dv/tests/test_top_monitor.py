@@ -15,6 +15,7 @@ from model import floatrx
 from model import regs as r
 from model.channel import Channel, ChannelConfig, PulseShape
 from model.fixed import STAGE_DFE
+from model.monitor import log2_fixed, snr_sixteenths
 
 N_LANES = int(os.environ.get("JW_MON_LANES", "16"))
 MLSE_EN = int(os.environ.get("JW_MON_MLSE", "0"))
@@ -100,6 +101,21 @@ async def pulse(env, name, length=6):
     await env.cycles(length)
     setattr(env, name, 1)
     await env.cycles(3)
+
+
+def test_monitor_log_and_snr():
+    checked = 0
+    for value in list(range(1, 4096)) + [int(v) for v in np.geomspace(4096, 2 ** 48 - 1, 2000)]:
+        exact = 256 * np.log2(value)
+        assert exact - 6.5 <= log2_fixed(value) <= exact + 0.5, f"LOG({value}) = {log2_fixed(value)}"
+        checked += 1
+    assert log2_fixed(0) == 0 and log2_fixed(1) == 0 and log2_fixed(2 ** 47) == 256 * 47
+    for ratio_db in (5.0, 14.15, 17.25, 19.5, 30.0):
+        noise = 10 ** 7
+        signal = int(noise * 10 ** (ratio_db / 10))
+        estimate = snr_sixteenths(signal, noise) / 16
+        assert abs(estimate - ratio_db) < 0.15, f"{ratio_db} dB reads {estimate:.3f} dB"
+    print(f"LOG checked on {checked} values, SNR within 0.15 dB at five ratios")
 
 
 def test_monitor_header_offsets():
