@@ -518,7 +518,7 @@ class TopModel:
         new.valid = bool(adc_valid)
         new.tap_mark, new.thr_mark = marks
 
-        # monitors, with this cycle's MON_CMD write or counter clear
+        # step the monitors with this cycle's command or counter clear
         if self.monitor is not None:
             command = None
             clear = None
