@@ -190,6 +190,20 @@ Where requests meet
    * - Adaptive update meeting a swap at a consumer
      - the marked load wins and the update, which carries the old epoch, is
        dropped
+   * - Level update issued in the cycle of a threshold swap request
+     - the update wins; the request waits in PREADY and completes in the
+       first cycle after the update's marked word has left the output
+       register
+   * - Level update meeting a threshold swap mark in flight
+     - never issued while the swap is in flight; a candidate from the
+       accumulators before the swap carries the old epoch and is dropped, so
+       the swapped bank stands until the reloaded accumulators change a value
+   * - Level update and ``rst_n``
+     - none is issued during the reset; an update in flight is lost with its
+       mark, and the release load brings back the committed bank, so the
+       adapted levels and ``alpha`` are lost
+   * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
+     - the clear wins and that update is not counted
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
      - the write wins
    * - Counter write in a cycle where the counter increments
@@ -265,6 +279,7 @@ writes.
      - ``SWAP``
      - CMD
      - 0 tap bank, 1 threshold bank: write 1 to request, read 1 while in flight
+       (bit 1 also while a level update is in flight)
 
 .. list-table:: ADC front, AGC and baseline
    :header-rows: 1
@@ -382,7 +397,33 @@ writes.
    * - 0x310
      - ``LEVEL_MEAN``
      - RW
-     - 7:0 programmed level mean (0)
+     - 7:0 programmed level mean, signed (0)
+
+The level adaptation uses ``ADAPT_CTRL`` bits 1 and 2, ``LEVEL_MEAN`` and the
+registers below. Their arithmetic is in :doc:`spec`, Level adaptation and
+table updates.
+
+.. list-table:: Level adaptation
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (reset)
+   * - 0x314
+     - ``LEVEL_CTRL``
+     - RW
+     - 3:0 level_shift (12), 7:4 alpha_shift (12), 10:8 dec_shift (0), 16
+       level_freeze (0), 17 alpha_freeze (0), 29:24 alpha_max (48)
+   * - 0x318
+     - ``LEVEL_LANES``
+     - RW
+     - 7:0 first_lane (0), 10:8 stride_shift (0); the lane set is every
+       ``2**stride_shift``-th lane from ``first_lane``
+   * - 0x31C
+     - ``LEVEL_UPD_CNT``
+     - CNT
+     - 31:0 table updates issued
 
 The CDR defaults suit 144 lanes on the testbench channel: the detector gain
 grows with the lane count, so a reduced build needs a larger ``ki_shift``.

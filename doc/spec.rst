@@ -91,8 +91,10 @@ updates its register at the end of cycle ``c``.
 
 Every word carries the flags of ``jw_flags_t``: ``valid``, ``sat`` (a sample
 of the word was at full scale), ``tap_mark`` and ``thr_mark`` (the swap marks
-of the two banks). Flags travel with the word unchanged except ``valid``,
-which each unit forms as stated below.
+of the two banks), and ``upd_mark`` (a table update from the level
+adaptation, placed at S7). Flags travel with the word unchanged except
+``valid``, which each unit forms as stated below, and ``upd_mark``, which is
+0 before S7.
 
 Number formats
 --------------
@@ -253,9 +255,10 @@ epoch 0, until the release load described in Banks and swaps.
 Level tables (jw_level_est)
 ---------------------------
 
-The level estimator turns the staging threshold bank (levels ``L``, threshold
-offsets ``toff``, ``alpha``, ``tau`` and the manual bit) into the staged
-tables:
+The level estimator keeps the table bank ``TB``, a copy of the threshold bank
+(levels ``L``, threshold offsets ``toff``, ``alpha``, ``tau`` and the manual
+bit) whose levels and ``alpha`` the adaptation can replace, and turns it into
+the staged tables:
 
 .. code-block:: text
 
@@ -266,17 +269,161 @@ tables:
    tau_level[a]   = sat_8((tau * L[a] + 32) >>> 6)
    level[a]       = L[a]
 
-The staged tables are registered and follow the staging bank within three
-cycles. The staging bank cannot change while a mark is in flight, so each
+The staged tables used in cycle ``c`` are derived from ``TB`` as it was in
+cycle ``c-2``. ``TB`` takes the whole staging bank at the end of cycle
+``c+1`` when the register block marks a word for the threshold bank in cycle
+``c`` (a swap request or the release load), and takes new levels and
+``alpha`` when the adaptation issues an update (see Level adaptation and
+table updates). ``TB`` resets to the default threshold bank. ``TB`` never
+changes while a threshold mark or an update mark is in flight, so each
 consumer finds the staged tables settled when the mark reaches it. The level
 estimator also keeps the active bank for readback (``THR_ACTIVE``), loaded
-when the ``y`` word at S7 carries ``thr_mark``. The adaptive part (levels and
-alpha from the decision error, with the level mean held) is not built yet.
+from ``TB`` when the ``y`` word at S7 carries ``thr_mark`` or ``upd_mark``.
 
 Every consumer of the tables (``jw_dfe``, ``jw_cdr``, ``jw_mlse``) holds its
 own active copy and takes the staged tables for the word that carries
-``thr_mark`` at its input and for every later word. After reset each active
-copy holds the tables of the default threshold bank.
+``thr_mark`` or ``upd_mark`` at its input and for every later word. After
+reset each active copy holds the tables of the default threshold bank.
+
+Level adaptation and table updates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive part (``jw_level_adapt``) estimates the four levels and
+``alpha`` by sign-sign LMS on the S10 words. Each of the five values has an
+accumulator of 26 bits, signed, with 18 fraction bits in level units (``AL[a]``)
+or in units of 1/64 (``AA``). The value that an accumulator stands for is
+``rnd(A) = (A + 2**17) >>> 18``.
+
+The unit is on in a cycle when ``ADAPT_CTRL`` bit 1 (levels) or bit 2
+(``alpha``) is set. The levels step when bit 1 is set and ``level_freeze`` is
+clear, and ``alpha`` steps when bit 2 is set and ``alpha_freeze`` is clear. The
+fields of ``LEVEL_CTRL`` and ``LEVEL_LANES`` are given in :doc:`interface`.
+
+For lane ``i`` of the S10 word ``m``, with ``d[-1]`` the ``d_prev`` of the
+word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
+
+.. code-block:: text
+
+   sgn(v)    = +1 if v > 0, 0 if v = 0, -1 if v < 0
+   in_set(i) = i >= first_lane and (i - first_lane) mod 2**stride_shift = 0
+   ok(i)     = in_set(i) and not sat[i]
+   oka(i)    = ok(i) and not sat[i-1]
+   S[a]      = sum over lanes with ok(i) and d[i] = a of sgn(e[i])
+   R         = sum over lanes with oka(i) of sgn(e[i]) * (d[i-1] >= 2 ? +1 : -1)
+   NSAT      = number of lanes with sat[i] set
+
+``sat[-1]`` is the mark of the last lane of the previous S10 word, kept every
+cycle whether the word is valid or not. ``LEVEL_LANES`` is used in cycle
+``t_m + 10``. The word is considered when it is valid, not both ``cdr_enable``
+is set and ``captured`` is clear (all three as in cycle ``t_m + 10``), and
+``NSAT`` does not exceed the saturation lane limit (as in cycle ``t_m + 12``).
+``captured`` is the capture state of the CDR (``STATUS`` bit 1).
+
+Decimation
+^^^^^^^^^^
+
+Partial sums ``P[a]`` and ``PR`` and a word count ``cnt`` collect the
+considered words of a block of ``2**dec_shift`` words. At the end of cycle
+``t_m + 12``, with ``dec_shift`` as in that cycle:
+
+.. code-block:: text
+
+   if (!on) { P = 0; PR = 0; cnt = 0 }
+   else {
+     if (word m carries thr_mark) { P = 0; PR = 0; cnt = 0 }     (before the word is added)
+     if (considered) {
+       if (cnt >= 2**dec_shift - 1) { apply word m with D = P + S, DR = PR + R; P = 0; PR = 0; cnt = 0 }
+       else { P = P + S; PR = PR + R; cnt = cnt + 1 }
+     }
+   }
+
+``P``, ``PR``, ``D`` and ``DR`` are 16-bit signed and cannot overflow, because
+``dec_shift`` is at most 7.
+
+Step and common-mode removal
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+For a word that applies, in cycle ``t_m + 13``:
+
+.. code-block:: text
+
+   q      = sgn(4*LEVEL_MEAN - (TB.L[0] + TB.L[1] + TB.L[2] + TB.L[3]))
+   g[a]   = 4*D[a] - (D[0] + D[1] + D[2] + D[3]) + 4*q
+   inc[a] = g[a] * 2**(16 - level_shift)
+   incA   = 4*DR * 2**(16 - alpha_shift)
+
+``LEVEL_MEAN`` is signed. ``TB``, ``LEVEL_MEAN``, the shifts and the step
+conditions are used as they are in cycle ``t_m + 13``. One sign on one level
+moves that level by ``2**-level_shift`` before the common part is removed.
+The sum of ``g[a]`` over the four levels is ``16*q``, so the update moves the
+level sum only through ``q``, which pulls the sum of the table levels to
+``4*LEVEL_MEAN`` by one step per level and update. The baseline loop alone
+therefore owns the DC offset.
+
+At the end of cycle ``t_m + 14``, with ``TB`` and ``alpha_max`` as in that
+cycle:
+
+.. code-block:: text
+
+   if (!on)                       { AL[a] = TB.L[a] * 2**18; AA = TB.alpha * 2**18 }
+   else {
+     if (word m carries thr_mark) { AL[a] = TB.L[a] * 2**18; AA = TB.alpha * 2**18 }
+     if (word m applies and the levels step)
+       AL[a] = clamp(AL[a] + inc[a], -128 * 2**18, 127 * 2**18)
+     if (word m applies and alpha steps)
+       AA = clamp(AA + incA, 0, alpha_max * 2**18)
+   }
+
+The reload from ``TB`` comes before the step, so the marked word itself can
+step the reloaded values. A clamp acts only on a step, so a reloaded
+``alpha`` above ``alpha_max`` stands until ``alpha`` steps. The accumulator
+epoch ``acc_epoch`` toggles at the end of cycle ``t_m + 14`` when word ``m``
+carries ``thr_mark``.
+
+Updates
+^^^^^^^
+
+At the end of every cycle the candidate takes ``rnd(AL[a])``, ``rnd(AA)`` and
+``acc_epoch`` as they are in that cycle. The table epoch ``tb_epoch`` toggles
+at the end of every cycle in which the register block marks a word for the
+threshold bank. The adaptation issues an update in cycle ``u`` when, in that
+cycle:
+
+* the unit is on,
+* no threshold swap and no update is in flight (``SWAP`` bit 1 reads 0),
+* the candidate's epoch equals ``tb_epoch``, and
+* the candidate's levels or ``alpha`` differ from those of ``TB``.
+
+At the end of cycle ``u`` the levels and ``alpha`` of ``TB`` take the
+candidate, ``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in
+flight. The ``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with
+``t_m = u - 4``, carries ``upd_mark``. Every consumer takes the new tables on that word exactly as on a
+swap mark, and ``THR_ACTIVE`` reads them from cycle ``u + 4``. The update is in
+flight until the end of cycle ``t_m + OUT_LAT``, when the marked word is in
+the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63 with
+``MLSE_EN`` = 1.
+
+A candidate computed before a swap has reached the accumulators carries the
+old epoch and is never issued, so a swap always wins over an update from the
+old bank. An unchanged candidate issues nothing, so updates come only when a
+level or ``alpha`` changes by a whole unit.
+
+At most one threshold swap or update is in flight at a time (see Banks and
+swaps). Successive ``thr_mark`` or ``upd_mark`` words therefore reach the MLSE
+at least ``OUT_LAT - 3`` = 60 cycles apart, above the ``MLSE_STEPS - 1`` = 47
+that its two table banks need. ``TB`` does not change while a mark is in
+flight, so the tables still hold when the DFE error stage reloads them two
+cycles after its comparators and when the CDR and the MLSE take them at S10.
+
+Reset values
+^^^^^^^^^^^^
+
+``rst_n`` sets ``AL[a]`` to the default levels times 2^18, ``AA``, ``P``,
+``PR``, ``cnt``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT`` to 0, and the
+candidate to the default levels and ``alpha``. The release load then reaches
+the accumulators as a threshold mark does, so the adaptation starts from the
+committed bank. Nothing is issued before the release load has reached them,
+because the epochs differ until then.
 
 Speculative DFE (jw_dfe)
 ------------------------
@@ -532,6 +679,13 @@ which the marked word is in the output register (``t_m + OUT_LAT``). A second
 request of the same bank waits in PREADY until then, and ``SWAP`` reads the
 in-flight bits. Shadow writes never wait. ``rst_n`` clears the marks and the
 in-flight state.
+
+The threshold bank has one in-flight state for swaps and table updates
+together, so ``SWAP`` bit 1 also reads 1 while an update is in flight. A
+threshold swap request waits in PREADY while either is in flight, and also in
+a cycle in which the level adaptation issues an update, which then wins. The
+request completes in the first cycle after the update has left the output
+register. An update is never issued while a swap is in flight.
 
 In the first cycle ``r`` after the data-path reset ends, the register block
 copies both committed banks into the staging copies and marks the word on
