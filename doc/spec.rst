@@ -255,10 +255,12 @@ epoch 0, until the release load described in Banks and swaps.
 Level tables (jw_level_est)
 ---------------------------
 
-The level estimator keeps the table bank ``TB``, a copy of the threshold bank
-(levels ``L``, threshold offsets ``toff``, ``alpha``, ``tau`` and the manual
-bit) whose levels and ``alpha`` the adaptation can replace, and turns it into
-the staged tables:
+The level estimator turns the table bank ``TB`` (levels ``L``, threshold
+offsets ``toff``, ``alpha``, ``tau`` and the manual bit) into the staged
+tables. ``TB`` is the staging threshold bank, except that its levels and
+``alpha`` are those of the last table update when an update has been issued
+since the register block last marked a word for the threshold bank (see Level
+adaptation and table updates):
 
 .. code-block:: text
 
@@ -270,13 +272,12 @@ the staged tables:
    level[a]       = L[a]
 
 The staged tables used in cycle ``c`` are derived from ``TB`` as it was in
-cycle ``c-2``. ``TB`` takes the whole staging bank at the end of cycle
-``c+1`` when the register block marks a word for the threshold bank in cycle
-``c`` (a swap request or the release load), and takes new levels and
-``alpha`` when the adaptation issues an update (see Level adaptation and
-table updates). ``TB`` resets to the default threshold bank. ``TB`` never
-changes while a threshold mark or an update mark is in flight, so each
-consumer finds the staged tables settled when the mark reaches it. The level
+cycle ``c-2``. A swap request or the release load that marks a word in cycle
+``c`` loads the staging bank at the end of that cycle and drops the levels
+and ``alpha`` of the last update, so ``TB`` is the new staging bank from cycle
+``c+1``. ``TB`` never changes while a threshold mark or an update mark is in
+flight, so each consumer finds the staged tables settled when the mark
+reaches it. The level
 estimator also keeps the active bank for readback (``THR_ACTIVE``), loaded
 from ``TB`` when the ``y`` word at S7 carries ``thr_mark`` or ``upd_mark``.
 
@@ -394,9 +395,9 @@ cycle:
 * the candidate's epoch equals ``tb_epoch``, and
 * the candidate's levels or ``alpha`` differ from those of ``TB``.
 
-At the end of cycle ``u`` the levels and ``alpha`` of ``TB`` take the
-candidate, ``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in
-flight. The ``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with
+At the end of cycle ``u`` the update register takes the candidate's levels
+and ``alpha``, which replace those of ``TB`` from cycle ``u+1``,
+``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in flight. The ``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with
 ``t_m = u - 4``, carries ``upd_mark``. Every consumer takes the new tables on that word exactly as on a
 swap mark, and ``THR_ACTIVE`` reads them from cycle ``u + 4``. The update is in
 flight until the end of cycle ``t_m + OUT_LAT``, when the marked word is in
@@ -419,8 +420,9 @@ Reset values
 ^^^^^^^^^^^^
 
 ``rst_n`` sets ``AL[a]`` to the default levels times 2^18, ``AA``, ``P``,
-``PR``, ``cnt``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT`` to 0, and the
-candidate to the default levels and ``alpha``. The release load then reaches
+``PR``, ``cnt``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT`` to 0, the
+candidate to the default levels and ``alpha``, and clears the update register,
+so ``TB`` is the staging bank. The release load then reaches
 the accumulators as a threshold mark does, so the adaptation starts from the
 committed bank. Nothing is issued before the release load has reached them,
 because the epochs differ until then.

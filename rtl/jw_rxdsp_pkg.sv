@@ -57,6 +57,17 @@ package jw_rxdsp_pkg;
   localparam int PD_W = 26;
   localparam int CNT_W = 32;
 
+  // Level adaptation widths
+  localparam int LVL_FRAC = 18;
+  localparam int LVL_ACC_W = LEVEL_W + LVL_FRAC;
+  localparam int LVL_SUM_W = 16;
+  localparam int LVL_STEP_W = LVL_SUM_W + 2;
+  localparam int LVL_SHIFT_W = 4;
+  localparam int LVL_DEC_W = 3;
+  localparam int LANE_FIRST_W = 8;
+  localparam int LANE_STRIDE_W = 3;
+  localparam int SAT_LIMIT_W = 8;
+
   // Register interface
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
@@ -76,6 +87,7 @@ package jw_rxdsp_pkg;
 
   // Per-word flags carried beside every data word
   typedef struct packed {
+    logic upd_mark;
     logic valid;
     logic sat;
     logic tap_mark;
@@ -150,6 +162,21 @@ package jw_rxdsp_pkg;
     logic [8:0] prbs_los_thr;
   } jw_cfg_t;
 
+  // Level adaptation configuration
+  typedef struct packed {
+    logic level_enable;
+    logic alpha_enable;
+    logic level_freeze;
+    logic alpha_freeze;
+    logic [LVL_SHIFT_W-1:0] level_shift;
+    logic [LVL_SHIFT_W-1:0] alpha_shift;
+    logic [LVL_DEC_W-1:0] dec_shift;
+    logic [ALPHA_W-1:0] alpha_max;
+    logic signed [LEVEL_W-1:0] level_mean;
+    logic [LANE_FIRST_W-1:0] first_lane;
+    logic [LANE_STRIDE_W-1:0] stride_shift;
+  } jw_level_cfg_t;
+
   // Live status from the data path to the register block
   typedef struct packed {
     logic cdr_lock;
@@ -167,6 +194,7 @@ package jw_rxdsp_pkg;
     logic [CNT_W-1:0] err_sat_count;
     logic [CNT_W-1:0] prbs_err_count;
     logic [CNT_W-1:0] prbs_los_count;
+    logic [CNT_W-1:0] level_upd_count;
   } jw_status_t;
 
   // Single-cycle commands from the register block
@@ -176,6 +204,7 @@ package jw_rxdsp_pkg;
     logic clear_err_sat;
     logic clear_prbs_err;
     logic clear_prbs_los;
+    logic clear_level_upd;
     logic agc_code_write;
     logic [AGC_CODE_W-1:0] agc_code_value;
   } jw_cmd_t;
