@@ -2,6 +2,7 @@ jw_rxdsp_pkg.sv
 jw_lane_sum.sv
 jw_adc_front.sv
 jw_agc_baseline.sv
+jw_level_adapt.sv
 jw_level_est.sv
 sva/jw_front_checker.sv
 sva/jw_front_agc_checker.sv

@@ -7,47 +7,50 @@ module jw_apb_regs
     parameter bit MLSE_EN = 1'b1,
     parameter bit MON_EN  = 1'b0
 ) (
-    input  logic                            clk,
+    input  logic                             clk,
     /* verilator lint_off SYNCASYNCNET */
     // Both synchronized resets also gate PREADY and the swap marks as data, because the first
     // cycle after a release must already respond. Each comes straight from a synchronizer flop.
-    input  logic                            rst_apb_n,
-    input  logic                            rst_dp_n,
+    input  logic                             rst_apb_n,
+    input  logic                             rst_dp_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                            psel,
-    input  logic                            penable,
-    input  logic                            pwrite,
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
     // Byte lanes within a word are selected by PSTRB, so paddr bits 1:0 are ignored
-    input  logic         [  APB_ADDR_W-1:0] paddr,
+    input  logic          [  APB_ADDR_W-1:0] paddr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [  APB_DATA_W-1:0] pwdata,
-    input  logic         [APB_DATA_W/8-1:0] pstrb,
+    input  logic          [  APB_DATA_W-1:0] pwdata,
+    input  logic          [APB_DATA_W/8-1:0] pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // Protection attributes are accepted and ignored
-    input  logic         [             2:0] pprot,
+    input  logic          [             2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            pready,
-    output logic         [  APB_DATA_W-1:0] prdata,
-    output logic                            pslverr,
-    output jw_cfg_t                         cfg_o,
-    output jw_cmd_t                         cmd_o,
-    input  jw_status_t                      status_i,
-    output jw_taps_t                        tap_stage_o,
-    output jw_thr_bank_t                    thr_stage_o,
-    output logic                            tap_swap_o,
-    output logic                            thr_swap_o,
-    input  logic                            tap_swap_done_i,
-    input  logic                            thr_swap_done_i,
-    input  jw_taps_t                        tap_active_i,
-    input  jw_thr_bank_t                    thr_active_i,
-    output logic                            lane_wr_o,
-    output logic         [             1:0] lane_sel_o,
-    output logic         [             8:0] lane_index_o,
-    output logic         [             8:0] lane_wdata_o,
-    output logic                            lane_rd_o,
-    input  logic         [             8:0] lane_rdata_i,
-    output logic                            irq_o
+    output logic                             pready,
+    output logic          [  APB_DATA_W-1:0] prdata,
+    output logic                             pslverr,
+    output jw_cfg_t                          cfg_o,
+    output jw_cmd_t                          cmd_o,
+    input  jw_status_t                       status_i,
+    output jw_taps_t                         tap_stage_o,
+    output jw_thr_bank_t                     thr_stage_o,
+    output logic                             tap_swap_o,
+    output logic                             thr_swap_o,
+    input  logic                             thr_update_i,
+    output logic                             thr_busy_o,
+    output jw_level_cfg_t                    level_cfg_o,
+    input  logic                             tap_swap_done_i,
+    input  logic                             thr_swap_done_i,
+    input  jw_taps_t                         tap_active_i,
+    input  jw_thr_bank_t                     thr_active_i,
+    output logic                             lane_wr_o,
+    output logic          [             1:0] lane_sel_o,
+    output logic          [             8:0] lane_index_o,
+    output logic          [             8:0] lane_wdata_o,
+    output logic                             lane_rd_o,
+    input  logic          [             8:0] lane_rdata_i,
+    output logic                             irq_o
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -69,6 +72,7 @@ module jw_apb_regs
   localparam addr_t ADDR_CDR_PHASE = 'h434;
   localparam addr_t ADDR_PRBS_ERR_CNT = 'h504;
   localparam addr_t ADDR_PRBS_LOS_CNT = 'h508;
+  localparam addr_t ADDR_LEVEL_UPD_CNT = 'h31C;
 
   localparam word_t ID_VALUE = 32'h4A57_0001;
 
@@ -122,6 +126,8 @@ module jw_apb_regs
     RW_ADAPT_LANES,
     RW_ADAPT_ANCHOR,
     RW_LEVEL_MEAN,
+    RW_LEVEL_CTRL,
+    RW_LEVEL_LANES,
     RW_CDR_CTRL,
     RW_CDR_GAIN,
     RW_CDR_TR_MIN,
@@ -160,6 +166,8 @@ module jw_apb_regs
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_ADAPT_ANCHOR:    return '{offset: 'h30C, mask: 'h01FF_01FF, reset: 'h0000_0080};
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
+      RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00CC};
+      RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_07FF, reset: 'h0000_0000};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0600};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
@@ -229,6 +237,31 @@ module jw_apb_regs
 
   typedef struct packed {
     logic [28:0] unused_31_3;
+    logic        alpha_enable;
+    logic        level_enable;
+    logic        ffe_enable;
+  } adapt_ctrl_t;
+
+  typedef struct packed {
+    logic [1:0]             unused_31_30;
+    logic [ALPHA_W-1:0]     alpha_max;
+    logic [5:0]             unused_23_18;
+    logic                   alpha_freeze;
+    logic                   level_freeze;
+    logic [4:0]             unused_15_11;
+    logic [LVL_DEC_W-1:0]   dec_shift;
+    logic [LVL_SHIFT_W-1:0] alpha_shift;
+    logic [LVL_SHIFT_W-1:0] level_shift;
+  } level_ctrl_t;
+
+  typedef struct packed {
+    logic [20:0]              unused_31_11;
+    logic [LANE_STRIDE_W-1:0] stride_shift;
+    logic [LANE_FIRST_W-1:0]  first_lane;
+  } level_lanes_t;
+
+  typedef struct packed {
+    logic [28:0] unused_31_3;
     logic        prbs_chk_enable;
     logic        prbs_gen_enable;
     logic        precode_enable;
@@ -253,6 +286,7 @@ module jw_apb_regs
     SEL_CDR_PHASE,
     SEL_PRBS_ERR_CNT,
     SEL_PRBS_LOS_CNT,
+    SEL_LEVEL_UPD_CNT,
     SEL_TAP_SHADOW,
     SEL_TAP_ACTIVE,
     SEL_THR_SHADOW,
@@ -359,6 +393,9 @@ module jw_apb_regs
   cdr_gain_t                       cdr_gain;
   lock_ctrl_t                      lock_ctrl;
   out_ctrl_t                       out_ctrl;
+  adapt_ctrl_t                     adapt_ctrl;
+  level_ctrl_t                     level_ctrl;
+  level_lanes_t                    level_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode the address
@@ -376,22 +413,23 @@ module jw_apb_regs
   always_comb begin
     addr_sel = SEL_NONE;
     unique case (addr_aligned)
-      ADDR_ID:           addr_sel = SEL_ID;
-      ADDR_BUILD:        addr_sel = SEL_BUILD;
-      ADDR_LANES:        addr_sel = SEL_LANES;
-      ADDR_IRQ_STATUS:   addr_sel = SEL_IRQ_STATUS;
-      ADDR_STATUS:       addr_sel = SEL_STATUS;
-      ADDR_SWAP:         addr_sel = SEL_SWAP;
-      ADDR_AGC_CODE:     addr_sel = SEL_AGC_CODE;
-      ADDR_BL_VALUE:     addr_sel = SEL_BL_VALUE;
-      ADDR_ADC_SAT_CNT:  addr_sel = SEL_ADC_SAT_CNT;
-      ADDR_FFE_SAT_CNT:  addr_sel = SEL_FFE_SAT_CNT;
-      ADDR_ERR_SAT_CNT:  addr_sel = SEL_ERR_SAT_CNT;
-      ADDR_CDR_FREQ:     addr_sel = SEL_CDR_FREQ;
-      ADDR_CDR_PHASE:    addr_sel = SEL_CDR_PHASE;
-      ADDR_PRBS_ERR_CNT: addr_sel = SEL_PRBS_ERR_CNT;
-      ADDR_PRBS_LOS_CNT: addr_sel = SEL_PRBS_LOS_CNT;
-      default:           ;
+      ADDR_ID:            addr_sel = SEL_ID;
+      ADDR_BUILD:         addr_sel = SEL_BUILD;
+      ADDR_LANES:         addr_sel = SEL_LANES;
+      ADDR_IRQ_STATUS:    addr_sel = SEL_IRQ_STATUS;
+      ADDR_STATUS:        addr_sel = SEL_STATUS;
+      ADDR_SWAP:          addr_sel = SEL_SWAP;
+      ADDR_AGC_CODE:      addr_sel = SEL_AGC_CODE;
+      ADDR_BL_VALUE:      addr_sel = SEL_BL_VALUE;
+      ADDR_ADC_SAT_CNT:   addr_sel = SEL_ADC_SAT_CNT;
+      ADDR_FFE_SAT_CNT:   addr_sel = SEL_FFE_SAT_CNT;
+      ADDR_ERR_SAT_CNT:   addr_sel = SEL_ERR_SAT_CNT;
+      ADDR_CDR_FREQ:      addr_sel = SEL_CDR_FREQ;
+      ADDR_CDR_PHASE:     addr_sel = SEL_CDR_PHASE;
+      ADDR_PRBS_ERR_CNT:  addr_sel = SEL_PRBS_ERR_CNT;
+      ADDR_PRBS_LOS_CNT:  addr_sel = SEL_PRBS_LOS_CNT;
+      ADDR_LEVEL_UPD_CNT: addr_sel = SEL_LEVEL_UPD_CNT;
+      default:            ;
     endcase
 
     if (|addr_rw_hit) addr_sel = SEL_RW;
@@ -440,7 +478,9 @@ module jw_apb_regs
 
   assign command_bits = pwdata[IRQ_W-1:0] & {IRQ_W{pstrb[0]}};
   assign swap_request = command_bits[SWAP_W-1:0];
-  assign swap_wait = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
+  // A threshold swap request also waits in the cycle a level update is issued, which wins
+  assign swap_wait = sel_q == SEL_SWAP && pwrite
+      && |(swap_request & {thr_inflight || thr_update_i, tap_inflight});
 
   assign access = psel && penable;
   assign pready = rst_apb_n && access && (error_q || !(lane_wait || swap_wait));
@@ -560,6 +600,7 @@ module jw_apb_regs
       .thr_shadow_i   (thr_shadow_q),
       .tap_request_i  (tap_request),
       .thr_request_i  (thr_request),
+      .thr_update_i   (thr_update_i),
       .tap_swap_done_i(tap_swap_done_i),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_stage_o    (tap_stage_o),
@@ -569,6 +610,8 @@ module jw_apb_regs
       .tap_inflight_o (tap_inflight),
       .thr_inflight_o (thr_inflight)
   );
+
+  assign thr_busy_o = thr_inflight;
 
   // Sticky interrupt status, the event winning over a clear
   assign irq_event = {status_i.prbs_sync_lost, status_i.cdr_freq_at_limit, status_i.cdr_lock_lost};
@@ -599,38 +642,39 @@ module jw_apb_regs
   always_comb begin
     read_value = '0;
     unique case (sel_q)
-      SEL_RW:           read_value = rw_read;
-      SEL_ID:           read_value = ID_VALUE;
+      SEL_RW:            read_value = rw_read;
+      SEL_ID:            read_value = ID_VALUE;
       SEL_BUILD: begin
         read_value[0] = MLSE_EN;
         read_value[1] = MON_EN;
         read_value[15:8] = 8'(MLSE_WARM);
         read_value[23:16] = 8'(MLSE_LOOK);
       end
-      SEL_LANES:        read_value = word_t'(N_LANES);
-      SEL_IRQ_STATUS:   read_value[IRQ_W-1:0] = irq_status_q;
+      SEL_LANES:         read_value = word_t'(N_LANES);
+      SEL_IRQ_STATUS:    read_value[IRQ_W-1:0] = irq_status_q;
       SEL_STATUS: begin
         read_value[0] = status_i.cdr_lock;
         read_value[1] = status_i.cdr_captured;
         read_value[2] = status_i.cdr_freq_at_limit;
         read_value[3] = status_i.prbs_sync;
       end
-      SEL_SWAP:         read_value[SWAP_W-1:0] = {thr_inflight, tap_inflight};
-      SEL_AGC_CODE:     read_value[AGC_CODE_W-1:0] = status_i.agc_code;
-      SEL_BL_VALUE:     read_value = word_t'(status_i.bl_value);
-      SEL_ADC_SAT_CNT:  read_value = status_i.adc_sat_count;
-      SEL_FFE_SAT_CNT:  read_value = status_i.ffe_sat_count;
-      SEL_ERR_SAT_CNT:  read_value = status_i.err_sat_count;
-      SEL_CDR_FREQ:     read_value = word_t'(status_i.cdr_freq);
-      SEL_CDR_PHASE:    read_value[PH_W-1:0] = status_i.cdr_phase;
-      SEL_PRBS_ERR_CNT: read_value = status_i.prbs_err_count;
-      SEL_PRBS_LOS_CNT: read_value = status_i.prbs_los_count;
-      SEL_TAP_SHADOW:   read_value[TAP_W-1:0] = tap_shadow_q[bank_index_q];
-      SEL_TAP_ACTIVE:   read_value = word_t'(tap_active_i[bank_index_q]);
-      SEL_THR_SHADOW:   read_value = thr_word(thr_shadow_q, bank_index_q, 1'b0);
-      SEL_THR_ACTIVE:   read_value = thr_word(thr_active_i, bank_index_q, 1'b1);
-      SEL_LANE:         read_value = lane_read_value;
-      default:          ;
+      SEL_SWAP:          read_value[SWAP_W-1:0] = {thr_inflight, tap_inflight};
+      SEL_AGC_CODE:      read_value[AGC_CODE_W-1:0] = status_i.agc_code;
+      SEL_BL_VALUE:      read_value = word_t'(status_i.bl_value);
+      SEL_ADC_SAT_CNT:   read_value = status_i.adc_sat_count;
+      SEL_FFE_SAT_CNT:   read_value = status_i.ffe_sat_count;
+      SEL_ERR_SAT_CNT:   read_value = status_i.err_sat_count;
+      SEL_CDR_FREQ:      read_value = word_t'(status_i.cdr_freq);
+      SEL_CDR_PHASE:     read_value[PH_W-1:0] = status_i.cdr_phase;
+      SEL_PRBS_ERR_CNT:  read_value = status_i.prbs_err_count;
+      SEL_PRBS_LOS_CNT:  read_value = status_i.prbs_los_count;
+      SEL_LEVEL_UPD_CNT: read_value = status_i.level_upd_count;
+      SEL_TAP_SHADOW:    read_value[TAP_W-1:0] = tap_shadow_q[bank_index_q];
+      SEL_TAP_ACTIVE:    read_value = word_t'(tap_active_i[bank_index_q]);
+      SEL_THR_SHADOW:    read_value = thr_word(thr_shadow_q, bank_index_q, 1'b0);
+      SEL_THR_ACTIVE:    read_value = thr_word(thr_active_i, bank_index_q, 1'b1);
+      SEL_LANE:          read_value = lane_read_value;
+      default:           ;
     endcase
   end
 
@@ -644,6 +688,9 @@ module jw_apb_regs
   assign cdr_gain = cdr_gain_t'(rw_q[RW_CDR_GAIN]);
   assign lock_ctrl = lock_ctrl_t'(rw_q[RW_LOCK_CTRL]);
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
+  assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
+  assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
+  assign level_lanes = level_lanes_t'(rw_q[RW_LEVEL_LANES]);
 
   always_comb begin
     cfg = '0;
@@ -683,6 +730,22 @@ module jw_apb_regs
 
   assign cfg_o = cfg;
 
+  // Level adaptation fields
+  always_comb begin
+    level_cfg_o = '0;
+    level_cfg_o.level_enable = adapt_ctrl.level_enable;
+    level_cfg_o.alpha_enable = adapt_ctrl.alpha_enable;
+    level_cfg_o.level_freeze = level_ctrl.level_freeze;
+    level_cfg_o.alpha_freeze = level_ctrl.alpha_freeze;
+    level_cfg_o.level_shift = level_ctrl.level_shift;
+    level_cfg_o.alpha_shift = level_ctrl.alpha_shift;
+    level_cfg_o.dec_shift = level_ctrl.dec_shift;
+    level_cfg_o.alpha_max = level_ctrl.alpha_max;
+    level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
+    level_cfg_o.first_lane = level_lanes.first_lane;
+    level_cfg_o.stride_shift = level_lanes.stride_shift;
+  end
+
   // Command pulses in the completing cycle
   always_comb begin
     cmd = '0;
@@ -691,6 +754,7 @@ module jw_apb_regs
     cmd.clear_err_sat = write_done && sel_q == SEL_ERR_SAT_CNT;
     cmd.clear_prbs_err = write_done && sel_q == SEL_PRBS_ERR_CNT;
     cmd.clear_prbs_los = write_done && sel_q == SEL_PRBS_LOS_CNT;
+    cmd.clear_level_upd = write_done && sel_q == SEL_LEVEL_UPD_CNT;
     cmd.agc_code_write = write_done && sel_q == SEL_AGC_CODE && pstrb[0];
     cmd.agc_code_value = cmd.agc_code_write ? pwdata[AGC_CODE_W-1:0] : '0;
   end

@@ -44,20 +44,23 @@ module jw_cdr_detector
   jw_level_t [N_LEVELS-1:0] tau_level_q;
   jw_level_t [N_LEVELS-1:0] word_level;
   jw_level_t [N_LEVELS-1:0] word_tau_level;
+  logic table_mark;
+
+  assign table_mark = flags_i.thr_mark || flags_i.upd_mark;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q     <= TABLES_DEFAULT.level;
       tau_level_q <= TABLES_DEFAULT.tau_level;
-    end else if (flags_i.thr_mark) begin
+    end else if (table_mark) begin
       level_q     <= tables_i.level;
       tau_level_q <= tables_i.tau_level;
     end
   end
 
   // The marked word itself already uses the staged tables.
-  assign word_level     = flags_i.thr_mark ? tables_i.level : level_q;
-  assign word_tau_level = flags_i.thr_mark ? tables_i.tau_level : tau_level_q;
+  assign word_level     = table_mark ? tables_i.level : level_q;
+  assign word_tau_level = table_mark ? tables_i.tau_level : tau_level_q;
 
   // Keep the last error of the word
   jw_e_t e_last_q;

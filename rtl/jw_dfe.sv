@@ -34,16 +34,18 @@ module jw_dfe
   typedef jw_ref_t [N_THR-1:0][N_LEVELS-1:0] spec_thr_t;
   typedef jw_ref_t [N_LEVELS-1:0][N_LEVELS-1:0] ref_table_t;
 
-  // Active threshold tables
+  // Active threshold tables, loaded by a swap or a table update
+  logic      table_mark;
   spec_thr_t spec_thr_active;
   spec_thr_t compare_spec_thr;
 
-  assign compare_spec_thr = y_flags_i.thr_mark ? tables_i.spec_thr : spec_thr_active;
+  assign table_mark = y_flags_i.thr_mark || y_flags_i.upd_mark;
+  assign compare_spec_thr = table_mark ? tables_i.spec_thr : spec_thr_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spec_thr_active <= TABLES_DEFAULT.spec_thr;
-    end else if (y_flags_i.thr_mark) begin
+    end else if (table_mark) begin
       spec_thr_active <= tables_i.spec_thr;
     end
   end
@@ -105,14 +107,14 @@ module jw_dfe
   end
 
   // Track the references of the error stage
-  // The marked word reaches this stage two cycles after it used the staged thresholds, and the
-  // staged tables hold still while its mark is in flight, so they are loaded once more here.
+  // The marked word reaches this stage two cycles after it used the staged thresholds. The
+  // staged tables hold still while a swap or update mark is in flight, so they are loaded again.
   ref_table_t ref_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_s9 <= TABLES_DEFAULT.ref_val;
-    end else if (flags_s8.thr_mark) begin
+    end else if (flags_s8.thr_mark || flags_s8.upd_mark) begin
       ref_s9 <= tables_i.ref_val;
     end
   end

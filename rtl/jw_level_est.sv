@@ -1,17 +1,31 @@
-// Level tables
+// Level tables and table updates
 
 module jw_level_est
   import jw_rxdsp_pkg::*;
-(
-    input  logic           clk,
-    input  logic           rst_n,
-    input  jw_thr_bank_t   thr_stage_i,
-    // Only the threshold mark of the S7 word is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  jw_flags_t      y_flags_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output jw_thr_tables_t tables_o,
-    output jw_thr_bank_t   bank_active_o
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  jw_thr_bank_t                     thr_stage_i,
+    input  logic                             thr_swap_i,
+    input  logic                             thr_busy_i,
+    input  jw_level_cfg_t                    cfg_i,
+    input  logic                             cdr_enable_i,
+    input  logic                             captured_i,
+    input  jw_flags_t                        y_flags_i,
+    output jw_flags_t                        y_flags_o,
+    input  jw_d_t          [    N_LANES-1:0] d_i,
+    input  jw_e_t          [    N_LANES-1:0] e_i,
+    input  jw_d_t                            d_prev_i,
+    input  jw_flags_t                        flags_i,
+    input  logic           [    N_LANES-1:0] sat_lane_i,
+    input  logic           [SAT_LIMIT_W-1:0] sat_limit_i,
+    output jw_thr_tables_t                   tables_o,
+    output jw_thr_bank_t                     bank_active_o,
+    output logic                             update_o,
+    input  logic                             clear_count_i,
+    output logic           [      CNT_W-1:0] update_count_o
 );
 
   localparam int ALPHA_PRODUCT_W = LEVEL_W + ALPHA_W + 2;
@@ -81,6 +95,98 @@ module jw_level_est
   localparam level_products_t PRODUCTS_DEFAULT = level_products(THR_BANK_DEFAULT);
   localparam jw_thr_tables_t TABLES_DEFAULT = level_tables(PRODUCTS_DEFAULT);
 
+  // Adapt the levels and alpha
+  jw_thr_bank_t table_bank;
+  jw_level_t [N_LEVELS-1:0] cand_level;
+  logic [ALPHA_W-1:0] cand_alpha;
+  logic cand_epoch;
+
+  jw_level_adapt #(
+      .N_LANES(N_LANES)
+  ) u_adapt (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_i       (cfg_i),
+      .cdr_enable_i(cdr_enable_i),
+      .captured_i  (captured_i),
+      .d_i         (d_i),
+      .e_i         (e_i),
+      .d_prev_i    (d_prev_i),
+      .flags_i     (flags_i),
+      .sat_lane_i  (sat_lane_i),
+      .sat_limit_i (sat_limit_i),
+      .table_i     (table_bank),
+      .cand_level_o(cand_level),
+      .cand_alpha_o(cand_alpha),
+      .cand_epoch_o(cand_epoch)
+  );
+
+  // Issue an update when the candidate changes and the threshold bank is idle
+  // The candidate of the epoch before a swap is never issued, so the swap wins.
+  logic upd_valid_q;
+  jw_level_t [N_LEVELS-1:0] upd_level_q;
+  logic [ALPHA_W-1:0] upd_alpha_q;
+  logic table_epoch_q;
+  logic cand_changed;
+  logic issue;
+
+  assign cand_changed = cand_level != table_bank.level || cand_alpha != table_bank.alpha;
+  assign issue = (cfg_i.level_enable || cfg_i.alpha_enable) && !thr_busy_i
+      && cand_epoch == table_epoch_q && cand_changed;
+  assign update_o = issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_epoch_q <= 1'b0;
+    end else if (thr_swap_i) begin
+      table_epoch_q <= !table_epoch_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+    end else if (thr_swap_i || issue) begin
+      upd_valid_q <= !thr_swap_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_level_q <= THR_BANK_DEFAULT.level;
+      upd_alpha_q <= THR_BANK_DEFAULT.alpha;
+    end else if (issue) begin
+      upd_level_q <= cand_level;
+      upd_alpha_q <= cand_alpha;
+    end
+  end
+
+  // Replace the staged levels and alpha by the last update
+  always_comb begin
+    table_bank = thr_stage_i;
+    if (upd_valid_q) begin
+      table_bank.level = upd_level_q;
+      table_bank.alpha = upd_alpha_q;
+    end
+  end
+
+  // Mark the S7 word three cycles after the issue, when the tables have settled
+  localparam int MARK_DELAY = 3;
+  logic [MARK_DELAY-1:0] issue_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_delay_q <= '0;
+    end else begin
+      issue_delay_q <= {issue_delay_q[MARK_DELAY-2:0], issue};
+    end
+  end
+
+  always_comb begin
+    y_flags_o = y_flags_i;
+    y_flags_o.upd_mark = issue_delay_q[MARK_DELAY-1];
+  end
+
   // Derive the staged tables over two cycles
   level_products_t stage_products_q;
 
@@ -88,7 +194,7 @@ module jw_level_est
     if (!rst_n) begin
       stage_products_q <= PRODUCTS_DEFAULT;
     end else begin
-      stage_products_q <= level_products(thr_stage_i);
+      stage_products_q <= level_products(table_bank);
     end
   end
 
@@ -100,12 +206,23 @@ module jw_level_est
     end
   end
 
-  // Load the active bank on the marked S7 word
+  // Load the active bank on a marked S7 word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_active_o <= THR_BANK_DEFAULT;
-    end else if (y_flags_i.thr_mark) begin
-      bank_active_o <= thr_stage_i;
+    end else if (y_flags_o.thr_mark || y_flags_o.upd_mark) begin
+      bank_active_o <= table_bank;
+    end
+  end
+
+  // Count the updates, a clear wins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_count_o <= '0;
+    end else if (clear_count_i) begin
+      update_count_o <= '0;
+    end else if (issue && update_count_o != '1) begin
+      update_count_o <= update_count_o + 1'b1;
     end
   end
 

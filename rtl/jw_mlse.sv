@@ -50,13 +50,15 @@ module jw_mlse
     tail_y_s11 <= word_y_s11[N_LANES-1:N_LANES-MLSE_WARM];
   end
 
-  // Swap in the staged references on the marked word
+  // Swap in the staged references on a word marked by a swap or a table update
   ref_table_t [1:0] ref_bank;
+  logic table_mark;
   logic epoch_s11;
   logic [1:0] bank_load;
 
-  assign bank_load[0] = flags_i.thr_mark && epoch_s11;
-  assign bank_load[1] = flags_i.thr_mark && !epoch_s11;
+  assign table_mark   = flags_i.thr_mark || flags_i.upd_mark;
+  assign bank_load[0] = table_mark && epoch_s11;
+  assign bank_load[1] = table_mark && !epoch_s11;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     always_ff @(posedge clk or negedge rst_n) begin
@@ -71,14 +73,14 @@ module jw_mlse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_s11 <= 1'b0;
-    end else if (flags_i.thr_mark) begin
+    end else if (table_mark) begin
       epoch_s11 <= !epoch_s11;
     end
   end
 
   // Carry the epoch of every word beside its trellis steps.
   // A bank is rewritten only after its last word has left the trellis, which needs marks at least
-  // MLSE_STEPS-1 cycles apart. The in-flight rule of a swap keeps them further apart than that.
+  // MLSE_STEPS-1 cycles apart. The in-flight rule of swaps and updates keeps them further apart.
   logic [MLSE_STEPS-1:0] step_epoch;
   logic [MLSE_STEPS-1:1] step_epoch_q;
   ref_table_t [MLSE_STEPS-1:0] step_ref;

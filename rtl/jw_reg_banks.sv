@@ -10,6 +10,7 @@ module jw_reg_banks
     input  jw_thr_bank_t thr_shadow_i,
     input  logic         tap_request_i,
     input  logic         thr_request_i,
+    input  logic         thr_update_i,
     input  logic         tap_swap_done_i,
     input  logic         thr_swap_done_i,
     output jw_taps_t     tap_stage_o,
@@ -93,11 +94,12 @@ module jw_reg_banks
     end
   end
 
+  // A level table update occupies the threshold bank like a swap
   always_ff @(posedge clk or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
       thr_inflight_q <= 1'b0;
-    end else if (thr_load || thr_swap_done_i) begin
-      thr_inflight_q <= thr_load;
+    end else if (thr_load || thr_update_i || thr_swap_done_i) begin
+      thr_inflight_q <= thr_load || thr_update_i;
     end
   end
 

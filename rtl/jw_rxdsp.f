@@ -10,6 +10,7 @@ jw_agc_baseline.sv
 jw_csa_tree.sv
 jw_ffe_subfilter.sv
 jw_ffe.sv
+jw_level_adapt.sv
 jw_level_est.sv
 jw_dfe_prefix.sv
 jw_dfe.sv

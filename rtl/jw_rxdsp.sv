@@ -69,24 +69,27 @@ module jw_rxdsp
   );
 
   // Register block
-  jw_cfg_t            regs_dp_cfg;
-  jw_cmd_t            regs_dp_cmd;
-  jw_status_t         dp_regs_status;
-  jw_taps_t           regs_ffe_tap_stage;
-  jw_thr_bank_t       regs_level_thr_stage;
-  logic               regs_front_tap_swap;
-  logic               regs_front_thr_swap;
-  jw_taps_t           ffe_regs_taps;
-  jw_thr_bank_t       level_regs_bank;
-  logic               regs_front_lane_wr;
-  logic         [1:0] regs_front_lane_sel;
-  logic         [8:0] regs_front_lane_index;
-  logic         [8:0] regs_front_lane_wdata;
-  logic               regs_front_lane_rd;
-  logic         [8:0] front_regs_lane_rdata;
+  jw_cfg_t             regs_dp_cfg;
+  jw_cmd_t             regs_dp_cmd;
+  jw_status_t          dp_regs_status;
+  jw_taps_t            regs_ffe_tap_stage;
+  jw_thr_bank_t        regs_level_thr_stage;
+  logic                regs_front_tap_swap;
+  logic                regs_front_thr_swap;
+  logic                level_regs_update;
+  logic                regs_level_thr_busy;
+  jw_level_cfg_t       regs_level_cfg;
+  jw_taps_t            ffe_regs_taps;
+  jw_thr_bank_t        level_regs_bank;
+  logic                regs_front_lane_wr;
+  logic          [1:0] regs_front_lane_sel;
+  logic          [8:0] regs_front_lane_index;
+  logic          [8:0] regs_front_lane_wdata;
+  logic                regs_front_lane_rd;
+  logic          [8:0] front_regs_lane_rdata;
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  jw_flags_t          out_regs_flags;
+  jw_flags_t           out_regs_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   jw_apb_regs #(
@@ -114,8 +117,11 @@ module jw_rxdsp
       .thr_stage_o    (regs_level_thr_stage),
       .tap_swap_o     (regs_front_tap_swap),
       .thr_swap_o     (regs_front_thr_swap),
+      .thr_update_i   (level_regs_update),
+      .thr_busy_o     (regs_level_thr_busy),
+      .level_cfg_o    (regs_level_cfg),
       .tap_swap_done_i(out_regs_flags.tap_mark),
-      .thr_swap_done_i(out_regs_flags.thr_mark),
+      .thr_swap_done_i(out_regs_flags.thr_mark || out_regs_flags.upd_mark),
       .tap_active_i   (ffe_regs_taps),
       .thr_active_i   (level_regs_bank),
       .lane_wr_o      (regs_front_lane_wr),
@@ -211,25 +217,52 @@ module jw_rxdsp
       .sat_count_o(ffe_regs_sat_count)
   );
 
-  // Level tables
-  jw_thr_tables_t level_dp_tables;
+  // Level tables and adaptation
+  jw_thr_tables_t                   level_dp_tables;
+  jw_flags_t                        level_dfe_flags_s7;
+  jw_d_t          [    N_LANES-1:0] dfe_dp_d_s10;
+  jw_d_t                            dfe_cdr_d_prev_s10;
+  logic                             cdr_regs_captured;
+  logic           [    N_LANES-1:0] sat_level_lane_s10;
+  logic           [SAT_LIMIT_W-1:0] sat_level_limit;
+  logic           [      CNT_W-1:0] level_regs_upd_count;
 
-  jw_level_est u_level_est (
-      .clk          (clk),
-      .rst_n        (rst_dp_n),
-      .thr_stage_i  (regs_level_thr_stage),
-      .y_flags_i    (ffe_dfe_flags_s7),
-      .tables_o     (level_dp_tables),
-      .bank_active_o(level_regs_bank)
+  // Per-lane saturation marks are tied off here until the S10 marks and their limit register exist
+  localparam logic [SAT_LIMIT_W-1:0] SAT_LANE_LIMIT_TIE = '0;
+  assign sat_level_lane_s10 = '0;
+  assign sat_level_limit = SAT_LANE_LIMIT_TIE;
+
+  jw_level_est #(
+      .N_LANES(N_LANES)
+  ) u_level_est (
+      .clk           (clk),
+      .rst_n         (rst_dp_n),
+      .thr_stage_i   (regs_level_thr_stage),
+      .thr_swap_i    (regs_front_thr_swap),
+      .thr_busy_i    (regs_level_thr_busy),
+      .cfg_i         (regs_level_cfg),
+      .cdr_enable_i  (regs_dp_cfg.cdr_enable),
+      .captured_i    (cdr_regs_captured),
+      .y_flags_i     (ffe_dfe_flags_s7),
+      .y_flags_o     (level_dfe_flags_s7),
+      .d_i           (dfe_dp_d_s10),
+      .e_i           (dfe_dp_e_s10),
+      .d_prev_i      (dfe_cdr_d_prev_s10),
+      .flags_i       (dfe_dp_flags_s10),
+      .sat_lane_i    (sat_level_lane_s10),
+      .sat_limit_i   (sat_level_limit),
+      .tables_o      (level_dp_tables),
+      .bank_active_o (level_regs_bank),
+      .update_o      (level_regs_update),
+      .clear_count_i (regs_dp_cmd.clear_level_upd),
+      .update_count_o(level_regs_upd_count)
   );
 
   // Speculative DFE, S10
-  jw_d_t [N_LANES-1:0] dfe_dp_d_s10;
   // The DFE copy of y feeds only the MLSE, which a build can leave out
   /* verilator lint_off UNUSEDSIGNAL */
   jw_y_t [N_LANES-1:0] dfe_mlse_y_s10;
   /* verilator lint_on UNUSEDSIGNAL */
-  jw_d_t               dfe_cdr_d_prev_s10;
   logic  [  CNT_W-1:0] dfe_regs_err_sat_count;
 
   jw_dfe #(
@@ -238,7 +271,7 @@ module jw_rxdsp
       .clk            (clk),
       .rst_n          (rst_dp_n),
       .y_i            (ffe_dfe_y_s7),
-      .y_flags_i      (ffe_dfe_flags_s7),
+      .y_flags_i      (level_dfe_flags_s7),
       .tables_i       (level_dp_tables),
       .d_o            (dfe_dp_d_s10),
       .e_o            (dfe_dp_e_s10),
@@ -250,7 +283,6 @@ module jw_rxdsp
   );
 
   // Clock recovery
-  logic                     cdr_regs_captured;
   logic                     cdr_regs_freq_at_limit;
   logic                     cdr_regs_lock_lost;
   logic signed [FREQ_W-1:0] cdr_regs_freq;
@@ -341,6 +373,7 @@ module jw_rxdsp
     dp_regs_status.err_sat_count     = dfe_regs_err_sat_count;
     dp_regs_status.prbs_err_count    = out_regs_prbs_err_count;
     dp_regs_status.prbs_los_count    = out_regs_prbs_los_count;
+    dp_regs_status.level_upd_count   = level_regs_upd_count;
   end
 
 endmodule

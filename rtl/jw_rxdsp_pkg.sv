@@ -179,6 +179,7 @@ package jw_rxdsp_pkg;
 
   // Live status from the data path to the register block
   typedef struct packed {
+    logic [CNT_W-1:0] level_upd_count;
     logic cdr_lock;
     logic cdr_captured;
     logic cdr_freq_at_limit;
@@ -194,17 +195,16 @@ package jw_rxdsp_pkg;
     logic [CNT_W-1:0] err_sat_count;
     logic [CNT_W-1:0] prbs_err_count;
     logic [CNT_W-1:0] prbs_los_count;
-    logic [CNT_W-1:0] level_upd_count;
   } jw_status_t;
 
   // Single-cycle commands from the register block
   typedef struct packed {
+    logic clear_level_upd;
     logic clear_adc_sat;
     logic clear_ffe_sat;
     logic clear_err_sat;
     logic clear_prbs_err;
     logic clear_prbs_los;
-    logic clear_level_upd;
     logic agc_code_write;
     logic [AGC_CODE_W-1:0] agc_code_value;
   } jw_cmd_t;

@@ -13,6 +13,7 @@ jw_dfe_prefix.sv
 jw_ffe.sv
 jw_ffe_subfilter.sv
 jw_lane_sum.sv
+jw_level_adapt.sv
 jw_level_est.sv
 jw_mlse.sv
 jw_mlse_acs.sv

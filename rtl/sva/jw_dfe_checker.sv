@@ -43,13 +43,15 @@ module jw_dfe_checker
 
   jw_thr_tables_t model_active;
   jw_thr_tables_t model_in_effect;
+  logic           table_mark;
 
-  assign model_in_effect = y_flags_i.thr_mark ? tables_i : model_active;
+  assign table_mark = y_flags_i.thr_mark || y_flags_i.upd_mark;
+  assign model_in_effect = table_mark ? tables_i : model_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_active <= TABLES_DEFAULT;
-    end else if (y_flags_i.thr_mark) begin
+    end else if (table_mark) begin
       model_active <= tables_i;
     end
   end
@@ -124,6 +126,19 @@ module jw_dfe_checker
     )))
     else $error("DFE error of lane %0d differs from its reference", lane);
   end
+
+  // Tables hold from a mark at S7 until the error stage reloads them and the word reaches S10
+  a_tables_still_s8 :
+  assert property (@(posedge clk) disable iff (!rst_n) table_mark |=> $stable(tables_i))
+  else $error("staged tables changed before the error stage reloaded them");
+
+  a_tables_still_s10 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (settle_q >= 3'(DFE_LAT)) && (flags_o.thr_mark || flags_o.upd_mark)
+      |-> (tables_i == $past(
+      tables_i, DFE_LAT
+  )))
+  else $error("staged tables changed before the marked word reached S10");
 
   // Error saturation counter
   a_count_clear :

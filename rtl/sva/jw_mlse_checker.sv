@@ -45,8 +45,8 @@ module jw_mlse_checker
   a_flags_latency :
   assert property (@(posedge clk)
       run_cycles >= COUNT_W'(MLSE_LAT) |->
-      {flags_o.sat, flags_o.tap_mark, flags_o.thr_mark}
-      == {word_flags.sat, word_flags.tap_mark, word_flags.thr_mark})
+      {flags_o.sat, flags_o.tap_mark, flags_o.thr_mark, flags_o.upd_mark}
+      == {word_flags.sat, word_flags.tap_mark, word_flags.thr_mark, word_flags.upd_mark})
   else $error("flags do not follow the input by MLSE_LAT cycles");
 
   a_valid_words :
@@ -61,10 +61,10 @@ module jw_mlse_checker
   assert property (@(posedge clk) run_cycles == COUNT_W'(MLSE_LAT) |-> !flags_o.valid)
   else $error("output valid depends on a word from before reset");
 
-  // A new table must not overwrite the bank of a word still in the trellis
+  // A new table from a swap or an update must not overwrite the bank of a word still in the trellis
   a_bank_free :
   assert property (@(posedge clk)
-      flags_i.thr_mark |-> step_epoch_q == {(MLSE_STEPS - 2) {epoch_s11}})
+      flags_i.thr_mark || flags_i.upd_mark |-> step_epoch_q == {(MLSE_STEPS - 2) {epoch_s11}})
   else $error("threshold mark arrived while an older table was still in use");
 
 endmodule

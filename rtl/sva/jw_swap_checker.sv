@@ -10,6 +10,7 @@ module jw_swap_checker
     input jw_thr_bank_t thr_stage,
     input logic         tap_swap,
     input logic         thr_swap,
+    input logic         thr_update,
     input logic         tap_done,
     input logic         thr_done,
     input logic         tap_inflight,
@@ -56,7 +57,14 @@ module jw_swap_checker
   assert property (disable iff (!rst_dp_n) !tap_inflight && !tap_swap |=> !tap_inflight);
 
   ast_thr_rises_on_swap :
-  assert property (disable iff (!rst_dp_n) !thr_inflight && !thr_swap |=> !thr_inflight);
+  assert property (disable iff (!rst_dp_n) !thr_inflight && !thr_swap && !thr_update |=> !thr_inflight);
+
+  // A level update takes an idle threshold bank and never meets a swap
+  ast_thr_update_idle :
+  assert property (disable iff (!rst_dp_n) thr_update |-> !thr_inflight && !thr_swap);
+
+  ast_thr_update_sets :
+  assert property (disable iff (!rst_dp_n) thr_update |=> thr_inflight);
 
   // Release load marks both banks
   ast_release_marks_both :
@@ -75,6 +83,7 @@ bind jw_reg_banks jw_swap_checker u_swap_checker (
     .thr_stage   (thr_stage_o),
     .tap_swap    (tap_swap_o),
     .thr_swap    (thr_swap_o),
+    .thr_update  (thr_update_i),
     .tap_done    (tap_swap_done_i),
     .thr_done    (thr_swap_done_i),
     .tap_inflight(tap_inflight_o),

@@ -1,0 +1,408 @@
+// Level and alpha adaptation
+
+module jw_level_adapt
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  jw_level_cfg_t                   cfg_i,
+    input  logic                            cdr_enable_i,
+    input  logic                            captured_i,
+    input  jw_d_t         [    N_LANES-1:0] d_i,
+    input  jw_e_t         [    N_LANES-1:0] e_i,
+    input  jw_d_t                           d_prev_i,
+    // Only the valid flag and the threshold mark of the S10 word are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_flags_t                       flags_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [    N_LANES-1:0] sat_lane_i,
+    input  logic          [SAT_LIMIT_W-1:0] sat_limit_i,
+    // Only the levels and alpha of the table bank are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jw_thr_bank_t                    table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output jw_level_t     [   N_LEVELS-1:0] cand_level_o,
+    output logic          [    ALPHA_W-1:0] cand_alpha_o,
+    output logic                            cand_epoch_o
+);
+
+  localparam int N_GROUPS = N_LANES / LANE_GROUP;
+  localparam int N_SUMS = N_LEVELS + 1;
+  localparam int ALPHA_SUM = N_LEVELS;
+  localparam int TERM_W = 2;
+  localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
+  localparam int GROUP_COUNT_W = $clog2(LANE_GROUP + 1);
+  localparam int LANE_COUNT_W = $clog2(N_LANES + 1);
+  localparam int WORD_W = LANE_COUNT_W + 1;
+  localparam int LIMIT_W = (LANE_COUNT_W > SAT_LIMIT_W) ? LANE_COUNT_W : SAT_LIMIT_W;
+  localparam int DEC_COUNT_W = 2 ** LVL_DEC_W - 1;
+  localparam int SHIFT_TOP = 2 ** LVL_SHIFT_W;
+  localparam int SHIFT_AMOUNT_W = LVL_SHIFT_W + 1;
+  localparam int INC_W = LVL_STEP_W + SHIFT_TOP;
+  localparam int WIDE_W = INC_W + 1;
+  localparam int LEVEL_SUM_W = LEVEL_W + 2;
+  localparam int ROUND = 2 ** (LVL_FRAC - 1);
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic [GROUP_COUNT_W-1:0] group_count_t;
+  typedef logic signed [WORD_W-1:0] word_t;
+  typedef logic signed [LVL_SUM_W-1:0] block_t;
+  typedef logic signed [LVL_STEP_W-1:0] step_t;
+  typedef logic signed [INC_W-1:0] inc_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [LVL_ACC_W-1:0] acc_t;
+  typedef logic signed [LEVEL_SUM_W-1:0] level_sum_t;
+
+  localparam wide_t LEVEL_LOW = wide_t'(-(2 ** (LEVEL_W - 1))) <<< LVL_FRAC;
+  localparam wide_t LEVEL_HIGH = wide_t'(2 ** (LEVEL_W - 1) - 1) <<< LVL_FRAC;
+
+  // Build checks
+  if (N_LANES % LANE_GROUP != 0) begin : g_lanes_check
+    $error("N_LANES must be a multiple of %0d", LANE_GROUP);
+  end
+  if (N_LANES * 2 ** DEC_COUNT_W >= 2 ** (LVL_SUM_W - 1)) begin : g_block_check
+    $error("LVL_SUM_W cannot hold a block of the largest decimation");
+  end
+
+  // Keep the saturation mark of the last lane for lane 0 of the next word
+  logic sat_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_last_q <= 1'b0;
+    end else begin
+      sat_last_q <= sat_lane_i[N_LANES-1];
+    end
+  end
+
+  // Form the lane terms, S10
+  logic  [N_LANES-1:0] lane_in_set;
+  term_t [N_LANES-1:0] lane_sign;
+  jw_d_t [  N_LANES:0] d_before;
+  logic  [  N_LANES:0] sat_before;
+
+  assign d_before   = {d_i, d_prev_i};
+  assign sat_before = {sat_lane_i, sat_last_q};
+
+  always_comb begin
+    logic [LANE_FIRST_W-1:0] stride_mask;
+    logic [LANE_FIRST_W-1:0] lane_index;
+    jw_e_t error;
+    stride_mask = LANE_FIRST_W'((1 << cfg_i.stride_shift) - 1);
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      lane_index = LANE_FIRST_W'(lane);
+      lane_in_set[lane] = lane_index >= cfg_i.first_lane
+          && ((lane_index ^ cfg_i.first_lane) & stride_mask) == '0;
+      error = e_i[lane];
+      if (error[E_W-1]) begin
+        lane_sign[lane] = -term_t'(1);
+      end else if (error != '0) begin
+        lane_sign[lane] = term_t'(1);
+      end else begin
+        lane_sign[lane] = '0;
+      end
+    end
+  end
+
+  // Add groups of 16 lanes
+  group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum;
+  group_count_t [N_GROUPS-1:0]             group_sat;
+
+  always_comb begin
+    for (int group = 0; group < N_GROUPS; group++) begin
+      group_sum[group] = '0;
+      group_sat[group] = '0;
+      for (int k = 0; k < LANE_GROUP; k++) begin
+        int   lane;
+        logic level_ok;
+        logic alpha_ok;
+        lane = group * LANE_GROUP + k;
+        level_ok = lane_in_set[lane] && !sat_before[lane+1];
+        alpha_ok = level_ok && !sat_before[lane];
+        for (int a = 0; a < N_LEVELS; a++) begin
+          if (level_ok && d_i[lane] == D_W'(a)) begin
+            group_sum[group][a] = group_sum[group][a] + group_t'(lane_sign[lane]);
+          end
+        end
+        if (alpha_ok) begin
+          group_sum[group][ALPHA_SUM] = d_before[lane][D_W-1]
+              ? group_sum[group][ALPHA_SUM] + group_t'(lane_sign[lane])
+              : group_sum[group][ALPHA_SUM] - group_t'(lane_sign[lane]);
+        end
+        group_sat[group] = group_sat[group] + group_count_t'(sat_lane_i[lane]);
+      end
+    end
+  end
+
+  group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum_s11;
+  group_count_t [N_GROUPS-1:0]             group_sat_s11;
+  logic                                    word_ok_s11;
+  logic                                    mark_s11;
+
+  always_ff @(posedge clk) begin
+    group_sum_s11 <= group_sum;
+    group_sat_s11 <= group_sat;
+  end
+
+  // Hold on invalid words and while the CDR is closed but not captured
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_ok_s11 <= 1'b0;
+      mark_s11    <= 1'b0;
+    end else begin
+      word_ok_s11 <= flags_i.valid && !(cdr_enable_i && !captured_i);
+      mark_s11    <= flags_i.thr_mark;
+    end
+  end
+
+  // Add the groups, S11
+  word_t [N_SUMS-1:0] word_sum;
+  logic [LANE_COUNT_W-1:0] word_sat;
+
+  always_comb begin
+    word_sum = '0;
+    word_sat = '0;
+    for (int group = 0; group < N_GROUPS; group++) begin
+      for (int sum = 0; sum < N_SUMS; sum++) begin
+        word_sum[sum] = word_sum[sum] + word_t'(group_sum_s11[group][sum]);
+      end
+      word_sat = word_sat + LANE_COUNT_W'(group_sat_s11[group]);
+    end
+  end
+
+  word_t [N_SUMS-1:0] word_sum_s12;
+  logic [LANE_COUNT_W-1:0] word_sat_s12;
+  logic word_ok_s12;
+  logic mark_s12;
+
+  always_ff @(posedge clk) begin
+    word_sum_s12 <= word_sum;
+    word_sat_s12 <= word_sat;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_ok_s12 <= 1'b0;
+      mark_s12    <= 1'b0;
+    end else begin
+      word_ok_s12 <= word_ok_s11;
+      mark_s12    <= mark_s11;
+    end
+  end
+
+  // Collect a decimation block, S12
+  // A threshold mark restarts the block, so no word decided with the old tables reaches the
+  // accumulators after their reload.
+  logic                     unit_on;
+  logic                     considered;
+  logic                     block_last;
+  logic   [DEC_COUNT_W-1:0] count_q;
+  logic   [DEC_COUNT_W-1:0] count_base;
+  block_t [     N_SUMS-1:0] partial_q;
+  block_t [     N_SUMS-1:0] partial_base;
+  block_t [     N_SUMS-1:0] block_sum;
+  block_t [     N_SUMS-1:0] block_s13;
+  logic                     apply_s13;
+  logic                     mark_s13;
+
+  assign unit_on = cfg_i.level_enable || cfg_i.alpha_enable;
+  assign considered = word_ok_s12 && LIMIT_W'(word_sat_s12) <= LIMIT_W'(sat_limit_i);
+  assign count_base = mark_s12 ? '0 : count_q;
+  assign block_last = count_base >= DEC_COUNT_W'((1 << cfg_i.dec_shift) - 1);
+
+  always_comb begin
+    for (int sum = 0; sum < N_SUMS; sum++) begin
+      partial_base[sum] = mark_s12 ? '0 : partial_q[sum];
+      block_sum[sum] = partial_base[sum] + block_t'(word_sum_s12[sum]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q   <= '0;
+      partial_q <= '0;
+      apply_s13 <= 1'b0;
+    end else if (!unit_on) begin
+      count_q   <= '0;
+      partial_q <= '0;
+      apply_s13 <= 1'b0;
+    end else if (considered && block_last) begin
+      count_q   <= '0;
+      partial_q <= '0;
+      apply_s13 <= 1'b1;
+    end else if (considered) begin
+      count_q   <= count_base + 1'b1;
+      partial_q <= block_sum;
+      apply_s13 <= 1'b0;
+    end else begin
+      count_q   <= count_base;
+      partial_q <= partial_base;
+      apply_s13 <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (considered && block_last) begin
+      block_s13 <= block_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_s13 <= 1'b0;
+    end else begin
+      mark_s13 <= mark_s12;
+    end
+  end
+
+  // Remove the common part and scale by the step, S13
+  level_sum_t                      table_sum;
+  level_sum_t                      mean_target;
+  step_t                           block_total;
+  step_t                           pull;
+  step_t      [        N_SUMS-1:0] step_value;
+  inc_t       [        N_SUMS-1:0] increment;
+  logic       [SHIFT_AMOUNT_W-1:0] level_amount;
+  logic       [SHIFT_AMOUNT_W-1:0] alpha_amount;
+
+  assign level_amount = SHIFT_AMOUNT_W'(SHIFT_TOP) - SHIFT_AMOUNT_W'(cfg_i.level_shift);
+  assign alpha_amount = SHIFT_AMOUNT_W'(SHIFT_TOP) - SHIFT_AMOUNT_W'(cfg_i.alpha_shift);
+  assign mean_target  = level_sum_t'(cfg_i.level_mean) <<< 2;
+
+  always_comb begin
+    table_sum   = '0;
+    block_total = '0;
+    for (int a = 0; a < N_LEVELS; a++) begin
+      table_sum   = table_sum + level_sum_t'(table_i.level[a]);
+      block_total = block_total + step_t'(block_s13[a]);
+    end
+
+    // Pull the table levels toward four times the programmed mean
+    if (mean_target > table_sum) begin
+      pull = step_t'(4);
+    end else if (mean_target < table_sum) begin
+      pull = -step_t'(4);
+    end else begin
+      pull = '0;
+    end
+
+    for (int a = 0; a < N_LEVELS; a++) begin
+      step_value[a] = (step_t'(block_s13[a]) <<< 2) - block_total + pull;
+      increment[a]  = inc_t'(step_value[a]) <<< level_amount;
+    end
+    step_value[ALPHA_SUM] = step_t'(block_s13[ALPHA_SUM]) <<< 2;
+    increment[ALPHA_SUM]  = inc_t'(step_value[ALPHA_SUM]) <<< alpha_amount;
+  end
+
+  inc_t [N_SUMS-1:0] increment_s14;
+  logic level_step_s14;
+  logic alpha_step_s14;
+  logic mark_s14;
+
+  always_ff @(posedge clk) begin
+    if (apply_s13) begin
+      increment_s14 <= increment;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_step_s14 <= 1'b0;
+      alpha_step_s14 <= 1'b0;
+      mark_s14       <= 1'b0;
+    end else begin
+      level_step_s14 <= apply_s13 && cfg_i.level_enable && !cfg_i.level_freeze;
+      alpha_step_s14 <= apply_s13 && cfg_i.alpha_enable && !cfg_i.alpha_freeze;
+      mark_s14       <= mark_s13;
+    end
+  end
+
+  // Step the accumulators, S14
+  // A reload from the table bank comes first, so the marked word itself may step the new values.
+  acc_t [N_SUMS-1:0] acc_q;
+  acc_t [N_SUMS-1:0] acc_reload;
+  acc_t [N_SUMS-1:0] acc_base;
+  acc_t [N_SUMS-1:0] acc_stepped;
+  wide_t alpha_high;
+  logic acc_epoch_q;
+
+  assign alpha_high = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
+
+  always_comb begin
+    wide_t sum;
+    for (int a = 0; a < N_LEVELS; a++) begin
+      acc_reload[a] = acc_t'(table_i.level[a]) <<< LVL_FRAC;
+    end
+    acc_reload[ALPHA_SUM] = acc_t'({1'b0, table_i.alpha}) <<< LVL_FRAC;
+
+    for (int s = 0; s < N_SUMS; s++) begin
+      acc_base[s] = mark_s14 ? acc_reload[s] : acc_q[s];
+      sum = wide_t'(acc_base[s]) + wide_t'(increment_s14[s]);
+      if (s == ALPHA_SUM) begin
+        if (sum > alpha_high) begin
+          acc_stepped[s] = acc_t'(alpha_high);
+        end else if (sum < 0) begin
+          acc_stepped[s] = '0;
+        end else begin
+          acc_stepped[s] = acc_t'(sum);
+        end
+      end else begin
+        if (sum > LEVEL_HIGH) begin
+          acc_stepped[s] = acc_t'(LEVEL_HIGH);
+        end else if (sum < LEVEL_LOW) begin
+          acc_stepped[s] = acc_t'(LEVEL_LOW);
+        end else begin
+          acc_stepped[s] = acc_t'(sum);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N_SUMS; s++) begin : g_acc
+    localparam acc_t AccReset = (s == ALPHA_SUM) ?
+        acc_t'({1'b0, THR_BANK_DEFAULT.alpha}) <<< LVL_FRAC :
+        acc_t'(THR_BANK_DEFAULT.level[s%N_LEVELS]) <<< LVL_FRAC;
+    logic step;
+
+    assign step = (s == ALPHA_SUM) ? alpha_step_s14 : level_step_s14;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_q[s] <= AccReset;
+      end else if (!unit_on) begin
+        acc_q[s] <= acc_reload[s];
+      end else if (step) begin
+        acc_q[s] <= acc_stepped[s];
+      end else if (mark_s14) begin
+        acc_q[s] <= acc_reload[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_epoch_q <= 1'b0;
+    end else if (mark_s14) begin
+      acc_epoch_q <= !acc_epoch_q;
+    end
+  end
+
+  // Round the candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_level_o <= THR_BANK_DEFAULT.level;
+      cand_alpha_o <= THR_BANK_DEFAULT.alpha;
+      cand_epoch_o <= 1'b0;
+    end else begin
+      for (int a = 0; a < N_LEVELS; a++) begin
+        cand_level_o[a] <= LEVEL_W'((acc_q[a] + acc_t'(ROUND)) >>> LVL_FRAC);
+      end
+      cand_alpha_o <= ALPHA_W'((acc_q[ALPHA_SUM] + acc_t'(ROUND)) >>> LVL_FRAC);
+      cand_epoch_o <= acc_epoch_q;
+    end
+  end
+
+endmodule
