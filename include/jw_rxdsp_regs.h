@@ -57,6 +57,9 @@
 #define JW_REG_ADAPT_LANES       0x0308u
 #define JW_REG_ADAPT_ANCHOR      0x030Cu
 #define JW_REG_LEVEL_MEAN        0x0310u
+#define JW_REG_LEVEL_CTRL        0x0314u
+#define JW_REG_LEVEL_LANES       0x0318u
+#define JW_REG_LEVEL_UPD_CNT     0x031Cu
 
 /* CDR */
 #define JW_REG_CDR_CTRL          0x0400u
@@ -130,7 +133,7 @@
 #define JW_STATUS_PRBS_SYNC_SHIFT     3u
 #define JW_STATUS_PRBS_SYNC_MASK      0x00000008u
 
-/* SWAP: write 1 to request, reads 1 while the mark is in flight */
+/* SWAP: write 1 to request, reads 1 while the mark is in flight (bit 1 also for a level update) */
 #define JW_SWAP_TAP_SHIFT             0u
 #define JW_SWAP_TAP_MASK              0x00000001u
 #define JW_SWAP_THR_SHIFT             1u
@@ -189,6 +192,8 @@
 #define JW_PRBS_ERR_CNT_VALUE_MASK    0xFFFFFFFFu
 #define JW_PRBS_LOS_CNT_VALUE_SHIFT   0u
 #define JW_PRBS_LOS_CNT_VALUE_MASK    0xFFFFFFFFu
+#define JW_LEVEL_UPD_CNT_VALUE_SHIFT  0u
+#define JW_LEVEL_UPD_CNT_VALUE_MASK   0xFFFFFFFFu
 
 /* Bank words */
 #define JW_TAP_SHADOW_VALUE_SHIFT     0u
@@ -231,6 +236,22 @@
 #define JW_ADAPT_ANCHOR_PRE_MASK        0x01FF0000u
 #define JW_LEVEL_MEAN_VALUE_SHIFT       0u
 #define JW_LEVEL_MEAN_VALUE_MASK        0x000000FFu
+#define JW_LEVEL_CTRL_LEVEL_SHIFT_SHIFT 0u
+#define JW_LEVEL_CTRL_LEVEL_SHIFT_MASK  0x0000000Fu
+#define JW_LEVEL_CTRL_ALPHA_SHIFT_SHIFT 4u
+#define JW_LEVEL_CTRL_ALPHA_SHIFT_MASK  0x000000F0u
+#define JW_LEVEL_CTRL_DEC_SHIFT_SHIFT   8u
+#define JW_LEVEL_CTRL_DEC_SHIFT_MASK    0x00000700u
+#define JW_LEVEL_CTRL_LEVEL_FREEZE_SHIFT 16u
+#define JW_LEVEL_CTRL_LEVEL_FREEZE_MASK 0x00010000u
+#define JW_LEVEL_CTRL_ALPHA_FREEZE_SHIFT 17u
+#define JW_LEVEL_CTRL_ALPHA_FREEZE_MASK 0x00020000u
+#define JW_LEVEL_CTRL_ALPHA_MAX_SHIFT   24u
+#define JW_LEVEL_CTRL_ALPHA_MAX_MASK    0x3F000000u
+#define JW_LEVEL_LANES_FIRST_SHIFT      0u
+#define JW_LEVEL_LANES_FIRST_MASK       0x000000FFu
+#define JW_LEVEL_LANES_STRIDE_SHIFT_SHIFT 8u
+#define JW_LEVEL_LANES_STRIDE_SHIFT_MASK 0x00000700u
 
 /* CDR */
 #define JW_CDR_CTRL_ENABLE_SHIFT        0u

@@ -53,6 +53,9 @@ CONTROL_REGS = [
     ("ADAPT_LANES", 0x308, "RW", {}),
     ("ADAPT_ANCHOR", 0x30C, "RW", {"MAIN": 128}),
     ("LEVEL_MEAN", 0x310, "RW", {}),
+    ("LEVEL_CTRL", 0x314, "RW", {"LEVEL_SHIFT": 12, "ALPHA_SHIFT": 12, "ALPHA_MAX": 48}),
+    ("LEVEL_LANES", 0x318, "RW", {}),
+    ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
     ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
@@ -118,6 +121,10 @@ FIELDS = {
     "ADAPT_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "ADAPT_ANCHOR": {"MAIN": (0, 9), "PRE": (16, 9)},
     "LEVEL_MEAN": {"VALUE": (0, 8)},
+    "LEVEL_CTRL": {"LEVEL_SHIFT": (0, 4), "ALPHA_SHIFT": (4, 4), "DEC_SHIFT": (8, 3),
+                   "LEVEL_FREEZE": (16, 1), "ALPHA_FREEZE": (17, 1), "ALPHA_MAX": (24, 6)},
+    "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE_SHIFT": (8, 3)},
+    "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
     "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5)},
     "CDR_TR_MIN": {"VALUE": (0, 8)},
@@ -183,6 +190,7 @@ COUNTER_COMMANDS = {
     "ERR_SAT_CNT": ("clear_err_sat", "err_sat_count"),
     "PRBS_ERR_CNT": ("clear_prbs_err", "prbs_err_count"),
     "PRBS_LOS_CNT": ("clear_prbs_los", "prbs_los_count"),
+    "LEVEL_UPD_CNT": ("clear_level_upd", "level_upd_count"),
 }
 
 DEFAULT_LEVELS = [-48, -16, 16, 48]
@@ -455,6 +463,7 @@ class RegisterBench:
         dut.pprot.value = 0
         dut.tap_swap_done_i.value = 0
         dut.thr_swap_done_i.value = 0
+        dut.thr_update_i.value = 0
         dut.lane_rdata_i.value = 0
         dut.tap_active_i.value = taps_word(DEFAULT_TAPS)
         dut.thr_active_i.value = thr_word(DEFAULT_BANK)
@@ -885,7 +894,7 @@ async def test_errors(dut):
     before = await snapshot(tb)
 
     unmapped = [0x01C, 0x024, 0x03C, 0x064, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
-                0x314, 0x3FC, 0x438, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
+                0x320, 0x3FC, 0x438, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
         unmapped += [HDR.reg(name, tb.lanes), HDR.reg(name, 511)]
@@ -1404,7 +1413,7 @@ async def test_status_reads(dut):
             "agc_code": tb.rng.getrandbits(6), "prbs_sync": tb.rng.getrandbits(1),
             "adc_sat_count": tb.rng.getrandbits(32), "ffe_sat_count": tb.rng.getrandbits(32),
             "err_sat_count": tb.rng.getrandbits(32), "prbs_err_count": tb.rng.getrandbits(32),
-            "prbs_los_count": tb.rng.getrandbits(32),
+            "prbs_los_count": tb.rng.getrandbits(32), "level_upd_count": tb.rng.getrandbits(32),
         }
         tb.set_status(**values)
         expected = {
