@@ -33,7 +33,7 @@ does not exist yet or does not pass says so in the last column.
    * - R4. An adaptive update in flight undoes a swap
      - high
      - per-bank epoch toggled by the mark; stale updates are dropped
-     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the adaptation is not built
+     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the FFE adaptation is not built; for the level tables the epoch and the one-mark-in-flight rule are asserted in ``jw_front_level_checker`` and ``jw_swap_checker``, and ``test_level_smoke.py`` swaps after adaptation, with no model check yet
    * - R5. The lock detector reports lock with no information
      - high
      - windows count informative words only and need a minimum of them;
@@ -49,8 +49,9 @@ does not exist yet or does not pass says so in the last column.
      - not built (adaptation)
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
-     - the level mean is held at a programmed value
-     - not built (level adaptation)
+     - the common part of the level updates is removed exactly and the
+       level sum is pulled to four times a programmed mean
+     - ``test_level_smoke.py`` (level sum stays at ``4*LEVEL_MEAN`` and follows a change); the DC-offset run with the baseline loop is not written
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - the skew estimator removes the mean across lanes

@@ -13,10 +13,18 @@ Features not built
 
    * - Item
      - Reason
-   * - FFE and level adaptation (sign-sign LMS, level and alpha estimation)
+   * - FFE adaptation (sign-sign LMS)
      - not built; the FFE update port is tied off at the top, the adaptation
        registers are storage only, and the adaptation target (within 0.5 dB
        of the converged MSE in one million UI) is not measured
+   * - Level adaptation against the reference model
+     - the Python model does not yet contain the level adaptation or the
+       update marks, so no test checks them bit-exactly; the only run with
+       adaptation on is the 16-lane smoke run ``test_level_smoke.py``
+   * - Per-lane saturation marks in the level adaptation
+     - the S10 marks and their lane limit do not exist yet, so the top level
+       drives the marks with 0 and the limit with 0, and no word or lane is
+       left out for saturation
    * - ADC-front background estimators (offset, gain, skew)
      - not built; ``adc_skew_est`` carries the software-written ``SKEW``
        registers, which reset to 0

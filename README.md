@@ -25,13 +25,13 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | ADC front: per-lane offset and gain, full-scale detection | `jw_adc_front` | built |
 | AGC and baseline loop | `jw_agc_baseline` | built |
 | 24-tap FFE, 144 outputs per cycle | `jw_ffe` | built |
-| Level tables from the threshold bank | `jw_level_est` | built (manual part) |
+| Level tables, level and alpha adaptation with table updates | `jw_level_est`, `jw_level_adapt` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
 | Mueller-Muller CDR with sweep, capture and lock detection | `jw_cdr` | built |
 | Windowed 4-state MLSE (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | APB4 registers with shadowed tap and threshold banks | `jw_apb_regs` | built |
-| FFE and level adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
+| FFE adaptation, ADC-front estimators, monitors | | not built, see `doc/known_issues.rst` |
 
 The block is specified in `doc/spec.rst` and `doc/interface.rst`. The
 register offsets for software are in `include/jw_rxdsp_regs.h`.
