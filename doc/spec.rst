@@ -397,12 +397,16 @@ cycle:
 
 At the end of cycle ``u`` the update register takes the candidate's levels
 and ``alpha``, which replace those of ``TB`` from cycle ``u+1``,
-``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in flight. The ``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with
-``t_m = u - 4``, carries ``upd_mark``. Every consumer takes the new tables on that word exactly as on a
-swap mark, and ``THR_ACTIVE`` reads them from cycle ``u + 4``. The update is in
-flight until the end of cycle ``t_m + OUT_LAT``, when the marked word is in
-the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63 with
-``MLSE_EN`` = 1.
+``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in flight. The
+``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with ``t_m = u - 4``,
+carries ``upd_mark``. Every consumer takes the new tables on that word exactly
+as on a swap mark: the DFE for the decisions and errors of word ``m`` (its
+comparators in cycle ``u + 3`` and its error stage in cycle ``u + 4``), and
+the CDR detector and the MLSE for word ``m`` at S10 in cycle ``u + 6``.
+``THR_ACTIVE`` reads the new levels and ``alpha`` from cycle ``u + 4``. The
+update is in flight until the end of cycle ``t_m + OUT_LAT``, when the marked
+word is in the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63
+with ``MLSE_EN`` = 1.
 
 A candidate computed before a swap has reached the accumulators carries the
 old epoch and is never issued, so a swap always wins over an update from the
