@@ -19,7 +19,8 @@ WATCHDOG_US = 400
 SWAP, ADAPT_CTRL, LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x020, 0x300, 0x310, 0x314, 0x31C
 LEVEL, THR_ACTIVE = 0x200, 0x280
 THR_ACTIVE_ALPHA = THR_ACTIVE + 0x1C
-DEFAULT_LEVELS = [-48, -16, 16, 48]
+EYE_LEVELS = [-48, -16, 16, 48]
+START_LEVELS = [-40, -22, 22, 40]
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 
 
@@ -37,7 +38,7 @@ async def active_levels(env):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def levels_follow_the_eye(dut):
-    """Levels and alpha move with adaptation on, the level sum stays at 4 * LEVEL_MEAN."""
+    """Levels move from a wrong start to the eye, and the level sum stays at 4 * LEVEL_MEAN."""
     config = ChannelConfig(n_lanes=N_LANES, seed=5, shape=SHAPE, amplitude=5.5, snr_db=26.0)
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(config), model=False, seed=5, log_every=0)
     await env.start()
@@ -47,7 +48,13 @@ async def levels_follow_the_eye(dut):
     await env.program_taps(taps)
     await env.cycles(200)
 
-    # Start both parts with a coarse step
+    # Start from levels away from the eye, then run both parts with a coarse step
+    for a, level in enumerate(START_LEVELS):
+        await env.write(LEVEL + 4 * a, level & 0xFF)
+    await env.write(SWAP, 0b10)
+    await env.cycles(100)
+    levels, alpha = await active_levels(env)
+    assert levels == START_LEVELS and alpha == 0, f"start levels not active: {levels}"
     await env.write(LEVEL_CTRL, 6 | (6 << 4) | (0 << 8) | (48 << 24))
     await env.write(ADAPT_CTRL, 0b110)
     history = []
@@ -60,7 +67,8 @@ async def levels_follow_the_eye(dut):
 
     levels, alpha, count = history[-1]
     assert count > 0, "no table update was issued"
-    assert levels != DEFAULT_LEVELS or alpha != 0, "the tables never moved"
+    for a in range(4):
+        assert abs(levels[a] - EYE_LEVELS[a]) <= 2, f"level {a} at {levels[a]}, eye at {EYE_LEVELS[a]}"
     for step_levels, _, _ in history:
         assert abs(sum(step_levels)) <= 4, f"level sum {sum(step_levels)} left 4 * LEVEL_MEAN"
     assert levels == sorted(levels), f"levels out of order: {levels}"
@@ -80,7 +88,7 @@ async def levels_follow_the_eye(dut):
         pass
     levels, alpha = await active_levels(env)
     dut._log.info("after the swap: levels %s alpha %d", levels, alpha)
-    assert levels == DEFAULT_LEVELS and alpha == 0, "the swap did not restore the shadow bank"
+    assert levels == START_LEVELS and alpha == 0, "the swap did not restore the shadow bank"
     env.assert_clean()
     env.stop()
 
