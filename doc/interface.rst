@@ -192,8 +192,7 @@ Where requests meet
        dropped
    * - Level update issued in the cycle of a threshold swap request
      - the update wins; the request waits in PREADY and completes in the
-       first cycle after the update's marked word has left the output
-       register
+       first cycle the threshold bank is idle
    * - Level update meeting a threshold swap mark in flight
      - never issued while the swap is in flight; a candidate from the
        accumulators before the swap carries the old epoch and is dropped, so
@@ -202,6 +201,10 @@ Where requests meet
      - none is issued during the reset; an update in flight is lost with its
        mark, and the release load brings back the committed bank, so the
        adapted levels and ``alpha`` are lost
+   * - ``presetn`` while the level adaptation runs
+     - the configuration returns to its defaults, which turns the adaptation
+       off; an update in flight completes, and the tables keep the adapted
+       levels and ``alpha`` until the next threshold swap
    * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
      - the clear wins and that update is not counted
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
