@@ -78,8 +78,25 @@ module jw_level_adapt
     end
   end
 
+  // Register the lane set, so the S10 stage sees no configuration decode
+  logic [N_LANES-1:0] lane_in_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_in_set <= '1;
+    end else begin
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        logic [LANE_FIRST_W-1:0] stride_mask;
+        logic [LANE_FIRST_W-1:0] lane_index;
+        stride_mask = LANE_FIRST_W'((1 << cfg_i.stride_shift) - 1);
+        lane_index  = LANE_FIRST_W'(lane);
+        lane_in_set[lane] <= lane_index >= cfg_i.first_lane
+            && ((lane_index ^ cfg_i.first_lane) & stride_mask) == '0;
+      end
+    end
+  end
+
   // Form the lane terms, S10
-  logic  [N_LANES-1:0] lane_in_set;
   term_t [N_LANES-1:0] lane_sign;
   jw_d_t [  N_LANES:0] d_before;
   logic  [  N_LANES:0] sat_before;
@@ -88,14 +105,8 @@ module jw_level_adapt
   assign sat_before = {sat_lane_i, sat_last_q};
 
   always_comb begin
-    logic [LANE_FIRST_W-1:0] stride_mask;
-    logic [LANE_FIRST_W-1:0] lane_index;
     jw_e_t error;
-    stride_mask = LANE_FIRST_W'((1 << cfg_i.stride_shift) - 1);
     for (int lane = 0; lane < N_LANES; lane++) begin
-      lane_index = LANE_FIRST_W'(lane);
-      lane_in_set[lane] = lane_index >= cfg_i.first_lane
-          && ((lane_index ^ cfg_i.first_lane) & stride_mask) == '0;
       error = e_i[lane];
       if (error[E_W-1]) begin
         lane_sign[lane] = -term_t'(1);
@@ -298,8 +309,6 @@ module jw_level_adapt
   end
 
   inc_t [N_SUMS-1:0] increment_s14;
-  logic level_step_s14;
-  logic alpha_step_s14;
   logic mark_s14;
 
   always_ff @(posedge clk) begin
@@ -310,73 +319,77 @@ module jw_level_adapt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_step_s14 <= 1'b0;
-      alpha_step_s14 <= 1'b0;
-      mark_s14       <= 1'b0;
+      mark_s14 <= 1'b0;
     end else begin
-      level_step_s14 <= apply_s13 && cfg_i.level_enable && !cfg_i.level_freeze;
-      alpha_step_s14 <= apply_s13 && cfg_i.alpha_enable && !cfg_i.alpha_freeze;
-      mark_s14       <= mark_s13;
+      mark_s14 <= mark_s13;
     end
   end
 
   // Step the accumulators, S14
   // A reload from the table bank comes first, so the marked word itself may step the new values.
+  // Each accumulator keeps its own copy of the mark and step flops, because one copy would drive
+  // every select of all five accumulators.
   acc_t [N_SUMS-1:0] acc_q;
   acc_t [N_SUMS-1:0] acc_reload;
-  acc_t [N_SUMS-1:0] acc_base;
-  acc_t [N_SUMS-1:0] acc_stepped;
   wide_t alpha_high;
   logic acc_epoch_q;
 
   assign alpha_high = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
 
   always_comb begin
-    wide_t sum;
     for (int a = 0; a < N_LEVELS; a++) begin
       acc_reload[a] = acc_t'(table_i.level[a]) <<< LVL_FRAC;
     end
     acc_reload[ALPHA_SUM] = acc_t'({1'b0, table_i.alpha}) <<< LVL_FRAC;
-
-    for (int s = 0; s < N_SUMS; s++) begin
-      acc_base[s] = mark_s14 ? acc_reload[s] : acc_q[s];
-      sum = wide_t'(acc_base[s]) + wide_t'(increment_s14[s]);
-      if (s == ALPHA_SUM) begin
-        if (sum > alpha_high) begin
-          acc_stepped[s] = acc_t'(alpha_high);
-        end else if (sum < 0) begin
-          acc_stepped[s] = '0;
-        end else begin
-          acc_stepped[s] = acc_t'(sum);
-        end
-      end else begin
-        if (sum > LEVEL_HIGH) begin
-          acc_stepped[s] = acc_t'(LEVEL_HIGH);
-        end else if (sum < LEVEL_LOW) begin
-          acc_stepped[s] = acc_t'(LEVEL_LOW);
-        end else begin
-          acc_stepped[s] = acc_t'(sum);
-        end
-      end
-    end
   end
 
   for (genvar s = 0; s < N_SUMS; s++) begin : g_acc
-    localparam acc_t AccReset = (s == ALPHA_SUM) ?
+    localparam bit IsAlpha = s == ALPHA_SUM;
+    localparam acc_t AccReset = IsAlpha ?
         acc_t'({1'b0, THR_BANK_DEFAULT.alpha}) <<< LVL_FRAC :
         acc_t'(THR_BANK_DEFAULT.level[s%N_LEVELS]) <<< LVL_FRAC;
-    logic step;
+    logic  mark_q;
+    logic  step_q;
+    acc_t  base;
+    wide_t sum;
+    wide_t low;
+    wide_t high;
+    acc_t  stepped;
 
-    assign step = (s == ALPHA_SUM) ? alpha_step_s14 : level_step_s14;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_q <= 1'b0;
+        step_q <= 1'b0;
+      end else begin
+        mark_q <= mark_s13;
+        step_q <= apply_s13 && (IsAlpha ? cfg_i.alpha_enable && !cfg_i.alpha_freeze
+            : cfg_i.level_enable && !cfg_i.level_freeze);
+      end
+    end
+
+    assign base = mark_q ? acc_reload[s] : acc_q[s];
+    assign sum  = wide_t'(base) + wide_t'(increment_s14[s]);
+    assign low  = IsAlpha ? '0 : LEVEL_LOW;
+    assign high = IsAlpha ? alpha_high : LEVEL_HIGH;
+
+    always_comb begin
+      if (sum > high) begin
+        stepped = acc_t'(high);
+      end else if (sum < low) begin
+        stepped = acc_t'(low);
+      end else begin
+        stepped = acc_t'(sum);
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         acc_q[s] <= AccReset;
       end else if (!unit_on) begin
         acc_q[s] <= acc_reload[s];
-      end else if (step) begin
-        acc_q[s] <= acc_stepped[s];
-      end else if (mark_s14) begin
+      end else if (step_q) begin
+        acc_q[s] <= stepped;
+      end else if (mark_q) begin
         acc_q[s] <= acc_reload[s];
       end
     end
