@@ -16,8 +16,9 @@ N_LANES = 16
 MLSE_EN = int(os.environ.get("JW_TOP_MLSE", "0"))
 WATCHDOG_US = 400
 
-SWAP, ADAPT_CTRL, LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x020, 0x300, 0x310, 0x314, 0x31C
-LEVEL, THR_ACTIVE = 0x200, 0x280
+SWAP, ADAPT_CTRL, LEVEL_MEAN = 0x020, 0x300, 0x310
+LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x314, 0x318, 0x31C
+LEVEL, ALPHA, THR_ACTIVE = 0x200, 0x21C, 0x280
 THR_ACTIVE_ALPHA = THR_ACTIVE + 0x1C
 EYE_LEVELS = [-48, -16, 16, 48]
 START_LEVELS = [-40, -22, 22, 40]
@@ -89,6 +90,21 @@ async def levels_follow_the_eye(dut):
     levels, alpha = await active_levels(env)
     dut._log.info("after the swap: levels %s alpha %d", levels, alpha)
     assert levels == START_LEVELS and alpha == 0, "the swap did not restore the shadow bank"
+
+    # Odd lanes only, blocks of four words, alpha frozen at a swapped value
+    await env.write(ALPHA, 5)
+    await env.write(SWAP, 0b10)
+    await env.write(LEVEL_LANES, 1 | (1 << 8))
+    await env.write(LEVEL_CTRL, 5 | (5 << 4) | (2 << 8) | (1 << 17) | (48 << 24))
+    await env.write(ADAPT_CTRL, 0b110)
+    await env.cycles(4000)
+    levels, alpha = await active_levels(env)
+    count = (await env.read(LEVEL_UPD_CNT)).rdata
+    dut._log.info("odd lanes, decimation 4, alpha frozen: levels %s alpha %d updates %d",
+                  levels, alpha, count)
+    assert alpha == 5, f"frozen alpha moved to {alpha}"
+    for a in range(4):
+        assert abs(levels[a] - EYE_LEVELS[a]) <= 3, f"level {a} at {levels[a]}, eye at {EYE_LEVELS[a]}"
     env.assert_clean()
     env.stop()
 
