@@ -317,7 +317,7 @@ word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
 cycle whether the word is valid or not. ``LEVEL_LANES`` is used as it was in
 cycle ``t_m + 9``, because the lane set is registered. The word is considered when it is valid, not both ``cdr_enable``
 is set and ``captured`` is clear (all three as in cycle ``t_m + 10``), and
-``NSAT`` does not exceed the saturation lane limit (as in cycle ``t_m + 12``).
+``NSAT`` does not exceed the saturation lane limit (as in cycle ``t_m + 11``).
 ``captured`` is the capture state of the CDR (``STATUS`` bit 1).
 
 Decimation

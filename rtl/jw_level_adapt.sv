@@ -169,9 +169,10 @@ module jw_level_adapt
     end
   end
 
-  // Add the groups, S11
+  // Add the groups and compare the saturated lanes with the limit, S11
   word_t [N_SUMS-1:0] word_sum;
   logic [LANE_COUNT_W-1:0] word_sat;
+  logic sat_ok;
 
   always_comb begin
     word_sum = '0;
@@ -184,87 +185,90 @@ module jw_level_adapt
     end
   end
 
+  assign sat_ok = LIMIT_W'(word_sat) <= LIMIT_W'(sat_limit_i);
+
   word_t [N_SUMS-1:0] word_sum_s12;
-  logic [LANE_COUNT_W-1:0] word_sat_s12;
-  logic word_ok_s12;
-  logic mark_s12;
 
   always_ff @(posedge clk) begin
     word_sum_s12 <= word_sum;
-    word_sat_s12 <= word_sat;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_ok_s12 <= 1'b0;
-      mark_s12    <= 1'b0;
-    end else begin
-      word_ok_s12 <= word_ok_s11;
-      mark_s12    <= mark_s11;
-    end
   end
 
   // Collect a decimation block, S12
-  // A threshold mark restarts the block, so no word decided with the old tables reaches the
+  // Every sum keeps its own copy of the block controls, so no control flop drives all five. A
+  // threshold mark restarts the block, so no word decided with the old tables reaches the
   // accumulators after their reload.
-  logic                     unit_on;
-  logic                     considered;
-  logic                     block_last;
-  logic   [DEC_COUNT_W-1:0] count_q;
-  logic   [DEC_COUNT_W-1:0] count_base;
-  block_t [     N_SUMS-1:0] partial_q;
-  block_t [     N_SUMS-1:0] partial_base;
-  block_t [     N_SUMS-1:0] block_sum;
-  block_t [     N_SUMS-1:0] block_s13;
-  logic                     apply_s13;
-  logic                     mark_s13;
+  logic unit_on;
+  logic [DEC_COUNT_W-1:0] block_end;
+  block_t [N_SUMS-1:0] block_s13;
+  logic [N_SUMS-1:0] apply_s13;
+  logic mark_s12;
+  logic mark_s13;
 
-  assign unit_on = cfg_i.level_enable || cfg_i.alpha_enable;
-  assign considered = word_ok_s12 && LIMIT_W'(word_sat_s12) <= LIMIT_W'(sat_limit_i);
-  assign count_base = mark_s12 ? '0 : count_q;
-  assign block_last = count_base >= DEC_COUNT_W'((1 << cfg_i.dec_shift) - 1);
+  assign unit_on   = cfg_i.level_enable || cfg_i.alpha_enable;
+  assign block_end = DEC_COUNT_W'((1 << cfg_i.dec_shift) - 1);
 
-  always_comb begin
-    for (int sum = 0; sum < N_SUMS; sum++) begin
-      partial_base[sum] = mark_s12 ? '0 : partial_q[sum];
-      block_sum[sum] = partial_base[sum] + block_t'(word_sum_s12[sum]);
+  for (genvar s = 0; s < N_SUMS; s++) begin : g_block
+    logic mark_q;
+    logic considered_q;
+    logic [DEC_COUNT_W-1:0] count_q;
+    logic [DEC_COUNT_W-1:0] count_base;
+    logic last;
+    block_t partial_q;
+    block_t partial_base;
+    block_t block_sum;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_q       <= 1'b0;
+        considered_q <= 1'b0;
+      end else begin
+        mark_q       <= mark_s11;
+        considered_q <= word_ok_s11 && sat_ok;
+      end
+    end
+
+    assign count_base = mark_q ? '0 : count_q;
+    assign partial_base = mark_q ? '0 : partial_q;
+    assign block_sum = partial_base + block_t'(word_sum_s12[s]);
+    assign last = count_base >= block_end;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q      <= '0;
+        partial_q    <= '0;
+        apply_s13[s] <= 1'b0;
+      end else if (!unit_on) begin
+        count_q      <= '0;
+        partial_q    <= '0;
+        apply_s13[s] <= 1'b0;
+      end else if (considered_q && last) begin
+        count_q      <= '0;
+        partial_q    <= '0;
+        apply_s13[s] <= 1'b1;
+      end else if (considered_q) begin
+        count_q      <= count_base + 1'b1;
+        partial_q    <= block_sum;
+        apply_s13[s] <= 1'b0;
+      end else begin
+        count_q      <= count_base;
+        partial_q    <= partial_base;
+        apply_s13[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (considered_q && last) begin
+        block_s13[s] <= block_sum;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q   <= '0;
-      partial_q <= '0;
-      apply_s13 <= 1'b0;
-    end else if (!unit_on) begin
-      count_q   <= '0;
-      partial_q <= '0;
-      apply_s13 <= 1'b0;
-    end else if (considered && block_last) begin
-      count_q   <= '0;
-      partial_q <= '0;
-      apply_s13 <= 1'b1;
-    end else if (considered) begin
-      count_q   <= count_base + 1'b1;
-      partial_q <= block_sum;
-      apply_s13 <= 1'b0;
-    end else begin
-      count_q   <= count_base;
-      partial_q <= partial_base;
-      apply_s13 <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (considered && block_last) begin
-      block_s13 <= block_sum;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      mark_s12 <= 1'b0;
       mark_s13 <= 1'b0;
     end else begin
+      mark_s12 <= mark_s11;
       mark_s13 <= mark_s12;
     end
   end
@@ -311,9 +315,11 @@ module jw_level_adapt
   inc_t [N_SUMS-1:0] increment_s14;
   logic mark_s14;
 
-  always_ff @(posedge clk) begin
-    if (apply_s13) begin
-      increment_s14 <= increment;
+  for (genvar s = 0; s < N_SUMS; s++) begin : g_increment
+    always_ff @(posedge clk) begin
+      if (apply_s13[s]) begin
+        increment_s14[s] <= increment[s];
+      end
     end
   end
 
@@ -362,7 +368,7 @@ module jw_level_adapt
         step_q <= 1'b0;
       end else begin
         mark_q <= mark_s13;
-        step_q <= apply_s13 && (IsAlpha ? cfg_i.alpha_enable && !cfg_i.alpha_freeze
+        step_q <= apply_s13[s] && (IsAlpha ? cfg_i.alpha_enable && !cfg_i.alpha_freeze
             : cfg_i.level_enable && !cfg_i.level_freeze);
       end
     end
