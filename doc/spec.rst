@@ -353,8 +353,9 @@ For a word that applies, in cycle ``t_m + 13``:
    inc[a] = g[a] * 2**(16 - level_shift)
    incA   = 4*DR * 2**(16 - alpha_shift)
 
-``LEVEL_MEAN`` is signed. ``TB``, ``LEVEL_MEAN``, the shifts and the step
-conditions are used as they are in cycle ``t_m + 13``. One sign on one level
+``LEVEL_MEAN`` is signed. ``q`` uses ``TB`` and ``LEVEL_MEAN`` as they were in
+cycle ``t_m + 12``, and the shifts and the step conditions are used as they
+are in cycle ``t_m + 13``. One sign on one level
 moves that level by ``2**-level_shift`` before the common part is removed.
 The sum of ``g[a]`` over the four levels is ``16*q``, so the update moves the
 level sum only through ``q``, which pulls the sum of the table levels to

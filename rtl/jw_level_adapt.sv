@@ -273,39 +273,51 @@ module jw_level_adapt
     end
   end
 
+  // Pull the table levels toward four times the programmed mean
+  // The pull is registered a cycle ahead of S13, so the table bank select and the level sum stay
+  // out of the step arithmetic.
+  level_sum_t table_sum;
+  level_sum_t mean_target;
+  step_t      pull_q;
+
+  assign mean_target = level_sum_t'(cfg_i.level_mean) <<< 2;
+
+  always_comb begin
+    table_sum = '0;
+    for (int a = 0; a < N_LEVELS; a++) begin
+      table_sum = table_sum + level_sum_t'(table_i.level[a]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_q <= '0;
+    end else if (mean_target > table_sum) begin
+      pull_q <= step_t'(4);
+    end else if (mean_target < table_sum) begin
+      pull_q <= -step_t'(4);
+    end else begin
+      pull_q <= '0;
+    end
+  end
+
   // Remove the common part and scale by the step, S13
-  level_sum_t                      table_sum;
-  level_sum_t                      mean_target;
-  step_t                           block_total;
-  step_t                           pull;
-  step_t      [        N_SUMS-1:0] step_value;
-  inc_t       [        N_SUMS-1:0] increment;
-  logic       [SHIFT_AMOUNT_W-1:0] level_amount;
-  logic       [SHIFT_AMOUNT_W-1:0] alpha_amount;
+  step_t                      block_total;
+  step_t [        N_SUMS-1:0] step_value;
+  inc_t  [        N_SUMS-1:0] increment;
+  logic  [SHIFT_AMOUNT_W-1:0] level_amount;
+  logic  [SHIFT_AMOUNT_W-1:0] alpha_amount;
 
   assign level_amount = SHIFT_AMOUNT_W'(SHIFT_TOP) - SHIFT_AMOUNT_W'(cfg_i.level_shift);
   assign alpha_amount = SHIFT_AMOUNT_W'(SHIFT_TOP) - SHIFT_AMOUNT_W'(cfg_i.alpha_shift);
-  assign mean_target  = level_sum_t'(cfg_i.level_mean) <<< 2;
 
   always_comb begin
-    table_sum   = '0;
     block_total = '0;
     for (int a = 0; a < N_LEVELS; a++) begin
-      table_sum   = table_sum + level_sum_t'(table_i.level[a]);
       block_total = block_total + step_t'(block_s13[a]);
     end
-
-    // Pull the table levels toward four times the programmed mean
-    if (mean_target > table_sum) begin
-      pull = step_t'(4);
-    end else if (mean_target < table_sum) begin
-      pull = -step_t'(4);
-    end else begin
-      pull = '0;
-    end
-
     for (int a = 0; a < N_LEVELS; a++) begin
-      step_value[a] = (step_t'(block_s13[a]) <<< 2) - block_total + pull;
+      step_value[a] = (step_t'(block_s13[a]) <<< 2) - block_total + pull_q;
       increment[a]  = inc_t'(step_value[a]) <<< level_amount;
     end
     step_value[ALPHA_SUM] = step_t'(block_s13[ALPHA_SUM]) <<< 2;
