@@ -58,8 +58,12 @@ Targets not met or not measured
        ``jw_adc_front`` at 144 lanes -602 ps on the lane-select decode of the
        register read mux, ``jw_ffe`` -3,291 ps from ``tap_mark`` to the 216
        tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
-       ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
-       none has been checked after buffering in a layout
+       ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget,
+       and ``jw_level_est`` at 144 lanes (28,529 cells) -475 ps from the
+       threshold mark at the accumulator stage, whose per-accumulator copies
+       synthesis merges into one flop with a fanout of 132 (1.27 ns of
+       unbuffered net delay); none has been checked after buffering in a
+       layout
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate
