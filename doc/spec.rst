@@ -273,13 +273,13 @@ adaptation and table updates):
 
 The staged tables used in cycle ``c`` are derived from ``TB`` as it was in
 cycle ``c-2``. A swap request or the release load that marks a word in cycle
-``c`` loads the staging bank at the end of that cycle and drops the levels
-and ``alpha`` of the last update, so ``TB`` is the new staging bank from cycle
+``c`` loads the staging bank at the end of that cycle and drops the levels and
+``alpha`` of the last update, so ``TB`` is the new staging bank from cycle
 ``c+1``. ``TB`` never changes while a threshold mark or an update mark is in
-flight, so each consumer finds the staged tables settled when the mark
-reaches it. The level
-estimator also keeps the active bank for readback (``THR_ACTIVE``), loaded
-from ``TB`` when the ``y`` word at S7 carries ``thr_mark`` or ``upd_mark``.
+flight, so each consumer finds the staged tables settled when the mark reaches
+it. The level estimator also keeps the active bank for readback
+(``THR_ACTIVE``), loaded from ``TB`` when the ``y`` word at S7 carries
+``thr_mark`` or ``upd_mark``.
 
 Every consumer of the tables (``jw_dfe``, ``jw_cdr``, ``jw_mlse``) holds its
 own active copy and takes the staged tables for the word that carries
@@ -289,16 +289,17 @@ reset each active copy holds the tables of the default threshold bank.
 Level adaptation and table updates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The adaptive part (``jw_level_adapt``) estimates the four levels and
-``alpha`` by sign-sign LMS on the S10 words. Each of the five values has an
-accumulator of 26 bits, signed, with 18 fraction bits in level units (``AL[a]``)
-or in units of 1/64 (``AA``). The value that an accumulator stands for is
+The adaptive part (``jw_level_adapt``) estimates the four levels and ``alpha``
+by sign-sign LMS on the S10 words. Each of the five values has an accumulator
+of 26 bits, signed, with 18 fraction bits in level units (``AL[a]``) or in
+units of 1/64 (``AA``). The value that an accumulator stands for is
 ``rnd(A) = (A + 2**17) >>> 18``.
 
 The unit is on in a cycle when ``ADAPT_CTRL`` bit 1 (levels) or bit 2
 (``alpha``) is set. The levels step when bit 1 is set and ``level_freeze`` is
-clear, and ``alpha`` steps when bit 2 is set and ``alpha_freeze`` is clear. The
-fields of ``LEVEL_CTRL`` and ``LEVEL_LANES`` are given in :doc:`interface`.
+clear, and ``alpha`` steps when bit 2 is set and ``alpha_freeze`` is clear.
+The fields of ``LEVEL_CTRL`` and ``LEVEL_LANES`` are given in
+:doc:`interface`.
 
 For lane ``i`` of the S10 word ``m``, with ``d[-1]`` the ``d_prev`` of the
 word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
@@ -315,10 +316,11 @@ word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
 
 ``sat[-1]`` is the mark of the last lane of the previous S10 word, kept every
 cycle whether the word is valid or not. ``LEVEL_LANES`` is used as it was in
-cycle ``t_m + 9``, because the lane set is registered. The word is considered when it is valid, not both ``cdr_enable``
-is set and ``captured`` is clear (all three as in cycle ``t_m + 10``), and
-``NSAT`` does not exceed the saturation lane limit (as in cycle ``t_m + 11``).
-``captured`` is the capture state of the CDR (``STATUS`` bit 1).
+cycle ``t_m + 9``, because the lane set is registered. The word is considered
+when it is valid, not both ``cdr_enable`` is set and ``captured`` is clear
+(all three as in cycle ``t_m + 10``), and ``NSAT`` does not exceed the
+saturation lane limit (as in cycle ``t_m + 11``). ``captured`` is the capture
+state of the CDR (``STATUS`` bit 1).
 
 Decimation
 ^^^^^^^^^^
@@ -355,12 +357,12 @@ For a word that applies, in cycle ``t_m + 13``:
 
 ``LEVEL_MEAN`` is signed. ``q`` uses ``TB`` and ``LEVEL_MEAN`` as they were in
 cycle ``t_m + 12``, and the shifts and the step conditions are used as they
-are in cycle ``t_m + 13``. One sign on one level
-moves that level by ``2**-level_shift`` before the common part is removed.
-The sum of ``g[a]`` over the four levels is ``16*q``, so the update moves the
-level sum only through ``q``, which pulls the sum of the table levels to
-``4*LEVEL_MEAN`` by one step per level and update. The baseline loop alone
-therefore owns the DC offset.
+are in cycle ``t_m + 13``. One sign on one level moves that level by
+``2**-level_shift`` before the common part is removed. The sum of ``g[a]``
+over the four levels is ``16*q``, so the update moves the level sum only
+through ``q``, which pulls the sum of the table levels to ``4*LEVEL_MEAN`` by
+one step per level and update. The baseline loop alone therefore owns the DC
+offset.
 
 At the end of cycle ``t_m + 14``, with ``TB`` and ``alpha_max`` as in that
 cycle:
@@ -377,10 +379,10 @@ cycle:
    }
 
 The reload from ``TB`` comes before the step, so the marked word itself can
-step the reloaded values. A clamp acts only on a step, so a reloaded
-``alpha`` above ``alpha_max`` stands until ``alpha`` steps. The accumulator
-epoch ``acc_epoch`` toggles at the end of cycle ``t_m + 14`` when word ``m``
-carries ``thr_mark``.
+step the reloaded values. A clamp acts only on a step, so a reloaded ``alpha``
+above ``alpha_max`` stands until ``alpha`` steps. The accumulator epoch
+``acc_epoch`` toggles at the end of cycle ``t_m + 14`` when word ``m`` carries
+``thr_mark``.
 
 Updates
 ^^^^^^^
@@ -396,18 +398,18 @@ cycle:
 * the candidate's epoch equals ``tb_epoch``, and
 * the candidate's levels or ``alpha`` differ from those of ``TB``.
 
-At the end of cycle ``u`` the update register takes the candidate's levels
-and ``alpha``, which replace those of ``TB`` from cycle ``u+1``,
-``LEVEL_UPD_CNT`` counts the update, and the threshold bank is in flight. The
-``y`` word at S7 in cycle ``u + 3``, which is word ``m`` with ``t_m = u - 4``,
-carries ``upd_mark``. Every consumer takes the new tables on that word exactly
-as on a swap mark: the DFE for the decisions and errors of word ``m`` (its
-comparators in cycle ``u + 3`` and its error stage in cycle ``u + 4``), and
-the CDR detector and the MLSE for word ``m`` at S10 in cycle ``u + 6``.
-``THR_ACTIVE`` reads the new levels and ``alpha`` from cycle ``u + 4``. The
-update is in flight until the end of cycle ``t_m + OUT_LAT``, when the marked
-word is in the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63
-with ``MLSE_EN`` = 1.
+At the end of cycle ``u`` the update register takes the candidate's levels and
+``alpha``, which replace those of ``TB`` from cycle ``u+1``, ``LEVEL_UPD_CNT``
+counts the update, and the threshold bank is in flight. The ``y`` word at S7
+in cycle ``u + 3``, which is word ``m`` with ``t_m = u - 4``, carries
+``upd_mark``. Every consumer takes the new tables on that word exactly as on a
+swap mark: the DFE for the decisions and errors of word ``m`` (its comparators
+in cycle ``u + 3`` and its error stage in cycle ``u + 4``), and the CDR
+detector and the MLSE for word ``m`` at S10 in cycle ``u + 6``. ``THR_ACTIVE``
+reads the new levels and ``alpha`` from cycle ``u + 4``. The update is in
+flight until the end of cycle ``t_m + OUT_LAT``, when the marked word is in
+the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63 with
+``MLSE_EN`` = 1.
 
 A candidate computed before a swap has reached the accumulators carries the
 old epoch and is never issued, so a swap always wins over an update from the
@@ -427,10 +429,10 @@ Reset values
 ``rst_n`` sets ``AL[a]`` to the default levels times 2^18, ``AA``, ``P``,
 ``PR``, ``cnt``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT`` to 0, the
 candidate to the default levels and ``alpha``, and clears the update register,
-so ``TB`` is the staging bank. The release load then reaches
-the accumulators as a threshold mark does, so the adaptation starts from the
-committed bank. Nothing is issued before the release load has reached them,
-because the epochs differ until then.
+so ``TB`` is the staging bank. The release load then reaches the accumulators
+as a threshold mark does, so the adaptation starts from the committed bank.
+Nothing is issued before the release load has reached them, because the epochs
+differ until then.
 
 Speculative DFE (jw_dfe)
 ------------------------
