@@ -190,9 +190,10 @@ Where requests meet
    * - Adaptive update meeting a swap at a consumer
      - the marked load wins and the update, which carries the old epoch, is
        dropped
-   * - Level update issued in the cycle of a threshold swap request
-     - the update wins; the request waits in PREADY and completes in the
-       first cycle the threshold bank is idle
+   * - Threshold swap request while the level adaptation has an update ready
+     - the request wins; no update is issued while it is in its access phase,
+       so it waits only for a swap or update already in flight and completes
+       in the first cycle the threshold bank is idle
    * - Level update meeting a threshold swap mark in flight
      - never issued while the swap is in flight; a candidate from the
        accumulators before the swap carries the old epoch and is dropped, so

@@ -395,6 +395,8 @@ cycle:
 
 * the unit is on,
 * no threshold swap and no update is in flight (``SWAP`` bit 1 reads 0),
+* no write of ``SWAP`` with bit 1 and ``PSTRB[0]`` set is in its access phase
+  (while the register block is out of reset),
 * the candidate's epoch equals ``tb_epoch``, and
 * the candidate's levels or ``alpha`` differ from those of ``TB``.
 
@@ -691,10 +693,10 @@ in-flight state.
 
 The threshold bank has one in-flight state for swaps and table updates
 together, so ``SWAP`` bit 1 also reads 1 while an update is in flight. A
-threshold swap request waits in PREADY while either is in flight, and also in
-a cycle in which the level adaptation issues an update, which then wins. The
-request completes in the first cycle after the update has left the output
-register. An update is never issued while a swap is in flight.
+threshold swap request waits in PREADY while either is in flight. The level
+adaptation issues no update in a cycle in which a threshold swap request is
+in its access phase, so the request waits for at most the one swap or update
+already in flight and completes in the first cycle the bank is idle.
 
 In the first cycle ``r`` after the data-path reset ends, the register block
 copies both committed banks into the staging copies and marks the word on

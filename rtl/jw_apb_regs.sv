@@ -39,6 +39,7 @@ module jw_apb_regs
     output logic                             thr_swap_o,
     input  logic                             thr_update_i,
     output logic                             thr_busy_o,
+    output logic                             thr_pending_o,
     output jw_level_cfg_t                    level_cfg_o,
     input  logic                             tap_swap_done_i,
     input  logic                             thr_swap_done_i,
@@ -478,9 +479,7 @@ module jw_apb_regs
 
   assign command_bits = pwdata[IRQ_W-1:0] & {IRQ_W{pstrb[0]}};
   assign swap_request = command_bits[SWAP_W-1:0];
-  // A threshold swap request also waits in the cycle a level update is issued, which wins
-  assign swap_wait = sel_q == SEL_SWAP && pwrite
-      && |(swap_request & {thr_inflight || thr_update_i, tap_inflight});
+  assign swap_wait = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
 
   assign access = psel && penable;
   assign pready = rst_apb_n && access && (error_q || !(lane_wait || swap_wait));
@@ -612,6 +611,10 @@ module jw_apb_regs
   );
 
   assign thr_busy_o = thr_inflight;
+
+  // Hold off level updates while a threshold swap request is in its access phase, so a
+  // waiting request waits for at most the one mark already in flight.
+  assign thr_pending_o = rst_apb_n && access && sel_q == SEL_SWAP && pwrite && swap_request[1];
 
   // Sticky interrupt status, the event winning over a clear
   assign irq_event = {status_i.prbs_sync_lost, status_i.cdr_freq_at_limit, status_i.cdr_lock_lost};

@@ -10,6 +10,7 @@ module jw_level_est
     input  jw_thr_bank_t                     thr_stage_i,
     input  logic                             thr_swap_i,
     input  logic                             thr_busy_i,
+    input  logic                             thr_pending_i,
     input  jw_level_cfg_t                    cfg_i,
     input  logic                             cdr_enable_i,
     input  logic                             captured_i,
@@ -122,7 +123,8 @@ module jw_level_est
   );
 
   // Issue an update when the candidate changes and the threshold bank is idle
-  // The candidate of the epoch before a swap is never issued, so the swap wins.
+  // The candidate of the epoch before a swap is never issued, and no update starts while a swap
+  // request waits, so the swap always wins.
   logic upd_valid_q;
   jw_level_t [N_LEVELS-1:0] upd_level_q;
   logic [ALPHA_W-1:0] upd_alpha_q;
@@ -131,7 +133,7 @@ module jw_level_est
   logic issue;
 
   assign cand_changed = cand_level != table_bank.level || cand_alpha != table_bank.alpha;
-  assign issue = (cfg_i.level_enable || cfg_i.alpha_enable) && !thr_busy_i
+  assign issue = (cfg_i.level_enable || cfg_i.alpha_enable) && !thr_busy_i && !thr_pending_i
       && cand_epoch == table_epoch_q && cand_changed;
   assign update_o = issue;
 

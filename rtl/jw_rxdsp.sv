@@ -78,6 +78,7 @@ module jw_rxdsp
   logic                regs_front_thr_swap;
   logic                level_regs_update;
   logic                regs_level_thr_busy;
+  logic                regs_level_thr_pending;
   jw_level_cfg_t       regs_level_cfg;
   jw_taps_t            ffe_regs_taps;
   jw_thr_bank_t        level_regs_bank;
@@ -119,6 +120,7 @@ module jw_rxdsp
       .thr_swap_o     (regs_front_thr_swap),
       .thr_update_i   (level_regs_update),
       .thr_busy_o     (regs_level_thr_busy),
+      .thr_pending_o  (regs_level_thr_pending),
       .level_cfg_o    (regs_level_cfg),
       .tap_swap_done_i(out_regs_flags.tap_mark),
       .thr_swap_done_i(out_regs_flags.thr_mark || out_regs_flags.upd_mark),
@@ -240,6 +242,7 @@ module jw_rxdsp
       .thr_stage_i   (regs_level_thr_stage),
       .thr_swap_i    (regs_front_thr_swap),
       .thr_busy_i    (regs_level_thr_busy),
+      .thr_pending_i (regs_level_thr_pending),
       .cfg_i         (regs_level_cfg),
       .cdr_enable_i  (regs_dp_cfg.cdr_enable),
       .captured_i    (cdr_regs_captured),

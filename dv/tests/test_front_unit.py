@@ -703,8 +703,8 @@ async def level_est_random(dut):
     stage = ThrBank()
     dut.rst_n.value = 0
     # Keep the adaptation idle, so the tables follow the staging bank
-    for name in ("thr_swap_i", "thr_busy_i", "cfg_i", "cdr_enable_i", "captured_i", "d_i", "e_i",
-                 "d_prev_i", "flags_i", "sat_lane_i", "sat_limit_i", "clear_count_i"):
+    for name in ("thr_swap_i", "thr_busy_i", "thr_pending_i", "cfg_i", "cdr_enable_i", "captured_i",
+                 "d_i", "e_i", "d_prev_i", "flags_i", "sat_lane_i", "sat_limit_i", "clear_count_i"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await bench.cycle_once(0, stage, 1)

@@ -8,6 +8,7 @@ module jw_front_level_checker
     input jw_thr_bank_t   thr_stage_i,
     input logic           thr_swap_i,
     input logic           thr_busy_i,
+    input logic           thr_pending_i,
     input jw_thr_bank_t   table_bank,
     input logic           issue,
     input logic           upd_valid_q,
@@ -69,7 +70,8 @@ module jw_front_level_checker
 
   // Updates wait for an idle bank and never meet a swap
   a_issue_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !thr_busy_i && !thr_swap_i)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> !thr_busy_i && !thr_pending_i && !thr_swap_i)
   else $error("table update issued while the threshold bank was busy");
 
   a_issue_epoch :
@@ -105,6 +107,7 @@ bind jw_level_est jw_front_level_checker u_level_checker (
     .thr_stage_i  (thr_stage_i),
     .thr_swap_i   (thr_swap_i),
     .thr_busy_i   (thr_busy_i),
+    .thr_pending_i(thr_pending_i),
     .table_bank   (table_bank),
     .issue        (issue),
     .upd_valid_q  (upd_valid_q),

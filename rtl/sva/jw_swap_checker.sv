@@ -57,7 +57,8 @@ module jw_swap_checker
   assert property (disable iff (!rst_dp_n) !tap_inflight && !tap_swap |=> !tap_inflight);
 
   ast_thr_rises_on_swap :
-  assert property (disable iff (!rst_dp_n) !thr_inflight && !thr_swap && !thr_update |=> !thr_inflight);
+  assert property (disable iff (!rst_dp_n)
+      !thr_inflight && !thr_swap && !thr_update |=> !thr_inflight);
 
   // A level update takes an idle threshold bank and never meets a swap
   ast_thr_update_idle :
