@@ -105,6 +105,17 @@ async def levels_follow_the_eye(dut):
     assert alpha == 5, f"frozen alpha moved to {alpha}"
     for a in range(4):
         assert abs(levels[a] - EYE_LEVELS[a]) <= 3, f"level {a} at {levels[a]}, eye at {EYE_LEVELS[a]}"
+
+    # Swaps under running adaptation wait for at most the one mark in flight
+    out_lat = 63 if MLSE_EN else 12
+    rng = np.random.default_rng(5)
+    waits = []
+    for _ in range(20):
+        await env.cycles(int(rng.integers(0, 3 * out_lat)))
+        access = await env.write(SWAP, 0b10)
+        waits.append(access.done - access.first)
+    dut._log.info("threshold swaps under adaptation waited %s cycles", waits)
+    assert max(waits) <= out_lat, f"a swap waited {max(waits)} cycles, more than {out_lat}"
     env.assert_clean()
     env.stop()
 
