@@ -94,3 +94,12 @@ does not exist yet or does not pass says so in the last column.
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
      - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``
+   * - Level updates that win against a threshold swap request in the same
+       cycle can starve it, because a dithering level has an update ready
+       each time the bank turns idle
+     - high
+     - no update is issued while a threshold swap request is in its access
+       phase, so the request waits for at most the one mark in flight
+     - ``test_level_smoke.py`` (20 swaps under adaptation on both builds,
+       each waiting ``OUT_LAT`` cycles or less); ``jw_front_level_checker``
+       asserts the hold-off

@@ -99,6 +99,12 @@ Weaknesses found by review or by the tests
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the
        16-lane tests use 11)
+   * - Table updates from a dithering level
+     - a level or ``alpha`` whose accumulator sits near a half unit flips
+       between two values, and every flip is a table update; the 16-lane
+       smoke run with ``level_shift`` 6 issues about one update per 10
+       cycles with ``MLSE_EN`` = 0, and every update holds the threshold
+       bank for ``OUT_LAT`` cycles
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
