@@ -20,7 +20,9 @@ Features not built
    * - Level adaptation against the reference model
      - the Python model does not yet contain the level adaptation or the
        update marks, so no test checks them bit-exactly; the only run with
-       adaptation on is the 16-lane smoke run ``test_level_smoke.py``
+       adaptation on is the 16-lane smoke run ``test_level_smoke.py``, and
+       ``test_top_regs.py`` keeps ``ADAPT_CTRL`` bits 1 and 2 clear in its
+       random register writes until the model has them
    * - Per-lane saturation marks in the level adaptation
      - the S10 marks and their lane limit do not exist yet, so the top level
        drives the marks with 0 and the limit with 0, and no word or lane is

@@ -146,7 +146,8 @@ class TopModel:
         self.cdr.phase = phase
         self.prbs_gen = PrbsGenerator()
         self.prbs_chk = PrbsChecker()
-        self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+        # The level update counter stays at 0 because the level adaptation is not modelled yet
+        self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0, r.LEVEL_UPD_CNT: 0}
 
     # queries
     def swap_in_flight(self, bank):

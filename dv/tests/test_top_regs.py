@@ -12,7 +12,7 @@ N_LANES = 16
 MLSE_EN = 0
 WATCHDOG_US = 200
 
-UNMAPPED = (0x01C, 0x024, 0x03C, 0x064, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x314, 0x3FC,
+UNMAPPED = (0x01C, 0x024, 0x03C, 0x064, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x320, 0x3FC,
             0x438, 0x4FC, 0x510, 0x600, 0x700, 0x77C, 0x7FC, 0x1000, 0x1FFC, 0x3800, 0x3FFC)
 
 
@@ -82,6 +82,9 @@ async def read_write_strobes(dut):
     for round_index in range(3):
         for reg in writable:
             data = int(rng.integers(0, 1 << 32))
+            # Keep the level adaptation off, because the model does not contain it yet
+            if reg.name == "ADAPT_CTRL":
+                data &= ~0x6
             strb = int(rng.integers(0, 16)) if round_index else 0xF
             bytes_mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
             shadow[reg.offset] = ((shadow[reg.offset] & ~bytes_mask) | (data & bytes_mask)) & reg.mask
