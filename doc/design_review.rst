@@ -35,6 +35,7 @@ does not exist yet or does not pass says so in the last column.
      - high
      - per-bank epoch toggled by the mark; stale updates are dropped
      - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); ``jw_ffe_adapt_checker`` (epoch toggle and reload at the mark); no top-level swap test with adaptation on yet
+     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the FFE adaptation is not built; for the level tables the epoch and the one-mark-in-flight rule are asserted in ``jw_front_level_checker`` and ``jw_swap_checker``, and ``test_level_smoke.py`` swaps after adaptation, with no model check yet
    * - R5. The lock detector reports lock with no information
      - high
      - windows count informative words only and need a minimum of them;
@@ -50,8 +51,9 @@ does not exist yet or does not pass says so in the last column.
      - ``jw_ffe_adapt_checker`` ``a_pre_hold``; no run with every loop on yet
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
-     - the level mean is held at a programmed value
-     - not built (level adaptation)
+     - the common part of the level updates is removed exactly and the
+       level sum is pulled to four times a programmed mean
+     - ``test_level_smoke.py`` (level sum stays at ``4*LEVEL_MEAN`` and follows a change); the DC-offset run with the baseline loop is not written
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - the skew estimator removes the mean across lanes
@@ -107,3 +109,12 @@ does not exist yet or does not pass says so in the last column.
        threshold swaps (levels, offsets and ``alpha``) and the release load
        after ``rst_n`` at zero offset, with no disagreement; adaptive table
        updates are not built and are not covered
+   * - Level updates that win against a threshold swap request in the same
+       cycle can starve it, because a dithering level has an update ready
+       each time the bank turns idle
+     - high
+     - no update is issued while a threshold swap request is in its access
+       phase, so the request waits for at most the one mark in flight
+     - ``test_level_smoke.py`` (20 swaps under adaptation on both builds,
+       each waiting ``OUT_LAT`` cycles or less); ``jw_front_level_checker``
+       asserts the hold-off

@@ -53,6 +53,23 @@ Features not built
      - ``sat_lane_i`` is tied to 0 and the lane limit to a constant 0 at the
        top level until the per-lane marks are built, so the estimators never
        leave out a lane or hold a word for saturation
+   * - FFE adaptation (sign-sign LMS)
+     - not built; the FFE update port is tied off at the top, the adaptation
+       registers are storage only, and the adaptation target (within 0.5 dB
+       of the converged MSE in one million UI) is not measured
+   * - Level adaptation against the reference model
+     - the Python model does not yet contain the level adaptation or the
+       update marks, so no test checks them bit-exactly; the only run with
+       adaptation on is the 16-lane smoke run ``test_level_smoke.py``, and
+       ``test_top_regs.py`` keeps ``ADAPT_CTRL`` bits 1 and 2 clear in its
+       random register writes until the model has them
+   * - Per-lane saturation marks in the level adaptation
+     - the S10 marks and their lane limit do not exist yet, so the top level
+       drives the marks with 0 and the limit with 0, and no word or lane is
+       left out for saturation
+   * - ADC-front background estimators (offset, gain, skew)
+     - not built; ``adc_skew_est`` carries the software-written ``SKEW``
+       registers, which reset to 0
    * - Monitors (``MON_EN`` = 1)
      - not built; a build with ``MON_EN`` = 1 stops at elaboration and the
        monitor addresses answer PSLVERR
@@ -92,6 +109,12 @@ Targets not met or not measured
        to the lane accumulators; the worst front path is now ``adc_valid_i``,
        the S1 load enable with an unbuffered fanout of 1,729, at -2,899 ps
        under the 540 ps input budget
+       ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget,
+       and ``jw_level_est`` at 144 lanes (28,529 cells) -475 ps from the
+       threshold mark at the accumulator stage, whose per-accumulator copies
+       synthesis merges into one flop with a fanout of 132 (1.27 ns of
+       unbuffered net delay); none has been checked after buffering in a
+       layout
    * - MLSE area
      - nine windows of 196,903 cells come to about 1.77 million cells at 144
        lanes, above the 0.7 to 1 million of the architecture's estimate
@@ -144,6 +167,12 @@ Weaknesses found by review or by the tests
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the
        16-lane tests use 11)
+   * - Table updates from a dithering level
+     - a level or ``alpha`` whose accumulator sits near a half unit flips
+       between two values, and every flip is a table update; the 16-lane
+       smoke run with ``level_shift`` 6 issues about one update per 10
+       cycles with ``MLSE_EN`` = 0, and every update holds the threshold
+       bank for ``OUT_LAT`` cycles
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can

@@ -70,10 +70,13 @@ module jw_mon_terms
     end
   end
 
-  // Hold the active tables
+  // Hold the active tables, taken on a swap mark or a table update mark as the DFE takes them
+  logic table_mark;
   jw_level_t [N_LEVELS-1:0] level_q;
   jw_ref_t [N_THR-1:0][N_LEVELS-1:0] spec_thr_q;
   square_t [N_LEVELS-1:0] square_q;
+
+  assign table_mark = flags_i.thr_mark || flags_i.upd_mark;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,7 +85,7 @@ module jw_mon_terms
       for (int a = 0; a < N_LEVELS; a++) begin
         square_q[a] <= square(TABLES_DEFAULT.level[a]);
       end
-    end else if (flags_i.thr_mark) begin
+    end else if (table_mark) begin
       level_q    <= tables_i.level;
       spec_thr_q <= tables_i.spec_thr;
       square_q   <= stage_square_q;
@@ -94,9 +97,9 @@ module jw_mon_terms
   jw_ref_t [N_THR-1:0][N_LEVELS-1:0] word_spec_thr;
   square_t [N_LEVELS-1:0] word_square;
 
-  assign word_level    = flags_i.thr_mark ? tables_i.level : level_q;
-  assign word_spec_thr = flags_i.thr_mark ? tables_i.spec_thr : spec_thr_q;
-  assign word_square   = flags_i.thr_mark ? stage_square_q : square_q;
+  assign word_level    = table_mark ? tables_i.level : level_q;
+  assign word_spec_thr = table_mark ? tables_i.spec_thr : spec_thr_q;
+  assign word_square   = table_mark ? stage_square_q : square_q;
 
   // Move the thresholds of the second slicer
   off_thr_t [N_THR-1:0][N_LEVELS-1:0] moved_thr;

@@ -14,6 +14,7 @@ jw_ffe_subfilter.sv
 jw_ffe.sv
 jw_lane_set.sv
 jw_ffe_adapt.sv
+jw_level_adapt.sv
 jw_level_est.sv
 jw_dfe_prefix.sv
 jw_dfe.sv

@@ -77,6 +77,16 @@ package jw_rxdsp_pkg;
   localparam int EST_DELTA_W = 10;
   localparam int EST_CAND_W = EST_DELTA_W + EST_STEP_MAX;
 
+  // Level adaptation widths
+  localparam int LVL_FRAC = 18;
+  localparam int LVL_ACC_W = LEVEL_W + LVL_FRAC;
+  localparam int LVL_SUM_W = 16;
+  localparam int LVL_STEP_W = LVL_SUM_W + 2;
+  localparam int LVL_SHIFT_W = 4;
+  localparam int LVL_DEC_W = 3;
+  localparam int LANE_FIRST_W = 8;
+  localparam int LANE_STRIDE_W = 3;
+
   // Register interface
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
@@ -97,6 +107,7 @@ package jw_rxdsp_pkg;
 
   // Per-word flags carried beside every data word
   typedef struct packed {
+    logic upd_mark;
     logic valid;
     logic sat;
     logic tap_mark;
@@ -187,8 +198,24 @@ package jw_rxdsp_pkg;
     jw_tap_t pre_hold;
   } jw_adapt_t;
 
+  // Level adaptation configuration
+  typedef struct packed {
+    logic level_enable;
+    logic alpha_enable;
+    logic level_freeze;
+    logic alpha_freeze;
+    logic [LVL_SHIFT_W-1:0] level_shift;
+    logic [LVL_SHIFT_W-1:0] alpha_shift;
+    logic [LVL_DEC_W-1:0] dec_shift;
+    logic [ALPHA_W-1:0] alpha_max;
+    logic signed [LEVEL_W-1:0] level_mean;
+    logic [LANE_FIRST_W-1:0] first_lane;
+    logic [LANE_STRIDE_W-1:0] stride_shift;
+  } jw_level_cfg_t;
+
   // Live status from the data path to the register block
   typedef struct packed {
+    logic [CNT_W-1:0] level_upd_count;
     logic cdr_lock;
     logic cdr_captured;
     logic cdr_freq_at_limit;
@@ -208,6 +235,7 @@ package jw_rxdsp_pkg;
 
   // Single-cycle commands from the register block
   typedef struct packed {
+    logic clear_level_upd;
     logic clear_adc_sat;
     logic clear_ffe_sat;
     logic clear_err_sat;

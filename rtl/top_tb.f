@@ -17,6 +17,7 @@ jw_ffe_adapt.sv
 jw_ffe_subfilter.sv
 jw_lane_set.sv
 jw_lane_sum.sv
+jw_level_adapt.sv
 jw_level_est.sv
 jw_mlse.sv
 jw_mlse_acs.sv

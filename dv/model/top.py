@@ -148,7 +148,7 @@ class TopModel:
         self.cdr.phase = phase
         self.prbs_gen = PrbsGenerator()
         self.prbs_chk = PrbsChecker()
-        self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+        self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0, r.LEVEL_UPD_CNT: 0}
         self.monitor = Monitor(n, self.mlse_en) if self.mon_en else None
 
     # queries
