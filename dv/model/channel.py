@@ -11,6 +11,7 @@ LEVEL_TO_GRAY = {v: k for k, v in GRAY_TO_LEVEL.items()}
 STEPS_PER_UI = 128
 ADC_MIN = -32
 ADC_MAX = 31
+UNIFORM_LEVELS = (-3.0, -1.0, 1.0, 3.0)
 
 
 @dataclass
@@ -169,6 +170,7 @@ class ChannelConfig:
     pattern: tuple = None
     quantize: bool = True
     clock_hz: float = 368.9e6
+    tx_levels: tuple = UNIFORM_LEVELS
 
 
 class Channel:
@@ -189,8 +191,11 @@ class Channel:
         self.lane_skew = np.zeros(cfg.n_lanes) if cfg.lane_skew_ui is None else np.asarray(cfg.lane_skew_ui, float)
         self.lanes = lanes
 
+        self.tx_levels = np.asarray(cfg.tx_levels, dtype=np.float64)
+
         # set the noise from the received signal power at the centre gain code
-        signal_power = 5.0 * cfg.amplitude ** 2 * float(np.sum(self.pulse.cursors() ** 2))
+        symbol_power = float(np.mean(self.tx_levels ** 2))
+        signal_power = symbol_power * cfg.amplitude ** 2 * float(np.sum(self.pulse.cursors() ** 2))
         self.noise_sigma = 0.0 if cfg.snr_db is None else np.sqrt(signal_power / 10 ** (cfg.snr_db / 10))
 
         self.cycle = 0
@@ -226,7 +231,7 @@ class Channel:
         stop = int(base.max()) + self.pulse.pre + 1
         levels = self.source.levels(stop)
         index = base[:, None] - np.arange(-self.pulse.pre, self.pulse.post)[None, :]
-        symbols = np.where(index >= 0, levels[np.clip(index, 0, None)] * 2.0 - 3.0, 0.0)
+        symbols = np.where(index >= 0, self.tx_levels[levels[np.clip(index, 0, None)]], 0.0)
         return self.cfg.amplitude * np.sum(rows * symbols, axis=1)
 
     def unwrap(self, pi_code):

@@ -4,7 +4,7 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
-from model.channel import ADC_MAX, ADC_MIN, Channel
+from model.channel import ADC_MAX, ADC_MIN, UNIFORM_LEVELS, Channel
 
 N_TAPS = 24
 MAIN_TAP = 4
@@ -25,9 +25,15 @@ class FloatResult:
         return self.bit_errors / (2.0 * self.symbols)
 
 
-def level_values(alpha=0.0):
+def level_values(alpha=0.0, tx_levels=UNIFORM_LEVELS):
     """Return the four level values and the 1+alpha*D target in y units."""
-    return LEVEL_UNIT * np.array([-3.0, -1.0, 1.0, 3.0]), alpha
+    return LEVEL_UNIT * np.asarray(tx_levels, dtype=np.float64), alpha
+
+
+def thresholds_of(levels):
+    """Return the three midpoints of four ascending levels."""
+    levels = np.asarray(levels, dtype=np.float64)
+    return 0.5 * (levels[:-1] + levels[1:])
 
 
 def ideal_samples(cfg, count, phase_ui=0.0, start=0, noise_seed=None):
@@ -35,7 +41,7 @@ def ideal_samples(cfg, count, phase_ui=0.0, start=0, noise_seed=None):
     channel = Channel(replace(cfg, n_lanes=1))
     pulse = channel.pulse
     cursors = pulse.cursors(phase_ui)
-    levels = channel.source.levels(start + count + pulse.pre + 1).astype(np.float64) * 2.0 - 3.0
+    levels = channel.tx_levels[channel.source.levels(start + count + pulse.pre + 1)]
     index = np.arange(start, start + count)
     signal = _align(cfg.amplitude, levels, cursors, pulse, index)
     rng = np.random.default_rng(cfg.seed + 7919 if noise_seed is None else noise_seed)
@@ -67,9 +73,9 @@ def regressor(samples):
     return rows
 
 
-def target(symbols, alpha=0.0):
+def target(symbols, alpha=0.0, tx_levels=UNIFORM_LEVELS):
     """Return the 1+alpha*D target of the level indices in y units."""
-    value = LEVEL_UNIT * (2.0 * symbols.astype(np.float64) - 3.0)
+    value = level_values(alpha, tx_levels)[0][np.asarray(symbols, dtype=np.int64)]
     previous = np.concatenate([[value[0]], value[:-1]])
     return value + alpha * previous
 
@@ -78,7 +84,7 @@ def design_taps(cfg, alpha=0.0, phase_ui=0.0, count=200000):
     """Return MMSE taps (y per ADC LSB) for the channel at the given SNR and phase."""
     samples, symbols, _ = ideal_samples(cfg, count, phase_ui, noise_seed=cfg.seed + 104729)
     rows = regressor(samples)[64:-64]
-    goal = target(symbols, alpha)[64:-64]
+    goal = target(symbols, alpha, cfg.tx_levels)[64:-64]
     taps, *_ = np.linalg.lstsq(rows, goal, rcond=None)
     return taps
 
@@ -105,10 +111,10 @@ def precursor_target(cfg, register_taps, phase_ui=0.0):
     return int(np.round(64.0 * heq[7] / heq[8]))
 
 
-def slicer(y, alpha=0.0):
+def slicer(y, alpha=0.0, tx_levels=UNIFORM_LEVELS):
     """Return DFE decisions on the 1+alpha*D target."""
-    levels, _ = level_values()
-    thresholds = np.array([-2.0, 0.0, 2.0]) * LEVEL_UNIT
+    levels, _ = level_values(alpha, tx_levels)
+    thresholds = thresholds_of(levels)
     if alpha == 0.0:
         return np.searchsorted(thresholds, y, side="left").astype(np.int64)
     decisions = np.empty(len(y), dtype=np.int64)
@@ -119,9 +125,9 @@ def slicer(y, alpha=0.0):
     return decisions
 
 
-def viterbi(y, alpha):
+def viterbi(y, alpha, tx_levels=UNIFORM_LEVELS):
     """Return the unbounded-traceback Viterbi decisions on the 1+alpha*D target."""
-    levels, _ = level_values()
+    levels, _ = level_values(alpha, tx_levels)
     refs = levels[:, None] + alpha * levels[None, :]
     count = len(y)
     metric = np.zeros(4)
@@ -165,7 +171,7 @@ def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, 
         samples, tx, channel = ideal_samples(cfg, count + (done - start) + guard, phase_ui, start,
                                              noise_seed=cfg.seed + 7919 + done)
         y = regressor(samples) @ taps
-        decided = viterbi(y, alpha) if mlse else slicer(y, alpha)
+        decided = viterbi(y, alpha, cfg.tx_levels) if mlse else slicer(y, alpha, cfg.tx_levels)
         keep = slice(done - start, done - start + count)
         rx_bits = gray_bits(decided, cfg.precode)[2 * keep.start: 2 * keep.stop]
         tx_bits = channel.source.bits[2 * (start + keep.start): 2 * (start + keep.stop)]

@@ -5,6 +5,8 @@ from collections import deque
 import numpy as np
 
 from . import regs as r
+from . import adapt
+from . import level
 from .cdr import CdrLoop, phase_detector
 from .dfe import dfe_word
 from .ffe import HISTORY, default_taps, ffe_word
@@ -49,7 +51,7 @@ class Word:
     __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
                  "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
                  "ntr", "cdr_valid", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
-                 "out_data")
+                 "out_data", "upd_mark")
 
     def __init__(self, n_lanes):
         zeros = np.zeros(n_lanes, dtype=np.int64)
@@ -79,6 +81,7 @@ class Word:
         self.bits = np.zeros(2 * n_lanes, dtype=np.int64)
         self.prbs_pending = (False, 0, 0)
         self.out_data = 0
+        self.upd_mark = False
 
 
 class TopModel:
@@ -108,6 +111,7 @@ class TopModel:
         self.ffe_ahead = -(-N_PRE // n_lanes)
         self.depth = max(self.det_stage + PRBS_UPDATE, CDR_FILTER_CYCLE + 1,
                          FFE_CYCLE + self.ffe_back)
+        self.depth = max(self.depth, adapt.LAST_STAGE + 1, level.LAST_STAGE + 1)
         self.cycle = 0
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
@@ -131,6 +135,7 @@ class TopModel:
         self.in_flight = [0, 0]
         self.taps = default_taps()
         self.tap_epoch = 0
+        self.ffe_adapt = adapt.FfeAdapt(n)
         default_tables = make_tables(ThrBank())
         self.thr_active = ThrBank()
         self.dfe_tables = default_tables
@@ -147,6 +152,8 @@ class TopModel:
         self.prbs_gen = PrbsGenerator()
         self.prbs_chk = PrbsChecker()
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+        self.level_adapt = level.LevelAdapt(n)
+        self.counters[r.LEVEL_UPD_CNT] = 0
 
     # queries
     def swap_in_flight(self, bank):
@@ -155,6 +162,17 @@ class TopModel:
         Call it before step() of the cycle, as for read_reg().
         """
         return self.in_flight[bank] > 0
+
+    def swap_waits(self, bank):
+        """True when a swap request of bank waits in PREADY in this cycle (call before step()).
+
+        A threshold request also waits in a cycle in which the level adaptation issues an update.
+        """
+        if self.swap_in_flight(bank):
+            return True
+        if bank != 1 or self.in_reset()[0]:
+            return False
+        return self.level_adapt.would_issue(self.regs.values, self.stage_thr, False)
 
     def in_reset(self):
         return self.sync_dp[1] == 0, self.sync_apb[1] == 0
@@ -278,7 +296,7 @@ class TopModel:
                     bits = int(data) & r.strobe_mask(strb) & 0xFF
                     for bank in range(2):
                         if (bits >> bank) & 1:
-                            assert not self.swap_in_flight(bank), \
+                            assert not self.swap_waits(bank), \
                                 f"swap of bank {bank} completed while in flight"
                             swap_request[bank] = True
 
@@ -346,6 +364,17 @@ class TopModel:
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
 
+        # FFE adaptation, with the state and fields of this cycle
+        tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"],
+                                          self.cdr.captured, self.stage_taps)
+
+        # level adaptation: TB, the staged tables of this cycle and an update
+        issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
+            pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
+            self.in_flight[1] > 0)
+        if issued:
+            self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
+
         # PRBS checker counters and sync (Sdet + 3)
         word = pipe[self.det_stage + PRBS_UPDATE]
         events["prbs_los"] = self.prbs_chk.apply(word.prbs_pending)
@@ -399,7 +428,7 @@ class TopModel:
 
         # detector input at S10: CDR and MLSE tables, phase detector
         word = pipe[STAGE_DFE]
-        if word.thr_mark:
+        if word.thr_mark or word.upd_mark:
             self.cdr_tables = staged_tables
             self.mlse_tables = staged_tables
         word.mlse_ref = self.mlse_tables.ref
@@ -417,9 +446,10 @@ class TopModel:
 
         # DFE on the S7 word
         word = pipe[STAGE_Y]
-        if word.thr_mark:
+        word.upd_mark = upd_mark_now
+        if word.thr_mark or word.upd_mark:
             self.dfe_tables = staged_tables
-            self.thr_active = self.stage_thr.copy()
+            self.thr_active = table_bank.copy()
         word.d_prev = self.dfe_carry
         word.d, word.e, word.e_clip, self.dfe_carry = dfe_word(word.y, self.dfe_tables,
                                                                self.dfe_carry)
@@ -450,6 +480,8 @@ class TopModel:
         if word.tap_mark:
             self.taps = np.array(self.stage_taps, dtype=np.int64)
             self.tap_epoch ^= 1
+        elif tap_update is not None and tap_update.epoch == self.tap_epoch:
+            self.taps = tap_update.taps.copy()
 
         # baseline subtract (S3)
         word = pipe[STAGE_XC]
@@ -480,6 +512,10 @@ class TopModel:
         for bank in range(2):
             if marks[bank]:
                 self.in_flight[bank] = self.out_lat
+        if marks[1]:
+            self.level_adapt.thr_marked()
+        if issued:
+            self.in_flight[1] = self.out_lat - level.UPDATE_WORD_AGE
 
         # input register (S1)
         new = Word(n)

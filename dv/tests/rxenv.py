@@ -277,7 +277,7 @@ class RxEnv:
             requested = access.data & (0xFF if access.strb & 1 else 0)
             if self.model is None:
                 return None
-            busy = any((requested >> bank) & 1 and self.model.swap_in_flight(bank) for bank in range(2))
+            busy = any((requested >> bank) & 1 and self.model.swap_waits(bank) for bank in range(2))
             return not busy
         return waited == 0
 

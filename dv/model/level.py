@@ -1,0 +1,220 @@
+"""Level adaptation and table updates"""
+
+from collections import deque
+
+import numpy as np
+
+from . import regs as r
+from .fixed import STAGE_DFE, STAGE_Y, wrap_signed
+from .tables import DEFAULT_LEVELS, ThrBank, make_tables
+
+LEVEL_ACC_FRAC = 18
+LEVEL_MIN = -128 << LEVEL_ACC_FRAC
+LEVEL_MAX = 127 << LEVEL_ACC_FRAC
+
+# Cycles after t_m in which each step reads its fields or updates its state
+CONSIDER_CYCLE = STAGE_DFE
+BLOCK_CYCLE = STAGE_DFE + 2
+STEP_CYCLE = STAGE_DFE + 3
+ACC_CYCLE = STAGE_DFE + 4
+LAST_STAGE = ACC_CYCLE
+
+# An update issued in cycle u marks the y word at S7 in cycle u + 3
+MARK_DELAY = 3
+UPDATE_WORD_AGE = STAGE_Y - MARK_DELAY
+TABLE_LAG = 2
+
+
+def level_cfg(values):
+    """Decode ADAPT_CTRL bits 1 and 2, LEVEL_CTRL, LEVEL_LANES and LEVEL_MEAN."""
+    ctrl = values[r.ADAPT_CTRL]
+    level_ctrl = values[r.LEVEL_CTRL]
+    lanes = values[r.LEVEL_LANES]
+    levels_on = (ctrl >> 1) & 1
+    alpha_on = (ctrl >> 2) & 1
+    return {
+        "on": bool(levels_on or alpha_on),
+        "level_step": bool(levels_on and not (level_ctrl >> 16) & 1),
+        "alpha_step": bool(alpha_on and not (level_ctrl >> 17) & 1),
+        "level_shift": level_ctrl & 0xF,
+        "alpha_shift": (level_ctrl >> 4) & 0xF,
+        "dec_shift": (level_ctrl >> 8) & 0x7,
+        "alpha_max": (level_ctrl >> 24) & 0x3F,
+        "first": lanes & 0xFF,
+        "stride_shift": (lanes >> 8) & 0x7,
+        "mean": wrap_signed(values[r.LEVEL_MEAN], 8),
+    }
+
+
+def sign(value):
+    return np.sign(np.asarray(value, dtype=np.int64))
+
+
+def rnd(acc):
+    return (int(acc) + (1 << (LEVEL_ACC_FRAC - 1))) >> LEVEL_ACC_FRAC
+
+
+def word_sums(d, e, d_prev, mask):
+    """Return S[a] and R of one S10 word over the lanes of mask (no lane is marked saturated)."""
+    d = np.asarray(d, dtype=np.int64)
+    se = sign(e) * mask
+    level_sums = np.array([int(se[d == a].sum()) for a in range(4)], dtype=np.int64)
+    before = np.concatenate([[int(d_prev)], d[:-1]])
+    regressor = np.where(before >= 2, 1, -1)
+    return level_sums, int((se * regressor).sum())
+
+
+def lane_set(n_lanes, first, stride_shift):
+    lanes = np.arange(n_lanes)
+    return (lanes >= first) & ((lanes - first) % (1 << stride_shift) == 0)
+
+
+class LevelAdapt:
+    """Accumulators, blocks, candidate and update register of jw_level_adapt."""
+
+    def __init__(self, n_lanes):
+        self.n_lanes = n_lanes
+        self.acc_level = [level << LEVEL_ACC_FRAC for level in DEFAULT_LEVELS]
+        self.acc_alpha = 0
+        self.partial = np.zeros(4, dtype=np.int64)
+        self.partial_alpha = 0
+        self.count = 0
+        self.acc_epoch = 0
+        self.tb_epoch = 0
+        self.candidate = (tuple(DEFAULT_LEVELS), 0, 0)
+        self.update = None
+        self.records = {}
+        self.pending_marks = deque()
+        self.tables = deque([make_tables(ThrBank())] * TABLE_LAG, maxlen=TABLE_LAG)
+        self.issued = 0
+
+    def table_bank(self, stage_thr):
+        """TB: the staging bank, with the levels and alpha of the last update if there is one."""
+        if self.update is None:
+            return stage_thr
+        bank = stage_thr.copy()
+        bank.level, bank.alpha = self.update
+        return bank
+
+    def would_issue(self, values, stage_thr, in_flight):
+        """True when an update is issued in this cycle (call before the cycle's step)."""
+        cfg = level_cfg(values)
+        levels, alpha, epoch = self.candidate
+        bank = self.table_bank(stage_thr)
+        differs = tuple(levels) != tuple(bank.level) or alpha != bank.alpha
+        return cfg["on"] and not in_flight and epoch == self.tb_epoch and differs
+
+    def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight):
+        """Advance one cycle; returns (issued, mark the S7 word, TB and the staged tables).
+
+        Call it before any unit of the cycle changes state. The caller counts an issued
+        update, sets the in-flight state and places upd_mark on the S7 word when told.
+        """
+        cfg = level_cfg(values)
+        issued = self.would_issue(values, stage_thr, in_flight)
+        bank = self.table_bank(stage_thr)
+        staged = self.tables[0]
+        mark_now = self._mark_due()
+
+        # candidate of the accumulators as they are in this cycle
+        candidate = (tuple(rnd(a) for a in self.acc_level), rnd(self.acc_alpha), self.acc_epoch)
+
+        # accumulators (t_m + 14)
+        word = pipe[ACC_CYCLE]
+        record = self.records.pop(id(word), None)
+        if record is not None:
+            self._accumulate(word, record, cfg, bank)
+
+        # step and common-mode removal (t_m + 13)
+        record = self.records.get(id(pipe[STEP_CYCLE]))
+        if record is not None and record.get("delta") is not None:
+            record["step"] = self._step(record, cfg, bank)
+
+        # blocks (t_m + 12)
+        word = pipe[BLOCK_CYCLE]
+        record = self.records.get(id(word))
+        if record is not None:
+            self._block(word, record, cfg)
+
+        # sign sums and the considered test (t_m + 10)
+        word = pipe[CONSIDER_CYCLE]
+        if word is not None:
+            mask = lane_set(self.n_lanes, cfg["first"], cfg["stride_shift"])
+            sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask)
+            considered = bool(word.y_valid and not (cdr_enable and not captured))
+            self.records[id(word)] = {"sums": sums, "alpha_sum": alpha_sum,
+                                      "considered": considered}
+
+        # issue an update from the candidate of this cycle
+        if issued:
+            levels, alpha, _ = self.candidate
+            self.update = (tuple(levels), int(alpha))
+            self.pending_marks.append(MARK_DELAY)
+            self.issued += 1
+        self.candidate = candidate
+
+        # keep TB of this cycle for the tables two cycles on
+        self.tables.append(make_tables(bank))
+        return issued, mark_now, bank, staged
+
+    def _block(self, word, record, cfg):
+        record["delta"] = None
+        if not cfg["on"]:
+            self.partial[:] = 0
+            self.partial_alpha = 0
+            self.count = 0
+            return
+        if word.thr_mark:
+            self.partial[:] = 0
+            self.partial_alpha = 0
+            self.count = 0
+        if record["considered"]:
+            if self.count >= (1 << cfg["dec_shift"]) - 1:
+                record["delta"] = (self.partial + record["sums"],
+                                   self.partial_alpha + record["alpha_sum"])
+                self.partial[:] = 0
+                self.partial_alpha = 0
+                self.count = 0
+            else:
+                self.partial += record["sums"]
+                self.partial_alpha += record["alpha_sum"]
+                self.count += 1
+
+    def _step(self, record, cfg, bank):
+        level_delta, alpha_delta = record["delta"]
+        q = int(np.sign(4 * cfg["mean"] - sum(int(v) for v in bank.level)))
+        g = 4 * level_delta - int(level_delta.sum()) + 4 * q
+        inc = [int(v) << (16 - cfg["level_shift"]) for v in g]
+        inc_alpha = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
+        return {"inc": inc, "inc_alpha": inc_alpha, "level_step": cfg["level_step"],
+                "alpha_step": cfg["alpha_step"]}
+
+    def _accumulate(self, word, record, cfg, bank):
+        if not cfg["on"] or word.thr_mark:
+            self.acc_level = [int(v) << LEVEL_ACC_FRAC for v in bank.level]
+            self.acc_alpha = int(bank.alpha) << LEVEL_ACC_FRAC
+        step = record.get("step")
+        if cfg["on"] and step is not None:
+            if step["level_step"]:
+                self.acc_level = [min(max(a + inc, LEVEL_MIN), LEVEL_MAX)
+                                  for a, inc in zip(self.acc_level, step["inc"])]
+            if step["alpha_step"]:
+                self.acc_alpha = min(max(self.acc_alpha + step["inc_alpha"], 0),
+                                     cfg["alpha_max"] << LEVEL_ACC_FRAC)
+        if word.thr_mark:
+            self.acc_epoch ^= 1
+
+    def thr_marked(self):
+        """The register block marks a word for the threshold bank at the end of this cycle."""
+        self.tb_epoch ^= 1
+        self.update = None
+
+    def _mark_due(self):
+        """Count down the pending marks; True when the S7 word of this cycle carries upd_mark."""
+        due = False
+        for index in range(len(self.pending_marks)):
+            self.pending_marks[index] -= 1
+            due = due or self.pending_marks[index] == 0
+        while self.pending_marks and self.pending_marks[0] <= 0:
+            self.pending_marks.popleft()
+        return due
