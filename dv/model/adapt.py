@@ -71,7 +71,7 @@ def tap_step(base, total, k, cfg, cdr_enable):
         return base
     delta = int(total) << (ACC_FRAC - cfg["step"])
     leak = 0 if cfg["leak"] == 0 else base >> cfg["leak"]
-    return sat(base + delta - leak, ACC_W)
+    return sat(base - delta - leak, ACC_W)
 
 
 @dataclass
@@ -94,6 +94,7 @@ class FfeAdapt:
         self.records = {}
         self.periods = 0
         self.sent = 0
+        self.dropped = 0
 
     def taps(self):
         return np.array([a >> ACC_FRAC for a in self.acc], dtype=np.int64)

@@ -295,3 +295,11 @@ def unpack_bits(value, count):
     """Return the bits of an integer as an array, bit 0 first."""
     raw = np.frombuffer(int(value).to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
     return np.unpackbits(raw, bitorder="little")[:count]
+
+
+# Long-reach profile: a slower channel whose post-cursor the 1+alpha*D target keeps
+LONG_REACH_SHAPE = PulseShape(pole1_ui=1.6, pole2_ui=0.4)
+LONG_REACH_AMPLITUDE = 4.5
+
+# Optical eye: both outer eyes 20% smaller than the inner eye, peaks at -3 and +3
+OPTICAL_LEVELS = (-3.0, -15.0 / 13.0, 15.0 / 13.0, 3.0)

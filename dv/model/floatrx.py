@@ -205,3 +205,23 @@ def snr_for_ber(cfg, goal=1e-4, alpha=0.0, mlse=False, symbols=1_000_000, low=12
     if b1 == b2:
         return s1
     return s1 + (log_goal - b1) * (s2 - s1) / (b2 - b1)
+
+
+def equalizer_mse(cfg, alpha, count=100000):
+    """Return the MSE in y units squared of MMSE taps for the 1+alpha*D target."""
+    samples, symbols, _ = ideal_samples(cfg, count, noise_seed=cfg.seed + 104729)
+    rows = regressor(samples)[64:-64]
+    goal = target(symbols, alpha, cfg.tx_levels)[64:-64]
+    taps, *_ = np.linalg.lstsq(rows, goal, rcond=None)
+    return float(np.mean((rows @ taps - goal) ** 2))
+
+
+def mmse_alpha(cfg, alpha_max=48, count=100000):
+    """Return the alpha (in 1/64) on the register grid whose MMSE equalizer has the least MSE.
+
+    Levels and taps scale together, so fixed levels with a free main tap give the same
+    optimum as the anchored main tap with adapted levels.
+    """
+    grid = range(0, alpha_max + 1, 4)
+    errors = {a: equalizer_mse(cfg, a / 64.0, count) for a in grid}
+    return min(errors, key=errors.get)

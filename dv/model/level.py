@@ -87,6 +87,7 @@ class LevelAdapt:
         self.pending_marks = deque()
         self.tables = deque([make_tables(ThrBank())] * TABLE_LAG, maxlen=TABLE_LAG)
         self.issued = 0
+        self.stale = 0
 
     def table_bank(self, stage_thr):
         """TB: the staging bank, with the levels and alpha of the last update if there is one."""
@@ -113,6 +114,8 @@ class LevelAdapt:
         cfg = level_cfg(values)
         issued = self.would_issue(values, stage_thr, in_flight)
         bank = self.table_bank(stage_thr)
+        if cfg["on"] and self.candidate[2] != self.tb_epoch:
+            self.stale += 1
         staged = self.tables[0]
         mark_now = self._mark_due()
 

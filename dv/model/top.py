@@ -482,6 +482,8 @@ class TopModel:
             self.tap_epoch ^= 1
         elif tap_update is not None and tap_update.epoch == self.tap_epoch:
             self.taps = tap_update.taps.copy()
+        if tap_update is not None and (word.tap_mark or tap_update.epoch != self.tap_epoch):
+            self.ffe_adapt.dropped += 1
 
         # baseline subtract (S3)
         word = pipe[STAGE_XC]

@@ -504,6 +504,67 @@ class RxEnv:
             bits += 2 * n
         return errors, bits
 
+    def aligned_errors(self, first_cycle, last_cycle=None, search=7):
+        """Count output bit errors with the alignment to the transmitted bits fixed once.
+
+        The alignment is taken on the first valid word of the range, as the lag with the fewest
+        errors, and every later word is compared at that alignment, so a slip of the sampling
+        clock by a UI counts as errors. A word with many errors is searched over the other lags
+        to tell a slip from a burst. Returns a dict with errors, bits, slips and the lag history.
+        """
+        channel = self.channel
+        n = self.n_lanes
+        latency = OUT_LAT[self.mlse_en]
+        result = {"errors": 0, "bits": 0, "slips": 0, "words": 0, "slip_cycles": [], "offset": None}
+        base = None
+        offset = 0
+        for cycle, data in self.out_words:
+            if cycle < first_cycle or (last_cycle is not None and cycle >= last_cycle):
+                continue
+            word_cycle = cycle - latency
+            if word_cycle < 0 or word_cycle >= len(self.word_times):
+                continue
+            rx = unpack(data, 2 * n)
+
+            # fix the alignment on the first word
+            if base is None:
+                start = int(np.round(self.word_times[word_cycle]))
+                counts = {lag: int(np.count_nonzero(rx != channel.tx_bits(start + lag, n)))
+                          for lag in range(-search, search + 1) if start + lag >= 0}
+                lag = min(counts, key=lambda key: (counts[key], abs(key)))
+                base = start + lag - word_cycle * n
+                result["offset"] = base
+
+            # compare at the fixed alignment, then look for a slip on a bad word
+            start = word_cycle * n + base
+            count = int(np.count_nonzero(rx != channel.tx_bits(max(start, 0), n)))
+            if count > n // 4:
+                counts = {lag: int(np.count_nonzero(rx != channel.tx_bits(start + lag, n)))
+                          for lag in range(-search, search + 1) if lag != 0 and start + lag >= 0}
+                lag = min(counts, key=lambda key: (counts[key], abs(key)))
+                if counts[lag] < count // 4 and lag != offset:
+                    offset = lag
+                    result["slips"] += 1
+                    result["slip_cycles"].append(cycle)
+            elif offset != 0:
+                offset = 0
+                result["slips"] += 1
+                result["slip_cycles"].append(cycle)
+            result["errors"] += count
+            result["bits"] += 2 * n
+            result["words"] += 1
+        return result
+
+    def channel_slips(self, first_cycle, last_cycle=None):
+        """Count the whole-UI moves of the sampling point against its position at first_cycle."""
+        n = self.n_lanes
+        stop = len(self.word_times) if last_cycle is None else min(last_cycle, len(self.word_times))
+        if first_cycle >= stop:
+            return 0
+        drift = np.asarray(self.word_times[first_cycle:stop]) - np.arange(first_cycle, stop) * n
+        position = np.round(drift - drift[0])
+        return int(np.count_nonzero(np.diff(position)))
+
 
 def unpack(value, count):
     raw = np.frombuffer(int(value).to_bytes((count + 7) // 8, "little"), dtype=np.uint8)

@@ -4,12 +4,25 @@ import fcntl
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 # A mutant run points JW_RTL_DIR at a modified copy of rtl/ and JW_BUILD_DIR at its own build folder
 RTL = Path(os.environ.get("JW_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("JW_BUILD_DIR", ROOT / "build"))
+
+
+class TopPortsVerilator(Verilator):
+    """Verilator runner that makes only the top-level ports visible to cocotb."""
+
+    def _build_command(self):
+        # Replace --public-flat-rw, which keeps every internal signal and makes the model
+        # run about ten times slower; the tests drive and read top-level ports only.
+        commands = super()._build_command()
+        verilate = commands[0]
+        index = verilate.index("--public-flat-rw")
+        verilate[index:index + 1] = ["--public-depth", "1"]
+        return commands
 
 
 def read_filelist(name):
@@ -25,7 +38,7 @@ def read_filelist(name):
 def run(build_name, toplevel, sources, test_module, parameters=None, testcase=None,
         seed=1, extra_build_args=(), plusargs=(), extra_env=None):
     """Build once per build_name and run the cocotb module; fail on any failed or missing test."""
-    runner = get_runner("verilator")
+    runner = TopPortsVerilator()
     build_dir = BUILD / build_name
     build_args = [
         "--assert",

@@ -1,0 +1,404 @@
+"""Top-level adaptation, cold start and error-rate tests"""
+
+import os
+from dataclasses import replace
+
+import numpy as np
+import pytest
+
+import cocotb
+
+import simrun
+from rxenv import RxEnv, config_writes
+from model import floatrx
+from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_SHAPE, OPTICAL_LEVELS, Channel,
+                           ChannelConfig, PulseShape)
+from model.dfe import dfe_word
+from model.ffe import ffe_stream
+from model.fixed import sat, wrap_signed
+from model.tables import ThrBank, make_tables
+
+N_LANES = int(os.environ.get("JW_ADAPT_LANES", "144"))
+MLSE_EN = int(os.environ.get("JW_ADAPT_MLSE", "0"))
+WATCHDOG_US = 60_000
+KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
+
+# targets of the requirements
+ADAPT_UI = 1_000_000
+ADAPT_DB = 0.5
+LOCK_UI = 2_000_000
+RMS_TARGET = 2.0
+BER_SYMBOLS = 2_000_000
+BER_RATIO = 1.5
+ALPHA_LONG_REACH = 0.3
+
+# registers
+SWAP, STATUS, BL_CTRL, BL_VALUE, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x400
+TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
+ADAPT_CTRL, ADAPT_ANCHOR, LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x300, 0x30C, 0x310, 0x314, 0x31C
+
+SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
+AMPLITUDE = 5.5
+DESIGN_SNR = 23.0
+CDR_144 = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
+               lock_window=7, lock_count=3, loss_count=4, lock_min_words=64, lock_pd_thr=5800,
+               lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
+CDR_16 = dict(kp_shift=0, ki_shift=11)
+
+# FFE step shift 12 and 4-word periods; levels and alpha at shift 12, every word
+ADAPT_STEP = 12
+ADAPT_DEC = 2
+LEVEL_SETTINGS = 12 | (12 << 4) | (0 << 8) | (48 << 24)
+LEVEL_FAST = 8 | (8 << 4) | (0 << 8) | (48 << 24)
+SNAPSHOT_CYCLES = 1024
+MSE_WORDS = 256
+
+
+def adapt_ctrl(ffe=True, levels=True, alpha=True, step=ADAPT_STEP, dec=ADAPT_DEC, leak=0):
+    return int(ffe) | (int(levels) << 1) | (int(alpha) << 2) | (step << 8) | (dec << 12) | (leak << 16)
+
+
+def channel_config(seed=1, **extra):
+    base = dict(n_lanes=N_LANES, seed=seed, shape=SHAPE, amplitude=AMPLITUDE, snr_db=DESIGN_SNR)
+    base.update(extra)
+    return ChannelConfig(**base)
+
+
+def long_reach(**extra):
+    return dict(shape=LONG_REACH_SHAPE, amplitude=LONG_REACH_AMPLITUDE, **extra)
+
+
+def signed(value, width):
+    return wrap_signed(int(value), width)
+
+
+# --- cold start
+
+async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None, anchor=None,
+                     level_mean=0, level_settings=LEVEL_SETTINGS, record=False, **channel_args):
+    """Start from c[4] at the anchor, every other tap 0 and the default levels, CDR acquiring."""
+    channel = Channel(channel_config(seed, **channel_args))
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
+    env.samples = []
+    if record:
+        produce = env._adc_word
+
+        def recording(pi_code, gain_code, valid):
+            samples = produce(pi_code, gain_code, valid)
+            env.samples.append(np.asarray(samples, dtype=np.int8))
+            return samples
+        env._adc_word = recording
+    await env.start()
+
+    # loops and adaptation settings
+    cdr_settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
+    await env.program(config_writes(cdr_settings))
+    if anchor is not None:
+        await env.write(ADAPT_ANCHOR, anchor)
+    await env.write(LEVEL_MEAN, level_mean & 0xFF)
+    await env.write(LEVEL_CTRL, level_settings)
+    if baseline is not None:
+        await env.write(BL_CTRL, baseline)
+
+    # the CDR first, so that the adaptation waits for capture
+    await env.write(CDR_CTRL, 3 if N_LANES == 144 else 1)
+    await env.write(ADAPT_CTRL, adapt_ctrl() if ctrl is None else ctrl)
+    env.cdr_start = env.cycle
+    env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d", env.cycle, N_LANES, MLSE_EN, seed)
+    return env
+
+
+async def read_coefficients(env):
+    """Read the active taps, the active threshold bank and the baseline."""
+    taps = []
+    for k in range(24):
+        access = await env.read(TAP_ACTIVE + 4 * k)
+        taps.append(signed(access.rdata, 32))
+    values = []
+    for offset in range(0, 0x28, 4):
+        access = await env.read(THR_ACTIVE + offset)
+        values.append(signed(access.rdata, 32))
+    bank = ThrBank(level=tuple(values[0:4]), toff=tuple(values[4:7]), alpha=values[7], tau=values[8],
+                   manual=values[9])
+    baseline = signed((await env.read(BL_VALUE)).rdata, 32)
+    return {"cycle": env.cycle, "taps": np.array(taps), "bank": bank, "baseline": baseline}
+
+
+async def snapshots(env, stop_cycle, every=SNAPSHOT_CYCLES, label="run"):
+    """Read the coefficients every few cycles until stop_cycle; returns the list of snapshots."""
+    found = []
+    while env.cycle < stop_cycle:
+        await env.cycles(min(every, stop_cycle - env.cycle))
+        snap = await read_coefficients(env)
+        found.append(snap)
+        bank = snap["bank"]
+        env.log.info("%s cycle %d (%d UI): c[3] %d c[4] %d c[5] %d, levels %s, alpha %d, lock %d", label,
+                     snap["cycle"], (snap["cycle"] - env.cdr_start) * N_LANES, snap["taps"][3], snap["taps"][4],
+                     snap["taps"][5], bank.level, bank.alpha, env.last_outputs.get("cdr_lock", 0))
+    return found
+
+
+def error_power(env, snap, words=MSE_WORDS):
+    """Mean e^2 in y units squared, from the recorded ADC words after a snapshot.
+
+    The words pass the front (gain 1.0, offset 0), the baseline read in the snapshot, the FFE
+    with the read taps and the DFE with the tables of the read bank, as the spec defines them.
+    """
+    first = snap["cycle"]
+    stop = min(first + words, len(env.samples))
+    samples = np.concatenate(env.samples[first - 2:stop]).astype(np.int64)
+    baseline = snap["baseline"] >> 12
+    x = sat(2 * samples - baseline, 7)
+    y, _ = ffe_stream(x, snap["taps"])
+    y = y[2 * N_LANES:]
+    _, e, _, _ = dfe_word(y, make_tables(snap["bank"]), 0)
+    return float(np.mean(e[N_LANES:].astype(np.float64) ** 2))
+
+
+def mse_db(env, snap):
+    return 10 * np.log10(max(error_power(env, snap), 1e-6))
+
+
+# --- lock
+
+def phase_error(env, start, stop):
+    channel = env.channel
+    phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
+    ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
+    return phases - ideal
+
+
+async def wait_lock(env, label):
+    """Wait for cdr_lock within the lock target; returns the lock cycle and its time in UI."""
+    limit = env.cdr_start + LOCK_UI // N_LANES
+    while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
+        await env.cycles(64)
+    lock = env.lock_cycle(env.cdr_start)
+    assert lock is not None, f"{label}: no lock within {LOCK_UI} UI"
+    lock_ui = (lock - env.cdr_start) * N_LANES
+    env.log.info("%s: lock after %d cycles (%d UI)", label, lock - env.cdr_start, lock_ui)
+    return lock, lock_ui
+
+
+def rms_after(env, lock, label):
+    error = phase_error(env, lock, env.cycle)
+    rms = float(np.sqrt(np.mean((error - error.mean()) ** 2)))
+    env.log.info("%s: RMS phase error %.2f steps over %d cycles after lock", label, rms, env.cycle - lock)
+    return rms
+
+
+# --- floating-point references
+
+def float_reference(cfg, symbols=BER_SYMBOLS):
+    """Float receiver of this build at its 1e-4 SNR: returns the SNR, alpha and the BER figures."""
+    alpha = floatrx.mmse_alpha(cfg) / 64.0
+    detector = dict(mlse=bool(MLSE_EN), alpha=alpha)
+    snr = floatrx.snr_for_ber(cfg, symbols=200_000, low=16.0, high=34.0, steps=6, **detector)
+    at_snr = replace(cfg, snr_db=snr, seed=cfg.seed + 4)
+    reference = floatrx.run(at_snr, symbols, **detector)
+    slicer = floatrx.run(at_snr, symbols // 4, 0.0, False)
+    viterbi = reference if MLSE_EN else floatrx.run(at_snr, symbols // 4, alpha, True)
+    return {"snr": snr, "alpha": alpha, "ber": reference.ber, "slicer": slicer.ber, "viterbi": viterbi.ber}
+
+
+async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADAPT_UI // N_LANES):
+    """Cold start on a channel, settle, then count errors over two million symbols at a fixed alignment."""
+    cfg = channel_config(seed, **channel_args)
+    reference = float_reference(cfg)
+    dut._log.info("%s float receiver (%s, alpha %.3f): BER %.3g at %.2f dB; float slicer %.3g, float Viterbi %.3g",
+                  label, "Viterbi" if MLSE_EN else "DFE", reference["alpha"], reference["ber"], reference["snr"],
+                  reference["slicer"], reference["viterbi"])
+    args = dict(channel_args, snr_db=reference["snr"])
+    env = await cold_start(dut, seed, phase0_ui=float(np.random.default_rng(seed).random()), **args)
+    lock, lock_ui = await wait_lock(env, label)
+    await env.cycles(settle_cycles)
+    snap = await read_coefficients(env)
+    start = env.cycle
+    await env.cycles(BER_SYMBOLS // N_LANES + 20)
+    counted = env.aligned_errors(start, env.cycle)
+    slips = env.channel_slips(start - 64, env.cycle - 64)
+    ber = counted["errors"] / max(counted["bits"], 1)
+    ratio = ber / reference["ber"] if reference["ber"] else np.inf
+    env.log.info("%s: adapted alpha %d/64, levels %s; RTL BER %.3g (%d errors in %d bits), ratio %.2f, "
+                 "%d slips in the output (%d in the sampling point)", label, snap["bank"].alpha,
+                 snap["bank"].level, ber, counted["errors"], counted["bits"], ratio, counted["slips"], slips)
+    return env, snap, counted, ber, reference
+
+
+# --- tests: targets at the full lane count, model off
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def adaptation_target(dut):
+    """From the main-cursor start the MSE is within 0.5 dB of the converged MSE after one million UI."""
+    env = await cold_start(dut, 31, record=True, phase0_ui=0.37, ppm=50.0)
+    total = 4 * ADAPT_UI // N_LANES + 2 * SNAPSHOT_CYCLES
+    found = await snapshots(env, env.cdr_start + total, label="adapting")
+    await env.cycles(MSE_WORDS + 4)
+    curve = [((snap["cycle"] - env.cdr_start) * N_LANES, mse_db(env, snap)) for snap in found]
+    for ui, value in curve:
+        env.log.info("MSE at %d UI: %.2f dB", ui, value)
+    tail = [snap for snap in found if (snap["cycle"] - env.cdr_start) * N_LANES >= 3 * ADAPT_UI]
+    converged = 10 * np.log10(np.mean([error_power(env, snap) for snap in tail]))
+    at_target = next(value for ui, value in curve if ui >= ADAPT_UI)
+    env.log.info("MSE after %d UI %.2f dB, converged %.2f dB over the last quarter of %d UI (limit +%.1f dB)",
+                 ADAPT_UI, at_target, converged, 4 * ADAPT_UI, ADAPT_DB)
+    assert at_target <= converged + ADAPT_DB, f"MSE {at_target:.2f} dB at {ADAPT_UI} UI, converged {converged:.2f} dB"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_lock(dut):
+    """Lock from a random phase at -200, 0 and +200 ppm with every loop adapting."""
+    rng = np.random.default_rng(32)
+    results = []
+    for index, ppm in enumerate((-200.0, 0.0, 200.0)):
+        env = await cold_start(dut, 32 + index, phase0_ui=float(rng.random()), ppm=ppm)
+        label = f"{ppm:+.0f} ppm"
+        lock, lock_ui = await wait_lock(env, label)
+        await env.cycles(2048)
+        rms = rms_after(env, lock, label)
+        held = all(env.trace_lock[lock:])
+        results.append((ppm, lock_ui, rms, held))
+        env.stop()
+    for ppm, lock_ui, rms, held in results:
+        assert lock_ui <= LOCK_UI, f"{ppm} ppm: lock after {lock_ui} UI"
+        assert rms <= RMS_TARGET, f"{ppm} ppm: RMS phase error {rms:.2f} steps"
+        assert held, f"{ppm} ppm: lock dropped after it was declared"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def error_rate_adapting(dut):
+    """BER after the cold start within 1.5 times the float receiver, no slip, on the testbench channel."""
+    env, snap, counted, ber, reference = await ber_after_cold_start(dut, "testbench channel", 33, dict(ppm=-120.0))
+    assert counted["bits"] >= 2 * BER_SYMBOLS
+    assert counted["slips"] == 0, f"{counted['slips']} slips at cycles {counted['slip_cycles'][:4]}"
+    assert ber <= BER_RATIO * reference["ber"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def error_rate_long_reach(dut):
+    """On the long-reach channel alpha adapts to 0.3 or more and the BER is within 1.5 times the float receiver."""
+    env, snap, counted, ber, reference = await ber_after_cold_start(dut, "long reach", 34, long_reach(ppm=80.0))
+    assert snap["bank"].alpha >= ALPHA_LONG_REACH * 64, f"adapted alpha {snap['bank'].alpha}/64"
+    assert counted["bits"] >= 2 * BER_SYMBOLS
+    assert counted["slips"] == 0, f"{counted['slips']} slips at cycles {counted['slip_cycles'][:4]}"
+    assert ber <= BER_RATIO * reference["ber"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def optical_eye(dut):
+    """Unequal level spacing: the levels follow it and the BER is within 1.5 times the float receiver."""
+    env, snap, counted, ber, reference = await ber_after_cold_start(dut, "optical eye", 35,
+                                                                    dict(tx_levels=OPTICAL_LEVELS))
+    level = np.asarray(snap["bank"].level, dtype=float)
+    outer = 0.5 * ((level[1] - level[0]) + (level[3] - level[2]))
+    inner = level[2] - level[1]
+    expected = (OPTICAL_LEVELS[1] - OPTICAL_LEVELS[0]) / (OPTICAL_LEVELS[2] - OPTICAL_LEVELS[1])
+    env.log.info("optical eye: outer to inner spacing %.3f, transmitted %.3f", outer / inner, expected)
+    assert abs(outer / inner - expected) <= 0.1, f"levels {snap['bank'].level} do not follow the eye"
+    assert counted["slips"] == 0
+    assert ber <= BER_RATIO * reference["ber"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def long_run_loops(dut):
+    """After lock, c[3] stays at its value, the phase does not wander and the level mean holds (R7, R8)."""
+    pre = -6
+    env = await cold_start(dut, 36, phase0_ui=0.81, ppm=150.0, dc_offset=1.5, baseline=1 | (6 << 4),
+                           anchor=128 | ((pre & 0x1FF) << 16), level_mean=2)
+    lock, lock_ui = await wait_lock(env, "long run")
+    found = await snapshots(env, env.cycle + LOCK_UI // N_LANES, label="long run")
+    c3 = [int(snap["taps"][3]) for snap in found]
+    sums = [sum(snap["bank"].level) for snap in found]
+    baseline = [snap["baseline"] >> 12 for snap in found]
+    error = phase_error(env, lock, env.cycle)
+    reference = error[:2048].mean()
+    wander = float(np.sqrt(np.mean((error - reference) ** 2)))
+    blocks = [float(error[i:i + 2048].mean() - reference) for i in range(0, len(error) - 2047, 2048)]
+    env.log.info("long run: c[3] %d..%d (held at %d), level sum %d..%d (mean 2 gives 8), baseline %s",
+                 min(c3), max(c3), pre, min(sums), max(sums), baseline[-4:])
+    env.log.info("long run: phase error RMS about the first 2048 cycles %.2f steps, block means %s", wander,
+                 " ".join(f"{v:.1f}" for v in blocks))
+    assert all(value == pre for value in c3), f"c[3] left {pre}: {sorted(set(c3))}"
+    assert wander <= RMS_TARGET, f"phase wandered: RMS {wander:.2f} steps about its start"
+    assert all(abs(total - 8) <= 4 for total in sums), f"level sum left 8: {min(sums)}..{max(sums)}"
+    assert abs(baseline[-1] - 3) <= 1 and max(baseline[-4:]) - min(baseline[-4:]) <= 1, \
+        f"baseline did not settle at 3: {baseline[-6:]}"
+
+
+# --- tests: bit-exact windows at a reduced lane count, model on
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_exact(dut):
+    """Cold start with a DC offset and every loop on, bit-exact against the model from reset."""
+    pre = 3
+    env = await cold_start(dut, 37, model=True, phase0_ui=0.2, ppm=40.0, dc_offset=1.0, baseline=1 | (5 << 4),
+                           anchor=128 | (pre << 16), ctrl=adapt_ctrl(step=6, dec=1), level_settings=LEVEL_FAST)
+    await env.cycles(600)
+    found = await snapshots(env, env.cycle + 3000, every=500, label="exact")
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+    model = env.model
+    env.log.info("model: %d tap periods, %d tap updates sent, %d level updates, captured %d", model.ffe_adapt.periods,
+                 model.ffe_adapt.sent, model.level_adapt.issued, int(model.cdr.captured))
+    assert model.ffe_adapt.sent > 10 and updates > 2, "the loops did not adapt in the window"
+    assert all(int(snap["taps"][3]) == pre for snap in found[1:])
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def swap_under_traffic(dut):
+    """Tap and threshold swaps with every loop adapting stay bit-exact, and stale updates are dropped (R4)."""
+    env = await cold_start(dut, 38, model=True, phase0_ui=0.5, ppm=-60.0, ctrl=adapt_ctrl(step=6, dec=0),
+                           level_settings=LEVEL_FAST)
+    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(38), count=60000))
+    rng = np.random.default_rng(38)
+    await env.cycles(800)
+
+    # tap swaps with decimation 1 and 4
+    for dec in (0, 2):
+        await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=dec))
+        for _ in range(3):
+            await env.program_taps(taps + rng.integers(-3, 4, 24), swap=False)
+            await env.write(TAP_SHADOW + 16, 128)
+            await env.write(SWAP, 1)
+            await env.cycles(int(rng.integers(20, 120)))
+            env.log.info("tap swap at decimation %d: %d stale tap updates dropped by the FFE so far", 1 << dec,
+                         env.model.ffe_adapt.dropped)
+        if dec == 0:
+            assert env.model.ffe_adapt.dropped > 0, "no stale tap update met a swap"
+
+    # threshold swaps while levels adapt, then both banks together
+    for step in range(3):
+        for a, value in enumerate((-40, -13, 13, 40)):
+            await env.write(LEVEL + 4 * a, (value + int(rng.integers(-2, 3))) & 0xFF)
+        await env.write(ALPHA, int(rng.integers(0, 24)))
+        await env.write(SWAP, 2 if step < 2 else 3)
+        await env.cycles(int(rng.integers(30, 150)))
+    await env.cycles(300)
+    env.log.info("model: %d tap updates sent, %d dropped; %d level updates, %d stale level candidates held back",
+                 env.model.ffe_adapt.sent, env.model.ffe_adapt.dropped, env.model.level_adapt.issued,
+                 env.model.level_adapt.stale)
+    assert env.model.ffe_adapt.dropped > 0 and env.model.level_adapt.stale > 0
+    assert len(env.out_words) > 2000
+    env.assert_clean()
+
+
+FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
+              "optical_eye", "long_run_loops"]
+EXACT_CASES = ["cold_start_exact", "swap_under_traffic"]
+
+
+def run_case(case, lanes, mlse):
+    simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
+               "test_top_adapt", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case,
+               extra_env={"JW_ADAPT_LANES": str(lanes), "JW_ADAPT_MLSE": str(mlse)})
+
+
+@pytest.mark.parametrize("mlse", [0, 1])
+@pytest.mark.parametrize("case", EXACT_CASES)
+def test_top_adapt_exact_sim(case, mlse):
+    run_case(case, 16, mlse)
+
+
+@pytest.mark.parametrize("case", FULL_CASES)
+def test_top_adapt_full_sim(case):
+    run_case(case, 144, int(os.environ.get("JW_FULL_MLSE", "0")))
