@@ -93,3 +93,13 @@ does not exist yet or does not pass says so in the last column.
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
      - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``
+
+The top-level adaptation tests in ``test_top_adapt.py`` add to the covering
+tests above: ``swap_under_traffic`` swaps both banks under traffic with both
+adaptations running and checks that stale updates are dropped (R4),
+``long_run_loops`` checks ``c[3]``, the phase, the level mean and the
+baseline over two million UI after lock (R7, R8), and ``cold_start_exact``
+runs the cold start with a DC offset bit-exact against the model. So far
+``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes against
+each adaptation alone, and ``long_run_loops`` has not run (see
+:doc:`known_issues`).

@@ -62,6 +62,16 @@ Targets not met or not measured
      - 10 of the 29 drawn mutants survive (``dv/mutants_known.tsv``, each
        with its reason); the sign-off allows two waivers, and none has been
        proved equivalent with eqy yet
+   * - Adaptation, cold-start lock and error-rate targets with every loop
+       adapting (``test_top_adapt.py``, cases at 144 lanes)
+     - not measured; the FFE adaptation and the level adaptation were built
+       apart and have not yet been run together. Each was run alone at 16
+       lanes, bit-exact against the model, in ``cold_start_exact`` and
+       ``swap_under_traffic``
+   * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
+     - the cases at 144 lanes run on the ``MLSE_EN`` = 0 build in CI and on
+       the ``MLSE_EN`` = 1 build only with ``JW_FULL_MLSE=1``, because that
+       build is too slow to fit the CI time (see the figures in the README)
 
 Weaknesses found by review or by the tests
 ------------------------------------------
@@ -87,6 +97,24 @@ Weaknesses found by review or by the tests
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the
        16-lane tests use 11)
+   * - Threshold swap behind level updates (``test_top_adapt.py``
+       ``swap_under_traffic`` on the ``MLSE_EN`` = 1 build, expected failure)
+     - a threshold swap request waits in PREADY while an update is in flight
+       and loses to an update issued in the cycle it could complete, so with
+       updates following one another it never completes; at 16 lanes with
+       ``level_shift`` 8 the APB checker's bounded-wait assertion fires at
+       cycle 1604
+   * - Slip-blind error count
+     - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
+       lags on every word, so a slip of the sampling clock by whole UI costs
+       no errors there; the adaptation tests use ``RxEnv.aligned_errors``,
+       which fixes the alignment once after lock and counts the slips
+   * - MSE of the adaptation test
+     - with ``MON_EN`` = 0 the test forms the MSE from the recorded ADC words
+       and the taps, tables and baseline read back over APB every 1,024
+       cycles, not from the error words inside the block; the 35 reads of one
+       snapshot take about 70 cycles, so an update between them can mix two
+       coefficient sets
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
