@@ -13,6 +13,7 @@ LEVEL_MIN = -128 << LEVEL_ACC_FRAC
 LEVEL_MAX = 127 << LEVEL_ACC_FRAC
 
 # Cycles after t_m in which each step reads its fields or updates its state
+LANES_CYCLE = STAGE_DFE - 1
 CONSIDER_CYCLE = STAGE_DFE
 BLOCK_CYCLE = STAGE_DFE + 2
 STEP_CYCLE = STAGE_DFE + 3
@@ -136,17 +137,20 @@ class LevelAdapt:
         # blocks (t_m + 12)
         word = pipe[BLOCK_CYCLE]
         record = self.records.get(id(word))
-        if record is not None:
+        if record is not None and "considered" in record:
             self._block(word, record, cfg)
 
         # sign sums and the considered test (t_m + 10)
         word = pipe[CONSIDER_CYCLE]
-        if word is not None:
-            mask = lane_set(self.n_lanes, cfg["first"], cfg["stride_shift"])
+        record = self.records.get(id(word))
+        if record is not None:
+            mask = lane_set(self.n_lanes, *record["lanes"])
             sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask)
             considered = bool(word.y_valid and not (cdr_enable and not captured))
-            self.records[id(word)] = {"sums": sums, "alpha_sum": alpha_sum,
-                                      "considered": considered}
+            record.update(sums=sums, alpha_sum=alpha_sum, considered=considered)
+
+        # registered lane set (t_m + 9)
+        self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride_shift"])}
 
         # issue an update from the candidate of this cycle
         if issued:

@@ -54,6 +54,16 @@ environment and runs the targets below in that order.
 The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`.
 
+The top-level adaptation tests (`dv/tests/test_top_adapt.py`) run their
+bit-exact cases at 16 lanes on both builds and their target measurements at
+144 lanes on the `MLSE_EN` = 0 build. Set `JW_FULL_MLSE=1` to run the
+144-lane cases of `test_top_full.py` and `test_top_adapt.py` on the
+`MLSE_EN` = 1 build. That build took 35 minutes of wall time on a shared
+machine under a load average of about 45 (990 s of user time, of which 140 s
+in Verilator, and 1.3 GB at its largest process), and it simulates 46 cycles
+(6,600 UI) per second with the model off, so two million UI take about five
+minutes.
+
 ## Measured results
 
 All figures below were measured by `make test` (`dv/tests/test_top_full.py`)
