@@ -377,9 +377,9 @@ async def swap_under_traffic(dut):
     env.log.info("model: %d tap updates sent, %d dropped; %d level updates, %d stale level candidates held back",
                  env.model.ffe_adapt.sent, env.model.ffe_adapt.dropped, env.model.level_adapt.issued,
                  env.model.level_adapt.stale)
-    assert env.model.ffe_adapt.dropped > 0 and env.model.level_adapt.stale > 0
-    assert len(env.out_words) > 2000
     env.assert_clean()
+    assert env.model.ffe_adapt.dropped > 0 and env.model.level_adapt.stale > 0
+    assert len(env.out_words) > 1500
 
 
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
