@@ -100,6 +100,8 @@ adaptations running and checks that stale updates are dropped (R4),
 ``long_run_loops`` checks ``c[3]``, the phase, the level mean and the
 baseline over two million UI after lock (R7, R8), and ``cold_start_exact``
 runs the cold start with a DC offset bit-exact against the model. So far
-``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes against
-each adaptation alone, and ``long_run_loops`` has not run (see
-:doc:`known_issues`).
+``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes with one
+adaptation at a time, and ``long_run_loops`` has not run (see
+:doc:`known_issues`). On the ``MLSE_EN`` = 1 build a threshold swap request
+can wait for ever behind back-to-back level updates, which
+``swap_under_traffic`` shows as an expected failure.

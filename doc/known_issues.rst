@@ -66,8 +66,9 @@ Targets not met or not measured
        adapting (``test_top_adapt.py``, cases at 144 lanes)
      - not measured; the FFE adaptation and the level adaptation were built
        apart and have not yet been run together. Each was run alone at 16
-       lanes, bit-exact against the model, in ``cold_start_exact`` and
-       ``swap_under_traffic``
+       lanes, with the other one off, in ``cold_start_exact`` and
+       ``swap_under_traffic``: both cases pass bit-exact on both builds,
+       except the threshold swap on the ``MLSE_EN`` = 1 build listed below
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the cases at 144 lanes run on the ``MLSE_EN`` = 0 build in CI and on
        the ``MLSE_EN`` = 1 build only with ``JW_FULL_MLSE=1``, because that
