@@ -45,8 +45,8 @@ CDR_144 = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_ste
                lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
 CDR_16 = dict(kp_shift=0, ki_shift=11, tr_min=4)
 
-# FFE step shift 12 and 4-word periods; levels and alpha at shift 12, every word
-ADAPT_STEP = 12
+# FFE step shift 8 and 4-word periods; levels and alpha at shift 12, every word
+ADAPT_STEP = 8
 ADAPT_DEC = 2
 LEVEL_SETTINGS = 12 | (12 << 4) | (0 << 8) | (48 << 24)
 LEVEL_FAST = 8 | (8 << 4) | (0 << 8) | (48 << 24)
