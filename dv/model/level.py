@@ -98,22 +98,26 @@ class LevelAdapt:
         bank.level, bank.alpha = self.update
         return bank
 
-    def would_issue(self, values, stage_thr, in_flight):
-        """True when an update is issued in this cycle (call before the cycle's step)."""
+    def would_issue(self, values, stage_thr, in_flight, swap_access=False):
+        """True when an update is issued in this cycle (call before the cycle's step).
+
+        swap_access is true while a SWAP write with bit 1 and PSTRB[0] is in its access phase.
+        """
         cfg = level_cfg(values)
         levels, alpha, epoch = self.candidate
         bank = self.table_bank(stage_thr)
         differs = tuple(levels) != tuple(bank.level) or alpha != bank.alpha
-        return cfg["on"] and not in_flight and epoch == self.tb_epoch and differs
+        return (cfg["on"] and not in_flight and not swap_access and epoch == self.tb_epoch
+                and differs)
 
-    def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight):
+    def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight, swap_access=False):
         """Advance one cycle; returns (issued, mark the S7 word, TB and the staged tables).
 
         Call it before any unit of the cycle changes state. The caller counts an issued
         update, sets the in-flight state and places upd_mark on the S7 word when told.
         """
         cfg = level_cfg(values)
-        issued = self.would_issue(values, stage_thr, in_flight)
+        issued = self.would_issue(values, stage_thr, in_flight, swap_access)
         bank = self.table_bank(stage_thr)
         if cfg["on"] and self.candidate[2] != self.tb_epoch:
             self.stale += 1
@@ -132,13 +136,15 @@ class LevelAdapt:
         # step and common-mode removal (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
         if record is not None and record.get("delta") is not None:
-            record["step"] = self._step(record, cfg, bank)
+            record["step"] = self._step(record, cfg)
 
         # blocks (t_m + 12)
         word = pipe[BLOCK_CYCLE]
         record = self.records.get(id(word))
         if record is not None and "considered" in record:
             self._block(word, record, cfg)
+            total = sum(int(v) for v in bank.level)
+            record["q"] = int(np.sign(4 * cfg["mean"] - total))
 
         # sign sums and the considered test (t_m + 10)
         word = pipe[CONSIDER_CYCLE]
@@ -187,10 +193,9 @@ class LevelAdapt:
                 self.partial_alpha += record["alpha_sum"]
                 self.count += 1
 
-    def _step(self, record, cfg, bank):
+    def _step(self, record, cfg):
         level_delta, alpha_delta = record["delta"]
-        q = int(np.sign(4 * cfg["mean"] - sum(int(v) for v in bank.level)))
-        g = 4 * level_delta - int(level_delta.sum()) + 4 * q
+        g = 4 * level_delta - int(level_delta.sum()) + 4 * record["q"]
         inc = [int(v) << (16 - cfg["level_shift"]) for v in g]
         inc_alpha = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
         return {"inc": inc, "inc_alpha": inc_alpha, "level_step": cfg["level_step"],

@@ -122,6 +122,7 @@ class TopModel:
         self.gain_history = deque(maxlen=3)
         self.irq_pin = 0
         self.dp_was_reset = True
+        self.thr_swap_access = False
 
     # reset values
     def reset_datapath(self):
@@ -164,15 +165,8 @@ class TopModel:
         return self.in_flight[bank] > 0
 
     def swap_waits(self, bank):
-        """True when a swap request of bank waits in PREADY in this cycle (call before step()).
-
-        A threshold request also waits in a cycle in which the level adaptation issues an update.
-        """
-        if self.swap_in_flight(bank):
-            return True
-        if bank != 1 or self.in_reset()[0]:
-            return False
-        return self.level_adapt.would_issue(self.regs.values, self.stage_thr, False)
+        """True when a swap request of bank waits in PREADY in this cycle (call before step())."""
+        return self.swap_in_flight(bank)
 
     def in_reset(self):
         return self.sync_dp[1] == 0, self.sync_apb[1] == 0
@@ -371,7 +365,7 @@ class TopModel:
         # level adaptation: TB, the staged tables of this cycle and an update
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
-            self.in_flight[1] > 0)
+            self.in_flight[1] > 0, self.thr_swap_access and not self.in_reset()[1])
         if issued:
             self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
 

@@ -409,6 +409,10 @@ class RxEnv:
                     access.expected = self.model.read_reg(access.addr & 0x3FFC)
             if self.model is None and access is not None and not access.write:
                 access.expected = None
+            if self.model is not None:
+                self.model.thr_swap_access = (self.phase == "access" and access is not None and access.write
+                                              and access.addr & 0x3FFC == 0x020 and access.data & 2 != 0
+                                              and access.strb & 1 != 0)
             write = self._apb_cycle(pready, prdata, pslverr)
 
             # step the model and compare
