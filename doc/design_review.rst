@@ -102,6 +102,6 @@ baseline over two million UI after lock (R7, R8), and ``cold_start_exact``
 runs the cold start with a DC offset bit-exact against the model. So far
 ``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes with one
 adaptation at a time, and ``long_run_loops`` has not run (see
-:doc:`known_issues`). On the ``MLSE_EN`` = 1 build a threshold swap request
-can wait for ever behind back-to-back level updates, which
-``swap_under_traffic`` shows as an expected failure.
+:doc:`known_issues`). The same test, with level updates following one
+another on the ``MLSE_EN`` = 1 build, checks that a threshold swap request
+waits for at most the one mark already in flight.

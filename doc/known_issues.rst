@@ -67,8 +67,12 @@ Targets not met or not measured
      - not measured; the FFE adaptation and the level adaptation were built
        apart and have not yet been run together. Each was run alone at 16
        lanes, with the other one off, in ``cold_start_exact`` and
-       ``swap_under_traffic``: both cases pass bit-exact on both builds,
-       except the threshold swap on the ``MLSE_EN`` = 1 build listed below
+       ``swap_under_traffic``: both cases pass bit-exact on both builds. At
+       144 lanes with the FFE adaptation alone, the default levels and an
+       anchor of 186 to fit them, ``adaptation_target`` passed (MSE 18.77 dB
+       after one million UI against 18.66 dB converged), but the CDR
+       captured without declaring lock in four million UI, so the lock and
+       error-rate cases could not be judged without the level adaptation
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the cases at 144 lanes run on the ``MLSE_EN`` = 0 build in CI and on
        the ``MLSE_EN`` = 1 build only with ``JW_FULL_MLSE=1``, because that
@@ -98,13 +102,6 @@ Weaknesses found by review or by the tests
      - the register defaults suit 144 lanes; the detector gain scales with
        the lane count, so reduced builds need a larger ``ki_shift`` (the
        16-lane tests use 11)
-   * - Threshold swap behind level updates (``test_top_adapt.py``
-       ``swap_under_traffic`` on the ``MLSE_EN`` = 1 build, expected failure)
-     - a threshold swap request waits in PREADY while an update is in flight
-       and loses to an update issued in the cycle it could complete, so with
-       updates following one another it never completes; at 16 lanes with
-       ``level_shift`` 8 the APB checker's bounded-wait assertion fires at
-       cycle 1604
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip of the sampling clock by whole UI costs

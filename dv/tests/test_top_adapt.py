@@ -393,16 +393,11 @@ def run_case(case, lanes, mlse):
                extra_env={"JW_ADAPT_LANES": str(lanes), "JW_ADAPT_MLSE": str(mlse)})
 
 
-STARVED = ("on the MLSE_EN = 1 build a threshold swap request waits in PREADY while level updates follow one "
-           "another, because each update wins in the cycle the previous one leaves the output register; the "
-           "APB checker's bounded-wait assertion fires at cycle 1604 (jw_level_adapt at 16 lanes, level_shift 8)")
-
-
 @pytest.mark.parametrize("case, mlse", [
     ("cold_start_exact", 0),
     ("cold_start_exact", 1),
     ("swap_under_traffic", 0),
-    pytest.param("swap_under_traffic", 1, marks=pytest.mark.xfail(strict=False, reason=STARVED)),
+    ("swap_under_traffic", 1),
 ])
 def test_top_adapt_exact_sim(case, mlse):
     run_case(case, 16, mlse)
