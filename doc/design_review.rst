@@ -118,3 +118,15 @@ does not exist yet or does not pass says so in the last column.
      - ``test_level_smoke.py`` (20 swaps under adaptation on both builds,
        each waiting ``OUT_LAT`` cycles or less); ``jw_front_level_checker``
        asserts the hold-off
+
+The top-level adaptation tests in ``test_top_adapt.py`` add to the covering
+tests above: ``swap_under_traffic`` swaps both banks under traffic with both
+adaptations running and checks that stale updates are dropped (R4),
+``long_run_loops`` checks ``c[3]``, the phase, the level mean and the
+baseline over two million UI after lock (R7, R8), and ``cold_start_exact``
+runs the cold start with a DC offset bit-exact against the model. So far
+``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes with one
+adaptation at a time, and ``long_run_loops`` has not run (see
+:doc:`known_issues`). The same test, with level updates following one
+another on the ``MLSE_EN`` = 1 build, checks that a threshold swap request
+waits for at most the one mark already in flight.

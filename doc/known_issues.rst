@@ -130,6 +130,21 @@ Targets not met or not measured
      - 10 of the 29 drawn mutants survive (``dv/mutants_known.tsv``, each
        with its reason); the sign-off allows two waivers, and none has been
        proved equivalent with eqy yet
+   * - Adaptation, cold-start lock and error-rate targets with every loop
+       adapting (``test_top_adapt.py``, cases at 144 lanes)
+     - not measured; the FFE adaptation and the level adaptation were built
+       apart and have not yet been run together. Each was run alone at 16
+       lanes, with the other one off, in ``cold_start_exact`` and
+       ``swap_under_traffic``: both cases pass bit-exact on both builds. At
+       144 lanes with the FFE adaptation alone, the default levels and an
+       anchor of 186 to fit them, ``adaptation_target`` passed (MSE 18.77 dB
+       after one million UI against 18.66 dB converged), but the CDR
+       captured without declaring lock in four million UI, so the lock and
+       error-rate cases could not be judged without the level adaptation
+   * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
+     - the cases at 144 lanes run on the ``MLSE_EN`` = 0 build in CI and on
+       the ``MLSE_EN`` = 1 build only with ``JW_FULL_MLSE=1``, because that
+       build is too slow to fit the CI time (see the figures in the README)
 
 Weaknesses found by review or by the tests
 ------------------------------------------
@@ -173,6 +188,17 @@ Weaknesses found by review or by the tests
        smoke run with ``level_shift`` 6 issues about one update per 10
        cycles with ``MLSE_EN`` = 0, and every update holds the threshold
        bank for ``OUT_LAT`` cycles
+   * - Slip-blind error count
+     - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
+       lags on every word, so a slip of the sampling clock by whole UI costs
+       no errors there; the adaptation tests use ``RxEnv.aligned_errors``,
+       which fixes the alignment once after lock and counts the slips
+   * - MSE of the adaptation test
+     - with ``MON_EN`` = 0 the test forms the MSE from the recorded ADC words
+       and the taps, tables and baseline read back over APB every 1,024
+       cycles, not from the error words inside the block; the 35 reads of one
+       snapshot take about 70 cycles, so an update between them can mix two
+       coefficient sets
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
