@@ -1161,7 +1161,7 @@ Per-word terms
 ~~~~~~~~~~~~~~
 
 The monitor keeps its own active copy of the level tables, loaded on the S10
-word that carries ``thr_mark`` exactly as the CDR does, so word ``m`` is
+word that carries ``thr_mark`` or ``upd_mark`` exactly as the CDR does, so word ``m`` is
 measured with the tables that decided it. For every lane ``i`` of the S10 word
 ``m``, with ``d[i-1]`` of lane 0 taken from ``d_prev``:
 

@@ -157,7 +157,7 @@ class Monitor:
 
         # form the terms of the S10 word with the monitor's own tables
         word = pipe[TERMS_CYCLE]
-        if word.thr_mark:
+        if word.thr_mark or word.upd_mark:
             self.tables = staged_tables
         terms = word_terms(word.y, word.d, word.e, word.d_prev, self.tables, cfg["mon_lane_mask"],
                            cfg["hist_lane"], cfg["hist_shift"], cfg["slicer_off"])
