@@ -1,10 +1,10 @@
 #!/bin/sh
-# Synthesize and time one module for ASAP7
+# Synthesize, buffer and time one module for ASAP7
 #
 # Usage: syn/synth.sh TOP FILELIST [NAME=VALUE ...]
-# FILELIST is an rtl/*.f list; NAME=VALUE pairs override top-level parameters.
-# SYN_DIR sets the output folder (default build/syn/TOP_NAME-VALUE). FLOW_HOME must point
-# at the OpenROAD flow scripts, whose ASAP7 platform supplies the libraries.
+# NAME=VALUE pairs override top-level parameters. SYN_DIR sets the output folder
+# (default build/syn/TOP_NAME-VALUE). SYN_KEEP lists the module patterns that keep their own
+# hierarchy. FLOW_HOME must point at the OpenROAD flow scripts.
 set -eu
 
 if [ $# -lt 2 ]; then
@@ -21,6 +21,7 @@ root=$(dirname "$syn_home")
 list_dir=$(cd "$(dirname "$filelist")" && pwd)
 tag=$(echo "$top $*" | tr ' =' '_-' | sed 's/_$//')
 out=${SYN_DIR:-$root/build/syn/$tag}
+rm -f "$out/netlist.v" "$out/repair.log"
 mkdir -p "$out/lib"
 
 # Unpack the RVT libraries of the slow corner
@@ -31,6 +32,7 @@ for group in AO INVBUF OA SIMPLE SEQ; do
     [ -f "$out/lib/$name" ] || gzip -cdf "$lib" >"$out/lib/$name"
   done
 done
+libs=$(ls "$out"/lib/*_SS_*.lib | tr '\n' ' ')
 
 # Resolve the file list against its own folder
 sources=$(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' "$filelist" | while read -r file; do
@@ -40,23 +42,25 @@ sources=$(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' "$filelist" | while read -r 
   esac
 done | tr '\n' ' ')
 
-# Map and report at the slow corner
+# Map at the slow corner
 echo "synth: $top $* -> $out"
 start=$(date +%s)
-TMPDIR=/tmp TERM=${TERM:-xterm} SYN_TOP=$top SYN_SOURCES=$sources SYN_PARAMS="$*" \
-  SYN_LIBS=$(ls "$out"/lib/*_SS_*.lib | tr '\n' ' ') SYN_OUT=$out \
-  yosys -q -l "$out/yosys.log" -c "$syn_home/synth.tcl"
-echo "synth: yosys took $(($(date +%s) - start)) s"
+TMPDIR=/tmp TERM=${TERM:-xterm} SYN_KEEP=${SYN_KEEP:-jw_ffe_subfilter\$* jw_mlse_acs\$*} SYN_TOP=$top SYN_SOURCES=$sources SYN_PARAMS="$*" \
+  SYN_LIBS=$libs SYN_OUT=$out \
+  yosys -q -l "$out/yosys.log" -c "$syn_home/synth.tcl" >/dev/null
+echo "synth: $top yosys took $(($(date +%s) - start)) s"
 
-# Time the netlist at the slow corner
-STA_TOP=$top STA_NETLIST=$out/netlist.v STA_SDC=$syn_home/constraints.sdc \
-  STA_LIBS=$(ls "$out"/lib/*_SS_*.lib | tr '\n' ' ') \
-  sta -no_init -exit "$syn_home/sta.tcl" | tee "$out/sta.log"
+# Buffer and time with OpenROAD
+SYN_TOP=$top SYN_OUT=$out SYN_LIBS=$libs SYN_SDC=$syn_home/constraints.sdc \
+  openroad -no_init -no_splash -exit "$syn_home/repair.tcl" >"$out/repair.log" 2>&1
+echo "synth: $top repair and timing took $(($(date +%s) - start)) s"
 
 # Summarize
-cells=$(awk '$3 == "cells" {print $1}' "$out/stat.txt" | tail -1)
-area=$(awk '/Chip area/ {print $NF}' "$out/stat.txt" | tail -1)
-flops=$(awk '/DFF/ {n += $1} END {print n}' "$out/stat.txt")
-slack=$(awk '/^worst slack/ {print $NF}' "$out/sta.log")
-groups=$(awk '/^slack / {printf " %s_ps=%s", $2, $3}' "$out/sta.log")
-echo "result: top=$top params='$*' cells=$cells flops=$flops area_um2=$area wns_ps=$slack$groups runtime_s=$(($(date +%s) - start))"
+figure() {
+  awk -v key="$1" -v field="$2" '$1 == "figure" && $2 == key {print $field}' "$out/repair.log"
+}
+area=$(awk '/^Design area/ {print $3}' "$out/repair.log")
+echo "result: top=$top params='$*' cells=$(figure cells 3) flops=$(figure flops 3)" \
+  "area_um2=$area reg2reg_ps=$(figure reg2reg 3) in2reg_ps=$(figure in2reg 3)" \
+  "reg2out_ps=$(figure reg2out 3) from=$(figure reg2reg 4) to=$(figure reg2reg 5)" \
+  "runtime_s=$(($(date +%s) - start))"

@@ -10,12 +10,39 @@ set params {}
 foreach pair $::env(SYN_PARAMS) {
   lappend params -G $pair
 }
-read_slang --top $top {*}$params {*}$::env(SYN_SOURCES)
+read_slang --keep-hierarchy --top $top {*}$params {*}$::env(SYN_SOURCES)
 hierarchy -check -top $top
 
-# Elaborate and optimize
-synth -top $top -flatten -noabc
+# Keep the large repeated blocks as modules and flatten the rest.
+# read_slang writes one module per instance, named by its instance path. Instances whose paths
+# differ only in generate indices have the same parameters in this design, so each group is mapped
+# once, through its first module. OpenROAD flattens the netlist again when it links it.
+tee -q -o $out/modules.txt ls
+set kept {}
+set channel [open $out/modules.txt]
+foreach module [lsort -dictionary [split [read $channel] "\n"]] {
+  set module [string trim $module]
+  foreach pattern $::env(SYN_KEEP) {
+    if {![string match $pattern $module]} {
+      continue
+    }
+    set group [regsub -all {\[[0-9]+\]} $module {[]}]
+    if {![dict exists $kept $group]} {
+      dict set kept $group $module
+      setattr -mod -set keep_hierarchy 1 $module
+    } else {
+      chtype -map $module [dict get $kept $group]
+    }
+  }
+}
+close $channel
+hierarchy -top $top
+flatten
+synth -top $top -noabc
 opt -purge
+
+# Name every flop after its register, so that path reports are readable
+yosys rename -wire -suffix _reg
 
 # Map flops, then logic with abc against the slow corner
 set lib_args {}

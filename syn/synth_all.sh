@@ -1,14 +1,61 @@
-#!/bin/sh
-# Synthesize and time every distinct module at full size
-set -eu
+#!/usr/bin/env bash
+# Synthesize, buffer and time every distinct module
+#
+# Usage: syn/synth_all.sh [JOB_FILE]
+# Each line of JOB_FILE names a module and its parameters (default syn/modules.txt).
+# SYN_JOBS sets how many run at once (default 3).
+set -euo pipefail
 syn_home=$(cd "$(dirname "$0")" && pwd)
-list=$syn_home/../rtl/jw_rxdsp.f
+root=$(dirname "$syn_home")
+job_file=${1:-$syn_home/modules.txt}
+limit=${SYN_JOBS:-3}
+logs=$root/build/syn/logs
+mkdir -p "$logs"
 
-# One MLSE window stands for its instances
-for top in jw_apb_regs jw_adc_front jw_agc_baseline jw_level_est jw_ffe jw_dfe jw_cdr \
-  jw_mlse_window jw_output; do
-  case $top in
-    jw_level_est | jw_mlse_window) "$syn_home/synth.sh" "$top" "$list" ;;
-    *) "$syn_home/synth.sh" "$top" "$list" N_LANES=144 ;;
-  esac
-done 2>&1 | grep -E "^(synth|result):"
+mapfile -t jobs < <(sed -e 's/#.*$//' -e '/^[[:space:]]*$/d' "$job_file")
+echo "synth_all: ${#jobs[@]} modules, ${limit} at a time, logs in ${logs}"
+
+# Run one job into its own log
+run_job() {
+  local log=$1
+  shift
+  echo "synth_all: start $*"
+  if "$syn_home/synth.sh" "$1" "$root/rtl/jw_rxdsp.f" "${@:2}" >"$log" 2>&1; then
+    echo "synth_all: done $* in $(sed -n 's/.*runtime_s=//p' "$log") s"
+  else
+    echo "synth_all: FAILED $*, see $log"
+  fi
+}
+
+# Start the jobs, at most limit at a time
+declare -a job_logs
+for index in "${!jobs[@]}"; do
+  read -r -a words <<<"${jobs[$index]}"
+  job_logs[index]=$logs/$(echo "${words[*]}" | tr ' =' '_-').log
+  while [ "$(jobs -rp | wc -l)" -ge "$limit" ]; do
+    wait -n || true
+  done
+  run_job "${job_logs[index]}" "${words[@]}" &
+done
+wait
+
+# Tabulate, failing on any module without a complete result
+failed=0
+printf '\n%-16s %-22s %9s %8s %10s %9s %9s %9s  %s\n' module parameters cells flops "area_um2" \
+  reg2reg in2reg reg2out "worst register-to-register path"
+for index in "${!jobs[@]}"; do
+  read -r -a words <<<"${jobs[$index]}"
+  line=$(grep '^result:' "${job_logs[index]}" 2>/dev/null || true)
+  value() { echo "$line" | tr ' ' '\n' | sed -n "s/^$1=//p"; }
+  cells=$(value cells)
+  slack=$(value reg2reg_ps)
+  if [ -z "$line" ] || [ -z "$cells" ] || [ -z "$slack" ]; then
+    printf '%-16s %-22s %s\n' "${words[0]}" "${words[*]:1}" "no result, see ${job_logs[index]}"
+    failed=1
+    continue
+  fi
+  printf '%-16s %-22s %9s %8s %10s %9s %9s %9s  %s -> %s\n' "${words[0]}" "${words[*]:1}" \
+    "$cells" "$(value flops)" "$(value area_um2)" "$slack" "$(value in2reg_ps)" \
+    "$(value reg2out_ps)" "$(value from)" "$(value to)"
+done
+exit $failed
