@@ -84,7 +84,7 @@ updates its register at the end of cycle ``c``.
      - phase accumulator and ``pi_code``
    * - S10 + MLSE_LAT
      - ``jw_mlse``
-     - MLSE decisions (``MLSE_LAT`` = W + 16 + T + 3 = 51)
+     - MLSE decisions (``MLSE_LAT`` = W + 16 + T + 3 = 45)
    * - Sdet + 2
      - ``jw_output``
      - ``out_valid``, ``out_data``; Sdet is S10 or S10 + MLSE_LAT
@@ -411,18 +411,22 @@ Windowed MLSE (jw_mlse)
 -----------------------
 
 The MLSE is a 4-state Viterbi detector on the ``1 + alpha*D`` target, whose
-state is the previous symbol. It takes ``y`` at S10 and decides each word in
-9 (``N_LANES/16``) windows of 16 symbols. Window ``w`` of word ``m`` decides
-the symbols ``n0 = m*N_LANES + 16*w`` to ``n0 + 15`` and runs its trellis over
-the symbols ``n0 - W`` to ``n0 + 15 + T``, crossing word boundaries. W
-(``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters, 16 and 16. They
-hold the disagreement with an unbounded serial Viterbi on the same ``y`` to 5
-or fewer symbols in two million for ``alpha`` up to 48/64, which is the range
-that the MLSE supports:
+state is the previous symbol. It takes ``y`` and ``d`` at S10 and decides
+each word in 9 (``N_LANES/16``) windows of 16 symbols. Window ``w`` of word
+``m`` decides the symbols ``n0 = m*N_LANES + 16*w`` to ``n0 + 15`` and runs
+its trellis over the symbols ``n0 - W`` to ``n0 + 15 + T``, crossing word
+boundaries. W (``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters,
+10 and 16. The warm-up starts from the DFE decision ``t`` of symbol ``n0 - W - 1``, which
+comes from the ``d`` of the S10 words ``m-1`` and ``m``. The other states start
+one largest branch metric behind, so a wrong tentative decision costs the
+window at most that much. With these lengths the disagreement with an
+unbounded serial Viterbi on the same ``y`` stays at 5 or fewer symbols in two
+million for ``alpha`` up to 48/64, which is the range that the MLSE supports:
 
 .. code-block:: text
 
-   PM[s] = 0 for every state s
+   BM_MAX = (2**(BM_DIFF_W-1)-1)**2
+   PM[s]  = (s == t) ? 0 : BM_MAX
    for k = n0-W .. n0+15+T:
      for every new state a:
        cand[b] = PM[b] + BM(y[k], a, b)
@@ -434,17 +438,19 @@ that the MLSE supports:
 
    BM(y, a, b) = D*D,  D = clip(y - ref[a][b], -(2**(BM_DIFF_W-1)-1), 2**(BM_DIFF_W-1)-1)
 
-The decision of the symbol in state ``a`` is ``a``. The RTL keeps the path
-metrics modulo 2^``PM_W`` and compares them by the sign of their difference.
-With the package widths the spread of the candidates stays below
-2^(``PM_W``-1), so the result equals exact comparison. All windows of word
+The decision of the symbol in state ``a`` is ``a``. ``BM_DIFF_W`` is 6, so
+differences are clipped to plus or minus 31 and ``BM_MAX`` is 961. The RTL
+keeps the path metrics modulo 2^``PM_W`` (``PM_W`` = 12) and compares them by
+the sign of their difference. The spread of the candidates stays at or below
+2 * ``BM_MAX``, which is below 2^(``PM_W``-1), so the result equals exact
+comparison. All windows of word
 ``m`` use the reference table active for word ``m``. The table changes on the
 S10 word that carries ``thr_mark``. The output word's valid flag is the AND of
 the valid flags of the S10 words ``m-1``, ``m`` and ``m+1``, and its other
 flags are those of word ``m``. Word ``m`` leaves at stage S10 + ``MLSE_LAT``.
 Decisions are formed for every word, valid or not. W must lie between 1 and
-``N_LANES`` and T must not exceed ``N_LANES``, so that a window reaches at most
-one word on each side. The two table banks of the pipeline need successive
+``N_LANES - 1`` and T must not exceed ``N_LANES``, so that a window reaches at
+most one word on each side. The two table banks of the pipeline need successive
 marks at least ``MLSE_STEPS - 1`` cycles apart, which the swap in-flight rule
 guarantees.
 
@@ -559,4 +565,4 @@ Latency summary
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 0
      - 12
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 1
-     - 63
+     - 57

@@ -8,6 +8,7 @@ module jw_mlse
     input  logic                         clk,
     input  logic                         rst_n,
     input  jw_y_t          [N_LANES-1:0] y_i,
+    input  jw_d_t          [N_LANES-1:0] d_i,
     input  jw_flags_t                    flags_i,
     // Only the reference part of the tables is used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,8 +28,8 @@ module jw_mlse
   if (N_LANES % MLSE_WIN != 0) begin : g_lanes_check
     $error("N_LANES must be a multiple of %0d", MLSE_WIN);
   end
-  if (MLSE_WARM < 1 || MLSE_WARM > N_LANES || MLSE_LOOK > N_LANES) begin : g_window_check
-    $error("MLSE_WARM must lie in 1..N_LANES and MLSE_LOOK in 0..N_LANES");
+  if (MLSE_WARM < 1 || MLSE_WARM >= N_LANES || MLSE_LOOK > N_LANES) begin : g_window_check
+    $error("MLSE_WARM must lie in 1..N_LANES-1 and MLSE_LOOK in 0..N_LANES");
   end
   if (MLSE_LAT != MLSE_STEPS + 3) begin : g_latency_check
     $error("MLSE_LAT must be MLSE_STEPS + 3");
@@ -48,6 +49,18 @@ module jw_mlse
   always_ff @(posedge clk) begin
     word_y_s11 <= y_i;
     tail_y_s11 <= word_y_s11[N_LANES-1:N_LANES-MLSE_WARM];
+  end
+
+  // Keep the tentative decisions that start the warm-up of each window
+  // Only the lanes just before each warm-up are read, and synthesis drops the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  jw_d_t [N_LANES-1:0] word_d_s11;
+  jw_d_t [MLSE_WARM:0] tail_d_s11;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    word_d_s11 <= d_i;
+    tail_d_s11 <= word_d_s11[N_LANES-1:N_LANES-MLSE_WARM-1];
   end
 
   // Swap in the staged references on the marked word
@@ -103,7 +116,15 @@ module jw_mlse
   jw_d_t [N_LANES-1:0] window_d;
 
   for (genvar window = 0; window < N_WINDOWS; window++) begin : g_window
+    localparam int START = MLSE_WIN * window - MLSE_WARM - 1;
     jw_y_t [MLSE_STEPS-1:0] window_y;
+    jw_d_t window_start;
+
+    if (START < 0) begin : g_start_prev
+      assign window_start = tail_d_s11[START+MLSE_WARM+1];
+    end else begin : g_start_this
+      assign window_start = word_d_s11[START];
+    end
 
     // Gather symbols n0-W .. n0+15+T across the three words
     for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_symbol
@@ -118,10 +139,11 @@ module jw_mlse
     end
 
     jw_mlse_window u_window (
-        .clk  (clk),
-        .y_i  (window_y),
-        .ref_i(step_ref),
-        .d_o  (window_d[MLSE_WIN*window+:MLSE_WIN])
+        .clk    (clk),
+        .y_i    (window_y),
+        .start_i(window_start),
+        .ref_i  (step_ref),
+        .d_o    (window_d[MLSE_WIN*window+:MLSE_WIN])
     );
   end
 

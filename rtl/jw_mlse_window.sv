@@ -5,12 +5,25 @@ module jw_mlse_window
 (
     input  logic                                                 clk,
     input  jw_y_t   [MLSE_STEPS-1:0]                             y_i,
+    input  jw_d_t                                                start_i,
     input  jw_ref_t [MLSE_STEPS-1:0][N_LEVELS-1:0][N_LEVELS-1:0] ref_i,
     output jw_d_t   [  MLSE_WIN-1:0]                             d_o
 );
 
   localparam int LAST = MLSE_STEPS - 1;
   localparam int DECIDE_END = MLSE_WARM + MLSE_WIN;
+  localparam int START_PENALTY = (2 ** (BM_DIFF_W - 1) - 1) ** 2;
+
+  // Start the warm-up from the tentative decision.
+  // The other states start one largest branch metric behind, which keeps the spread of the modulo
+  // metrics within the bound that the path-metric width is chosen for.
+  logic [N_LEVELS-1:0][PM_W-1:0] start_pm;
+
+  always_comb begin
+    for (int state = 0; state < N_LEVELS; state++) begin
+      start_pm[state] = (D_W'(state) == start_i) ? '0 : PM_W'(START_PENALTY);
+    end
+  end
 
   // Gather the path metrics of every stage for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -31,7 +44,7 @@ module jw_mlse_window
     // Take the symbol and path metrics of this step
     if (step == 0) begin : g_first
       assign step_y  = y_i[0];
-      assign step_pm = '0;
+      assign step_pm = start_pm;
     end else begin : g_later
       assign step_y  = g_step[step-1].g_carry.y_q[step];
       assign step_pm = g_step[step-1].pm_q;

@@ -288,6 +288,7 @@ module jw_rxdsp
         .clk     (clk),
         .rst_n   (rst_dp_n),
         .y_i     (dfe_mlse_y_s10),
+        .d_i     (dfe_dp_d_s10),
         .flags_i (dfe_dp_flags_s10),
         .tables_i(level_dp_tables),
         .d_o     (det_out_d),

@@ -36,12 +36,12 @@ package jw_rxdsp_pkg;
 
   // MLSE window geometry and metric widths
   localparam int MLSE_WIN = 16;
-  localparam int MLSE_WARM = 16;
+  localparam int MLSE_WARM = 10;
   localparam int MLSE_LOOK = 16;
   localparam int MLSE_STEPS = MLSE_WARM + MLSE_WIN + MLSE_LOOK;
-  localparam int BM_DIFF_W = 7;
-  localparam int BM_W = 12;
-  localparam int PM_W = 14;
+  localparam int BM_DIFF_W = 6;
+  localparam int BM_W = 10;
+  localparam int PM_W = 12;
   localparam int MLSE_LAT = MLSE_STEPS + 3;
 
   // Loop widths

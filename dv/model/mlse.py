@@ -16,6 +16,21 @@ def branch_metrics(y, ref, bm_diff_w=BM_DIFF_W):
     return diff * diff
 
 
+def start_metrics(start, rows, bm_diff_w=BM_DIFF_W):
+    """Path metrics at the start of the warm-up.
+
+    With start given (one tentative state per row), that state starts at 0 and the others one
+    largest branch metric behind. Without it every state starts at 0, as in the serial Viterbi.
+    """
+    if start is None:
+        return np.zeros((rows, 4), dtype=np.int64)
+    limit = (1 << (bm_diff_w - 1)) - 1
+    start = np.asarray(start, dtype=np.int64).reshape(rows)
+    pm = np.full((rows, 4), limit * limit, dtype=np.int64)
+    pm[np.arange(rows), start] = 0
+    return pm
+
+
 def acs(pm, bm):
     """One add-compare-select step: pm (..., 4), bm (..., 4 new, 4 old)."""
     cand = pm[..., None, :] + bm
@@ -23,17 +38,18 @@ def acs(pm, bm):
 
 
 def decide_windows(y_windows, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_DIFF_W,
-                   win=MLSE_WIN, return_spread=False):
+                   win=MLSE_WIN, return_spread=False, start=None):
     """Decide the middle win symbols of every row of y_windows (rows: warm + win + look symbols).
 
-    ref is one 4x4 table or one table per row. Path metrics start equal, ties go to the
-    lowest predecessor and the lowest final state.
+    ref is one 4x4 table or one table per row. start is the tentative state before the first
+    symbol of every row (see start_metrics). Ties go to the lowest predecessor and the lowest
+    final state.
     """
     y_windows = np.asarray(y_windows, dtype=np.int64)
     rows, length = y_windows.shape
     assert length == warm + win + look
     ref = np.asarray(ref, dtype=np.int64)
-    pm = np.zeros((rows, 4), dtype=np.int64)
+    pm = start_metrics(start, rows, bm_diff_w)
     preds = np.zeros((rows, length, 4), dtype=np.int8)
     spread = 0
     bm_all = None
@@ -64,24 +80,33 @@ def decide_windows(y_windows, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_
     return decisions
 
 
-def mlse_word(y_prev, y_cur, y_next, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_DIFF_W):
-    """Decide one word from the y words before, at and after it."""
+def mlse_word(y_prev, y_cur, y_next, d_prev, d_cur, ref, warm=MLSE_WARM, look=MLSE_LOOK,
+              bm_diff_w=BM_DIFF_W):
+    """Decide one word from the y words before, at and after it and the tentative decisions."""
     n_lanes = len(y_cur)
     stream = np.concatenate([y_prev, y_cur, y_next]).astype(np.int64)
+    tentative = np.concatenate([d_prev, d_cur]).astype(np.int64)
     starts = n_lanes + MLSE_WIN * np.arange(n_lanes // MLSE_WIN)
     index = starts[:, None] + np.arange(-warm, MLSE_WIN + look)[None, :]
-    decisions = decide_windows(stream[index], ref, warm, look, bm_diff_w)
+    decisions = decide_windows(stream[index], ref, warm, look, bm_diff_w,
+                               start=tentative[starts - warm - 1])
     return decisions.reshape(-1)
 
 
-def mlse_stream(y, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_DIFF_W, return_spread=False):
-    """Windowed decisions over a long stream; returns (first symbol, decisions) for whole windows."""
+def mlse_stream(y, d, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_DIFF_W,
+                return_spread=False):
+    """Windowed decisions over a long stream with tentative decisions d.
+
+    Returns (first symbol, decisions) for whole windows.
+    """
     y = np.asarray(y, dtype=np.int64)
-    first = ((warm + MLSE_WIN - 1) // MLSE_WIN) * MLSE_WIN
+    d = np.asarray(d, dtype=np.int64)
+    first = ((warm + MLSE_WIN) // MLSE_WIN) * MLSE_WIN
     count = (len(y) - look - first) // MLSE_WIN
     starts = first + MLSE_WIN * np.arange(count)
     index = starts[:, None] + np.arange(-warm, MLSE_WIN + look)[None, :]
-    result = decide_windows(y[index], ref, warm, look, bm_diff_w, return_spread=return_spread)
+    result = decide_windows(y[index], ref, warm, look, bm_diff_w, return_spread=return_spread,
+                            start=d[starts - warm - 1])
     if return_spread:
         return first, result[0].reshape(-1), result[1]
     return first, result.reshape(-1)

@@ -373,7 +373,8 @@ class TopModel:
         # MLSE decides word m one cycle after it leaves the DFE (t_m + 11)
         if self.mlse_en:
             word = pipe[STAGE_DFE + 1]
-            word.det = mlse_word(pipe[STAGE_DFE + 2].y, word.y, pipe[STAGE_DFE].y, word.mlse_ref)
+            word.det = mlse_word(pipe[STAGE_DFE + 2].y, word.y, pipe[STAGE_DFE].y,
+                                 pipe[STAGE_DFE + 2].d, word.d, word.mlse_ref)
             word.det_valid = pipe[STAGE_DFE + 2].y_valid and word.y_valid and \
                 pipe[STAGE_DFE].y_valid
 

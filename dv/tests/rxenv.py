@@ -17,7 +17,7 @@ CLOCK_PS = 2710
 SETTLE_PS = 10
 FIRST_VALID = 12
 ADC_W = 6
-OUT_LAT = {False: 12, True: 63}
+OUT_LAT = {False: 12, True: 57}
 BLOCK_PI_LAT = 15
 
 # register map from the interface document

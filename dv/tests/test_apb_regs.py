@@ -22,7 +22,7 @@ UNIT_LANES = 16
 BUILD_LANES = int(os.environ.get("JW_TEST_LANES", UNIT_LANES))
 BUILD_MLSE_EN = int(os.environ.get("JW_TEST_MLSE_EN", 1))
 # adc_data to out_data with the MLSE built, which is how long a swap mark is in flight
-OUT_LAT = 63
+OUT_LAT = 57
 APB_WAIT_LIMIT = OUT_LAT + 8
 TEST_TIMEOUT_US = 400
 

@@ -12,12 +12,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import simrun  # noqa: E402
 from model.fixed import MLSE_LAT, OUT_LAT_MLSE, Y_W, pack_lanes, unpack_lanes  # noqa: E402
-from model.mlse import MLSE_WIN, acs, branch_metrics, mlse_word  # noqa: E402
+from model.dfe import dfe_word  # noqa: E402
+from model.mlse import MLSE_WIN, acs, branch_metrics, mlse_word, start_metrics  # noqa: E402
 from model.fixed import MLSE_LOOK, MLSE_WARM  # noqa: E402
 from model.tables import (DEFAULT_TABLES, ThrBank, make_tables, pack_flags,  # noqa: E402
                           pack_tables, unpack_flags)
 
 WATCHDOG = 20000
+
+# Share of lanes whose tentative decision is replaced by a random state, so that windows also
+# start from wrong states
+WRONG_START = 0.05
 
 # The staged tables settle 3 cycles after a swap and the marked word reaches S10 7 cycles
 # later. A second swap waits until the marked word reaches the output, so marks are at
@@ -25,6 +30,8 @@ WATCHDOG = 20000
 TABLE_LEAD = 7
 MARK_GAP = OUT_LAT_MLSE + 1
 HOLD = MARK_GAP - TABLE_LEAD - 3
+# Words per table in the tests that do not need the minimum mark spacing
+BLOCK_WORDS = max(MARK_GAP, 64)
 
 
 def random_bank(rng, alpha=None):
@@ -35,13 +42,14 @@ def random_bank(rng, alpha=None):
                    tau=int(rng.integers(-128, 128)), manual=0)
 
 
-def count_ties(y_prev, y_cur, y_next, ref):
+def count_ties(y_prev, y_cur, y_next, d_prev, d_cur, ref):
     """Equal best candidates in add-compare-select steps, and equal best final metrics."""
     n_lanes = len(y_cur)
     stream = np.concatenate([y_prev, y_cur, y_next]).astype(np.int64)
+    tentative = np.concatenate([d_prev, d_cur]).astype(np.int64)
     starts = n_lanes + MLSE_WIN * np.arange(n_lanes // MLSE_WIN)
     windows = stream[starts[:, None] + np.arange(-MLSE_WARM, MLSE_WIN + MLSE_LOOK)[None, :]]
-    pm = np.zeros((len(starts), 4), dtype=np.int64)
+    pm = start_metrics(tentative[starts - MLSE_WARM - 1], len(starts))
     step_ties = 0
     for step in range(windows.shape[1]):
         pm, _, cand = acs(pm, branch_metrics(windows[:, step], ref))
@@ -64,12 +72,14 @@ class MlseBench:
         self.expected = {}
         self.checked = 0
         self.pam_state = 0
+        self.dfe_carry = 0
         self.ties = [0, 0]
 
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
         dut.y_i.value = 0
+        dut.d_i.value = 0
         dut.flags_i.value = 0
         dut.tables_i.value = pack_tables(DEFAULT_TABLES)
         cocotb.start_soon(Clock(dut.clk, 2710, unit="ps").start(start_high=False))
@@ -100,11 +110,15 @@ class MlseBench:
     async def cycle_once(self, y, valid=1, sat=0, tap_mark=0, thr_mark=0):
         dut = self.dut
         self.check_outputs()
-        dut.y_i.value = pack_lanes(y, Y_W)
-        dut.flags_i.value = pack_flags(valid, sat, tap_mark, thr_mark)
         if thr_mark:
             self.active = self.staged
-        self.words.append({"y": np.array(y, dtype=np.int64), "valid": valid, "sat": sat,
+        d, _, _, self.dfe_carry = dfe_word(y, self.active, self.dfe_carry)
+        wrong = self.rng.random(self.n) < WRONG_START
+        d = np.where(wrong, self.rng.integers(0, 4, self.n), d)
+        dut.y_i.value = pack_lanes(y, Y_W)
+        dut.d_i.value = pack_lanes(d, 2)
+        dut.flags_i.value = pack_flags(valid, sat, tap_mark, thr_mark)
+        self.words.append({"y": np.array(y, dtype=np.int64), "d": d, "valid": valid, "sat": sat,
                            "tap_mark": tap_mark, "thr_mark": thr_mark, "ref": self.active.ref,
                            "cycle": self.cycle})
         if len(self.words) >= 3:
@@ -115,8 +129,9 @@ class MlseBench:
 
     def predict(self, index):
         before, word, after = self.words[index - 1], self.words[index], self.words[index + 1]
-        d = mlse_word(before["y"], word["y"], after["y"], word["ref"])
-        step_ties, final_ties = count_ties(before["y"], word["y"], after["y"], word["ref"])
+        d = mlse_word(before["y"], word["y"], after["y"], before["d"], word["d"], word["ref"])
+        step_ties, final_ties = count_ties(before["y"], word["y"], after["y"], before["d"],
+                                           word["d"], word["ref"])
         self.ties[0] += step_ties
         self.ties[1] += final_ties
         valid = int(before["valid"] and word["valid"] and after["valid"])
@@ -170,7 +185,7 @@ async def mlse_noisy_pam4(dut):
         bank = ThrBank(alpha=alpha)
         bench.stage(make_tables(bank))
         dut._log.info(f"block {block}: alpha {alpha}, sigma {sigma}")
-        for index in range(MARK_GAP):
+        for index in range(BLOCK_WORDS):
             await bench.cycle_once(bench.pam_word(bank, sigma), thr_mark=int(index == TABLE_LEAD))
     await bench.flush()
     dut._log.info(f"checked {bench.checked} words")
@@ -196,7 +211,7 @@ async def mlse_ties(dut):
     for name, bank, make_y in cases:
         bench.stage(make_tables(bank))
         dut._log.info(f"case {name}")
-        for index in range(MARK_GAP):
+        for index in range(BLOCK_WORDS):
             await bench.cycle_once(make_y(), thr_mark=int(index == TABLE_LEAD))
     await bench.flush()
     dut._log.info(f"checked {bench.checked} words, {bench.ties[0]} tied select steps, "
@@ -210,7 +225,7 @@ async def mlse_swap_marked_word(dut):
     """The tables change exactly on the marked word, at the minimum mark spacing."""
     bench = MlseBench(dut, seed=304)
     await bench.start()
-    for block in range(5):
+    for block in range(6):
         bank = random_bank(bench.rng, alpha=int(bench.rng.integers(20, 64)))
         # stage as early as the previous mark allows, or just in time
         lead = int(bench.rng.integers(HOLD - 3, MARK_GAP - TABLE_LEAD))

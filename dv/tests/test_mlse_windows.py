@@ -5,7 +5,8 @@ tie rules. The channel is PAM4 at the default levels through the 1+alpha*D targe
 white Gaussian noise, rounded and clipped to 8 bits, and the noise is set per alpha so
 that the serial Viterbi makes about 4e-4 symbol errors. The serial Viterbi is exact over
 2 million symbols per seed (see model.mlse.viterbi_serial_blocked), and every symbol
-with full windows on both sides is compared. An error event is a run of consecutive
+with full windows on both sides is compared. Each window starts its warm-up from the
+decision of a serial DFE on the same y. An error event is a run of consecutive
 disagreeing symbols.
 
 Run the file as a script with --study to print the table over window lengths and widths.
@@ -20,7 +21,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import fixed, mlse, tables  # noqa: E402
+from model import dfe, fixed, mlse, tables  # noqa: E402
 
 SYMBOLS = 2_000_000
 SEEDS = (11, 12, 13)
@@ -48,21 +49,22 @@ def count_events(mask):
 
 
 def serial_decisions(alpha, sigma, seeds, bm_diff_w, symbols=SYMBOLS):
-    """Transmitted symbols, y and serial Viterbi decisions for every seed."""
-    ref = tables.make_tables(tables.ThrBank(alpha=alpha)).ref
+    """Transmitted symbols, y, DFE and serial Viterbi decisions for every seed."""
+    table = tables.make_tables(tables.ThrBank(alpha=alpha))
     streams = [make_stream(alpha, sigma, seed, symbols) for seed in seeds]
     symbol = np.stack([s for s, _ in streams])
     y = np.stack([v for _, v in streams])
-    serial = mlse.viterbi_serial_blocked(y, ref, bm_diff_w)
-    return ref, symbol, y, serial
+    tentative = np.stack([dfe.dfe_word(v, table, 0)[0] for v in y])
+    serial = mlse.viterbi_serial_blocked(y, table.ref, bm_diff_w)
+    return table.ref, symbol, y, tentative, serial
 
 
-def compare(ref, symbol, y, serial, warm, look, bm_diff_w):
+def compare(ref, symbol, y, tentative, serial, warm, look, bm_diff_w):
     """Per-seed disagreement counts of the windowed detector against the serial one."""
     rows = []
     for index in range(len(y)):
-        first, windowed, spread = mlse.mlse_stream(y[index], ref, warm, look, bm_diff_w,
-                                                   return_spread=True)
+        first, windowed, spread = mlse.mlse_stream(y[index], tentative[index], ref, warm, look,
+                                                   bm_diff_w, return_spread=True)
         reference = serial[index, first:first + len(windowed)]
         differ = windowed != reference
         rows.append({
@@ -70,6 +72,7 @@ def compare(ref, symbol, y, serial, warm, look, bm_diff_w):
             "disagree": int(differ.sum()),
             "events": count_events(differ),
             "ser_serial": float(np.mean(reference != symbol[index, first:first + len(windowed)])),
+            "ser_dfe": float(np.mean(tentative[index] != symbol[index])),
             "spread": spread,
         })
     return rows
@@ -79,13 +82,15 @@ def check_alpha(alpha):
     print(f"alpha {alpha}/64, sigma {SIGMA[alpha]}, W {fixed.MLSE_WARM}, T {fixed.MLSE_LOOK}, "
           f"BM_DIFF_W {fixed.BM_DIFF_W}, PM_W {fixed.PM_W}", flush=True)
     start = time.time()
-    ref, symbol, y, serial = serial_decisions(alpha, SIGMA[alpha], SEEDS, fixed.BM_DIFF_W)
+    ref, symbol, y, tentative, serial = serial_decisions(alpha, SIGMA[alpha], SEEDS,
+                                                         fixed.BM_DIFF_W)
     print(f"  serial Viterbi done in {time.time() - start:.1f} s", flush=True)
-    rows = compare(ref, symbol, y, serial, fixed.MLSE_WARM, fixed.MLSE_LOOK, fixed.BM_DIFF_W)
+    rows = compare(ref, symbol, y, tentative, serial, fixed.MLSE_WARM, fixed.MLSE_LOOK,
+                   fixed.BM_DIFF_W)
     for seed, row in zip(SEEDS, rows):
         print(f"  seed {seed}: {row['disagree']} symbols in {row['events']} events over "
               f"{row['symbols']} symbols, serial SER {row['ser_serial']:.2e}, "
-              f"candidate spread {row['spread']}", flush=True)
+              f"DFE SER {row['ser_dfe']:.2e}, candidate spread {row['spread']}", flush=True)
     return rows
 
 
@@ -111,12 +116,13 @@ def study(warm_list, look_list, width_list, alphas, seeds):
           "max spread |")
     for alpha in alphas:
         for width in width_list:
-            ref, symbol, y, serial = serial_decisions(alpha, SIGMA[alpha], seeds, width)
+            ref, symbol, y, tentative, serial = serial_decisions(alpha, SIGMA[alpha], seeds,
+                                                                 width)
             ser = np.mean(serial != symbol)
             print(f"# alpha {alpha}: serial SER {ser:.2e}", flush=True)
             for warm in warm_list:
                 for look in look_list:
-                    rows = compare(ref, symbol, y, serial, warm, look, width)
+                    rows = compare(ref, symbol, y, tentative, serial, warm, look, width)
                     counts = " ".join(str(r["disagree"]) for r in rows)
                     events = " ".join(str(r["events"]) for r in rows)
                     spread = max(r["spread"] for r in rows)

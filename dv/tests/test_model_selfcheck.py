@@ -140,7 +140,7 @@ def test_blocked_viterbi_equals_serial():
         assert np.array_equal(blocked[stream], mlse.viterbi_serial(y[stream], t.ref))
 
 
-def modulo_decide(y_windows, ref, warm, look, pm_w):
+def modulo_decide(y_windows, ref, warm, look, pm_w, start):
     """Windowed MLSE with path metrics kept modulo 2^pm_w and compared by the sign of the difference."""
     modulus = 1 << pm_w
     rows, length = y_windows.shape
@@ -161,7 +161,7 @@ def modulo_decide(y_windows, ref, warm, look, pm_w):
             win = np.where(ok, b, win)
         return win
 
-    pm = np.zeros((rows, 4), dtype=np.int64)
+    pm = mlse.start_metrics(start, rows) % modulus
     preds = np.zeros((rows, length, 4), dtype=np.int64)
     for step in range(length):
         cand = (pm[:, None, :] + mlse.branch_metrics(y_windows[:, step], ref)) % modulus
@@ -186,9 +186,10 @@ def test_modulo_path_metrics_match_exact():
         t = tables.make_tables(random_bank(rng))
         y = rng.integers(-128, 128, (200, length))
         y[:50] = rng.choice([-128, 127], (50, length))
-        exact, spread = mlse.decide_windows(y, t.ref, warm, look, return_spread=True)
+        start = rng.integers(0, 4, len(y))
+        exact, spread = mlse.decide_windows(y, t.ref, warm, look, return_spread=True, start=start)
         assert spread < 1 << (fixed.PM_W - 1)
-        assert np.array_equal(modulo_decide(y, t.ref, warm, look, fixed.PM_W), exact)
+        assert np.array_equal(modulo_decide(y, t.ref, warm, look, fixed.PM_W, start), exact)
 
 
 def test_precoding_inverts_transmitter():
@@ -268,8 +269,10 @@ def test_top_matches_stream_model(mlse_en):
     y, _ = ffe.ffe_stream(x, ffe.default_taps())
     t = tables.DEFAULT_TABLES
     if mlse_en:
-        decisions = mlse.mlse_stream(y, t.ref)
-        first, det = decisions
+        # the DFE enters word 0 with the carry left by the zero words before it
+        _, _, _, carry = dfe.dfe_word(np.zeros(n_lanes, dtype=np.int64), t, 0)
+        tentative, _, _, _ = dfe.dfe_word(y, t, carry)
+        first, det = mlse.mlse_stream(y, tentative, t.ref)
     else:
         det, _, _, _ = dfe.dfe_word(y, t, 0)
         first = 0

@@ -14,7 +14,7 @@ from model import floatrx
 
 N_LANES = 16
 MLSE_EN = int(os.environ.get("JW_TOP_MLSE", "0"))
-OUT_LAT = 63 if MLSE_EN else 12
+OUT_LAT = 57 if MLSE_EN else 12
 WATCHDOG_US = 400
 KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
 
