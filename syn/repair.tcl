@@ -27,7 +27,13 @@ proc worst_path {from to} {
   if {[llength $paths] == 0} {
     return "none - -"
   }
+  # Take the worst of the path groups (clk, asynchronous)
   set path [lindex $paths 0]
+  foreach candidate $paths {
+    if {[get_property $candidate slack] < [get_property $path slack]} {
+      set path $candidate
+    }
+  }
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   return [format "%.1f %s %s" [get_property $path slack] $start $end]
