@@ -57,9 +57,9 @@ echo "synth: $top repair and timing took $(($(date +%s) - start)) s"
 
 # Summarize
 figure() {
-  awk -v key="$1" -v field="$2" '$1 == "figure" && $2 == key {print $field}' "$out/repair.log"
+  awk -v key="$1" -v field="$2" '$1 == "figure" && $2 == key {print $field; exit}' "$out/repair.log"
 }
-area=$(awk '/^Design area/ {print $3}' "$out/repair.log")
+area=$(awk '/^Design area/ {print $3; exit}' "$out/repair.log")
 echo "result: top=$top params='$*' cells=$(figure cells 3) flops=$(figure flops 3)" \
   "area_um2=$area reg2reg_ps=$(figure reg2reg 3) in2reg_ps=$(figure in2reg 3)" \
   "reg2out_ps=$(figure reg2out 3) from=$(figure reg2reg 4) to=$(figure reg2reg 5)" \
