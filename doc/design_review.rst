@@ -59,17 +59,17 @@ does not exist yet or does not pass says so in the last column.
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,
        narrow widths, synthesis per distinct module, layout at reduced size
-     - ``syn/synth.sh jw_mlse_window``: 196,903 cells, +396 ps at the slow corner; no layout has been run
+     - ``make synth`` (``jw_mlse_window``): 166,035 cells before buffering, +887 ps at the slow corner after buffering; no layout has been run
    * - R11. Two trellis steps per stage do not close at 2.71 ns
      - medium
      - one trellis step per stage with six parallel comparisons
-     - ``syn/synth.sh jw_mlse_window``: +671 ps register to register at 2.71 ns
+     - ``make synth`` (``jw_mlse_window``): +887 ps register to register at 2.71 ns after buffering
    * - R12. The smallest passing window lengths make the disagreement test a
        coin toss
      - medium
      - W and T chosen for 5 or fewer expected disagreements in two million
        symbols at the largest alpha, on three seeds
-     - ``test_mlse_windows.py``: 0 disagreements on three seeds at alpha 48/64 and 32/64
+     - ``test_mlse_windows.py``: 0 disagreements on three seeds at alpha 48/64 and 32/64, with W = 10 and the warm-up started from the DFE decision
    * - Asserting one reset alone asynchronously can corrupt the half of the
        block that keeps running
      - high

@@ -129,33 +129,19 @@ Synthesis
 ---------
 
 You can synthesize and time the FFE, or any other module, with
-``syn/synth.sh``. It needs ``FLOW_HOME`` set to the OpenROAD flow scripts,
-whose ASAP7 platform provides the libraries:
+``syn/synth.sh``, as :doc:`synthesis` describes:
 
 .. code-block:: text
 
    syn/synth.sh jw_ffe rtl/jw_rxdsp.f N_LANES=48
-
-The script reads the file list with ``read_slang``, runs ``synth -flatten
--noabc``, maps flops with ``dfflibmap`` and logic with ``abc -D 2710`` against
-the RVT slow-corner (SS) libraries, and times the netlist with OpenSTA and
-``syn/constraints.sdc``. It prints the cell count, flop count, area, the
-worst setup slack and the worst slack of register-to-register,
-input-to-register and register-to-output paths. Note that the stock flow maps
-with ``-noabc`` and its own ABC script, so its figures will differ somewhat.
-The results go to ``build/syn/``.
-
-The constraints clock ``clk`` at 2.71 ns, allow 540 ps outside the unit on
-every data input and output, and leave the resets untimed until the layout
-flow builds the reset tree.
 
 Direct form against fast FIR
 ----------------------------
 
 Both forms were synthesized with ``syn/synth.sh`` at ``N_LANES`` = 16. The
 direct form used the same history, Booth rows and tree, with one tree of 121
-rows per lane. The figures are from ABC mapping as above, before placement,
-so no net is buffered by a layout flow.
+rows per lane. The figures are from an earlier version of the flow, which
+flattened the whole module and timed it without buffering.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +179,7 @@ whole unit at 16 lanes is -3,291 ps, on the input-to-register path from
 input). The layout flow buffers this net. Register-to-output paths have more
 than 1.9 ns of slack.
 
-The runs at 48 lanes and at the full 144 lanes did not finish in the time
-available on a shared machine, where one run at 16 lanes took about 37
-minutes. The full-size area and slack are therefore not measured yet.
+With the whole module flattened, runs at 48 and 144 lanes did not finish on
+a shared machine, where one run at 16 lanes took about 37 minutes. The
+present flow maps each kind of sub-filter once, and the full-size figures are
+in :doc:`synthesis`.

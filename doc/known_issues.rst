@@ -40,21 +40,21 @@ Targets not met or not measured
        target; no full-size ``MLSE_EN`` = 1 build has been simulated, and the
        BER against the floating-point MLSE receiver is not measured
    * - ``make synth`` at full size
-     - only ``jw_mlse_window`` (196,903 cells, +396 ps) and the register block
-       were synthesized at full size; the FFE was compared at 16 lanes only
-       (a run took about 37 minutes), the three-parallel fast FIR was not
-       tried, and the final DFE prefix network was synthesized at 64 lanes
-       only
+     - the 144-lane FFE was synthesized (772,940 cells before buffering) but
+       its buffering and timing did not finish, so its slack and the
+       tap-mark path after buffering are not measured; the whole top is
+       timed at 16 lanes only (see :doc:`synthesis`); the three-parallel
+       fast FIR was not tried; the units being added (adaptation, the
+       adaptive level estimator, the front estimators, the monitors) are not
+       in ``syn/modules.txt`` yet
    * - Unit timing before layout
-     - ``syn/synth.sh`` reports negative slack on unbuffered high-fanout nets:
-       ``jw_adc_front`` at 144 lanes -602 ps on the lane-select decode of the
-       register read mux, ``jw_ffe`` -3,291 ps from ``tap_mark`` to the 216
-       tap flops, ``jw_mlse`` at 16 lanes -1,105 ps on the table epoch, and
-       ``jw_cdr`` -382 ps from ``cfg_i`` under the 540 ps unit input budget;
-       none has been checked after buffering in a layout
+     - the figures of ``make synth`` are for an unplaced netlist with zero
+       wire length; no module has been placed or routed
    * - MLSE area
-     - nine windows of 196,903 cells come to about 1.77 million cells at 144
-       lanes, above the 0.7 to 1 million of the architecture's estimate
+     - nine windows of 166,035 cells (before buffering) come to about 1.49
+       million cells at 144 lanes, above the 0.7 to 1 million of the
+       architecture's estimate; the narrower metrics and the shorter warm-up
+       of :doc:`mlse` were the two reductions tried
    * - CI run time
      - ``.ci/run`` takes about 45 minutes, above the 10-minute aim, mostly
        for the 144-lane build and its closed-loop tests and the mutant runs
