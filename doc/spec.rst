@@ -91,7 +91,7 @@ updates its register at the end of cycle ``c``.
      - tap accumulators and the update presented to the FFE
    * - S10 + MLSE_LAT
      - ``jw_mlse``
-     - MLSE decisions (``MLSE_LAT`` = W + 16 + T + 3 = 51)
+     - MLSE decisions (``MLSE_LAT`` = W + 16 + T + 3 = 45)
    * - Sdet + 2
      - ``jw_output``
      - ``out_valid``, ``out_data``; Sdet is S10 or S10 + MLSE_LAT
@@ -710,7 +710,7 @@ in cycle ``u + 3`` and its error stage in cycle ``u + 4``), and the CDR
 detector and the MLSE for word ``m`` at S10 in cycle ``u + 6``. ``THR_ACTIVE``
 reads the new levels and ``alpha`` from cycle ``u + 4``. The update is in
 flight until the end of cycle ``t_m + OUT_LAT``, when the marked word is in
-the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 63 with
+the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 57 with
 ``MLSE_EN`` = 1.
 
 A candidate computed before a swap has reached the accumulators carries the
@@ -720,7 +720,7 @@ level or ``alpha`` changes by a whole unit.
 
 At most one threshold swap or update is in flight at a time (see Banks and
 swaps). Successive ``thr_mark`` or ``upd_mark`` words therefore reach the MLSE
-at least ``OUT_LAT - 3`` = 60 cycles apart, above the ``MLSE_STEPS - 1`` = 47
+at least ``OUT_LAT - 3`` = 54 cycles apart, above the ``MLSE_STEPS - 1`` = 41
 that its two table banks need. ``TB`` does not change while a mark is in
 flight, so the tables still hold when the DFE error stage reloads them two
 cycles after its comparators and when the CDR and the MLSE take them at S10.
@@ -983,18 +983,22 @@ Windowed MLSE (jw_mlse)
 -----------------------
 
 The MLSE is a 4-state Viterbi detector on the ``1 + alpha*D`` target, whose
-state is the previous symbol. It takes ``y`` at S10 and decides each word in
-9 (``N_LANES/16``) windows of 16 symbols. Window ``w`` of word ``m`` decides
-the symbols ``n0 = m*N_LANES + 16*w`` to ``n0 + 15`` and runs its trellis over
-the symbols ``n0 - W`` to ``n0 + 15 + T``, crossing word boundaries. W
-(``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters, 16 and 16. They
-hold the disagreement with an unbounded serial Viterbi on the same ``y`` to 5
-or fewer symbols in two million for ``alpha`` up to 48/64, which is the range
-that the MLSE supports:
+state is the previous symbol. It takes ``y`` and ``d`` at S10 and decides
+each word in 9 (``N_LANES/16``) windows of 16 symbols. Window ``w`` of word
+``m`` decides the symbols ``n0 = m*N_LANES + 16*w`` to ``n0 + 15`` and runs
+its trellis over the symbols ``n0 - W`` to ``n0 + 15 + T``, crossing word
+boundaries. W (``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters,
+10 and 16. The warm-up starts from the DFE decision ``t`` of symbol ``n0 - W - 1``, which
+comes from the ``d`` of the S10 words ``m-1`` and ``m``. The other states start
+one largest branch metric behind, so a wrong tentative decision costs the
+window at most that much. With these lengths the disagreement with an
+unbounded serial Viterbi on the same ``y`` stays at 5 or fewer symbols in two
+million for ``alpha`` up to 48/64, which is the range that the MLSE supports:
 
 .. code-block:: text
 
-   PM[s] = 0 for every state s
+   BM_MAX = (2**(BM_DIFF_W-1)-1)**2
+   PM[s]  = (s == t) ? 0 : BM_MAX
    for k = n0-W .. n0+15+T:
      for every new state a:
        cand[b] = PM[b] + BM(y[k], a, b)
@@ -1006,17 +1010,19 @@ that the MLSE supports:
 
    BM(y, a, b) = D*D,  D = clip(y - ref[a][b], -(2**(BM_DIFF_W-1)-1), 2**(BM_DIFF_W-1)-1)
 
-The decision of the symbol in state ``a`` is ``a``. The RTL keeps the path
-metrics modulo 2^``PM_W`` and compares them by the sign of their difference.
-With the package widths the spread of the candidates stays below
-2^(``PM_W``-1), so the result equals exact comparison. All windows of word
+The decision of the symbol in state ``a`` is ``a``. ``BM_DIFF_W`` is 6, so
+differences are clipped to plus or minus 31 and ``BM_MAX`` is 961. The RTL
+keeps the path metrics modulo 2^``PM_W`` (``PM_W`` = 12) and compares them by
+the sign of their difference. The spread of the candidates stays at or below
+2 * ``BM_MAX``, which is below 2^(``PM_W``-1), so the result equals exact
+comparison. All windows of word
 ``m`` use the reference table active for word ``m``. The table changes on the
 S10 word that carries ``thr_mark``. The output word's valid flag is the AND of
 the valid flags of the S10 words ``m-1``, ``m`` and ``m+1``, and its other
 flags are those of word ``m``. Word ``m`` leaves at stage S10 + ``MLSE_LAT``.
 Decisions are formed for every word, valid or not. W must lie between 1 and
-``N_LANES`` and T must not exceed ``N_LANES``, so that a window reaches at most
-one word on each side. The two table banks of the pipeline need successive
+``N_LANES - 1`` and T must not exceed ``N_LANES``, so that a window reaches at
+most one word on each side. The two table banks of the pipeline need successive
 marks at least ``MLSE_STEPS - 1`` cycles apart, which the swap in-flight rule
 guarantees.
 
@@ -1140,7 +1146,7 @@ Latency summary
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 0
      - 12
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 1
-     - 63
+     - 57
 
 Monitors (jw_monitor)
 ---------------------
@@ -1288,7 +1294,7 @@ like every other counter of the block.
 For ``MON_DET_CNT`` the word at Sdet (``t_m + 10 + MLSE_LAT``) is compared
 lane by lane with the DFE decisions of word ``m``, and the word counts when
 the MLSE output flags it valid. The DFE decisions reach Sdet through a delay
-line of ``MLSE_LAT`` stages of ``2*N_LANES`` bits, 14,688 flops at 144 lanes.
+line of ``MLSE_LAT`` stages of ``2*N_LANES`` bits, 12,960 flops at 144 lanes.
 The MLSE could instead carry the DFE decisions inside each window along its
 pipeline, which costs the same flops spread over nine modules, or recompute
 them from a delayed ``y``, which costs four times as many. A one-read,

@@ -107,7 +107,7 @@ async def levels_follow_the_eye(dut):
         assert abs(levels[a] - EYE_LEVELS[a]) <= 3, f"level {a} at {levels[a]}, eye at {EYE_LEVELS[a]}"
 
     # Swaps under running adaptation wait for at most the one mark in flight
-    out_lat = 63 if MLSE_EN else 12
+    out_lat = 57 if MLSE_EN else 12
     rng = np.random.default_rng(5)
     waits = []
     for _ in range(20):
