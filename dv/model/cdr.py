@@ -7,16 +7,18 @@ from .fixed import PH_FRAC, PH_W, PI_STEP_MAX
 COUNT_MAX = (1 << 32) - 1
 
 
-def phase_detector(d, e, d_prev, e_prev, tables, e_thr):
-    """Return P, NTR and NE of one S10 word."""
+def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False):
+    """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes."""
     d = np.asarray(d, dtype=np.int64)
     e = np.asarray(e, dtype=np.int64)
+    marked = np.zeros(len(d), dtype=bool) if sat_lane is None else np.asarray(sat_lane, dtype=bool)
     d_before = np.concatenate([[d_prev], d[:-1]])
     e_before = np.concatenate([[e_prev], e[:-1]])
-    transition = d != d_before
+    marked_before = np.concatenate([[bool(sat_prev)], marked[:-1]])
+    transition = (d != d_before) & ~marked & ~marked_before
     term = (tables.tau_level[d] - e_before) * tables.level[d]
     p_sum = int(np.where(transition, term, 0).sum())
-    return p_sum, int(transition.sum()), int((np.abs(e) > e_thr).sum())
+    return p_sum, int(transition.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
 
 
 class CdrLoop:

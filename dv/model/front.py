@@ -21,6 +21,14 @@ def full_scale(samples):
     return (samples == ADC_MIN) | (samples == ADC_MAX)
 
 
+def lane_marks(fs_before, fs, fs_after):
+    """Mark lane i when sample n-1, n or n+1 was at full scale, across the word edges."""
+    fs = np.asarray(fs, dtype=bool)
+    previous = np.concatenate([[bool(fs_before)], fs[:-1]])
+    following = np.concatenate([fs[1:], [bool(fs_after)]])
+    return previous | fs | following
+
+
 def baseline_value(accumulator, enable):
     """The value subtracted at S3."""
     return (accumulator >> BL_FRAC) if enable else 0

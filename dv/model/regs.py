@@ -25,6 +25,10 @@ BL_VALUE = 0x054
 ADC_SAT_CNT = 0x058
 FFE_SAT_CNT = 0x05C
 ERR_SAT_CNT = 0x060
+SAT_LANE_LIMIT = 0x064
+EST_OFFSET_CFG = 0x068
+EST_GAIN_CFG = 0x06C
+EST_SKEW_CFG = 0x070
 
 # banks
 TAP_SHADOW = 0x100
@@ -79,7 +83,11 @@ IRQ_PRBS_LOS = 2
 RW_REGS = {
     SCRATCH: (0xFFFFFFFF, 0),
     IRQ_ENABLE: (0x7, 0),
-    EST_CTRL: (0xFF7, 0),
+    EST_CTRL: (0x77, 0),
+    SAT_LANE_LIMIT: (0x1FF, 36),
+    EST_OFFSET_CFG: (0xF07, 0),
+    EST_GAIN_CFG: (0xF07, 0),
+    EST_SKEW_CFG: (0xF07, 0),
     AGC_CTRL: (0x7F7, 0x144),
     AGC_TARGET: (0x3F3F, 0x220),
     BL_CTRL: (0xF7, 0x44),
@@ -231,6 +239,14 @@ class RegisterFile:
             "prbs_gen_enable": field(v[OUT_CTRL], 1, 1),
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
+            "sat_lane_limit": field(v[SAT_LANE_LIMIT], 0, 9),
+            "est": {
+                name: (field(v[EST_CTRL], bit, 1), field(v[EST_CTRL], bit + 4, 1),
+                       field(v[config], 0, 3), field(v[config], 8, 4))
+                for bit, (name, config) in enumerate((("offset", EST_OFFSET_CFG),
+                                                      ("gain", EST_GAIN_CFG),
+                                                      ("skew", EST_SKEW_CFG)))
+            },
         }
 
 

@@ -10,7 +10,8 @@ from .dfe import dfe_word
 from .ffe import HISTORY, default_taps, ffe_word
 from .fixed import (MLSE_LAT, N_PRE, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC, STAGE_DFE,
                     STAGE_IN, STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
-from .front import Agc, correct, full_scale, subtract_baseline, baseline_update
+from .front import Agc, correct, full_scale, lane_marks, subtract_baseline, baseline_update
+from .front_est import FrontEstimators, contributing, mean_removed, settings, terms
 from .mlse import mlse_word
 from .output import PrbsChecker, PrbsGenerator, bits_to_int, gray_bits
 from .tables import ThrBank, make_tables
@@ -24,6 +25,10 @@ FFE_CYCLE = STAGE_X + 1
 AGC_CYCLE = STAGE_X + 2
 BL_CYCLE = STAGE_DFE + 2
 CDR_FILTER_CYCLE = STAGE_DFE + 3
+SAT_OVER_CYCLE = STAGE_DFE - 1
+EST_TERM_CYCLE = STAGE_DFE + 1
+EST_DEC_CYCLE = STAGE_DFE + 2
+EST_APPLY_CYCLE = STAGE_DFE + 3
 
 # Counters add word m at the end of these cycles after t_m.
 ADC_COUNT_CYCLE = STAGE_X
@@ -49,7 +54,7 @@ class Word:
     __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
                  "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
                  "ntr", "cdr_valid", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
-                 "out_data")
+                 "out_data", "fs", "sat_lane", "nsat", "sat_over", "est", "est_u", "est_apply")
 
     def __init__(self, n_lanes):
         zeros = np.zeros(n_lanes, dtype=np.int64)
@@ -79,6 +84,13 @@ class Word:
         self.bits = np.zeros(2 * n_lanes, dtype=np.int64)
         self.prbs_pending = (False, 0, 0)
         self.out_data = 0
+        self.fs = zeros.astype(bool)
+        self.sat_lane = zeros.astype(bool)
+        self.nsat = 0
+        self.sat_over = False
+        self.est = None
+        self.est_u = None
+        self.est_apply = None
 
 
 class TopModel:
@@ -106,8 +118,10 @@ class TopModel:
         self.out_stage = self.det_stage + 2
         self.ffe_back = -(-HISTORY // n_lanes)
         self.ffe_ahead = -(-N_PRE // n_lanes)
+        # Keep the word of the last estimator update one cycle longer, so that a test can see
+        # which update met a software write.
         self.depth = max(self.det_stage + PRBS_UPDATE, CDR_FILTER_CYCLE + 1,
-                         FFE_CYCLE + self.ffe_back)
+                         FFE_CYCLE + self.ffe_back, EST_APPLY_CYCLE + 1)
         self.cycle = 0
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
@@ -123,9 +137,8 @@ class TopModel:
     def reset_datapath(self):
         n = self.n_lanes
         self.pipe = [Word(n) for _ in range(self.depth + 1)]
-        self.offset = np.zeros(n, dtype=np.int64)
-        self.gain = np.full(n, 256, dtype=np.int64)
-        self.skew = np.zeros(n, dtype=np.int64)
+        self.front_est = FrontEstimators(n)
+        self.cdr_sat_last = False
         self.stage_taps = list(default_taps())
         self.stage_thr = ThrBank()
         self.in_flight = [0, 0]
@@ -147,6 +160,19 @@ class TopModel:
         self.prbs_gen = PrbsGenerator()
         self.prbs_chk = PrbsChecker()
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0}
+
+    # per-lane values, the integer parts of the estimator accumulators
+    @property
+    def offset(self):
+        return self.front_est.value("offset")
+
+    @property
+    def gain(self):
+        return self.front_est.value("gain")
+
+    @property
+    def skew(self):
+        return self.front_est.value("skew")
 
     # queries
     def swap_in_flight(self, bank):
@@ -345,6 +371,8 @@ class TopModel:
         events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
+        captured_now = self.cdr.captured
+        offset_now, gain_now = self.offset, self.gain
 
         # PRBS checker counters and sync (Sdet + 3)
         word = pipe[self.det_stage + PRBS_UPDATE]
@@ -384,11 +412,31 @@ class TopModel:
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
 
+        # front estimator accumulators (t_m + 13)
+        word = pipe[EST_APPLY_CYCLE]
+        if word.est is not None:
+            self.front_est.update(word.est_u, word.est, word.est_apply)
+
+        # front estimator decimation (t_m + 12)
+        word = pipe[EST_DEC_CYCLE]
+        if word.est is not None:
+            word.est_apply = self.front_est.decimate(word.est)
+
+        # front estimator terms and settings (t_m + 11)
+        word = pipe[EST_TERM_CYCLE]
+        before, after = pipe[EST_TERM_CYCLE + 1], pipe[EST_TERM_CYCLE - 1]
+        word.est = settings(cfg["est"], word.y_valid, before.y_valid, after.y_valid, captured_now,
+                            word.nsat, cfg["sat_lane_limit"])
+        lane_terms = terms(word.d, word.e, before.d[-1], after.d[0])
+        lanes = contributing(word.sat_lane, before.sat_lane[-1], after.sat_lane[0])
+        word.est_u = {name: mean_removed(lane_terms[name], lanes[name]) for name in lane_terms}
+
         # baseline loop (t_m + 12)
         word = pipe[BL_CYCLE]
         considered = word.y_valid and cfg["bl_enable"] and not cfg["bl_freeze"] and \
-            not (cfg["bl_hold_sat"] and word.sat)
-        self.bl_acc = baseline_update(self.bl_acc, int(word.e.sum()), cfg["bl_enable"],
+            not (cfg["bl_hold_sat"] and word.sat_over)
+        error_sum = int(word.e[~word.sat_lane].sum())
+        self.bl_acc = baseline_update(self.bl_acc, error_sum, cfg["bl_enable"],
                                       considered, cfg["bl_shift"])
 
         # error saturation counter (t_m + 12)
@@ -405,9 +453,16 @@ class TopModel:
         word.mlse_ref = self.mlse_tables.ref
         word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
                                                        self.cdr_e_last, self.cdr_tables,
-                                                       cfg["lock_e_thr"])
-        word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat)
+                                                       cfg["lock_e_thr"], word.sat_lane,
+                                                       self.cdr_sat_last)
+        word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat_over)
         self.cdr_e_last = int(word.e[-1])
+        self.cdr_sat_last = bool(word.sat_lane[-1])
+
+        # lane count against the limit (t_m + 9)
+        word = pipe[SAT_OVER_CYCLE]
+        word.nsat = int(word.sat_lane.sum())
+        word.sat_over = word.nsat > cfg["sat_lane_limit"]
 
         # FFE saturation counter (t_m + 8)
         word = pipe[FFE_COUNT_CYCLE]
@@ -427,7 +482,7 @@ class TopModel:
         # AGC (t_m + 5)
         word = pipe[AGC_CYCLE]
         considered = word.x_valid and cfg["agc_enable"] and not cfg["agc_freeze"] and \
-            not (cfg["agc_hold_sat"] and word.sat)
+            not (cfg["agc_hold_sat"] and word.full_scale > cfg["sat_lane_limit"])
         self.agc.update(int(np.abs(word.x).sum()), cfg["agc_enable"], considered,
                         cfg["agc_window"], cfg["agc_target"], cfg["agc_tolerance"],
                         cfg["agc_step"], n)
@@ -438,6 +493,7 @@ class TopModel:
         word.y, word.y_clip = ffe_word(before, word.x, pipe[FFE_CYCLE - 1].x, self.taps)
         word.y_valid = all(pipe[FFE_CYCLE + k].x_valid
                            for k in range(-self.ffe_ahead, self.ffe_back + 1))
+        word.sat_lane = lane_marks(pipe[FFE_CYCLE + 1].fs[-1], word.fs, pipe[FFE_CYCLE - 1].fs[0])
 
         # ADC saturation counter (t_m + 3)
         word = pipe[ADC_COUNT_CYCLE]
@@ -458,8 +514,9 @@ class TopModel:
 
         # offset and gain (S2)
         word = pipe[STAGE_IN]
-        word.xc = correct(word.samples, self.offset, self.gain)
+        word.xc = correct(word.samples, offset_now, gain_now)
         fs = full_scale(word.samples)
+        word.fs = fs
         word.sat = bool(fs.any())
         word.full_scale = int(fs.sum())
 
@@ -511,7 +568,7 @@ class TopModel:
                 current = int(array[lane]) & mask
             raw = (current & ~keep) | (data & keep)
             if keep:
-                array[lane] = wrap_signed(raw, width) if signed else raw
+                self.front_est.write(name, lane, wrap_signed(raw, width) if signed else raw)
         elif kind == "agc" and strb & 1:
             self.agc.code = data & 0x3F
         elif kind == "cnt":
