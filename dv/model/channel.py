@@ -164,6 +164,9 @@ class ChannelConfig:
     lane_gain: np.ndarray = None
     lane_skew_ui: np.ndarray = None
     saturation_bursts: tuple = ()
+    full_scale_rate: float = 0.0
+    skew_trim_ui_per_lsb: float = 0.0
+    skew_trim_delay: int = 8
     prbs: bool = False
     precode: bool = False
     pattern: tuple = None
@@ -188,6 +191,9 @@ class Channel:
         self.lane_gain = np.ones(cfg.n_lanes) if cfg.lane_gain is None else np.asarray(cfg.lane_gain, float)
         self.lane_skew = np.zeros(cfg.n_lanes) if cfg.lane_skew_ui is None else np.asarray(cfg.lane_skew_ui, float)
         self.lanes = lanes
+        self.skew_trim = np.zeros(cfg.n_lanes)
+        self.skew_pending = deque()
+        self.spike_rng = np.random.default_rng(cfg.seed + 15485863)
 
         # set the noise from the received signal power at the centre gain code
         signal_power = 5.0 * cfg.amplitude ** 2 * float(np.sum(self.pulse.cursors() ** 2))
@@ -213,7 +219,8 @@ class Channel:
     def sample_times(self, cycle, phase_steps):
         """Return the transmitter-time positions of the word's samples in UI."""
         j = cycle * self.n_lanes + self.lanes
-        local = (j + phase_steps / STEPS_PER_UI + self.lane_skew) * (1.0 + self.epsilon) + self.cfg.phase0_ui
+        skew = self.lane_skew - self.skew_trim
+        local = (j + phase_steps / STEPS_PER_UI + skew) * (1.0 + self.epsilon) + self.cfg.phase0_ui
         if self.cfg.sj_amp_ui:
             local = local - self.cfg.sj_amp_ui * np.sin(2 * np.pi * self.cfg.sj_freq_hz / BAUD_HZ * j)
         return local
@@ -240,9 +247,21 @@ class Channel:
         self.last_code = pi_code
         self.phase_history.append(self.phase_steps)
 
-    def word(self, pi_code, afe_gain_code=32):
+    def follow_skew(self, estimate):
+        """Integrate adc_skew_est into the sub-ADC timing trims after the trim delay."""
+        self.skew_pending.append(np.asarray(estimate, dtype=float))
+        if len(self.skew_pending) > self.cfg.skew_trim_delay:
+            self.skew_trim += self.cfg.skew_trim_ui_per_lsb * self.skew_pending.popleft()
+
+    def residual_skew(self):
+        """Sub-ADC timing error left after the trims, in UI."""
+        return self.lane_skew - self.skew_trim
+
+    def word(self, pi_code, afe_gain_code=32, skew_estimate=None):
         """Return the ADC word of this cycle given the codes on the DUT's ports during it."""
         cfg = self.cfg
+        if skew_estimate is not None and cfg.skew_trim_ui_per_lsb:
+            self.follow_skew(skew_estimate)
         self.unwrap(int(pi_code))
         phase = self.phase_history[0]
         times = self.sample_times(self.cycle, phase)
@@ -256,6 +275,12 @@ class Channel:
             if start <= self.cycle < start + length:
                 gain *= factor
         analog = (signal * gain + cfg.dc_offset) * self.lane_gain + self.lane_offset
+
+        # drive isolated samples to either rail
+        if cfg.full_scale_rate:
+            spikes = self.spike_rng.random(self.n_lanes) < cfg.full_scale_rate
+            rails = np.where(self.spike_rng.random(self.n_lanes) < 0.5, ADC_MIN, ADC_MAX)
+            analog = np.where(spikes, rails, analog)
 
         self.sample_phase.append(phase)
         self.cycle += 1
@@ -275,6 +300,15 @@ class Channel:
         if self.noise_sigma:
             signal = signal + self.noise_rng.normal(0.0, self.noise_sigma, self.n_lanes)
         return signal
+
+
+def random_mismatch(n_lanes, seed, offset_lsb=3.0, gain=0.05, skew_ui=0.03):
+    """Return uniform random per-sub-ADC offsets, gains and skews up to the given sizes."""
+    rng = np.random.default_rng(seed)
+    offset = rng.uniform(-offset_lsb, offset_lsb, n_lanes)
+    gains = 1.0 + rng.uniform(-gain, gain, n_lanes)
+    skew = rng.uniform(-skew_ui, skew_ui, n_lanes)
+    return offset, gains, skew
 
 
 def pack_word(samples, width=6):

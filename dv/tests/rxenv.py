@@ -186,6 +186,8 @@ class RxEnv:
         self.word_times = []
         self.last_outputs = {}
         self.log_writes = False
+        self.read_skew = False
+        self.skew_est = None
 
     # --- start and time
 
@@ -354,7 +356,7 @@ class RxEnv:
 
     def _adc_word(self, pi_code, gain_code, valid):
         if self.channel is not None:
-            samples = self.channel.word(pi_code, gain_code)
+            samples = self.channel.word(pi_code, gain_code, self.skew_est)
             self.word_times.append(self.channel.sample_times(self.channel.cycle - 1,
                                                              self.channel.sample_phase[-1])[0])
         elif self.data_source is not None:
@@ -385,6 +387,12 @@ class RxEnv:
                 "cdr_lock": int(dut.cdr_lock.value),
                 "irq": int(dut.irq.value),
             }
+            # read adc_skew_est only when a test needs it, because the port is wide
+            need_skew = self.read_skew or (self.channel is not None and self.channel.cfg.skew_trim_ui_per_lsb)
+            if need_skew:
+                raw = dut.adc_skew_est.value.to_unsigned()
+                self.skew_est = unpack_lanes(raw, 8, self.n_lanes)
+                outputs["adc_skew_est"] = self.skew_est
             self.last_outputs = outputs
 
             # drive this cycle's APB, ADC and reset pins
@@ -436,6 +444,10 @@ class RxEnv:
         for name in ("out_valid", "pi_code", "afe_gain_code", "cdr_lock", "irq"):
             if int(expected[name]) != seen[name]:
                 self.mismatches.append(f"cycle {self.cycle}: {name} {seen[name]} expected {expected[name]}")
+        if "adc_skew_est" in seen and not np.array_equal(expected["adc_skew_est"], seen["adc_skew_est"]):
+            lanes = np.nonzero(np.asarray(expected["adc_skew_est"]) != seen["adc_skew_est"])[0]
+            self.mismatches.append(f"cycle {self.cycle}: adc_skew_est differs in {len(lanes)} lanes, "
+                                   f"first lane {lanes[0]}")
         if expected["out_valid"] and seen["out_valid"] and int(expected["out_data"]) != seen["out_data"]:
             diff = int(expected["out_data"]) ^ seen["out_data"]
             self.mismatches.append(f"cycle {self.cycle}: out_data differs in {bin(diff).count('1')} bits, "
@@ -503,6 +515,14 @@ class RxEnv:
             errors += best
             bits += 2 * n
         return errors, bits
+
+
+def unpack_lanes(value, width, count):
+    """Split a packed port into signed lane values, lane 0 at the least significant bits."""
+    raw = np.frombuffer(int(value).to_bytes((width * count + 7) // 8, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[:width * count].reshape(count, width).astype(np.int64)
+    values = bits @ (1 << np.arange(width, dtype=np.int64))
+    return np.where(values >= 1 << (width - 1), values - (1 << width), values)
 
 
 def unpack(value, count):
