@@ -1,0 +1,323 @@
+"""Per-lane saturation and clock recovery from any phase"""
+
+import os
+
+import numpy as np
+import pytest
+
+import cocotb
+
+import simrun
+from rxenv import RxEnv, config_writes
+from model.channel import Channel
+from model.front import full_scale
+from model import floatrx
+from test_top_full import CDR_DEFAULTS, channel_config, phase_error, register_taps
+
+N_LANES = int(os.environ.get("JW_SAT_LANES", "144"))
+MLSE_EN = int(os.environ.get("JW_SAT_MLSE", "0"))
+OUT_LAT = 63 if MLSE_EN else 12
+LOCK_UI = 2_000_000
+LOCK_CYCLES = LOCK_UI // 144
+RMS_TARGET = 2.0
+WATCHDOG_US = 40_000
+KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
+
+CDR_CTRL, SAT_LANE_LIMIT, AGC_CTRL, AGC_TARGET, BL_CTRL = 0x400, 0x064, 0x044, 0x048, 0x050
+BURST_GAIN = 4.0
+BURST_CYCLES = 30
+RECOVERY_WORDS = 512
+JITTER_UI = 0.04
+JITTER_LOW_HZ = 0.25e6
+
+
+async def bring_up(dut, seed, hold_sat, model, **channel_args):
+    """Start the block on the channel with designed taps and the CDR in acquisition."""
+    channel = Channel(channel_config(seed, n_lanes=N_LANES, **channel_args))
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
+    env.full_scale_words = []
+    draw = channel.word
+
+    # record the full-scale samples of every word
+    def word_with_record(*args, **kwargs):
+        samples = draw(*args, **kwargs)
+        env.full_scale_words.append(int(full_scale(samples).sum()))
+        return samples
+
+    channel.word = word_with_record
+    await env.start()
+    await env.program_taps(register_taps())
+    await env.program(config_writes(CDR_DEFAULTS))
+    await env.write(CDR_CTRL, 3 | (int(hold_sat) << 2))
+    env.cdr_start = env.cycle
+    return env
+
+
+async def wait_lock(env, label):
+    """Wait up to two million UI for cdr_lock; return the lock cycle or None."""
+    limit = env.cdr_start + LOCK_CYCLES
+    while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
+        await env.cycles(64)
+    lock = env.lock_cycle(env.cdr_start)
+    if lock is None:
+        env.log.info("%s: no lock within %d UI", label, LOCK_UI)
+    return lock
+
+
+async def lock_figures(env, label, settle=2048):
+    """Return the lock time in UI and the RMS phase error after lock, or None for no lock."""
+    lock = await wait_lock(env, label)
+    if lock is None:
+        return None, None, False
+    await env.cycles(settle)
+    error = phase_error(env, lock, env.cycle)
+    rms = float(np.sqrt(np.mean(error ** 2)))
+    lock_ui = (lock - env.cdr_start) * N_LANES
+    held = all(env.trace_lock[lock:])
+    env.log.info("%s: lock after %d UI, RMS phase error %.2f steps, lock held %s", label, lock_ui, rms, held)
+    return lock_ui, rms, held
+
+
+async def burst_case(dut, ppm, hold_sat, model, seed):
+    """Lock, then a full-scale burst: errors confined to the burst and lock kept."""
+    label = f"{ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
+    env = await bring_up(dut, seed, hold_sat, model, phase0_ui=0.71, ppm=ppm)
+    lock_ui, rms, _ = await lock_figures(env, label)
+    assert lock_ui is not None, f"{label}: no lock within {LOCK_UI} UI"
+    assert lock_ui <= LOCK_UI and rms <= RMS_TARGET
+
+    # raise the SNR so that every word after the recovery must be error-free
+    env.channel.noise_sigma *= 0.25
+    await env.cycles(200)
+    burst = env.cycle + 20
+    env.channel.cfg.saturation_bursts = ((burst, BURST_CYCLES, BURST_GAIN),)
+    await env.cycles(20 + BURST_CYCLES + RECOVERY_WORDS + 200)
+
+    # find the last word with a full-scale sample
+    counts = np.asarray(env.full_scale_words)
+    marked = np.nonzero(counts[:burst + BURST_CYCLES + 5] > 0)[0]
+    last = int(marked[-1])
+    clean_from = last + 2
+    during, _ = env.bit_errors(burst + OUT_LAT, clean_from + OUT_LAT)
+    after, bits = env.bit_errors(clean_from + OUT_LAT, env.cycle)
+    lock_low = [c for c in range(burst, env.cycle) if not env.trace_lock[c]]
+    phase = env.unwrapped_pi()
+    moved = phase[burst + 15:last + 16] - phase[burst + 14]
+    env.log.info("%s: burst of %d words (%d full-scale samples, last in word %d), %d bit errors up to word "
+                 "m_b+1, %d in %d bits after it, cdr_lock low in %d cycles, phase step during the burst "
+                 "at most %d", label, BURST_CYCLES, int(counts[burst:last + 1].sum()), last, during, after,
+                 bits, len(lock_low), int(np.max(np.abs(moved))) if len(moved) else 0)
+    assert during > 0, "the burst did not disturb the detector"
+    assert after == 0, f"{label}: {after} bit errors from word m_b+2 on"
+    # allow the 13 cycles from adc_data to the lock judgement on top of the recovery bound
+    if lock_low:
+        assert lock_low[-1] < last + RECOVERY_WORDS + 13, f"{label}: lock not back within {RECOVERY_WORDS} words"
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_plus_200_hold_clear(dut):
+    """+200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
+    await burst_case(dut, 200.0, False, True, 31)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_plus_200_hold_set(dut):
+    """+200 ppm, cdr_hold_sat set: a burst disturbs only its own words."""
+    await burst_case(dut, 200.0, True, False, 32)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_minus_200_hold_clear(dut):
+    """-200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
+    await burst_case(dut, -200.0, False, False, 33)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_minus_200_hold_set(dut):
+    """-200 ppm, cdr_hold_sat set: a burst disturbs only its own words, bit-exact."""
+    await burst_case(dut, -200.0, True, True, 34)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def scattered_full_scale(dut):
+    """Isolated full-scale samples during acquisition: lock within two million UI, no false lock."""
+    results = []
+    for index, (rate, ppm, hold_sat) in enumerate(((1 / 2000, 200.0, True), (1 / 200, -200.0, True),
+                                                  (1 / 200, 200.0, False))):
+        label = f"1 in {round(1 / rate)} samples at full scale, {ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
+        env = await bring_up(dut, 40 + index, hold_sat, False, phase0_ui=0.3 + 0.2 * index, ppm=ppm,
+                             full_scale_rate=rate)
+        lock_ui, rms, held = await lock_figures(env, label)
+        words = np.asarray(env.full_scale_words)
+        env.log.info("%s: %.1f%% of words hold a full-scale sample", label, 100.0 * np.mean(words > 0))
+        results.append((label, lock_ui, rms, held))
+        env.stop()
+    for label, lock_ui, rms, held in results:
+        assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
+        assert rms <= RMS_TARGET and held, f"{label}: false lock, RMS phase error {rms:.2f} steps"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_during_acquisition(dut):
+    """A burst while the CDR sweeps: lock still within two million UI of the start."""
+    results = []
+    for index, (ppm, hold_sat) in enumerate(((200.0, False), (-200.0, True))):
+        label = f"burst during acquisition, {ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
+        env = await bring_up(dut, 50 + index, hold_sat, False, phase0_ui=0.45, ppm=ppm)
+        start = env.cdr_start + 2500
+        env.channel.cfg.saturation_bursts = ((start, BURST_CYCLES, BURST_GAIN), (start + 1500, 200, BURST_GAIN))
+        results.append((label, *await lock_figures(env, label)))
+        env.stop()
+    for label, lock_ui, rms, held in results:
+        assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
+        assert rms <= RMS_TARGET and held, f"{label}: RMS phase error {rms:.2f} steps"
+
+
+async def eight_phases(dut, ppm, seed):
+    """Lock from eight initial phases spread over one UI."""
+    rng = np.random.default_rng(seed)
+    results = []
+    for index in range(8):
+        phase0 = (index + float(rng.random())) / 8
+        label = f"{ppm:+.0f} ppm from phase {phase0:.3f} UI"
+        env = await bring_up(dut, seed + index, False, False, phase0_ui=phase0, ppm=ppm)
+        results.append((label, *await lock_figures(env, label)))
+        env.stop()
+    locked = [r for r in results if r[1] is not None]
+    if locked:
+        worst_time = max(locked, key=lambda r: r[1])
+        worst_rms = max(locked, key=lambda r: r[2])
+        dut._log.info("%+.0f ppm, eight phases: worst lock %d UI (%s), worst RMS %.2f steps (%s), %d of 8 locked",
+                      ppm, worst_time[1], worst_time[0], worst_rms[2], worst_rms[0], len(locked))
+    for label, lock_ui, rms, held in results:
+        assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
+        assert rms <= RMS_TARGET and held, f"{label}: RMS phase error {rms:.2f} steps"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def eight_phases_plus_200(dut):
+    """+200 ppm from eight initial phases."""
+    await eight_phases(dut, 200.0, 60)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def eight_phases_minus_200(dut):
+    """-200 ppm from eight initial phases."""
+    await eight_phases(dut, -200.0, 70)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def capture_margin(dut):
+    """Capture 2 dB below the float receiver's 1e-4 SNR with low-frequency jitter at 200 ppm."""
+    snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
+    dut._log.info("float receiver 1e-4 point %.2f dB, capture test at %.2f dB with %.2f UI jitter at %.2f MHz",
+                  snr, snr - 2.0, JITTER_UI, JITTER_LOW_HZ / 1e6)
+    results = []
+    for index, ppm in enumerate((200.0, -200.0)):
+        label = f"capture margin {ppm:+.0f} ppm"
+        env = await bring_up(dut, 80 + index, False, False, phase0_ui=0.6, ppm=ppm, snr_db=snr - 2.0,
+                             sj_amp_ui=JITTER_UI, sj_freq_hz=JITTER_LOW_HZ)
+        lock = await wait_lock(env, label)
+        lock_ui = None if lock is None else (lock - env.cdr_start) * N_LANES
+        capture = await env.read(0x018)
+        env.log.info("%s: lock after %s UI, STATUS %#x", label, lock_ui, capture.rdata)
+        results.append((label, lock_ui))
+        env.stop()
+    for label, lock_ui in results:
+        assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def lane_marks_stream(dut):
+    """Scattered full-scale samples and short bursts with every loop on, bit-exact at a reduced size."""
+    rng = np.random.default_rng(91)
+    bursts = tuple((int(start), int(length), BURST_GAIN)
+                   for start, length in zip(rng.integers(300, 2800, 8), (1, 1, 2, 3, 5, 8, 20, 40)))
+    env = await bring_up(dut, 91, False, True, phase0_ui=0.2, ppm=100.0, full_scale_rate=1 / 60,
+                         saturation_bursts=bursts)
+    env.log_writes = True
+    await env.write(0x404, 11 << 8)
+    await env.write(BL_CTRL, 1 | (1 << 2) | (5 << 4))
+    await env.write(AGC_TARGET, 22 | (2 << 8))
+    await env.write(AGC_CTRL, 0x145)
+    for step in range(40):
+        choice = int(rng.integers(0, 6))
+        if choice == 0:
+            await env.write(SAT_LANE_LIMIT, int(rng.integers(0, N_LANES + 2)))
+        elif choice == 1:
+            await env.write(CDR_CTRL, 3 | (int(rng.integers(0, 2)) << 2))
+        elif choice == 2:
+            await env.write(BL_CTRL, 1 | (int(rng.integers(0, 2)) << 2) | (int(rng.integers(3, 7)) << 4))
+            await env.write(AGC_CTRL, 0x045 | (int(rng.integers(0, 2)) << 2) | (int(rng.integers(1, 3)) << 8))
+        elif choice == 3:
+            await env.write(0x21C, int(rng.integers(0, 24)))
+            await env.write(0x020, 2)
+        elif choice == 4:
+            for addr in (0x018, 0x054, 0x04C, 0x058, 0x060, 0x430):
+                await env.read(addr)
+        else:
+            await env.cycles(int(rng.integers(20, 120)))
+    await env.cycles(max(200, 3200 - env.cycle))
+    words = np.asarray(env.full_scale_words)
+    env.log.info("lane marks: %d words, %d with a full-scale sample, %d full-scale samples, %d valid output words",
+                 len(words), int(np.count_nonzero(words)), int(words.sum()), len(env.out_words))
+    assert np.count_nonzero(words) > 500
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_clipping_start(dut):
+    """A start-up gain that clips the outer levels, or every level, must still let the AGC step down."""
+    results = []
+    for index, amplitude in enumerate((12.0, 30.0)):
+        env = await bring_up(dut, 92 + index, False, True, phase0_ui=0.1, amplitude=amplitude)
+        await env.write(SAT_LANE_LIMIT, N_LANES // 4)
+        await env.write(AGC_CTRL, 0x145)
+        await env.cycles(3000)
+        words = np.asarray(env.full_scale_words[-500:])
+        code = env.last_outputs["afe_gain_code"]
+        env.log.info("clipping start at amplitude %.0f: afe_gain_code 32 -> %d, full-scale samples per word %.1f "
+                     "at the end (limit %d)", amplitude, code, words.mean(), N_LANES // 4)
+        env.assert_clean()
+        results.append((amplitude, code))
+        env.stop()
+    for amplitude, code in results:
+        assert code < 32, f"amplitude {amplitude}: the AGC never stepped down from a clipping start"
+
+
+def run_case(case, lanes, mlse):
+    build = f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}"
+    simrun.run(build, "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
+               parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case,
+               extra_env={"JW_SAT_LANES": str(lanes), "JW_SAT_MLSE": str(mlse)})
+
+
+@pytest.mark.parametrize("case", [
+    "burst_plus_200_hold_clear",
+    "burst_plus_200_hold_set",
+    "burst_minus_200_hold_clear",
+    "burst_minus_200_hold_set",
+    "scattered_full_scale",
+    "burst_during_acquisition",
+    "eight_phases_plus_200",
+    "eight_phases_minus_200",
+    "capture_margin",
+])
+def test_saturation_full(case):
+    run_case(case, 144, 0)
+
+
+@pytest.mark.parametrize("case", [
+    "burst_plus_200_hold_clear",
+    "burst_plus_200_hold_set",
+    "burst_minus_200_hold_clear",
+    "burst_minus_200_hold_set",
+])
+def test_saturation_full_mlse(case):
+    run_case(case, 144, 1)
+
+
+@pytest.mark.parametrize("case", ["lane_marks_stream", "agc_clipping_start"])
+def test_saturation_reduced(case):
+    run_case(case, 16, 0)
