@@ -36,7 +36,7 @@ def read_filelist(name):
 
 
 def run(build_name, toplevel, sources, test_module, parameters=None, testcase=None,
-        seed=1, extra_build_args=(), plusargs=(), extra_env=None):
+        seed=1, extra_build_args=(), plusargs=(), extra_env=None, run_tag=""):
     """Build once per build_name and run the cocotb module; fail on any failed or missing test."""
     runner = TopPortsVerilator()
     build_dir = BUILD / build_name
@@ -75,7 +75,7 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
         testcase=testcase,
         seed=seed,
         build_dir=build_dir,
-        test_dir=build_dir / f"run_{test_module}_{testcase or 'all'}",
+        test_dir=build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}",
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         extra_env=env,
     )

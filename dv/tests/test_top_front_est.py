@@ -55,8 +55,10 @@ async def bring_up(dut, seed, model, est_ctrl=0, steps=(0, 0, 0), decs=(0, 0, 0)
     await env.start()
     await env.program_taps(register_taps())
     await env.program(config_writes(CDR_DEFAULTS))
+    # scale the detector gain and the transition minimum to a reduced build
     if N_LANES < 144:
         await env.write(0x404, 11 << 8)
+        await env.write(0x408, 2)
     for name, step, dec in zip(NAMES, steps, decs):
         await env.write(EST_CFG[name], step | (dec << 8))
     await env.write(BL_CTRL, 1 | (1 << 2) | (4 << 4))
@@ -287,15 +289,15 @@ async def freeze_and_restart(dut):
 async def accumulator_limits(dut):
     """Estimates driven past their range stop at the limit and never wrap."""
     skew = np.zeros(N_LANES)
-    skew[2::4] = 0.15
-    skew[0::4] = -0.15
+    skew[2::4] = 0.3
+    skew[0::4] = -0.3
     gain = np.ones(N_LANES)
-    gain[5] = 0.55
+    gain[5] = 0.45
     env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 7, 7), amplitude=4.5, snr_db=26.0,
                          phase0_ui=0.1, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
     trace = []
-    for _ in range(60):
+    for _ in range(120):
         await env.cycles(50)
         trace.append(np.asarray(env.skew_est).copy())
     trace = np.asarray(trace)
