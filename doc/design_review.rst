@@ -54,7 +54,7 @@ does not exist yet or does not pass says so in the last column.
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - the skew estimator removes the mean across lanes
-     - not built (estimators)
+     - ``test_top_front_est.py`` ``skew_trim_closed`` (trim closed on ``adc_skew_est``), ``skew_trim_common`` and ``mismatch_convergence`` (pattern of a per-lane skew)
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,
@@ -93,3 +93,36 @@ does not exist yet or does not pass says so in the last column.
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
      - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``
+   * - A start-up gain that clips every word holds an AGC that holds on
+       saturation, so the AGC never steps down
+     - high
+     - the AGC holds only on words whose full-scale count exceeds
+       ``SAT_LANE_LIMIT``; no gain-down decision is forced for such words
+     - ``test_top_saturation.py`` ``agc_clipping_start``: expected failure, see the known issues
+   * - ``e[n]`` uses ``d[n-1]``, so a loop term of lane ``i`` is wrong when
+       lane ``i-1`` holds a clipped symbol
+     - medium
+     - the CDR detector term and the skew term leave out lane ``i`` when lane
+       ``i-1`` is marked, and the skew term also when lane ``i+1`` is marked;
+       the baseline, ``NE``, offset and gain terms leave out marked lanes only
+     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact); ``test_top_front_est.py`` ``estimators_with_marks``
+   * - A software write of a lane value is lost to an estimator update
+       computed before it and written after it
+     - medium
+     - updates are increments to the current accumulator, and a write in the
+       cycle of an update wins with a zero fraction
+     - ``test_top_front_est.py`` ``lane_writes_stream`` and ``freeze_and_restart`` (bit-exact)
+   * - Mean removal by rounding lets the common part of the per-lane
+       corrections drift
+     - medium
+     - every update is ``Nc*t[i] - T``, whose lanes add up to exactly zero
+     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``, ``skew_trim_closed`` and ``skew_trim_common``
+   * - An estimator accumulator that wraps turns a large correction into its
+       opposite
+     - medium
+     - every accumulator is clamped to its range
+     - ``test_top_front_est.py`` ``accumulator_limits`` and ``test_model_accumulators_clamp_and_writes_restart``
+   * - A word on which every lane is marked has no contributing lane
+     - low
+     - its update is zero; it still counts for the estimator decimation
+     - ``test_top_front_est.py`` ``estimators_with_marks`` (limits up to half the lanes)
