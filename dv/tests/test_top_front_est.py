@@ -289,24 +289,32 @@ async def freeze_and_restart(dut):
 async def accumulator_limits(dut):
     """Estimates driven past their range stop at the limit and never wrap."""
     skew = np.zeros(N_LANES)
-    skew[2::4] = 0.3
-    skew[0::4] = -0.3
+    skew[2::4] = 0.1
+    skew[0::4] = -0.1
     gain = np.ones(N_LANES)
     gain[5] = 0.45
     env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 7, 7), amplitude=4.5, snr_db=26.0,
                          phase0_ui=0.1, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
+    await env.cycles(1000)
+
+    # start every pushed lane a few steps from its limit
+    for lane in range(0, N_LANES, 2):
+        await env.write(LANE_BASE["skew"] + 4 * lane, (120 if lane % 4 else -120) & 0xFF)
+    await env.write(LANE_BASE["gain"] + 4 * 5, 505)
     trace = []
-    for _ in range(120):
+    for _ in range(60):
         await env.cycles(50)
         trace.append(np.asarray(env.skew_est).copy())
     trace = np.asarray(trace)
     jumps = int(np.max(np.abs(np.diff(trace, axis=0))))
     gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
-    env.log.info("limits: adc_skew_est range %d..%d, largest change between samples %d, GAIN[5] %d", trace.min(),
-                 trace.max(), jumps, gain_read.rdata)
+    status = await env.read(0x018)
+    env.log.info("limits: adc_skew_est range %d..%d, largest change between samples %d, GAIN[5] %d, STATUS %#x",
+                 trace.min(), trace.max(), jumps, gain_read.rdata, status.rdata)
     assert trace.max() == 127 and trace.min() == -128, "no lane reached the skew limit"
     assert jumps < 128, "an estimate wrapped"
+    assert gain_read.rdata >= 500, "the gain wrapped at its limit"
     env.assert_clean()
 
 

@@ -253,13 +253,8 @@ async def integrator_limits(dut):
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"
 
 
-BURST = ("after a 30-cycle burst at 4x gain at +200 ppm, 12007 bit errors in 109440 bits from 200 cycles "
-         "after the burst (expected none) with cdr_hold_sat clear; with it set, acquisition on this channel "
-         "ends in a false lock (RMS phase error 2544 steps), because one full-scale sample holds a word")
-
-
 @pytest.mark.parametrize("case", [
-    pytest.param("lock_plus_200_gaps_burst", marks=pytest.mark.xfail(strict=False, reason=BURST)),
+    "lock_plus_200_gaps_burst",
     "lock_minus_200_precoded",
     "lock_other_offsets",
     "jitter_transfer",
