@@ -46,6 +46,7 @@ class CdrLoop:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = 0
@@ -87,6 +88,7 @@ class CdrLoop:
         registered pulse holds it during this cycle.
         """
         events = {"at_limit": False, "lock_lost": self.lock_lost}
+        direction = self.direction
         update = self.loop_step(p_sum, ntr, valid, cfg)
         self.inc = update["inc"]
         self.freq = update["freq"]
@@ -102,16 +104,18 @@ class CdrLoop:
         if update["ok"]:
             self.nw += 1
             self.sabs = min(self.sabs + abs(p_sum), COUNT_MAX)
+            self.spd = min(max(self.spd + p_sum, -COUNT_MAX), COUNT_MAX)
             self.ne = min(self.ne + ne_word, COUNT_MAX)
         self.lim = self.lim or self.at_limit
 
         # judge the window in its last cycle
         window = cfg["lock_window"]
         if self.window_count >= (1 << window) - 1:
-            self.lock_lost = self.judge(cfg)
+            self.lock_lost = self.judge(cfg, direction)
             self.window_count = 0
             self.nw = 0
             self.sabs = 0
+            self.spd = 0
             self.ne = 0
             self.lim = False
             self.f_start = self.freq
@@ -119,12 +123,18 @@ class CdrLoop:
             self.window_count += 1
         return events
 
-    def judge(self, cfg):
-        """Apply one finished window to capture and lock; returns True on loss of lock."""
+    def judge(self, cfg, direction):
+        """Apply one finished window to capture and lock; returns True on loss of lock.
+
+        direction is the sweep direction before the judging cycle's update.
+        """
         window = cfg["lock_window"]
         if self.nw < cfg["lock_min_words"]:
             return False
         pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
+        sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
+        pull = self.spd if direction else -self.spd
+        cap_ok = pull >= cfg["cdr_capture_thr"] << window if sweeping else pd_ok
         f_ok = abs(self.freq - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
         e_ok = self.ne <= cfg["lock_e_max"]
         good = self.captured and pd_ok and f_ok and e_ok
@@ -133,7 +143,7 @@ class CdrLoop:
 
         # capture run
         if not self.captured:
-            self.capture_run = self.capture_run + 1 if pd_ok else 0
+            self.capture_run = self.capture_run + 1 if cap_ok else 0
             if self.capture_run >= lock_count:
                 self.captured = True
                 self.capture_run = 0

@@ -62,6 +62,7 @@ LOCK_E_THR = 0x428
 LOCK_E_MAX = 0x42C
 CDR_FREQ = 0x430
 CDR_PHASE = 0x434
+CDR_CAPTURE_THR = 0x438
 
 # output
 OUT_CTRL = 0x500
@@ -111,6 +112,7 @@ RW_REGS = {
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
     LOCK_E_MAX: (0xFFFFFF, 2048),
+    CDR_CAPTURE_THR: (0xFFFFFF, 3072),
     OUT_CTRL: (0x7, 0),
     PRBS_LOS_THR: (0x1FF, 32),
 }
@@ -240,6 +242,7 @@ class RegisterFile:
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
             "sat_lane_limit": field(v[SAT_LANE_LIMIT], 0, 9),
+            "cdr_capture_thr": field(v[CDR_CAPTURE_THR], 0, 24),
             "est": {
                 name: (field(v[EST_CTRL], bit, 1), field(v[EST_CTRL], bit + 4, 1),
                        field(v[config], 0, 3), field(v[config], 8, 4))
