@@ -54,7 +54,7 @@ does not exist yet or does not pass says so in the last column.
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - the skew estimator removes the mean across lanes
-     - ``test_top_front_est.py`` ``skew_trim_closed`` (trim closed on ``adc_skew_est``), ``skew_trim_common`` and ``mismatch_convergence`` (pattern of a per-lane skew)
+     - not built (estimators)
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,

@@ -72,13 +72,6 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - ADC saturation burst at +200 ppm (``test_top_full.py``
-       ``lock_plus_200_gaps_burst``, expected failure)
-     - after a 30-cycle burst at four times the gain, 12,007 of 109,440 bits
-       are wrong from 200 cycles after the burst, because the CDR takes the
-       saturated words as informative; with ``cdr_hold_sat`` set, one
-       full-scale sample holds a whole word, and acquisition on the testbench
-       channel ends in a false lock with an RMS phase error of 2,544 steps
    * - Capture margin
      - on the testbench channel the mean ``|P|`` while the loop tracks the
        sweep is about 4.6k against 6.4k while slipping, so a noisier channel
@@ -92,3 +85,25 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
+   * - AGC at a clipping start (``test_top_saturation.py``
+       ``agc_clipping_start``, expected failure)
+     - the AGC holds on every word with more full-scale samples than
+       ``SAT_LANE_LIMIT`` and no such word forces a gain-down step, so a
+       start-up gain that clips every word is never left (amplitude 30 on 16
+       lanes: 11.8 full-scale samples per word against a limit of 4,
+       ``afe_gain_code`` stays at 32 for 3,000 cycles)
+   * - Saturated neighbour of an error term
+     - ``e[n]`` uses ``d[n-1]``, but the baseline sum, ``NE`` and the offset
+       and gain estimators leave out lane ``i`` only when lane ``i`` itself
+       is marked; with ``alpha`` above 0 a sample clipped two symbols back
+       can still reach them through a wrong ``d[n-1]``
+   * - Estimator decimation on a word without contributing lanes
+     - a word whose every lane is marked, with ``SAT_LANE_LIMIT`` at the lane
+       count, adds nothing but still counts as one of the ``2**dec`` words
+   * - Estimator convergence bounds
+     - the specification states no bound for the converged offset, gain and
+       skew; ``test_top_front_est.py`` takes a third of the injected mismatch
+       (1 LSB, 1.7 % and 0.01 UI) until one is stated
+   * - Tests that need both the saturation marks and the estimators
+     - ``test_top_front_est.py`` ``estimators_with_marks`` needs both units
+       in one build and has not been run
