@@ -101,14 +101,19 @@ async def burst_case(dut, ppm, hold_sat, model, seed):
     during, _ = env.bit_errors(burst + OUT_LAT, clean_from + OUT_LAT)
     after, bits = env.bit_errors(clean_from + OUT_LAT, env.cycle)
     lock_low = [c for c in range(burst, env.cycle) if not env.trace_lock[c]]
+
+    # compare the phase through the burst with the learned frequency before it
     phase = env.unwrapped_pi()
-    moved = phase[burst + 15:last + 16] - phase[burst + 14]
+    slope = (phase[burst + 14] - phase[burst - 186]) / 200.0
+    span = np.arange(burst + 15, last + 16)
+    moved = float(np.max(np.abs(phase[span] - phase[burst + 14] - slope * (span - burst - 14))))
     env.log.info("%s: burst of %d words (%d full-scale samples, last in word %d), %d bit errors up to word "
-                 "m_b+1, %d in %d bits after it, cdr_lock low in %d cycles, phase step during the burst "
-                 "at most %d", label, BURST_CYCLES, int(counts[burst:last + 1].sum()), last, during, after,
-                 bits, len(lock_low), int(np.max(np.abs(moved))) if len(moved) else 0)
+                 "m_b+1, %d in %d bits after it, cdr_lock low in %d cycles, phase off the learned frequency "
+                 "by at most %.1f steps during the burst", label, BURST_CYCLES, int(counts[burst:last + 1].sum()),
+                 last, during, after, bits, len(lock_low), moved)
     assert during > 0, "the burst did not disturb the detector"
     assert after == 0, f"{label}: {after} bit errors from word m_b+2 on"
+
     # allow the 13 cycles from adc_data to the lock judgement on top of the recovery bound
     if lock_low:
         assert lock_low[-1] < last + RECOVERY_WORDS + 13, f"{label}: lock not back within {RECOVERY_WORDS} words"
