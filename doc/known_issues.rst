@@ -107,3 +107,24 @@ Weaknesses found by review or by the tests
    * - Tests that need both the saturation marks and the estimators
      - ``test_top_front_est.py`` ``estimators_with_marks`` needs both units
        in one build and has not been run
+   * - Estimator updates at 144 lanes (``test_top_front_est.py``
+       ``lane_writes_stream`` at 144 lanes, expected failure)
+     - ``adc_skew_est`` leaves the model at cycle 675 in 3 lanes (first lane
+       8) with steps 5, 5 and 6 and ``dec`` 0, before any software write; the
+       same test is bit-exact at 16 lanes, where a lane update ``u`` never
+       exceeds 32 in size, while at 144 lanes it reaches 194
+   * - Exported skew and an integrating trim (``test_top_front_est.py``
+       ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
+     - ``SKEW`` is the floor of its accumulator, so the mean of
+       ``adc_skew_est`` over the lanes stays at -0.5 LSB and a trim that
+       integrates it moves every sub-ADC together (mean residual skew 0.015
+       to 0.125 UI in 11,000 cycles at 2e-5 UI per LSB per cycle and a delay
+       of 16 cycles, CDR phase ramp of about one step per 1,000 cycles); the
+       lane spread also grows from 0.05 to 0.18 UI, because a trim that
+       integrates an integrated estimate has no damping
+   * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
+       ``mismatch_convergence``, expected failure)
+     - with offsets up to 3 LSB, gains up to 5 % and skews up to 0.03 UI, and
+       the trim open, the converged residuals are 0.58 LSB and 2.08 %
+       (bound 1.7 %), and the BER is 2.52e-4 against the floating-point
+       receiver's 1.03e-4 at 23.2 dB (ratio 2.44)
