@@ -128,3 +128,7 @@ Weaknesses found by review or by the tests
        the trim open, the converged residuals are 0.58 LSB and 2.08 %
        (bound 1.7 %), and the BER is 2.52e-4 against the floating-point
        receiver's 1.03e-4 at 23.2 dB (ratio 2.44)
+   * - Saturation bursts on the ``MLSE_EN`` = 1 build
+     - ``test_top_saturation.py`` ``test_saturation_full_mlse`` needs a
+       144-lane ``MLSE_EN`` = 1 build, which has not been built or run, so
+       the burst bounds are measured on the ``MLSE_EN`` = 0 build only
