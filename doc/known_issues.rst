@@ -132,3 +132,15 @@ Weaknesses found by review or by the tests
      - ``test_top_saturation.py`` ``test_saturation_full_mlse`` needs a
        144-lane ``MLSE_EN`` = 1 build, which has not been built or run, so
        the burst bounds are measured on the ``MLSE_EN`` = 0 build only
+   * - Lock from any phase at +200 ppm (``test_top_saturation.py``
+       ``test_lock_eight_phases`` at +200 ppm from phases 0.499 and 0.871 UI,
+       expected failures)
+     - from two of eight initial phases the sweep misses capture on its
+       first pass and no lock comes within two million UI; the other six
+       lock after 1,548,288 to 1,622,016 UI, close to the limit, and every
+       phase at -200 ppm locks within 737,280 UI
+   * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
+       ``capture_margin``, expected failure)
+     - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
+       not captured within two million UI, while -200 ppm locks after
+       663,552 UI
