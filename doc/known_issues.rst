@@ -144,3 +144,9 @@ Weaknesses found by review or by the tests
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
        not captured within two million UI, while -200 ppm locks after
        663,552 UI
+   * - Gaps at +200 ppm (``test_top_full.py`` ``lock_plus_200_gaps_burst``,
+       expected failure)
+     - with the per-lane saturation rule the 30-word burst leaves no error
+       from word ``m_b + 2`` on (see ``test_top_saturation.py``), but with the
+       signed capture test 1 bit in 309,024 is wrong around the gaps of 1, 20
+       and 200 cycles, while the model agrees with the block on every cycle
