@@ -150,3 +150,11 @@ Weaknesses found by review or by the tests
        from word ``m_b + 2`` on (see ``test_top_saturation.py``), but with the
        signed capture test 1 bit in 309,024 is wrong around the gaps of 1, 20
        and 200 cycles, while the model agrees with the block on every cycle
+   * - Acquisition with scattered full-scale samples
+       (``test_top_saturation.py`` ``scattered_full_scale``, expected
+       failure)
+     - with 1 in 200 samples driven to full scale at +200 ppm from 0.7 UI
+       and ``cdr_hold_sat`` clear, no lock comes within two million UI; 1 in
+       2,000 at +200 ppm locks after 1,695,744 UI and 1 in 200 at -200 ppm
+       after 700,416 UI, without a false lock (RMS phase error 0.61 and 0.60
+       steps)
