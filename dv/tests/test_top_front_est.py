@@ -27,12 +27,11 @@ EST_CFG = {"offset": 0x068, "gain": 0x06C, "skew": 0x070}
 LANE_BASE = {"offset": 0x2000, "gain": 0x2800, "skew": 0x3000}
 LANE_WIDTH = {"offset": 7, "gain": 9, "skew": 8}
 
-# Mismatch sizes of the work order and the residuals that the convergence test accepts. The
-# specification states no convergence bound, so a third of the injected mismatch is taken.
+# mismatch sizes and accepted residuals, a third of each size
 OFFSET_LSB, GAIN_REL, SKEW_UI = 3.0, 0.05, 0.03
 OFFSET_BOUND_LSB, GAIN_BOUND_REL, SKEW_BOUND_UI = 1.0, 0.05 / 3, 0.01
 
-# Testbench sub-ADC trim on adc_skew_est
+# sub-ADC trim on adc_skew_est
 TRIM_UI_PER_LSB = 2e-5
 TRIM_DELAY = 16
 
