@@ -105,24 +105,24 @@ does not exist yet or does not pass says so in the last column.
      - the CDR detector term and the skew term leave out lane ``i`` when lane
        ``i-1`` is marked, and the skew term also when lane ``i+1`` is marked;
        the baseline, ``NE``, offset and gain terms leave out marked lanes only
-     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact); ``test_top_front_est.py`` ``estimators_with_marks``
+     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build
    * - A software write of a lane value is lost to an estimator update
        computed before it and written after it
      - medium
      - updates are increments to the current accumulator, and a write in the
        cycle of an update wins with a zero fraction
-     - ``test_top_front_est.py`` ``lane_writes_stream`` and ``freeze_and_restart`` (bit-exact)
+     - ``test_top_front_est.py`` ``lane_writes_stream`` (53 writes met an update, bit-exact at 16 lanes; the 144-lane case is an expected failure) and ``freeze_and_restart``
    * - Mean removal by rounding lets the common part of the per-lane
        corrections drift
      - medium
      - every update is ``Nc*t[i] - T``, whose lanes add up to exactly zero
-     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``, ``skew_trim_closed`` and ``skew_trim_common``
+     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``; ``skew_trim_closed`` and ``skew_trim_common`` show the exported integer parts still drift, see the known issues
    * - An estimator accumulator that wraps turns a large correction into its
        opposite
      - medium
      - every accumulator is clamped to its range
-     - ``test_top_front_est.py`` ``accumulator_limits`` and ``test_model_accumulators_clamp_and_writes_restart``
+     - ``test_top_front_est.py`` ``accumulator_limits`` (16 lanes, ``SKEW`` held at -128 and 127) and ``test_model_accumulators_clamp_and_writes_restart``
    * - A word on which every lane is marked has no contributing lane
      - low
      - its update is zero; it still counts for the estimator decimation
-     - ``test_top_front_est.py`` ``estimators_with_marks`` (limits up to half the lanes)
+     - ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build
