@@ -128,12 +128,14 @@ Weaknesses found by review or by the tests
        the trim open, the converged residuals are 0.58 LSB and 2.08 %
        (bound 1.7 %), and the BER is 2.52e-4 against the floating-point
        receiver's 1.03e-4 at 23.2 dB (ratio 2.44)
-   * - Saturation burst at +200 ppm on the ``MLSE_EN`` = 1 build
-       (``test_top_saturation.py`` ``test_saturation_full_mlse``
-       ``burst_plus_200_hold_set``, expected failure)
-     - from 0.71 UI with ``cdr_hold_sat`` set no lock comes within two
-       million UI, so the burst is never reached; the other three burst
-       cases of that build leave no error from word ``m_b + 2`` on
+   * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
+       (``test_top_saturation.py`` ``burst_plus_200_hold_set`` on both
+       builds, expected failures)
+     - from 0.71 UI no lock comes within two million UI with the signed
+       capture test, so the burst is never reached; the other three burst
+       cases of each build leave no error from word ``m_b + 2`` on, and this
+       case did too before the capture test changed (lock after 1,566,720
+       UI, 0 errors in 200,448 bits after the burst)
    * - Lock from any phase at +200 ppm (``test_top_saturation.py``
        ``test_lock_eight_phases`` at +200 ppm from phases 0.499 and 0.871 UI,
        expected failures)

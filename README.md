@@ -72,7 +72,7 @@ register defaults, except where a row names another command.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 196,903 cells, +396 ps (`syn/synth.sh`, before layout) |
 | Lock from eight phases over one UI | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | -200 ppm: 8 of 8, worst 737,280 UI and 0.68 steps; +200 ppm: 6 of 8, worst 1,622,016 UI and 0.64 steps, no lock from 0.499 and 0.871 UI (`test_top_saturation.py`) |
-| Saturation burst of 30 words at four times the gain | no error from word m_b+2, lock kept | 0 bit errors in about 200,000 bits from m_b+2 at +200 and -200 ppm with `cdr_hold_sat` clear and set, `cdr_lock` never dropped, bit-exact where the model runs (`test_top_saturation.py`) |
+| Saturation burst of 30 words at four times the gain | no error from word m_b+2, lock kept | 0 bit errors in about 190,000 to 200,000 bits from m_b+2 in every case that locked (both builds, +200 and -200 ppm, `cdr_hold_sat` clear and set), `cdr_lock` never dropped, bit-exact where the model runs; +200 ppm with `cdr_hold_sat` set did not lock from 0.71 UI (`test_top_saturation.py`) |
 | Capture 2 dB below the 1e-4 point with 0.04 UI of jitter at 0.25 MHz | within 2,000,000 UI at up to 200 ppm | -200 ppm 663,552 UI; +200 ppm not captured (`test_top_saturation.py`) |
 | ADC-front estimators with random sub-ADC mismatch | BER within 1.5 times the floating-point receiver | residual offset 0.58 LSB and gain 2.08 %, skew estimates correlate 0.96 with the injected skew, BER 2.52e-4 against 1.03e-4 with the trim open (`test_top_front_est.py`) |
 
