@@ -130,3 +130,36 @@ adaptation at a time, and ``long_run_loops`` has not run (see
 :doc:`known_issues`). The same test, with level updates following one
 another on the ``MLSE_EN`` = 1 build, checks that a threshold swap request
 waits for at most the one mark already in flight.
+   * - A start-up gain that clips every word holds an AGC that holds on
+       saturation, so the AGC never steps down
+     - high
+     - the AGC holds only on words whose full-scale count exceeds
+       ``SAT_LANE_LIMIT``; no gain-down decision is forced for such words
+     - ``test_top_saturation.py`` ``agc_clipping_start``: expected failure, see the known issues
+   * - ``e[n]`` uses ``d[n-1]``, so a loop term of lane ``i`` is wrong when
+       lane ``i-1`` holds a clipped symbol
+     - medium
+     - the CDR detector term and the skew term leave out lane ``i`` when lane
+       ``i-1`` is marked, and the skew term also when lane ``i+1`` is marked;
+       the baseline, ``NE``, offset and gain terms leave out marked lanes only
+     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build
+   * - A software write of a lane value is lost to an estimator update
+       computed before it and written after it
+     - medium
+     - updates are increments to the current accumulator, and a write in the
+       cycle of an update wins with a zero fraction
+     - ``test_top_front_est.py`` ``lane_writes_stream`` (53 writes met an update, bit-exact at 16 lanes; the 144-lane case is an expected failure) and ``freeze_and_restart``
+   * - Mean removal by rounding lets the common part of the per-lane
+       corrections drift
+     - medium
+     - every update is ``Nc*t[i] - T``, whose lanes add up to exactly zero
+     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``; ``skew_trim_closed`` and ``skew_trim_common`` show the exported integer parts still drift, see the known issues
+   * - An estimator accumulator that wraps turns a large correction into its
+       opposite
+     - medium
+     - every accumulator is clamped to its range
+     - ``test_top_front_est.py`` ``accumulator_limits`` (16 lanes, ``SKEW`` held at -128 and 127) and ``test_model_accumulators_clamp_and_writes_restart``
+   * - A word on which every lane is marked has no contributing lane
+     - low
+     - its update is zero; it still counts for the estimator decimation
+     - ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build

@@ -249,9 +249,7 @@ Each estimator has the fields ``enable``, ``freeze``, ``step`` (0 to 7) and
 :doc:`interface`). All of them, ``captured`` from the CDR and the saturation
 lane limit are used as they are in cycle ``t_m + 11``. ``NSAT`` is the number
 of lanes of word ``m`` with ``sat`` set, and ``sat_limit`` is the saturation
-lane limit. Until the per-lane saturation marks are connected, ``sat_lane_i``
-is 0 and ``sat_limit`` is the constant 0 at the top level, so no lane is
-marked and no word is held for saturation. The word is eligible for an estimator
+lane limit (``SAT_LANE_LIMIT``). The word is eligible for an estimator
 when
 
 .. code-block:: text
@@ -442,8 +440,7 @@ therefore use the last 19 samples before the word (from earlier words, across
 the word edge) and the first 4 samples of word ``m+1``, exactly the samples
 from which the FFE formed ``y[n]``. ``sat_lane[i]`` is the per-lane
 saturation mark of lane ``i`` at S10, and a marked lane adds no product to
-any tap. In this release the per-lane marks are not formed yet and every
-``sat_lane[i]`` is 0.
+any tap.
 
 Lane ``i`` is in the lane set when ``i >= first`` and ``i - first`` is a
 multiple of ``stride``. A stride of 0 acts as 1, so the reset value of
@@ -461,10 +458,10 @@ Word ``m`` is counted when all of the following hold in cycle ``t_m + 10``:
 * ``ffe_adapt`` is set,
 * ``cdr_enable`` is clear or the CDR reports ``captured``,
 * ``NSAT <= sat_lane_limit``, where ``NSAT`` is the number of marked lanes of
-  the whole word, whatever the lane set.
+  the whole word, whatever the lane set, and ``sat_lane_limit`` is
+  ``SAT_LANE_LIMIT``.
 
-``sat_lane_limit`` is a constant 0 in this release, and with no lane marked
-the last condition always holds. A word that is not counted leaves the partial
+A word that is not counted leaves the partial
 sums, the count and the accumulators as they are, so the taps never adapt on
 invalid words or on slipping data while the CDR sweeps. A word with
 ``ffe_adapt`` clear also restarts the period.

@@ -130,12 +130,13 @@ class FfeAdapt:
         word = pipe[COUNT_CYCLE]
         record = self.records.get(id(word))
         if record is not None:
-            mask = lane_set(self.n_lanes, *record["lanes"])
+            mask = lane_set(self.n_lanes, *record["lanes"]) & ~np.asarray(word.sat_lane, dtype=bool)
             stream = self._x_stream(pipe)
             record["sums"] = sign_sums(word.e, stream, mask)
             record["ffe_adapt"] = acfg["ffe_adapt"]
             record["counted"] = bool(word.y_valid and acfg["ffe_adapt"]
-                                     and (not cdr_enable or captured))
+                                     and (not cdr_enable or captured)
+                                     and word.nsat <= values[r.SAT_LANE_LIMIT])
 
         # lane set (t_m + 9)
         word = pipe[LANES_CYCLE]

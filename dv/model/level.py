@@ -55,14 +55,17 @@ def rnd(acc):
     return (int(acc) + (1 << (LEVEL_ACC_FRAC - 1))) >> LEVEL_ACC_FRAC
 
 
-def word_sums(d, e, d_prev, mask):
-    """Return S[a] and R of one S10 word over the lanes of mask (no lane is marked saturated)."""
+def word_sums(d, e, d_prev, mask, sat_lane, sat_prev):
+    """Return S[a] and R of one S10 word over the unmarked lanes of mask."""
     d = np.asarray(d, dtype=np.int64)
-    se = sign(e) * mask
-    level_sums = np.array([int(se[d == a].sum()) for a in range(4)], dtype=np.int64)
+    sat_lane = np.asarray(sat_lane, dtype=bool)
+    ok = mask & ~sat_lane
+    ok_alpha = ok & ~np.concatenate([[bool(sat_prev)], sat_lane[:-1]])
+    se = sign(e)
+    level_sums = np.array([int((se * ok)[d == a].sum()) for a in range(4)], dtype=np.int64)
     before = np.concatenate([[int(d_prev)], d[:-1]])
     regressor = np.where(before >= 2, 1, -1)
-    return level_sums, int((se * regressor).sum())
+    return level_sums, int((se * ok_alpha * regressor).sum())
 
 
 def lane_set(n_lanes, first, stride_shift):
@@ -146,12 +149,19 @@ class LevelAdapt:
             total = sum(int(v) for v in bank.level)
             record["q"] = int(np.sign(4 * cfg["mean"] - total))
 
+        # saturation lane limit (t_m + 11)
+        word = pipe[CONSIDER_CYCLE + 1]
+        record = self.records.get(id(word))
+        if record is not None and "considered" in record:
+            record["considered"] = record["considered"] and word.nsat <= values[r.SAT_LANE_LIMIT]
+
         # sign sums and the considered test (t_m + 10)
         word = pipe[CONSIDER_CYCLE]
         record = self.records.get(id(word))
         if record is not None:
             mask = lane_set(self.n_lanes, *record["lanes"])
-            sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask)
+            sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
+            sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev)
             considered = bool(word.y_valid and not (cdr_enable and not captured))
             record.update(sums=sums, alpha_sum=alpha_sum, considered=considered)
 

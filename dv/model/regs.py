@@ -25,6 +25,7 @@ BL_VALUE = 0x054
 ADC_SAT_CNT = 0x058
 FFE_SAT_CNT = 0x05C
 ERR_SAT_CNT = 0x060
+SAT_LANE_LIMIT = 0x064
 EST_OFFSET_CFG = 0x068
 EST_GAIN_CFG = 0x06C
 EST_SKEW_CFG = 0x070
@@ -64,6 +65,7 @@ LOCK_E_THR = 0x428
 LOCK_E_MAX = 0x42C
 CDR_FREQ = 0x430
 CDR_PHASE = 0x434
+CDR_CAPTURE_THR = 0x438
 
 # output
 OUT_CTRL = 0x500
@@ -108,6 +110,7 @@ RW_REGS = {
     SCRATCH: (0xFFFFFFFF, 0),
     IRQ_ENABLE: (0x7, 0),
     EST_CTRL: (0x77, 0),
+    SAT_LANE_LIMIT: (0x1FF, 36),
     EST_OFFSET_CFG: (0xF07, 0),
     EST_GAIN_CFG: (0xF07, 0),
     EST_SKEW_CFG: (0xF07, 0),
@@ -136,6 +139,7 @@ RW_REGS = {
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
     LOCK_E_MAX: (0xFFFFFF, 2048),
+    CDR_CAPTURE_THR: (0xFFFFFF, 3072),
     OUT_CTRL: (0x7, 0),
     PRBS_LOS_THR: (0x1FF, 32),
 }
@@ -281,6 +285,15 @@ class RegisterFile:
             "prbs_gen_enable": field(v[OUT_CTRL], 1, 1),
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
+            "sat_lane_limit": field(v[SAT_LANE_LIMIT], 0, 9),
+            "cdr_capture_thr": field(v[CDR_CAPTURE_THR], 0, 24),
+            "est": {
+                name: (field(v[EST_CTRL], bit, 1), field(v[EST_CTRL], bit + 4, 1),
+                       field(v[config], 0, 3), field(v[config], 8, 4))
+                for bit, (name, config) in enumerate((("offset", EST_OFFSET_CFG),
+                                                      ("gain", EST_GAIN_CFG),
+                                                      ("skew", EST_SKEW_CFG)))
+            },
         }
 
 

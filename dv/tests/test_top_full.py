@@ -253,13 +253,12 @@ async def integrator_limits(dut):
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"
 
 
-BURST = ("after a 30-cycle burst at 4x gain at +200 ppm, 12007 bit errors in 109440 bits from 200 cycles "
-         "after the burst (expected none) with cdr_hold_sat clear; with it set, acquisition on this channel "
-         "ends in a false lock (RMS phase error 2544 steps), because one full-scale sample holds a word")
+GAPS = ("with the signed capture test the loop locks at +200 ppm after 1,566,720 UI and the model agrees on every "
+        "cycle, but 1 bit in 309,024 is wrong around the gaps of 1, 20 and 200 cycles (expected none)")
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param("lock_plus_200_gaps_burst", marks=pytest.mark.xfail(strict=False, reason=BURST)),
+    pytest.param("lock_plus_200_gaps_burst", marks=pytest.mark.xfail(strict=False, reason=GAPS)),
     "lock_minus_200_precoded",
     "lock_other_offsets",
     "jitter_transfer",
