@@ -13,6 +13,7 @@ from cocotb.triggers import Event, FallingEdge, Timer
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
+from model.fixed import MLSE_LOOK, MLSE_WARM  # noqa: E402
 CLOCK_PS = 2710
 SETTLE_PS = 10
 FIRST_VALID = 12
@@ -100,7 +101,8 @@ def parse_interface(n_lanes, mlse_en, mon_en=False):
         elif name == "THR_ACTIVE":
             continue
         elif name == "BUILD":
-            regs[base] = Register(name, base, kind, 0, int(mlse_en) | (int(mon_en) << 1) | (16 << 8) | (16 << 16))
+            build = int(mlse_en) | (int(mon_en) << 1) | (MLSE_WARM << 8) | (MLSE_LOOK << 16)
+            regs[base] = Register(name, base, kind, 0, build)
         elif name == "LANES":
             regs[base] = Register(name, base, kind, 0, n_lanes)
         elif name == "ID":

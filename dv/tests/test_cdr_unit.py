@@ -133,6 +133,7 @@ class CdrModel:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = 0
@@ -189,6 +190,7 @@ class CdrModel:
             if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
                 new["dir"] = 0
         new["p_abs"] = abs(s13["p"])
+        new["p"] = s13["p"]
         new["ne"] = s13["ne"]
         return new
 
@@ -212,6 +214,7 @@ class CdrModel:
         if new["ok"]:
             self.nw += 1
             self.sabs = min(self.sabs + new["p_abs"], COUNT_MAX)
+            self.spd = max(-COUNT_MAX, min(self.spd + new["p"], COUNT_MAX))
             self.ne = min(self.ne + new["ne"], COUNT_MAX)
         self.lim = self.lim or new["at_limit"]
         window = cfg["lock_window"]
@@ -223,10 +226,16 @@ class CdrModel:
             f_ok = abs(new["freq"] - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
             e_ok = self.ne <= cfg["lock_e_max"]
             good = self.captured and pd_ok and f_ok and e_ok
+            sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
+            pull = self.spd if self.dir else -self.spd
+            if sweeping and cfg["cdr_capture_thr"] != 0:
+                cap_ok = pull >= cfg["cdr_capture_thr"] << window
+            else:
+                cap_ok = pd_ok
             lock_count = max(cfg["lock_count"], 1)
             loss_count = max(cfg["loss_count"], 1)
             if not self.captured:
-                self.capture_run = self.capture_run + 1 if pd_ok else 0
+                self.capture_run = self.capture_run + 1 if cap_ok else 0
                 if self.capture_run >= lock_count:
                     self.captured = True
                     self.capture_run = 0
@@ -249,6 +258,7 @@ class CdrModel:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = new["freq"]
