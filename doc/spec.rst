@@ -931,7 +931,7 @@ cycle's update, the window is judged and the counts restart:
    good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
    sweeping = cdr_acq_enable && !captured && sweep_step != 0
    pull     = dir ? spd : -spd
-   cap_ok   = (sweeping && capture_thr != 0) ? (pull >= capture_thr * 2**lock_window) : pd_ok
+   cap_ok   = sweeping ? (pull >= capture_thr * 2**lock_window) : pd_ok
 
 ``f_start`` is ``freq`` at the end of the previous window. An uncounted
 window changes nothing. For a counted window, capture and lock each keep a
@@ -959,16 +959,9 @@ the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
 4,000 to 5,200 while tracking and below 2,600 while slipping. A test on the
 mean ``|P|`` alone declares capture there while the loop still slips, after
 895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
-locks. A ``capture_thr`` of 3,072 is two thirds of the tracking level, and
-you must scale it with ``sweep_step * 2**ki_shift`` when you change either.
-
-The signed test is off by default (``capture_thr`` = 0), which keeps the mean
-``|P|`` test during the sweep as well. On the 144-lane build with the testbench
-channel at its design SNR, the signed test at 3,072 missed capture on the first
-pass of the sweep at +200 ppm from two of eight initial phases, and with the
-integrator limit set just below a -200 ppm offset it declared capture at a
-frequency that still slipped, so it is left for you to enable on a channel
-where you have measured it.
+locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
+level, so you must scale it with ``sweep_step * 2**ki_shift`` when you change
+either.
 
 A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
 the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in

@@ -147,7 +147,7 @@ module jw_cdr_lock
   assign capture_bound_over = |capture_bound_wide[WIDE_W-1:CNT_W];
   assign restore_ok = !capture_bound_over && (sweep_down_i ? (pd_signed_sum >= capture_bound)
       : (pd_signed_sum <= -capture_bound));
-  assign capture_ok = (sweep_on_i && capture_thr_i != '0) ? restore_ok : pd_ok;
+  assign capture_ok = sweep_on_i ? restore_ok : pd_ok;
   assign good = captured_q && pd_ok && freq_ok && err_ok;
 
   // Count the capture and lock runs

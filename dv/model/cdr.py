@@ -134,8 +134,7 @@ class CdrLoop:
         pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
         sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
         pull = self.spd if direction else -self.spd
-        signed_test = sweeping and cfg["cdr_capture_thr"] != 0
-        cap_ok = pull >= cfg["cdr_capture_thr"] << window if signed_test else pd_ok
+        cap_ok = pull >= cfg["cdr_capture_thr"] << window if sweeping else pd_ok
         f_ok = abs(self.freq - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
         e_ok = self.ne <= cfg["lock_e_max"]
         good = self.captured and pd_ok and f_ok and e_ok
