@@ -2,9 +2,11 @@ Design review
 =============
 
 The architecture was reviewed before any design work by working concrete
-cases through it. The table keeps every finding that held, its severity, the
-change made, and the test or run that covers it. A finding whose covering test
-does not exist yet or does not pass says so in the last column.
+cases through it, and the plan for the adaptation, the per-lane saturation
+rule, the front estimators and the monitors was reviewed the same way before
+they were built (rows F1 to F12). The table keeps every finding that held, its
+severity, the change made, and the test or run that covers it. A finding whose
+covering test does not exist yet or does not pass says so in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -28,14 +30,13 @@ does not exist yet or does not pass says so in the last column.
      - ``test_top_full.py`` ``lock_minus_200_precoded`` (gaps of 1, 20 and 200 cycles at -200 ppm) and ``lock_plus_200_gaps_burst`` (+200 ppm, see the known issues); ``test_top_stream.py`` ``gaps_bursts_precode``
    * - R3. Release of ``rst_n`` drops the software starting point
      - medium
-     - the active banks and the FFE adaptation accumulators load from the
-       committed banks on release
-     - ``test_top_stream.py`` ``resets_in_traffic`` and ``reset_during_swap``; ``test_apb_regs.py``; ``jw_ffe_adapt_checker`` ``a_reload``
+     - the active banks and the FFE and level adaptation accumulators load
+       from the committed banks on release
+     - ``test_top_stream.py`` ``resets_in_traffic`` and ``reset_during_swap``; ``test_apb_regs.py``; ``jw_ffe_adapt_checker`` ``a_reload``; ``test_top_adapt.py`` ``cold_start_exact`` (both builds, 16 lanes, bit-exact from the release load)
    * - R4. An adaptive update in flight undoes a swap
      - high
      - per-bank epoch toggled by the mark; stale updates are dropped
-     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); ``jw_ffe_adapt_checker`` (epoch toggle and reload at the mark); no top-level swap test with adaptation on yet
-     - ``test_ffe.py`` (update with the current and a stale epoch, update meeting a mark); the FFE adaptation is not built; for the level tables the epoch and the one-mark-in-flight rule are asserted in ``jw_front_level_checker`` and ``jw_swap_checker``, and ``test_level_smoke.py`` swaps after adaptation, with no model check yet
+     - ``test_ffe.py``; ``test_top_adapt.py`` ``swap_under_traffic`` (both builds, 16 lanes): tap and threshold swaps under traffic with both adaptations running, bit-exact, stale tap updates and level candidates dropped
    * - R5. The lock detector reports lock with no information
      - high
      - windows count informative words only and need a minimum of them;
@@ -48,18 +49,16 @@ does not exist yet or does not pass says so in the last column.
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
      - ``c[3]`` held at a programmed value while the CDR loop is closed
-     - ``jw_ffe_adapt_checker`` ``a_pre_hold``; no run with every loop on yet
+     - ``jw_ffe_adapt_checker`` ``a_pre_hold``; ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
      - the common part of the level updates is removed exactly and the
        level sum is pulled to four times a programmed mean
-     - ``test_level_smoke.py`` (level sum stays at ``4*LEVEL_MEAN`` and follows a change); the DC-offset run with the baseline loop is not written
+     - ``test_top_adapt.py`` ``cold_start_exact`` (cold start with a DC offset, bit-exact); ``test_level_smoke.py``; ``long_run_loops`` is an expected failure
    * - R9. Exported skew estimates carry the CDR phase
      - medium
-     - the skew estimator removes the mean across lanes
-     - ``jw_front_est_checker`` asserts that the lane updates of every word
-       add up to zero, in ``test_front_est.py`` and every top-level run; the
-       channel tests are not written (see the known issues)
+     - every estimator update is ``Nc*t[i] - T``, whose lanes add up to zero
+     - ``jw_front_est_checker`` (zero-sum updates in every run); ``test_top_front_est.py`` ``skew_trim_closed`` and ``skew_trim_common`` are expected failures, because the floor of the exported value still drifts, see the known issues
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,
@@ -92,74 +91,73 @@ does not exist yet or does not pass says so in the last column.
      - capture is judged from the detector alone and stops the sweep; the
        error count takes part only in ``cdr_lock``; adaptation waits for
        capture
-     - ``test_top_full.py`` lock tests (capture stops the sweep); ``jw_ffe_adapt_checker`` ``a_hold_capture`` for the adaptation hold
+     - ``test_top_full.py`` lock tests; ``jw_ffe_adapt_checker`` ``a_hold_capture``; ``test_top_adapt.py`` ``cold_start_lock`` is an expected failure (false lock at -200 ppm)
    * - A data-path reset activates a half-written shadow bank
      - high
      - a committed copy of each bank, written by a swap request and reset
        only by ``presetn``, is loaded on release of ``rst_n``
      - ``test_apb_regs.py`` (release load from the committed copy); ``test_model_selfcheck.py`` ``test_swap_during_reset_and_release``
-   * - F12. The second slicer takes new thresholds on a different word from
-       the DFE, so at zero offset it disagrees with the main slicer around a
-       threshold swap
-     - low
-     - the monitor keeps its own copy of the tables and loads it on the S10
-       word that carries ``thr_mark``, so every word is measured with the
-       tables that decided it
-     - ``test_top_monitor.py`` ``monitor_exact`` on both builds: three
-       threshold swaps (levels, offsets and ``alpha``) and the release load
-       after ``rst_n`` at zero offset, with no disagreement; adaptive table
-       updates are not built and are not covered
-   * - Level updates that win against a threshold swap request in the same
-       cycle can starve it, because a dithering level has an update ready
-       each time the bank turns idle
+   * - F1. A threshold swap and a table update reach the MLSE too close
+       together, or updates starve a waiting swap
      - high
-     - no update is issued while a threshold swap request is in its access
-       phase, so the request waits for at most the one mark in flight
-     - ``test_level_smoke.py`` (20 swaps under adaptation on both builds,
-       each waiting ``OUT_LAT`` cycles or less); ``jw_front_level_checker``
-       asserts the hold-off
-
-The top-level adaptation tests in ``test_top_adapt.py`` add to the covering
-tests above: ``swap_under_traffic`` swaps both banks under traffic with both
-adaptations running and checks that stale updates are dropped (R4),
-``long_run_loops`` checks ``c[3]``, the phase, the level mean and the
-baseline over two million UI after lock (R7, R8), and ``cold_start_exact``
-runs the cold start with a DC offset bit-exact against the model. So far
-``swap_under_traffic`` and ``cold_start_exact`` have run at 16 lanes with one
-adaptation at a time, and ``long_run_loops`` has not run (see
-:doc:`known_issues`). The same test, with level updates following one
-another on the ``MLSE_EN`` = 1 build, checks that a threshold swap request
-waits for at most the one mark already in flight.
-   * - A start-up gain that clips every word holds an AGC that holds on
-       saturation, so the AGC never steps down
+     - one in-flight state for swaps and updates until the marked word leaves
+       the output unit; no update is issued while a swap request is in its
+       access phase
+     - ``jw_swap_checker`` and ``jw_front_level_checker``; ``test_level_smoke.py`` (20 swaps under adaptation); ``test_top_adapt.py`` ``swap_under_traffic``
+   * - F2. A start-up gain that clips every word holds an AGC that holds on
+       saturation
      - high
-     - the AGC holds only on words whose full-scale count exceeds
-       ``SAT_LANE_LIMIT``; no gain-down decision is forced for such words
-     - ``test_top_saturation.py`` ``agc_clipping_start``: expected failure, see the known issues
-   * - ``e[n]`` uses ``d[n-1]``, so a loop term of lane ``i`` is wrong when
+     - not fixed; the AGC holds only on words over ``SAT_LANE_LIMIT``
+     - ``test_top_saturation.py`` ``agc_clipping_start``, expected failure
+   * - F3. A mark skipped while an adaptive unit holds leaves its epoch out
+       of step
+     - high
+     - the reload and epoch toggle run on every marked word, whatever the
+       hold state or enable
+     - ``jw_ffe_adapt_checker``; ``test_top_adapt.py`` ``swap_under_traffic``
+   * - F4. A tap mark and an adaptive set meet at the FFE
+     - medium
+     - the marked load wins and the update is dropped
+     - ``test_ffe.py`` (update meeting a mark); ``jw_ffe_checker``
+   * - F5. ``e[n]`` uses ``d[n-1]``, so a term of lane ``i`` is wrong when
        lane ``i-1`` holds a clipped symbol
      - medium
-     - the CDR detector term and the skew term leave out lane ``i`` when lane
-       ``i-1`` is marked, and the skew term also when lane ``i+1`` is marked;
-       the baseline, ``NE``, offset and gain terms leave out marked lanes only
-     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build
-   * - A software write of a lane value is lost to an estimator update
-       computed before it and written after it
+     - adopted for the CDR detector, ``alpha`` and skew; the other terms
+       leave out only the marked lane itself
+     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); the rest is listed in the known issues
+   * - F6. A software write of a lane value is lost to an estimator update
+       computed before it
      - medium
      - updates are increments to the current accumulator, and a write in the
        cycle of an update wins with a zero fraction
-     - ``test_top_front_est.py`` ``lane_writes_stream`` (53 writes met an update, bit-exact at 16 lanes; the 144-lane case is an expected failure) and ``freeze_and_restart``
-   * - Mean removal by rounding lets the common part of the per-lane
+     - ``test_top_front_est.py`` ``lane_writes_stream`` (16 lanes, 53 writes met an update) and ``freeze_and_restart``
+   * - F7. Mean removal by rounding lets the common part of the per-lane
        corrections drift
      - medium
-     - every update is ``Nc*t[i] - T``, whose lanes add up to exactly zero
-     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``; ``skew_trim_closed`` and ``skew_trim_common`` show the exported integer parts still drift, see the known issues
-   * - An estimator accumulator that wraps turns a large correction into its
+     - exact mean removal, the lane updates add up to zero
+     - ``test_top_front_est.py`` ``test_model_update_sums_to_zero``; ``jw_front_est_checker``
+   * - F8. An accumulator that wraps turns a large correction into its
        opposite
      - medium
-     - every accumulator is clamped to its range
-     - ``test_top_front_est.py`` ``accumulator_limits`` (16 lanes, ``SKEW`` held at -128 and 127) and ``test_model_accumulators_clamp_and_writes_restart``
-   * - A word on which every lane is marked has no contributing lane
+     - every tap, level, ``alpha`` and per-lane accumulator saturates
+     - ``test_top_front_est.py`` ``accumulator_limits``; ``jw_ffe_adapt_checker``
+   * - F9. Products of the old epoch still in the adder trees at the reload
      - low
-     - its update is zero; it still counts for the estimator decimation
-     - ``test_top_front_est.py`` ``estimators_with_marks``, not run until both units are in one build
+     - the marked word clears the partial sums after every earlier word has
+       been added
+     - ``test_top_adapt.py`` ``swap_under_traffic`` (bit-exact through the swaps)
+   * - F10. The loops cannot start when the unequalized eye is closed
+     - medium
+     - no change before measurement
+     - ``test_top_adapt.py`` ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
+   * - F11. Lane-set limits (stride 0, an empty set, every lane marked)
+     - low
+     - stride 0 acts as 1 in the FFE adaptation; a word with no contributing
+       lane adds nothing but still counts for decimation
+     - ``jw_ffe_adapt_checker`` lane-set properties; listed in the known issues
+   * - F12. The second slicer takes new thresholds on a different word from
+       the DFE
+     - low
+     - the monitor loads its tables on the S10 word that carries
+       ``thr_mark`` or ``upd_mark``
+     - ``test_top_monitor.py`` ``monitor_exact`` (three threshold swaps and the release load at zero offset, no disagreement); table updates are not covered by a test with the monitors built

@@ -229,7 +229,7 @@ class CdrModel:
             good = self.captured and pd_ok and f_ok and e_ok
             sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
             pull = self.spd if self.dir else -self.spd
-            if sweeping and cfg["cdr_capture_thr"] != 0:
+            if sweeping:
                 cap_ok = pull >= cfg["cdr_capture_thr"] << window
             else:
                 cap_ok = pd_ok
@@ -682,12 +682,9 @@ async def random_regression(dut):
 
 CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clamp", "integrator_limit",
          "sweep_reversal", "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word"]
-SIGNED_CAPTURE = ("the bench model of the signed capture test disagrees with the block in random windows "
-                  "(cycle 35: captured 0, the model expects 1); not analysed yet")
 
 
-@pytest.mark.parametrize("case", CASES + [
-    pytest.param("random_regression", marks=pytest.mark.xfail(strict=False, reason=SIGNED_CAPTURE))])
+@pytest.mark.parametrize("case", CASES + ["random_regression"])
 def test_cdr_unit_sim(case):
     sources = simrun.read_filelist("cdr_unit.f") + [simrun.RTL / "sva" / "jw_cdr_checker.sv"]
     simrun.run("cdr/unit16", "jw_cdr", sources, "test_cdr_unit",
