@@ -434,8 +434,7 @@ writes.
      - ``ADAPT_CTRL``
      - RW
      - 0 ffe_adapt, 1 level adaptation, 2 alpha adaptation, 11:8 step
-       shift s, 15:12 decimation shift D, 23:16 leakage shift L (0); bits 1
-       and 2 are storage only until the level estimator adapts
+       shift s, 15:12 decimation shift D, 23:16 leakage shift L (0)
    * - 0x304
      - ``ADAPT_FREEZE``
      - RW
