@@ -45,9 +45,9 @@ Targets not met or not measured
      - the adapted ``alpha`` stays at 4/64, below the 0.3 the profile needs,
        so the MLSE gain on that channel is not shown
    * - Optical eye (``optical_eye``, expected failure)
-     - ``out_data`` differs from the model in one bit at cycles 201 and 202
-       with unequal level spacing; the disagreement between the block and
-       the model is not analysed yet
+     - after lock at 515,808 UI the loop loses lock and slips 7 times (BER
+       0.5); the levels follow the eye (outer to inner spacing 0.881 against
+       0.800 transmitted) and ``alpha`` adapts to 10/64
    * - Loops over a long run (``long_run_loops``, expected failure)
      - with every loop adapting the phase wanders (RMS 7,546 steps about its
        start), so R7 and R8 are not shown at the top level
@@ -162,11 +162,6 @@ Failing checks of the merged design
 
    * - Item
      - Reason
-   * - Random register writes at the top level (``test_top_regs.py``
-       ``read_write_strobes``, expected failure)
-     - ``out_data`` differs from the model in one bit at cycles 201 and 202
-       after the random register writes, the same signature as the optical
-       eye case; not analysed yet
    * - Adaptation model convergence (``test_adapt_model.py``
        ``test_adaptation_model_converges_and_update_timing``, expected
        failure)

@@ -304,7 +304,8 @@ module jw_ffe_adapt
     logic   in_range;
 
     assign base = mark_s14 ? acc_of_tap(tap_stage_i[k]) : acc[k];
-    assign leak = (cfg_i.leak_shift == '0) ? '0 : base >>> leak_amount;
+    // Keep both arms signed, because an unsigned '0 would turn the arithmetic shift into a logical one
+    assign leak = (cfg_i.leak_shift == '0) ? acc_t'(0) : base >>> leak_amount;
     assign total = TOTAL_W'(base) - TOTAL_W'(delta[k]) - TOTAL_W'(leak);
     assign in_range = (&total[TOTAL_W-1:ADAPT_ACC_W-1]) || !(|total[TOTAL_W-1:ADAPT_ACC_W-1]);
 

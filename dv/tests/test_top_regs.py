@@ -170,13 +170,9 @@ async def back_to_back_and_waits(dut):
     env.assert_clean()
 
 
-STROBES = ("out_data differs from the model in one bit at cycles 201 and 202 after the random register writes, "
-           "with the same signature as the optical-eye adaptation case; not analysed yet")
-
-
 @pytest.mark.parametrize("case", [
     "reset_values",
-    pytest.param("read_write_strobes", marks=pytest.mark.xfail(strict=False, reason=STROBES)),
+    "read_write_strobes",
     "errors_and_counters",
     "back_to_back_and_waits",
 ])
