@@ -144,9 +144,10 @@ Targets not met or not measured
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
    * - CI run time
-     - ``make test`` took 25 minutes on 8 cores in the last full run, and
-       ``.ci/run`` with lint, elaboration and mutants takes longer, above the
-       30-minute aim; a 2-core machine has not been timed
+     - ``.ci/run`` took 32 minutes on 8 cores in a clean clone (``make test``
+       20 minutes, with 161 CPU minutes in all), above the 30-minute aim; a
+       2-core machine has not been timed, and by CPU time it would need more
+       than 80 minutes
    * - Mutants
      - the new units (FFE adaptation, level adaptation, front estimators,
        monitors) have no drawn mutants; 10 of the 29 drawn mutants survive

@@ -63,7 +63,8 @@ The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`. The
 144-lane cases of `test_top_full.py` and `test_top_adapt.py` run on the
 `MLSE_EN` = 0 build; set `JW_FULL_MLSE=1` to run them on the `MLSE_EN` = 1
-build. The last full `make test` took 25 minutes on 8 cores.
+build. In a clean clone on 8 cores `.ci/run` took 32 minutes, of which
+`make test` took 20.
 
 ## Measured results
 
