@@ -17,7 +17,7 @@ class TopPortsVerilator(Verilator):
 
     def _build_command(self):
         # Replace --public-flat-rw, which keeps every internal signal and makes the model
-        # run about ten times slower; the tests drive and read top-level ports only.
+        # run about six times slower at 144 lanes; the tests drive and read top-level ports only.
         commands = super()._build_command()
         verilate = commands[0]
         index = verilate.index("--public-flat-rw")
