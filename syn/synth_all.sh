@@ -2,7 +2,8 @@
 # Synthesize, buffer and time every distinct module
 #
 # Usage: syn/synth_all.sh [JOB_FILE]
-# Each line of JOB_FILE names a module and its parameters (default syn/modules.txt).
+# Each line of JOB_FILE names a module, its parameters and any SYN_ settings of syn/synth.sh
+# (default syn/modules.txt).
 # SYN_JOBS sets how many run at once (default 3).
 set -euo pipefail
 syn_home=$(cd "$(dirname "$0")" && pwd)
@@ -16,11 +17,21 @@ mapfile -t jobs < <(sed -e 's/#.*$//' -e '/^[[:space:]]*$/d' "$job_file")
 echo "synth_all: ${#jobs[@]} modules, ${limit} at a time, logs in ${logs}"
 
 # Run one job into its own log
+# Words of the form SYN_NAME=VALUE are flow settings for that job, the others are parameters.
 run_job() {
   local log=$1
   shift
+  local settings=()
+  local params=()
+  local word
+  for word in "${@:2}"; do
+    case $word in
+      SYN_*=*) settings+=("$word") ;;
+      *) params+=("$word") ;;
+    esac
+  done
   echo "synth_all: start $*"
-  if "$syn_home/synth.sh" "$1" "$root/rtl/jw_rxdsp.f" "${@:2}" >"$log" 2>&1; then
+  if env "${settings[@]}" "$syn_home/synth.sh" "$1" "$root/rtl/jw_rxdsp.f" "${params[@]}" >"$log" 2>&1; then
     echo "synth_all: done $* in $(sed -n 's/.*runtime_s=//p' "$log") s"
   else
     echo "synth_all: FAILED $*, see $log"
@@ -31,7 +42,7 @@ run_job() {
 declare -a job_logs
 for index in "${!jobs[@]}"; do
   read -r -a words <<<"${jobs[$index]}"
-  job_logs[index]=$logs/$(echo "${words[*]}" | tr ' =' '_-').log
+  job_logs[index]=$logs/$(echo "${words[*]}" | sed 's/ SYN_[^ ]*//g' | tr ' =' '_-').log
   while [ "$(jobs -rp | wc -l)" -ge "$limit" ]; do
     wait -n || true
   done
