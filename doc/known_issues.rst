@@ -126,18 +126,17 @@ Targets not met or not measured
        start-up gain that clips every word is never left (review finding
        F2, not yet fixed)
    * - ``make synth`` at full size
-     - the 144-lane FFE was synthesized (772,940 cells before buffering) but
-       its buffering did not finish, so its slack and the tap-mark path are
-       not measured; the whole top is timed at 16 lanes only (see
-       :doc:`synthesis`); the FFE adaptation, the adaptive level estimator,
-       the front estimators and the monitors are not in ``syn/modules.txt``
-       yet, and the figures of ``make synth`` are for an unplaced netlist
-   * - Timing of the new units before buffering
-     - ``syn/synth.sh`` before buffering: ``jw_monitor`` -18,723 ps on the
-       2,814-fanout window enable and clear, ``jw_level_est`` -475 ps on the
-       threshold mark at the accumulator stage, ``jw_adc_front`` with the
-       estimator accumulators -2,899 ps on the 1,729-fanout S1 load enable;
-       none has been timed after buffering
+     - the whole top is timed at 16 lanes only, because its 144-lane netlist
+       does not fit one job's share of memory (see :doc:`synthesis`); the
+       144-lane FFE is timed with its sub-filters as timing models, not flat;
+       ``make synth`` has not run as a whole on this revision, and eight of
+       its rows come from the revision before the adaptation, estimator and
+       monitor units were merged; the figures are for an unplaced netlist
+   * - Level adaptation input path (``syn/synth.sh jw_level_est``)
+     - after buffering, the path from ``e_i`` to the group sums of
+       ``jw_level_adapt`` has -325 ps against the 540 ps input budget, and
+       +218 ps in the 16-lane top, because each group of 16 lane signs is
+       summed by a chain of adders
    * - MLSE area
      - nine windows of 166,035 cells (before buffering) come to about 1.49
        million cells at 144 lanes, above the 0.7 to 1 million of the

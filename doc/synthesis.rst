@@ -3,10 +3,15 @@ Synthesis and timing
 
 Every distinct module of the block is synthesized and timed on its own at
 full size. ``syn/modules.txt`` lists the runs, one module and its parameters
-per line. The FFE and the DFE run at 144 lanes, and one MLSE window
-(``jw_mlse_window``) stands for the nine instances of a 144-lane build. The
-MLSE shell around the windows runs at 16 lanes, because at 144 lanes it
-contains all nine windows.
+per line. The FFE, the DFE, the estimators, the adaptation and the monitors
+run at 144 lanes, and one MLSE window (``jw_mlse_window``) stands for the
+nine instances of a 144-lane build. The MLSE shell around the windows runs at
+16 lanes, because at 144 lanes it contains all nine windows. The level
+estimator run includes its adaptive part (``jw_level_adapt``), the ADC front
+run includes its estimator accumulators (``jw_front_acc``), and the monitor
+runs with ``MLSE_EN`` = 1, which adds the decision comparison to the
+``MLSE_EN`` = 0 monitor. The whole top runs at 16 lanes, once without and once
+with the monitors.
 
 Each run has three steps:
 
@@ -31,6 +36,38 @@ each module is flattened. Without this, ``abc`` works on one netlist of
 several hundred thousand cells, and a 144-lane FFE does not finish in a
 working day.
 
+Timing models of the FFE sub-filters
+------------------------------------
+
+The 144-lane FFE has 774,226 cells before buffering, of which 217 sub-filter
+instances hold about 708,000. OpenROAD did not finish buffering the flat
+netlist on the shared machine, so the FFE is timed hierarchically.
+The line of ``syn/modules.txt`` sets ``SYN_MODELS``, and ``syn/synth.sh`` then
+does the following after Yosys:
+
+#. Each of the three kinds of sub-filter (odd, even and cross) is linked on
+   its own, repaired with ``repair_design`` and written as a timing model
+   with ``write_timing_model`` (``syn/model.tcl``). Its ports are left
+   unbuffered, so the model keeps the real load of every input pin.
+#. The FFE without the sub-filters is linked with the three models as
+   cells, buffered and timed as above (``syn/repair.tcl``). The buffer trees
+   of the tap digits and the sample multiples, which reach every sub-filter,
+   are built in this step against the input loads of the models.
+
+A path that crosses a sub-filter is timed through the arcs of its model, which
+hold the delay of the repaired logic inside as a function of input slew and
+output load. The cell, flop and area figures add up the parent and every
+model instance.
+
+The method was checked on the 16-lane FFE, timed both flat and with models
+from the same netlist. The worst register-to-register slack was +819 ps flat
+and +784 ps with models, on the same stage (sample multiples through a
+sub-filter to the carry-save pair at S6), and the input-to-register and
+register-to-output slacks were equal (+1,881 ps and +1,984 ps). The models
+were therefore 35 ps pessimistic in this comparison. The cell counts differ by
+1.1% (101,924 flat, 103,075 with models), because the models count the
+buffers that each instance got inside.
+
 Running the flow
 ----------------
 
@@ -46,15 +83,21 @@ This calls ``syn/synth_all.sh``, which runs the modules of
 starts and ends. At the end it prints a table with the cell and flop counts,
 the area and the three worst slacks of every module, and it fails when any
 module has no complete result. You can set ``SYN_JOBS`` to run more or fewer
-at once, or pass another job file as the first argument. A single module runs
-with ``syn/synth.sh``:
+at once, or pass another job file as the first argument. A word of the form
+``SYN_NAME=VALUE`` on a line of the job file is a setting of
+``syn/synth.sh`` for that module, and the other words are parameters. A single
+module runs with ``syn/synth.sh``:
 
 .. code-block:: text
 
    syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144
+   SYN_MODELS='jw_ffe_subfilter*' syn/synth.sh jw_ffe rtl/jw_rxdsp.f N_LANES=144
 
-Logs, netlists and reports go to ``build/syn/``. Plan on about 2 GB of memory
-for each MLSE window run and at least 5 GB for the 144-lane FFE.
+With ``SYN_REUSE=1``, ``syn/synth.sh`` skips Yosys and times the netlist of
+the earlier run in the same folder again. Logs, netlists, models and reports
+go to ``build/syn/``. Plan on about 2 GB of memory for each MLSE window run
+and about 2 GB for the 144-lane FFE with models, whose Yosys step took 10
+minutes and whose parent timing took 22 minutes on the shared machine.
 
 Constraints
 -----------
@@ -67,14 +110,85 @@ layout.
 Results
 -------
 
-The figures below were measured with ``syn/synth.sh`` on every line of
-``syn/modules.txt``, started by ``make synth`` or by ``syn/synth_all.sh`` with
-part of the list, on the RTL of this revision. Cells and area include the
-buffers that OpenROAD inserted, and slacks are in picoseconds at the slow
-corner. The window inputs alone get about 6,400 port buffers, which a window
-inside ``jw_mlse`` does not need. Synthesis also merges the symbol delay flops
-that neighbouring words share, so the window alone has about 2,000 more
-flops than it has inside the 16-lane shell.
+The figures below were measured with ``syn/synth.sh`` on the lines of
+``syn/modules.txt``, one by one or through ``syn/synth_all.sh`` with part of
+the list, on the RTL of this revision. Cells and area include the buffers
+that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Cells
+     - Flops
+     - Area (um²)
+     - Register to register
+     - Input to register
+     - Register to output
+   * - ``jw_ffe``
+     - N_LANES = 144, sub-filter models
+     - 852,635
+     - 10,552
+     - 115,420
+     - +785
+     - +1,881
+     - +1,984
+   * - ``jw_monitor``
+     - N_LANES = 144, MLSE_EN = 1
+     - 141,189
+     - 22,330
+     - 22,293
+     - +546
+     - +1,101
+     - +1,631
+   * - ``jw_adc_front``
+     - N_LANES = 144
+     - 173,832
+     - 11,134
+     - 22,963
+     - +1,185
+     - +956
+     - +1,961
+   * - ``jw_ffe_adapt``
+     - N_LANES = 144
+     - 92,376
+     - 6,101
+     - 12,273
+     - +753
+     - +236
+     - +2,030
+   * - ``jw_level_est``
+     - N_LANES = 144
+     - 34,171
+     - 1,642
+     - 4,188
+     - +208
+     - -325
+     - +1,496
+   * - ``jw_front_est``
+     - N_LANES = 144
+     - 19,637
+     - 3,036
+     - 2,844
+     - +1,467
+     - +1,505
+     - +2,045
+   * - ``jw_rxdsp``
+     - N_LANES = 16, MLSE_EN = 1, MON_EN = 1
+     - 440,836
+     - 27,630
+     - 59,282
+     - +218
+     - +1,395
+     - +161
+
+``make synth`` was not run as a whole on this revision, because the machine
+was shared by several engineers and the list takes several hours there. The
+modules below were measured on the revision before the FFE adaptation, the
+level adaptation, the front estimators and the monitors were merged. The RTL
+of every one of them except ``jw_mlse_window`` and ``jw_output`` has changed
+since, so their figures must be measured again.
 
 .. list-table::
    :header-rows: 1
@@ -111,14 +225,6 @@ flops than it has inside the 16-lane shell.
      - +2,039
      - +1,565
      - +1,535
-   * - ``jw_adc_front``
-     - N_LANES = 144
-     - 84,285
-     - 5,806
-     - 10,853
-     - +1,185
-     - +1,639
-     - +1,984
    * - ``jw_agc_baseline``
      - N_LANES = 144
      - 24,623
@@ -143,14 +249,6 @@ flops than it has inside the 16-lane shell.
      - +636
      - +118
      - +324
-   * - ``jw_level_est``
-     - defaults
-     - 5,162
-     - 511
-     - 717
-     - +2,104
-     - +1,041
-     - +2,030
    * - ``jw_output``
      - N_LANES = 144
      - 6,360
@@ -168,24 +266,18 @@ flops than it has inside the 16-lane shell.
      - +1,485
      - +232
 
-Every module that finished has positive slack on every path group, so no
-register-to-register path needed an RTL change. Of these modules, the worst
-stage is the CDR detector sum (+636 ps), and the tightest unit input is the
-configuration into the CDR lock counters (+118 ps against the 540 ps budget).
-In the 16-lane top, where the configuration comes straight from the register
-flops, that path has +644 ps. The top's register-to-output slack (+232 ps) is
-the APB read path to ``prdata`` under the 540 ps output budget.
-
-The 144-lane FFE (772,940 cells and 104,127 um² before buffering) did not
-finish buffering and timing in the time that this revision had on a heavily
-shared machine, so its row and its tap-mark path after buffering are
-missing.
+The window inputs alone get about 6,400 port buffers, which a window inside
+``jw_mlse`` does not need. Synthesis also merges the symbol delay flops that
+neighbouring words share, so the window alone has about 2,000 more flops than
+it has inside the 16-lane shell.
 
 Paths before and after buffering
 --------------------------------
 
-Without buffering, four paths failed at 2.71 ns. Each of them ran through an
-unbuffered net with hundreds of loads.
+Without buffering, the paths below failed at 2.71 ns. Each of them ran
+through an unbuffered net with hundreds or thousands of loads. A slack after
+buffering that is marked "at least" is the worst slack of that path group in
+the module, which bounds the named path.
 
 .. list-table::
    :header-rows: 1
@@ -194,33 +286,65 @@ unbuffered net with hundreds of loads.
      - Path
      - Slack without buffering (ps)
      - Slack after buffering (ps)
-   * - ``jw_ffe``, 16 lanes
+   * - ``jw_ffe``
      - ``x_flags_i.tap_mark`` to the 216 tap flops
-     - -3,291
-     - not measured
+     - -3,291 at 16 lanes
+     - at least +1,881 at 144 lanes
+   * - ``jw_monitor``
+     - window enable and clear, 2,814 loads
+     - -18,723
+     - at least +546 from the window state, at least +1,101 from the register
+       port
+   * - ``jw_level_est``
+     - threshold mark at the accumulator stage
+     - -475
+     - at least +208
+   * - ``jw_adc_front``
+     - S1 load enable of the estimator accumulators, 1,729 loads
+     - -2,899
+     - at least +956
    * - ``jw_mlse``, 16 lanes
      - table epoch to the trellis steps
      - -1,105
-     - +853
-   * - ``jw_adc_front``
-     - lane-select decode of the register read mux
-     - -602
-     - +1,639
+     - +853 (earlier revision)
    * - ``jw_cdr``
      - ``cfg_i`` to the lock detector
      - -382
-     - +118
+     - +118 (earlier revision)
+
+Failing paths
+-------------
+
+One path fails after buffering on this revision, at a unit boundary. In
+``jw_level_est`` the input-to-register path from ``e_i`` to the group sums of
+the level adaptation (``u_adapt.group_sum_s11``) has -325 ps against the
+540 ps input budget. The sum of each group of 16 lanes is written as a chain
+of 16 additions of a sign, which Yosys maps as a ripple of adders about
+2.4 ns deep. In the 16-lane top, where ``e_i`` comes straight from the DFE
+output flops, the same path has +218 ps, which leaves little margin for wire
+delay. The fix is to form each group sum as the count of plus signs minus the
+count of minus signs with a carry-save tree (as ``jw_lane_sum`` does), which
+keeps the stage.
 
 Whole top
 ---------
 
-The whole top at 144 lanes is not synthesized. Its netlist would hold about
-2.4 million cells (the FFE about 0.77 million, nine windows about 1.49
-million and the other units about 0.15 million). OpenROAD held about 4 GB for
-the 144-lane FFE and about 1 GB for one window, so linking and buffering the
-whole top would take about 14 GB. That is more than the 12 GB that one job may
-use on the shared 24 GB machine, and at the measured run times it would take
-several hours. The top is timed at 16 lanes with ``MLSE_EN`` = 1 instead,
-where it holds one window. The paths between units (configuration, swap marks,
-tables and the loop feedback) have the same depth at every lane count, so
-this run covers them.
+The whole top at 144 lanes is not synthesized. After buffering its flat
+netlist would hold about 2.9 million cells (the FFE 0.85 million, nine
+windows about 1.5 million and the other units about 0.58 million without the
+monitors). A flat run of the 144-lane FFE held 3.3 GB in OpenROAD before
+buffering had finished, when it was stopped to keep to three runs at once. At
+that rate the whole top needs more than 12 GB, the share of one job on the
+shared 24 GB machine, and several hours. Timing the top with the windows and
+the sub-filters as models would fit, but it was not run.
+
+The top is timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on this
+revision and without them on the earlier one. The paths between units
+(configuration, swap and update marks, tables, the loop feedback and the
+monitor inputs) have the same depth at every lane count, so these runs cover
+them. With the monitors, the worst register-to-register path of the top is
+the one named under Failing paths, from the DFE error flops
+(``dfe_dp_e_s10``) to the group sums of the level adaptation, with +218 ps.
+Every other register-to-register path, including those into the monitors,
+has more slack. The worst register-to-output path is the APB read data
+(``prdata``) with +161 ps under the 540 ps output budget.
