@@ -68,6 +68,8 @@ if [ -n "${SYN_MODELS:-}" ]; then
   rm -f "$out/models/names"
   mkdir -p "$out/models"
   modules=$(sed -n 's/^module \\\([^ ]*\) .*/\1/p' "$out/netlist.v")
+  # Match the patterns against module names, never against files
+  set -f
   for module in $modules; do
     for pattern in $SYN_MODELS; do
       # shellcheck disable=SC2254
@@ -76,6 +78,7 @@ if [ -n "${SYN_MODELS:-}" ]; then
       esac
     done
   done
+  set +f
   [ -s "$out/models/names" ] || { echo "synth: no module matches $SYN_MODELS" >&2; exit 1; }
 
   # Give the modules plain names, then keep the parent without them
