@@ -174,6 +174,30 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,467
      - +1,505
      - +2,045
+   * - ``jw_agc_baseline``
+     - N_LANES = 144
+     - 29,312
+     - 1,538
+     - 3,550
+     - +1,219
+     - +778
+     - +1,960
+   * - ``jw_apb_regs``
+     - N_LANES = 144
+     - 8,216
+     - 1,386
+     - 1,162
+     - +2,074
+     - +1,591
+     - +1,575
+   * - ``jw_output``
+     - N_LANES = 144
+     - 6,340
+     - 800
+     - 910
+     - +1,258
+     - +1,888
+     - +1,993
    * - ``jw_rxdsp``
      - N_LANES = 16, MLSE_EN = 1, MON_EN = 1
      - 440,836
@@ -187,8 +211,8 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
 was shared by several engineers and the list takes several hours there. The
 modules below were measured on the revision before the FFE adaptation, the
 level adaptation, the front estimators and the monitors were merged. The RTL
-of every one of them except ``jw_mlse_window`` and ``jw_output`` has changed
-since, so their figures must be measured again.
+of every one of them except ``jw_mlse_window`` has changed since, so their
+figures must be measured again.
 
 .. list-table::
    :header-rows: 1
@@ -217,22 +241,6 @@ since, so their figures must be measured again.
      - +853
      - +1,924
      - +2,041
-   * - ``jw_apb_regs``
-     - N_LANES = 144
-     - 7,460
-     - 1,299
-     - 1,065
-     - +2,039
-     - +1,565
-     - +1,535
-   * - ``jw_agc_baseline``
-     - N_LANES = 144
-     - 24,623
-     - 1,341
-     - 3,131
-     - +1,142
-     - +884
-     - +1,964
    * - ``jw_dfe``
      - N_LANES = 144
      - 119,163
@@ -249,14 +257,6 @@ since, so their figures must be measured again.
      - +636
      - +118
      - +324
-   * - ``jw_output``
-     - N_LANES = 144
-     - 6,360
-     - 798
-     - 910
-     - +1,258
-     - +1,888
-     - +1,992
    * - ``jw_rxdsp``
      - N_LANES = 16, MLSE_EN = 1, MON_EN = 0
      - 341,761
