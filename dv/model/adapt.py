@@ -54,11 +54,9 @@ def sign_sums(e, x_stream, mask):
     n_lanes = len(e)
     se = np.sign(np.asarray(e, dtype=np.int64)) * mask
     sx = np.sign(np.asarray(x_stream, dtype=np.int64))
-    sums = np.zeros(N_TAPS, dtype=np.int64)
-    for k in range(N_TAPS):
-        start = HISTORY + MAIN_TAP - k
-        sums[k] = int(np.dot(se, sx[start:start + n_lanes]))
-    return sums
+    first = HISTORY + MAIN_TAP - (N_TAPS - 1)
+    windows = np.lib.stride_tricks.sliding_window_view(sx[first:first + n_lanes + N_TAPS - 1], N_TAPS)
+    return (se @ windows)[::-1].astype(np.int64)
 
 
 def tap_step(base, total, k, cfg, cdr_enable):

@@ -43,9 +43,9 @@ def ffe_word(x_before, x_cur, x_next, taps):
     assert len(before) >= HISTORY
     stream = np.concatenate([before[-HISTORY:], x_cur, x_next]).astype(np.int64)
     taps = np.asarray(taps, dtype=np.int64)
-    acc = np.zeros(n_lanes, dtype=np.int64)
-    for k in range(N_TAPS):
-        start = HISTORY + N_PRE - k
-        acc += taps[k] * stream[start:start + n_lanes]
+
+    # take every tap at once, row i holding x[i + 4 - k] in reverse tap order
+    windows = np.lib.stride_tricks.sliding_window_view(stream[:n_lanes + N_TAPS - 1], N_TAPS)
+    acc = windows @ taps[::-1]
     value = (acc + 64) >> 7
     return sat(value, Y_W), clipped(value, Y_W)

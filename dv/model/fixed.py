@@ -63,7 +63,7 @@ def sat(value, width):
     low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
     if isinstance(value, np.ndarray):
-        return np.clip(value, low, high)
+        return np.minimum(np.maximum(value, low), high)
     return min(max(value, low), high)
 
 

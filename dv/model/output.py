@@ -21,10 +21,8 @@ def gray_bits(d, carry, precode):
 
 def bits_to_int(bits):
     """Bit j of the result is bits[j]."""
-    value = 0
-    for index in np.flatnonzero(np.asarray(bits)):
-        value |= 1 << int(index)
-    return value
+    packed = np.packbits(np.asarray(bits) != 0, bitorder="little")
+    return int.from_bytes(packed.tobytes(), "little")
 
 
 def int_to_bits(value, count):
@@ -34,10 +32,14 @@ def int_to_bits(value, count):
 
 def prbs_extend(history, count):
     """Continue b[k] = b[k-28] ^ b[k-31] for count bits after the 31-bit history (oldest first)."""
-    bits = list(history) + [0] * count
-    for k in range(PRBS_LEN, PRBS_LEN + count):
-        bits[k] = bits[k - PRBS_TAP] ^ bits[k - PRBS_LEN]
-    return np.array(bits[PRBS_LEN:], dtype=np.int64)
+    bits = np.zeros(PRBS_LEN + count, dtype=np.int64)
+    bits[:PRBS_LEN] = history
+
+    # step 28 bits at a time, the shortest lag of the recurrence
+    for start in range(PRBS_LEN, PRBS_LEN + count, PRBS_TAP):
+        stop = min(start + PRBS_TAP, PRBS_LEN + count)
+        bits[start:stop] = bits[start - PRBS_TAP:stop - PRBS_TAP] ^ bits[start - PRBS_LEN:stop - PRBS_LEN]
+    return bits[PRBS_LEN:]
 
 
 class PrbsGenerator:
@@ -49,7 +51,7 @@ class PrbsGenerator:
 
     def advance(self, count):
         bits = self.peek(count)
-        self.history = (list(self.history) + list(bits))[-PRBS_LEN:]
+        self.history = np.concatenate([np.asarray(self.history, dtype=np.int64), bits])[-PRBS_LEN:]
         return bits
 
 

@@ -40,8 +40,27 @@ def alpha_level(alpha, level):
     return (int(alpha) * np.asarray(level, dtype=np.int64) + 32) >> 6
 
 
+_TABLE_CACHE = {}
+
+
 def make_tables(bank):
-    """Derive ref, spec_thr, level and tau_level from a bank."""
+    """Derive ref, spec_thr, level and tau_level from a bank, once per distinct bank."""
+    key = (tuple(int(v) for v in bank.level), tuple(int(v) for v in bank.toff), int(bank.alpha), int(bank.tau),
+           bool(bank.manual))
+    tables = _TABLE_CACHE.get(key)
+    if tables is None:
+        tables = _derive_tables(bank)
+
+        # share the arrays read-only, so that a caller that modifies one fails instead of changing the cache
+        for array in (tables.ref, tables.spec_thr, tables.level, tables.tau_level):
+            array.setflags(write=False)
+        if len(_TABLE_CACHE) > 4096:
+            _TABLE_CACHE.clear()
+        _TABLE_CACHE[key] = tables
+    return tables
+
+
+def _derive_tables(bank):
     level = np.array(bank.level, dtype=np.int64)
     toff = np.array(bank.toff, dtype=np.int64)
     a_level = alpha_level(bank.alpha, level)
