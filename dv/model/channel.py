@@ -67,6 +67,7 @@ class Pulse:
         over = self.shape.oversample
         self.over = over
         offsets = np.arange(-self.pre, self.post)
+        self.offsets = offsets
         fracs = np.arange(over + 1) / over
         self.table = np.interp(fracs[:, None] + offsets[None, :], grid, values, left=0.0, right=0.0)
 
@@ -237,8 +238,11 @@ class Channel:
         rows = self.pulse.rows(frac)
         stop = int(base.max()) + self.pulse.pre + 1
         levels = self.source.levels(stop)
-        index = base[:, None] - np.arange(-self.pulse.pre, self.pulse.post)[None, :]
-        symbols = np.where(index >= 0, self.tx_levels[levels[np.clip(index, 0, None)]], 0.0)
+        index = base[:, None] - self.pulse.offsets[None, :]
+        if index.min() >= 0:
+            symbols = self.tx_levels[levels[index]]
+        else:
+            symbols = np.where(index >= 0, self.tx_levels[levels[np.clip(index, 0, None)]], 0.0)
         return self.cfg.amplitude * np.sum(rows * symbols, axis=1)
 
     def unwrap(self, pi_code):
