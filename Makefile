@@ -2,6 +2,7 @@
 
 PYTHON ?= python3
 MUTANT_JOBS ?= 4
+TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
 .PHONY: all lint elab test synth mutants clean
@@ -14,8 +15,10 @@ lint:
 elab:
 	scripts/elab.sh
 
+# Build every simulated configuration first, then hand out the tests longest first, one at a time
 test:
-	$(PYTHON) -m pytest -v -n auto dv/tests
+	$(PYTHON) dv/tests/simrun.py
+	$(PYTHON) -m pytest -v -n $(TEST_JOBS) --maxschedchunk 1 --durations 30 dv/tests
 
 synth:
 	syn/synth_all.sh

@@ -1,7 +1,11 @@
 """Build and run cocotb tests on Verilator from pytest."""
 
+import argparse
 import fcntl
 import os
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results
@@ -10,6 +14,8 @@ ROOT = Path(__file__).resolve().parents[2]
 # A mutant run points JW_RTL_DIR at a modified copy of rtl/ and JW_BUILD_DIR at its own build folder
 RTL = Path(os.environ.get("JW_RTL_DIR", ROOT / "rtl"))
 BUILD = Path(os.environ.get("JW_BUILD_DIR", ROOT / "build"))
+CORES = len(os.sched_getaffinity(0))
+MAKE_JOBS = min(CORES, 4)
 
 
 class TopPortsVerilator(Verilator):
@@ -22,6 +28,10 @@ class TopPortsVerilator(Verilator):
         verilate = commands[0]
         index = verilate.index("--public-flat-rw")
         verilate[index:index + 1] = ["--public-depth", "1"]
+
+        # Run make on the cores this process may use, not on every core of the machine
+        make = commands[1]
+        make[make.index("-j") + 1] = str(MAKE_JOBS)
         return commands
 
 
@@ -35,9 +45,8 @@ def read_filelist(name):
     return sources
 
 
-def run(build_name, toplevel, sources, test_module, parameters=None, testcase=None,
-        seed=1, extra_build_args=(), plusargs=(), extra_env=None, run_tag=""):
-    """Build once per build_name and run the cocotb module; fail on any failed or missing test."""
+def build(build_name, toplevel, sources, parameters=None, extra_build_args=()):
+    """Build one configuration under build/, or find it up to date; returns the runner and folder."""
     runner = TopPortsVerilator()
     build_dir = BUILD / build_name
     build_args = [
@@ -66,6 +75,13 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
             always=False,
             timescale=("1ns", "1ps"),
         )
+    return runner, build_dir
+
+
+def run(build_name, toplevel, sources, test_module, parameters=None, testcase=None,
+        seed=1, extra_build_args=(), plusargs=(), extra_env=None, run_tag=""):
+    """Build once per build_name and run the cocotb module; fail on any failed or missing test."""
+    runner, build_dir = build(build_name, toplevel, sources, parameters, extra_build_args)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     if extra_env:
         env.update(extra_env)
@@ -82,3 +98,64 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} failed"
+
+
+# Every configuration that make test simulates: folder, top module, file list, parameters and
+# extra sources. A test that asks for a folder with other arguments rebuilds it, so keep this list
+# equal to the calls in the tests.
+BUILDS = [
+    ("vtop/n144_mlse", "jw_rxdsp", "top_tb.f", {"N_LANES": 144, "MLSE_EN": 1}, ()),
+    ("vtop/n144_dfe", "jw_rxdsp", "top_tb.f", {"N_LANES": 144, "MLSE_EN": 0}, ()),
+    ("vtop/n16_dfe", "jw_rxdsp", "top_tb.f", {"N_LANES": 16, "MLSE_EN": 0}, ()),
+    ("vtop/n16_mlse", "jw_rxdsp", "top_tb.f", {"N_LANES": 16, "MLSE_EN": 1}, ()),
+    ("vtop/n16_dfe_mon", "jw_rxdsp", "top_tb.f", {"N_LANES": 16, "MLSE_EN": 0, "MON_EN": 1}, ()),
+    ("vtop/n16_mlse_mon", "jw_rxdsp", "top_tb.f", {"N_LANES": 16, "MLSE_EN": 1, "MON_EN": 1}, ()),
+    ("vmodel/mlse_32", "jw_mlse", "mlse_tb.f", {"N_LANES": 32}, ()),
+    ("vmodel/ffe_32", "jw_ffe", "ffe_tb.f", {"N_LANES": 32}, ()),
+    ("vmodel/dfe_32", "jw_dfe", "dfe_tb.f", {"N_LANES": 32}, ()),
+    ("regs/unit", "jw_apb_regs", "regs_unit.f", {"N_LANES": 16, "MLSE_EN": 1, "MON_EN": 0}, ()),
+    ("regs/dfe", "jw_apb_regs", "regs_unit.f", {"N_LANES": 32, "MLSE_EN": 0, "MON_EN": 0}, ()),
+    ("regs/sync", "jw_reset_sync", "regs_unit.f", {}, ()),
+    ("cdr/unit16", "jw_cdr", "cdr_unit.f", {"N_LANES": 16}, ("sva/jw_cdr_checker.sv",)),
+    ("output_unit", "jw_output", "dfeout_unit.f", {"N_LANES": 16}, ("sva/jw_output_checker.sv",)),
+    ("front/front_est_16", "jw_front_est", "front_est_unit.f", {"N_LANES": 16}, ()),
+    ("front/adc_front_16", "jw_adc_front", "front_unit.f", {"N_LANES": 16}, ()),
+    ("front/adc_front_32", "jw_adc_front", "front_unit.f", {"N_LANES": 32}, ()),
+    ("front/agc_baseline_16", "jw_agc_baseline", "front_unit.f", {"N_LANES": 16}, ()),
+    ("front/agc_baseline_48", "jw_agc_baseline", "front_unit.f", {"N_LANES": 48}, ()),
+    ("front/level_est", "jw_level_est", "front_unit.f", {}, ()),
+]
+
+
+def build_all(jobs):
+    """Build every configuration of BUILDS, jobs at a time, largest first; returns the failures."""
+    def build_one(entry):
+        name, toplevel, filelist, parameters, extra = entry
+        started = time.monotonic()
+        print(f"prebuild: {name} started", flush=True)
+        try:
+            build(name, toplevel, read_filelist(filelist) + [RTL / path for path in extra], parameters)
+        except (RuntimeError, OSError) as error:
+            print(f"prebuild: {name} FAILED ({error})", flush=True)
+            return name
+        print(f"prebuild: {name} done in {time.monotonic() - started:.0f} s", flush=True)
+        return None
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        return [name for name in pool.map(build_one, BUILDS) if name]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build every simulated configuration before the tests.")
+    parser.add_argument("--jobs", type=int, default=MAKE_JOBS)
+    args = parser.parse_args()
+    failed = build_all(max(args.jobs, 1))
+    if failed:
+        print(f"prebuild: FAILED for {failed}")
+        return 1
+    print(f"prebuild: {len(BUILDS)} configurations up to date")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
