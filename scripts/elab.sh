@@ -17,10 +17,14 @@ mon_mlse_lanes="${ELAB_MON_MLSE_LANES:-32}"
 if [ "${mon_mlse_lanes}" -gt "${lanes}" ]; then mon_mlse_lanes="${lanes}"; fi
 builds=("${lanes} 0 0" "${lanes} 1 0" "${lanes} 0 1" "${mon_mlse_lanes} 1 1")
 
-# Elaborate the builds in parallel, one log each
+# Elaborate the builds in parallel, one log each, no more at a time than there are cores
+jobs_max="${ELAB_JOBS:-$(nproc)}"
 pids=()
 logs=()
 for build in "${builds[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "${jobs_max}" ]; do
+    sleep 1
+  done
   read -r n mlse mon <<<"${build}"
   echo "elab: starting N_LANES=${n} MLSE_EN=${mlse} MON_EN=${mon}"
   log="build/elab/elab_lanes${n}_mlse${mlse}_mon${mon}.log"

@@ -11,11 +11,16 @@ mapfile -t checkers < <(grep -v '^\s*\(//\|$\)' rtl/jw_rxdsp_sva.f | sed 's#^#rt
 logs=build/lint
 mkdir -p "${logs}"
 
-# Start every run in the background, one log each
+# Start every run in the background, one log each, no more at a time than there are cores,
+# because a full-size Verilator run takes about 1.5 GB
+jobs_max="${LINT_JOBS:-$(nproc)}"
 names=()
 start() {
   local name=$1
   shift
+  while [ "$(jobs -rp | wc -l)" -ge "${jobs_max}" ]; do
+    sleep 1
+  done
   names+=("${name}")
   "$@" >"${logs}/${name}.log" 2>&1 &
   pids+=($!)
