@@ -144,10 +144,18 @@ Targets not met or not measured
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
    * - CI run time
-     - ``.ci/run`` took 32 minutes on 8 cores in a clean clone (``make test``
-       20 minutes, with 161 CPU minutes in all), above the 30-minute aim; a
-       2-core machine has not been timed, and by CPU time it would need more
-       than 80 minutes
+     - before the tests were sped up, ``.ci/run`` took 32 minutes on 8 cores
+       in a clean clone (``make test`` 20 minutes, 161 CPU minutes in all),
+       above the 30-minute aim. A clean clone of commit 93e6afa pinned to two
+       cores took 17.5 minutes for ``make lint``, 5.7 for ``make elab`` and
+       17.3 for ``make mutants`` (19 killed, the 10 listed survivors), so 40
+       minutes pass before ``make test`` starts. Its ``make test`` and the
+       8-core run of that commit are not timed here. The model and channel
+       changes cut the CPU time of a 144-lane lock test without the model from
+       39.8 to 34.3 seconds and of one with the bit-exact model from 64.4 to
+       59.6 seconds, because the Verilator model and its cocotb interface take
+       most of the time at 144 lanes. The 2-core aim is therefore probably
+       still missed
    * - Mutants
      - the new units (FFE adaptation, level adaptation, front estimators,
        monitors) have no drawn mutants; 10 of the 29 drawn mutants survive

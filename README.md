@@ -56,15 +56,20 @@ fresh virtual environment and runs the targets below in that order.
 | `make lint` | Verilator `-Wall` and slang on the four builds (`MLSE_EN` and `MON_EN` 0 and 1), and Verilator with the bound checkers, all in parallel |
 | `make elab` | Yosys `read_slang` at 144 lanes of every build except `MLSE_EN` = `MON_EN` = 1, which runs at 32 lanes; no latch, loop, undriven or multiply driven net |
 | `make mutants` | 29 one-line RTL faults (`dv/mutants.tsv`), each run against its unit test |
-| `make test` | all cocotb and model tests (`python3 -m pytest -v -n auto dv/tests`) |
+| `make test` | every simulated configuration built first (`dv/tests/simrun.py`), then all cocotb and model tests with the longest started first (`python3 -m pytest -v -n auto --maxschedchunk 1 dv/tests`); `TEST_JOBS` sets the worker count |
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
 
 The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`. The
 144-lane cases of `test_top_full.py` and `test_top_adapt.py` run on the
 `MLSE_EN` = 0 build; set `JW_FULL_MLSE=1` to run them on the `MLSE_EN` = 1
-build. In a clean clone on 8 cores `.ci/run` took 32 minutes, of which
-`make test` took 20.
+build. Before the tests were sped up, `.ci/run` took 32 minutes in a clean
+clone on 8 cores, of which `make test` took 20 (161 CPU minutes in all). A
+clean clone of commit 93e6afa pinned to two cores with `taskset -c 0,1` spent
+17.5 minutes in `make lint`, 5.7 in `make elab` and 17.3 in `make mutants`,
+on a shared machine that was short of memory. Its `make test` time and the
+8-core time of that commit are not recorded here, so neither the 100-minute
+aim on two cores nor the 30-minute aim on eight is shown yet.
 
 ## Measured results
 
