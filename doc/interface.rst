@@ -80,8 +80,9 @@ a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
    * - ``adc_skew_est``
      - out
      - 8*N_LANES
-     - per-sub-ADC skew estimate ``SKEW[i]`` at bits ``8i+7:8i``, two's
-       complement, positive when sub-ADC ``i`` samples late
+     - per-sub-ADC timing-error estimate ``skew_est[i]`` of the last skew
+       window at bits ``8i+7:8i``, two's complement, positive when sub-ADC
+       ``i`` samples late, 0 while the estimator holds
    * - ``out_valid``
      - out
      - 1
@@ -225,6 +226,10 @@ Where requests meet
        lane and value
      - the write wins, and the accumulator restarts from the written value
        with a zero fraction, while other lanes and values update as usual
+   * - ``SKEW`` write in the cycle in which a closed skew window adds to the
+       same lane
+     - the write wins and that window's estimate is not added to ``SKEW``;
+       ``adc_skew_est`` and the window sum are not changed by the write
    * - ``GAIN`` write with one strobe while the gain estimator runs
      - the unstrobed byte comes from the first access cycle, so estimator
        updates of that lane at the end of the first and second access
@@ -380,7 +385,7 @@ writes.
    * - 0x070
      - ``EST_SKEW_CFG``
      - RW
-     - 2:0 step (0), 11:8 dec (0)
+     - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words
 
 .. list-table:: Banks
    :header-rows: 1
@@ -593,7 +598,8 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x3000 + 4i
      - ``SKEW[i]``
      - RW
-     - 7:0 skew (0), sign-extended on read
+     - 7:0 skew (0), running sum of ``adc_skew_est`` lane ``i``,
+       sign-extended on read
 
 The monitor registers below exist only when ``MON_EN`` = 1, and ``BUILD`` bit
 1 then reads 1. With ``MON_EN`` = 0 every address from 0x700 to 0x7FF answers

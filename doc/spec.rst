@@ -169,8 +169,7 @@ every word, valid or not, and travel beside the data (see Saturated lanes).
 The ADC saturation counter adds the number of full-scale samples
 of every valid word ``m`` at the end of cycle ``t_m + 3``. The S1 samples,
 ``xc``, ``x`` and the ``fs`` bits reset to 0, so the words that follow a reset
-are known. The per-lane skew values are not applied. They drive ``adc_skew_est``
-directly.
+are known. The skew estimates are not applied (see ADC-front estimators).
 
 Per-lane offsets, gains and skews are data-path state. They are written and
 read over APB, a write taking effect from the cycle after its access phase,
@@ -181,33 +180,49 @@ them.
 ADC-front estimators
 ~~~~~~~~~~~~~~~~~~~~
 
-``jw_front_est`` estimates the offset, the gain and the skew of every sub-ADC
-from the decisions and errors at S10. Each per-lane value is the integer part
-of an accumulator with ``EST_FRAC_W`` = 12 fraction bits, held in
-``jw_adc_front``:
+``jw_front_est`` estimates the offset, the gain and the timing skew of every
+sub-ADC from the decisions and errors at S10. The offset and the gain are
+applied by S2. The skew is not applied in the block. It leaves on
+``adc_skew_est`` for the ADC's own trim, which is expected to integrate it.
+The per-lane state is held in ``jw_adc_front``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Accumulator
+   * - State
      - Format
      - Reset
-     - Integer part
+     - Use
    * - ``off_acc[i]``
-     - 19-bit signed
+     - 19-bit signed, 12 fraction bits, from -64 * 2^12 to 63 * 2^12
      - 0
-     - ``OFFSET[i] = off_acc[i] >>> 12``, used by S2
+     - ``OFFSET[i] = rnd_12(off_acc[i])``, used by S2
    * - ``gain_acc[i]``
-     - 21-bit unsigned
+     - 21-bit unsigned, 12 fraction bits, from 0 to 511 * 2^12
      - 256 * 2^12
-     - ``GAIN[i] = gain_acc[i] >> 12``, used by S2
-   * - ``skew_acc[i]``
+     - ``GAIN[i] = rnd_12(gain_acc[i])``, used by S2
+   * - ``skew_sum[i]``
      - 20-bit signed
      - 0
-     - ``SKEW[i] = skew_acc[i] >>> 12``, drives ``adc_skew_est``
+     - sum of the skew updates of the current window
+   * - ``skew_est[i]``
+     - 8-bit signed
+     - 0
+     - estimate of the last window, drives ``adc_skew_est``
+   * - ``SKEW[i]``
+     - 8-bit signed
+     - 0
+     - running sum of ``skew_est[i]``, for software
 
-APB reads of ``OFFSET``, ``GAIN`` and ``SKEW`` return the integer part. The
-fraction bits cannot be read.
+Every value that is applied or exported is rounded half away from zero, so a
+sum that is zero on average gives an estimate that is zero on average:
+
+.. code-block:: text
+
+   rnd_k(v) = (v + 2**(k-1) - (v < 0 ? 1 : 0)) >>> k
+
+APB reads of ``OFFSET`` and ``GAIN`` return the rounded values. The fraction
+bits cannot be read.
 
 For word ``m`` at S10 and lane ``i``, the terms of the three estimators are
 
@@ -225,8 +240,8 @@ lane of word ``m-1`` and lane ``N_LANES`` is lane 0 of word ``m+1``, taken from
 the S10 words of the cycles before and after, whatever their validity. Until
 the first word after a data-path reset has passed S10, the word before reads
 as invalid, with ``d`` = 0 and no saturation marks. A positive ``t_skew`` means
-that the sub-ADC sampled late, so a positive ``SKEW[i]`` asks the ADC to move
-sub-ADC ``i`` earlier.
+that the sub-ADC sampled late, so a positive ``skew_est[i]`` asks the ADC to
+move sub-ADC ``i`` earlier.
 
 A lane contributes (``c[i]`` = 1) unless its saturation mark ``sat[i]`` (input
 ``sat_lane_i``, aligned with ``e`` at S10) is set. For the skew estimator,
@@ -258,40 +273,135 @@ when
    words_valid = valid(m)                             offset and gain
    words_valid = valid(m-1) && valid(m) && valid(m+1)   skew
 
-Each estimator keeps a 15-bit decimation counter ``k`` that ``rst_n`` clears,
-and uses one eligible word in ``2**dec``. At the end of cycle ``t_m + 12``:
+Each estimator keeps a 15-bit counter ``k`` of eligible words that ``rst_n``
+clears. At the end of cycle ``t_m + 12``:
 
 .. code-block:: text
 
-   apply = eligible && (k mod 2**dec) == 0
+   apply = eligible && (k mod 2**dec) == 0                 offset and gain
+   close = eligible && (k mod 2**dec) == 2**dec - 1        skew
    k     = !enable ? 0 : eligible ? (k + 1) mod 2**15 : k
 
-At the end of cycle ``t_m + 13`` every lane ``i`` of every estimator updates
-its accumulator:
+Offset and gain
+^^^^^^^^^^^^^^^
+
+The offset and gain estimators use one eligible word in ``2**dec``. At the end
+of cycle ``t_m + 13`` every lane ``i`` updates its accumulator:
 
 .. code-block:: text
 
    if (software write of this value completes in t_m + 13)  acc = value * 2**12
-   else if (!enable)  acc = (acc >> 12) * 2**12         (fraction cleared)
+   else if (!enable)  acc = rnd_12(acc) * 2**12      (fraction cleared)
    else if (apply)    acc = clamp(acc + u[i] * 2**step)
    else               acc unchanged
 
-``clamp`` limits the result to the range of the accumulator (0 to 2^21-1 for
-``gain_acc``). The integer parts change in cycle ``t_m + 14``, so word
-``m + 13`` is the first word that S2 corrects with the update from word
-``m``, and ``adc_skew_est`` and the ``SKEW`` reads change in the same cycle.
-An estimator with ``enable`` clear adds nothing and keeps every integer part
-as software wrote it. A clamped lane breaks the zero sum of that update.
+``clamp`` limits the result to the range in the table above, so the rounded
+value never leaves the field. The rounded values change in cycle ``t_m + 14``,
+so word ``m + 13`` is the first word that S2 corrects with the update from
+word ``m``. An estimator with ``enable`` clear adds nothing and keeps every
+value as software wrote it. A clamped lane breaks the zero sum of that update.
+
+Skew
+^^^^
+
+The skew estimator adds every eligible word to a window of ``2**dec`` eligible
+words and exports the scaled window sum when the window closes. At the end of
+cycle ``t_m + 13`` every lane ``i`` updates:
+
+.. code-block:: text
+
+   w = sat_20(skew_sum + u[i] * 2**step)
+   if (!enable)         skew_sum = 0, skew_est = 0
+   else if (!eligible)  skew_est = 0                   (skew_sum unchanged)
+   else if (close)      skew_est = sat_8(rnd_6(w)), skew_sum = 0
+   else                 skew_sum = w
+
+``adc_skew_est`` carries ``skew_est`` and changes in cycle ``t_m + 14``. At the
+end of cycle ``t_m + 14``, when word ``m`` closed a window, every lane adds the
+new estimate to its running sum, ``SKEW[i] = sat_8(SKEW[i] + skew_est[i])``. A
+software write of ``SKEW[i]`` that completes in the same cycle wins. A write
+of ``SKEW[i]`` changes neither ``skew_sum`` nor ``adc_skew_est``.
+
+The exported value is an estimate of the present timing error, not a running
+integral, because the trim integrates it. A trim that integrates an integral
+forms a double integrator without damping, and the spread of the sub-ADC
+timing then grows instead of settling. ``skew_est`` returns to zero on every
+word that is not eligible, so an integrating trim holds while the CDR has not
+captured, across gaps in ``adc_valid``, on saturated words and while the
+estimator is frozen or disabled. ``SKEW`` sums what was exported. With an
+integrating trim of one unit per LSB it follows the trim, and software that
+writes an absolute trim to the ADC can use it in place of ``adc_skew_est``.
+
+Skew trim loop
+^^^^^^^^^^^^^^
+
+For a residual timing error ``r[i]`` of sub-ADC ``i`` (in UI, with the mean
+over the sub-ADCs removed), the mean of ``skew_est[i]`` is
+
+.. code-block:: text
+
+   E[skew_est[i]] = K * r[i],   K = kappa * Nc * 2**(step + dec - 6)
+
+``kappa`` is the slope of the mean of ``t_skew`` against the timing error. It
+depends on the channel and the noise. On the testbench channel at the SNR
+where the floating-point receiver gives a BER of 1e-4 (23.1 dB) it is about 5.2
+per UI. A trim that moves sub-ADC ``i`` earlier by ``g * adc_skew_est[i]`` UI
+every cycle closes a first-order loop with a time constant of ``1 / (g * K)``
+cycles. The loop is stable when that time constant is long against its delay
+(the window of ``2**dec`` cycles, the 14 cycles from ``adc_data`` to
+``adc_skew_est`` and the trim's own delay). The sign noise then leaves a
+residual timing error of about ``0.6 / (kappa * sqrt(1 / (g * K)))`` UI rms on
+every sub-ADC, whatever ``step`` and ``dec`` are. The defaults (``step`` 0,
+``dec`` 6) with ``g`` = 2^-21 UI per LSB per cycle give ``K`` of about 750 per
+UI at 144 lanes, a time constant of about 2,800 cycles and about 0.002 UI rms.
+At 16 lanes ``K`` is nine times smaller, and ``step`` 3 brings it close again.
+
+Convergence
+^^^^^^^^^^^
+
+The gain estimate of lane ``i+1`` is pulled by the timing error of sub-ADC
+``i``. The error of that sample reaches ``e`` of lane ``i+1`` through the first
+postcursor tap, and it is correlated with the symbol of lane ``i+1`` through the
+rising edge of the channel pulse. On the testbench channel 0.03 UI of skew
+on one sub-ADC moves the gain of the next lane by about 1.3 %. The offset and
+gain corrections therefore reach their bounds only with the skew trimmed,
+and the skew is trimmed only by the ADC. With the ADC trim open, skews of up to
+0.03 UI leave gain errors of about 2 %.
+
+With the ADC trim closed as above, the register defaults, and sub-ADC
+mismatches of up to 3 LSB of offset, 5 % of gain and 0.03 UI of timing, the
+estimators converge within 12,000 cycles after CDR lock on the testbench
+channel to these bounds, each taken over every sub-ADC with the mean over the
+sub-ADCs removed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+   * - offset left after ``OFFSET``
+     - 1 LSB
+   * - relative gain left after ``GAIN``
+     - 1.67 %
+   * - timing error left after the trim
+     - 0.01 UI
+   * - mean of ``adc_skew_est`` over the lanes
+     - 1 LSB
+
+Writes and resets
+^^^^^^^^^^^^^^^^^
 
 When a software write of a lane value and an estimator update of the same
-value fall in the same cycle, the write wins, and the accumulator restarts
-from the written value with a zero fraction. The other lanes, and the other
-two values of the same lane, update as usual.
+value fall in the same cycle, the write wins. ``off_acc`` and ``gain_acc``
+restart from the written value with a zero fraction, and ``SKEW`` takes the
+written value. The other lanes, and the other two values of the same lane,
+update as usual.
 
-``rst_n`` clears the estimator pipeline, the decimation counters and the
-accumulators to their reset values. A reset of the register block alone
-returns ``EST_CTRL`` to 0, so from two cycles after it the fractions are
-cleared and the integer parts hold their values.
+``rst_n`` clears the estimator pipeline, the counters and every per-lane
+value to its reset value. A reset of the register block alone returns
+``EST_CTRL`` to 0, so from two cycles after it the fractions are cleared, the
+skew windows and ``adc_skew_est`` are zero, and ``OFFSET``, ``GAIN`` and
+``SKEW`` hold their values.
 
 AGC and baseline (jw_agc_baseline)
 ----------------------------------
