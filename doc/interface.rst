@@ -80,9 +80,9 @@ a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
    * - ``adc_skew_est``
      - out
      - 8*N_LANES
-     - per-sub-ADC timing-error estimate ``skew_est[i]`` of the last skew
+     - per-sub-ADC timing-error estimate ``SKEW[i]`` of the last skew
        window at bits ``8i+7:8i``, two's complement, positive when sub-ADC
-       ``i`` samples late, 0 while the estimator holds
+       ``i`` samples late, 0 after a word that the skew estimator did not take
    * - ``out_valid``
      - out
      - 1
@@ -226,10 +226,10 @@ Where requests meet
        lane and value
      - the write wins, and the accumulator restarts from the written value
        with a zero fraction, while other lanes and values update as usual
-   * - ``SKEW`` write in the cycle in which a closed skew window adds to the
-       same lane
-     - the write wins and that window's estimate is not added to ``SKEW``;
-       ``adc_skew_est`` and the window sum are not changed by the write
+   * - ``SKEW`` write in the cycle in which a skew window closes
+     - the write wins over that window's estimate and the window sum clears;
+       ``adc_skew_est`` shows the written value from the next cycle if the
+       estimator took the word of that cycle, and 0 otherwise
    * - ``GAIN`` write with one strobe while the gain estimator runs
      - the unstrobed byte comes from the first access cycle, so estimator
        updates of that lane at the end of the first and second access
@@ -598,7 +598,7 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x3000 + 4i
      - ``SKEW[i]``
      - RW
-     - 7:0 skew (0), running sum of ``adc_skew_est`` lane ``i``,
+     - 7:0 skew (0), timing-error estimate of the last skew window,
        sign-extended on read
 
 The monitor registers below exist only when ``MON_EN`` = 1, and ``BUILD`` bit

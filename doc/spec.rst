@@ -205,14 +205,14 @@ The per-lane state is held in ``jw_adc_front``:
      - 20-bit signed
      - 0
      - sum of the skew updates of the current window
-   * - ``skew_est[i]``
-     - 8-bit signed
-     - 0
-     - estimate of the last window, drives ``adc_skew_est``
    * - ``SKEW[i]``
      - 8-bit signed
      - 0
-     - running sum of ``skew_est[i]``, for software
+     - estimate of the last closed window
+   * - ``live[i]``
+     - 1 bit
+     - 0
+     - ``adc_skew_est[i] = live[i] ? SKEW[i] : 0``
 
 Every value that is applied or exported is rounded half away from zero, so a
 sum that is zero on average gives an estimate that is zero on average:
@@ -240,7 +240,7 @@ lane of word ``m-1`` and lane ``N_LANES`` is lane 0 of word ``m+1``, taken from
 the S10 words of the cycles before and after, whatever their validity. Until
 the first word after a data-path reset has passed S10, the word before reads
 as invalid, with ``d`` = 0 and no saturation marks. A positive ``t_skew`` means
-that the sub-ADC sampled late, so a positive ``skew_est[i]`` asks the ADC to
+that the sub-ADC sampled late, so a positive ``SKEW[i]`` asks the ADC to
 move sub-ADC ``i`` earlier.
 
 A lane contributes (``c[i]`` = 1) unless its saturation mark ``sat[i]`` (input
@@ -305,42 +305,42 @@ Skew
 ^^^^
 
 The skew estimator adds every eligible word to a window of ``2**dec`` eligible
-words and exports the scaled window sum when the window closes. At the end of
-cycle ``t_m + 13`` every lane ``i`` updates:
+words and takes the scaled window sum as its estimate when the window closes.
+At the end of cycle ``t_m + 13`` every lane ``i`` updates:
 
 .. code-block:: text
 
    w = sat_20(skew_sum + u[i] * 2**step)
-   if (!enable)         skew_sum = 0, skew_est = 0
-   else if (!eligible)  skew_est = 0                   (skew_sum unchanged)
-   else if (close)      skew_est = sat_8(rnd_6(w)), skew_sum = 0
+   if (!enable)         skew_sum = 0
+   else if (!eligible)  skew_sum unchanged
+   else if (close)      SKEW = sat_8(rnd_6(w)), skew_sum = 0
    else                 skew_sum = w
+   live = enable && eligible
 
-``adc_skew_est`` carries ``skew_est`` and changes in cycle ``t_m + 14``. At the
-end of cycle ``t_m + 14``, when word ``m`` closed a window, every lane adds the
-new estimate to its running sum, ``SKEW[i] = sat_8(SKEW[i] + skew_est[i])``. A
-software write of ``SKEW[i]`` that completes in the same cycle wins. A write
-of ``SKEW[i]`` changes neither ``skew_sum`` nor ``adc_skew_est``.
+A software write of ``SKEW[i]`` that completes in cycle ``t_m + 13`` wins over
+the estimate of a closing window, and the window sum still clears. A write
+changes neither ``skew_sum`` nor ``live``. ``adc_skew_est`` changes in cycle
+``t_m + 14``. It carries the estimate of the last closed window after every
+word that the estimator took, and 0 after every word that it did not take, so
+an integrating trim holds while the CDR has not captured, across gaps in
+``adc_valid``, on saturated words and while the estimator is frozen or
+disabled. ``SKEW`` keeps its value through all of these, and software reads
+the last estimate there.
 
 The exported value is an estimate of the present timing error, not a running
 integral, because the trim integrates it. A trim that integrates an integral
 forms a double integrator without damping, and the spread of the sub-ADC
-timing then grows instead of settling. ``skew_est`` returns to zero on every
-word that is not eligible, so an integrating trim holds while the CDR has not
-captured, across gaps in ``adc_valid``, on saturated words and while the
-estimator is frozen or disabled. ``SKEW`` sums what was exported. With an
-integrating trim of one unit per LSB it follows the trim, and software that
-writes an absolute trim to the ADC can use it in place of ``adc_skew_est``.
+timing then grows instead of settling.
 
 Skew trim loop
 ^^^^^^^^^^^^^^
 
 For a residual timing error ``r[i]`` of sub-ADC ``i`` (in UI, with the mean
-over the sub-ADCs removed), the mean of ``skew_est[i]`` is
+over the sub-ADCs removed), the mean of ``SKEW[i]`` is
 
 .. code-block:: text
 
-   E[skew_est[i]] = K * r[i],   K = kappa * Nc * 2**(step + dec - 6)
+   E[SKEW[i]] = K * r[i],   K = kappa * Nc * 2**(step + dec - 6)
 
 ``kappa`` is the slope of the mean of ``t_skew`` against the timing error. It
 depends on the channel and the noise. On the testbench channel at the SNR
@@ -394,14 +394,14 @@ Writes and resets
 When a software write of a lane value and an estimator update of the same
 value fall in the same cycle, the write wins. ``off_acc`` and ``gain_acc``
 restart from the written value with a zero fraction, and ``SKEW`` takes the
-written value. The other lanes, and the other two values of the same lane,
-update as usual.
+written value while the window sum clears. The other lanes, and the other two
+values of the same lane, update as usual.
 
 ``rst_n`` clears the estimator pipeline, the counters and every per-lane
 value to its reset value. A reset of the register block alone returns
 ``EST_CTRL`` to 0, so from two cycles after it the fractions are cleared, the
-skew windows and ``adc_skew_est`` are zero, and ``OFFSET``, ``GAIN`` and
-``SKEW`` hold their values.
+skew window sums are zero, ``adc_skew_est`` is zero from the cycle after,
+and ``OFFSET``, ``GAIN`` and ``SKEW`` hold their values.
 
 AGC and baseline (jw_agc_baseline)
 ----------------------------------
