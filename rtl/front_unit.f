@@ -1,11 +1,13 @@
 jw_rxdsp_pkg.sv
 jw_lane_sum.sv
 jw_front_acc.sv
+jw_front_skew.sv
 jw_adc_front.sv
 jw_agc_baseline.sv
 jw_level_adapt.sv
 jw_level_est.sv
 sva/jw_front_checker.sv
+sva/jw_front_acc_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_front_sat_checker.sv

@@ -46,10 +46,11 @@ module jw_adc_front
     LANE_SEL_SKEW   = 2'd2
   } lane_sel_e;
 
-  // Per-lane corrections, each the integer part of an estimator accumulator
+  // Per-lane corrections and skew estimates
   jw_offset_t [N_LANES-1:0] lane_offset;
   jw_gain_t   [N_LANES-1:0] lane_gain;
   jw_skew_t   [N_LANES-1:0] lane_skew;
+  jw_skew_t   [N_LANES-1:0] lane_skew_port;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane_regs
     logic lane_hit;
@@ -84,22 +85,19 @@ module jw_adc_front
         .value_o      (lane_gain[lane])
     );
 
-    jw_front_acc #(
-        .VALUE_W     (SKEW_W),
-        .SIGNED_VALUE(1'b1),
-        .RESET_VALUE (0)
-    ) u_skew (
+    jw_front_skew u_skew (
         .clk          (clk),
         .rst_n        (rst_n),
         .write_i      (lane_hit && (lane_sel_i == LANE_SEL_SKEW)),
         .write_value_i(lane_wdata_i[SKEW_W-1:0]),
         .step_i       (est_step_i[EST_SKEW]),
         .term_i       (est_term_i[lane][EST_SKEW]),
-        .value_o      (lane_skew[lane])
+        .estimate_o   (lane_skew[lane]),
+        .port_o       (lane_skew_port[lane])
     );
   end
 
-  assign skew_o = lane_skew;
+  assign skew_o = lane_skew_port;
 
   // Select the read lane within every group
   logic [N_LANES-1:0][LANE_DATA_W-1:0] lane_field;

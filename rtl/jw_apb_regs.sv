@@ -174,7 +174,7 @@ module jw_apb_regs
       RW_EST_CTRL:        return '{offset: 'h040, mask: 'h0000_0077, reset: 'h0000_0000};
       RW_EST_OFFSET_CFG:  return '{offset: 'h068, mask: 'h0000_0F07, reset: 'h0000_0000};
       RW_EST_GAIN_CFG:    return '{offset: 'h06C, mask: 'h0000_0F07, reset: 'h0000_0000};
-      RW_EST_SKEW_CFG:    return '{offset: 'h070, mask: 'h0000_0F07, reset: 'h0000_0000};
+      RW_EST_SKEW_CFG:    return '{offset: 'h070, mask: 'h0000_0F07, reset: 'h0000_0600};
       RW_AGC_CTRL:        return '{offset: 'h044, mask: 'h0000_07F7, reset: 'h0000_0144};
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};

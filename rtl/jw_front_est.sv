@@ -229,6 +229,7 @@ module jw_front_est
   end
 
   // Form the candidates used_count * t - term_sum, shifted by the step
+  // Offset and gain take the first word of every 2**dec, and skew adds them all and closes on the last.
   jw_est_step_t [N_EST-1:0]                      step;
   logic         [N_EST-1:0]                      eligible;
   logic         [N_EST-1:0][EST_DEC_COUNT_W-1:0] dec_count_q;
@@ -247,7 +248,13 @@ module jw_front_est
       eligible[est] = ctrl_s12[est].enable && !ctrl_s12[est].freeze && word_ok_s12[est]
           && (sat_count <= sat_limit_s12);
       step[est].enable = ctrl_s12[est].enable;
-      step[est].apply = eligible[est] && ((dec_count_q[est] & dec_mask) == '0);
+      if (est == EST_SKEW) begin
+        step[est].apply = eligible[est];
+        step[est].close = eligible[est] && ((dec_count_q[est] & dec_mask) == dec_mask);
+      end else begin
+        step[est].apply = eligible[est] && ((dec_count_q[est] & dec_mask) == '0);
+        step[est].close = 1'b0;
+      end
       plus_delta = used_wide - sum_wide;
       zero_delta = -sum_wide;
       minus_delta = -used_wide - sum_wide;

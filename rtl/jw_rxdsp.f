@@ -5,6 +5,7 @@ jw_reset_sync.sv
 jw_reg_banks.sv
 jw_apb_regs.sv
 jw_front_acc.sv
+jw_front_skew.sv
 jw_adc_front.sv
 jw_front_est.sv
 jw_lane_sum.sv

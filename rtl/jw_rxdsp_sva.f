@@ -2,6 +2,7 @@
 sva/jw_apb_checker.sv
 sva/jw_swap_checker.sv
 sva/jw_front_checker.sv
+sva/jw_front_acc_checker.sv
 sva/jw_front_est_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_level_checker.sv

@@ -1,6 +1,7 @@
 jw_rxdsp_pkg.sv
 jw_ffe_pkg.sv
 jw_front_acc.sv
+jw_front_skew.sv
 jw_adc_front.sv
 jw_front_est.sv
 jw_agc_baseline.sv
@@ -42,6 +43,7 @@ sva/jw_ffe_adapt_checker.sv
 sva/jw_ffe_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_checker.sv
+sva/jw_front_acc_checker.sv
 sva/jw_front_est_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_mlse_checker.sv

@@ -16,6 +16,7 @@ module jw_front_checker
     input jw_offset_t   [N_LANES-1:0]            lane_offset,
     input jw_gain_t     [N_LANES-1:0]            lane_gain,
     input jw_skew_t     [N_LANES-1:0]            lane_skew,
+    input jw_skew_t     [N_LANES-1:0]            lane_skew_port,
     input jw_est_step_t [  N_EST-1:0]            est_step_i,
     input jw_est_term_e [N_LANES-1:0][N_EST-1:0] est_term_i,
     input logic                                  adc_valid_s1,
@@ -92,6 +93,9 @@ module jw_front_checker
         may_change_q[lane][est] <= (lane_wr_i && lane_index_i == 9'(lane) && lane_sel_i == 2'(est))
             || (est_step_i[est].apply && est_term_i[lane][est] != EST_TERM_NONE);
       end
+      may_change_q[lane][EST_SKEW] <= (lane_wr_i && lane_index_i == 9'(lane)
+          && lane_sel_i == 2'(EST_SKEW)) || (est_step_i[EST_SKEW].enable
+          && est_step_i[EST_SKEW].apply && est_step_i[EST_SKEW].close);
     end
     offset_prev <= lane_offset;
     gain_prev   <= lane_gain;
@@ -105,6 +109,22 @@ module jw_front_checker
           || (lane_gain[lane] != gain_prev[lane] && !may_change_q[lane][EST_GAIN])
           || (lane_skew[lane] != skew_prev[lane] && !may_change_q[lane][EST_SKEW]);
     end
+  end
+
+  // Keep the skew step of the last cycle
+  jw_est_step_t skew_step_prev;
+  logic         age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= 1'b0;
+    end else begin
+      age_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    skew_step_prev <= est_step_i[EST_SKEW];
   end
 
   // Keep the previous counter value
@@ -140,6 +160,22 @@ module jw_front_checker
   assert property (@(posedge clk) disable iff (!rst_n) unexpected_change == '0)
   else $error("lane value changed without a write or an update");
 
+  // The skew port is zero after a word that the estimator did not take, and the estimate otherwise
+  a_skew_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q && (!skew_step_prev.enable || !skew_step_prev.apply) |-> lane_skew_port == '0)
+  else $error("skew port not zero while the estimator holds");
+
+  a_skew_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q && skew_step_prev.enable && skew_step_prev.apply |-> lane_skew_port == lane_skew)
+  else $error("skew port differs from the estimate");
+
+  a_skew_close :
+  assert property (@(posedge clk) disable iff (!rst_n) est_step_i[EST_SKEW].close
+      |-> est_step_i[EST_SKEW].apply && est_step_i[EST_SKEW].enable)
+  else $error("skew window closed on a word that was not added");
+
   // Saturation counter clears, never falls and never wraps
   a_sat_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear_sat_i |=> (sat_count_o == '0))
@@ -162,21 +198,22 @@ endmodule
 bind jw_adc_front jw_front_checker #(
     .N_LANES(N_LANES)
 ) u_front_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .lane_wr_i   (lane_wr_i),
-    .lane_sel_i  (lane_sel_i),
-    .lane_index_i(lane_index_i),
-    .lane_wdata_i(lane_wdata_i),
-    .lane_rd_i   (lane_rd_i),
-    .lane_rdata_o(lane_rdata_o),
-    .lane_offset (lane_offset),
-    .lane_gain   (lane_gain),
-    .lane_skew   (lane_skew),
-    .est_step_i  (est_step_i),
-    .est_term_i  (est_term_i),
-    .adc_valid_s1(adc_flags_s1.valid),
-    .xc_valid_s2 (xc_flags_o.valid),
-    .clear_sat_i (clear_sat_i),
-    .sat_count_o (sat_count_o)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lane_wr_i     (lane_wr_i),
+    .lane_sel_i    (lane_sel_i),
+    .lane_index_i  (lane_index_i),
+    .lane_wdata_i  (lane_wdata_i),
+    .lane_rd_i     (lane_rd_i),
+    .lane_rdata_o  (lane_rdata_o),
+    .lane_offset   (lane_offset),
+    .lane_gain     (lane_gain),
+    .lane_skew     (lane_skew),
+    .lane_skew_port(lane_skew_port),
+    .est_step_i    (est_step_i),
+    .est_term_i    (est_term_i),
+    .adc_valid_s1  (adc_flags_s1.valid),
+    .xc_valid_s2   (xc_flags_o.valid),
+    .clear_sat_i   (clear_sat_i),
+    .sat_count_o   (sat_count_o)
 );
