@@ -103,17 +103,23 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-     - with offsets up to 3 LSB, gains up to 5 % and skews up to 0.03 UI and
-       the trim open, the residuals are 0.58 LSB and 2.08 % (bound 1.67 %),
-       and the BER is 2.52e-4 against 1.03e-4 (ratio 2.44)
+     - with the ADC trim open a skew of 0.03 UI on one sub-ADC sets the gain
+       estimate of the next lane 1.3 % off, which left gain residuals of
+       2.08 % (bound 1.67 %) and a BER of 2.52e-4 against 1.03e-4; the case
+       has to run with the trim closed, and it has not been run that way on
+       the RTL; a floating-point run of the estimator rules on the testbench
+       channel at 23.1 dB with the trim closed leaves 0.5 LSB, 0.7 to 1.0 %
+       and 0.006 UI, but 1.9 times the symbol error rate of the same run
+       without mismatch (4.1e-4 against 2.1e-4), and offset or skew alone
+       each cost 1.5 times
    * - Exported skew and an integrating trim (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - ``SKEW`` is the floor of its accumulator, so the mean of
-       ``adc_skew_est`` stays at -0.5 LSB and a trim that integrates it moves
-       every sub-ADC together (mean residual skew 0.015 to 0.125 UI in
-       11,000 cycles, CDR phase ramp of about one step per 1,000 cycles); the
-       lane spread grows from 0.05 to 0.18 UI, because a trim that integrates
-       an integrated estimate has no damping
+     - ``adc_skew_est`` now carries a windowed estimate rounded half away
+       from zero, which an integrating trim turns into a first-order loop;
+       neither case has been run on the RTL with the trim gain that the
+       specification gives (2^-21 UI per LSB per cycle), and the
+       floating-point run above settles the spread to 0.006 UI in 14,000
+       cycles with the exported mean within 0.1 LSB
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
@@ -135,9 +141,8 @@ Targets not met or not measured
    * - Timing of the new units before buffering
      - ``syn/synth.sh`` before buffering: ``jw_monitor`` -18,723 ps on the
        2,814-fanout window enable and clear, ``jw_level_est`` -475 ps on the
-       threshold mark at the accumulator stage, ``jw_adc_front`` with the
-       estimator accumulators -2,899 ps on the 1,729-fanout S1 load enable;
-       none has been timed after buffering
+       threshold mark at the accumulator stage; neither has been timed after
+       buffering
    * - MLSE area
      - nine windows of 166,035 cells (before buffering) come to about 1.49
        million cells at 144 lanes, above the 0.7 to 1 million of the
@@ -199,10 +204,6 @@ Weaknesses found by review or by the tests
      - no update is issued while a threshold swap request is in its access
        phase; this is a combinational path from the APB inputs into the
        update logic
-   * - Estimator convergence bounds
-     - the specification states no bound for the converged offset, gain and
-       skew; ``test_top_front_est.py`` takes a third of the injected mismatch
-       until one is stated
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip by whole UI costs no errors there; the

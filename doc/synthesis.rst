@@ -113,12 +113,12 @@ flops than it has inside the 16-lane shell.
      - +1,535
    * - ``jw_adc_front``
      - N_LANES = 144
-     - 84,285
-     - 5,806
-     - 10,853
-     - +1,185
-     - +1,639
-     - +1,984
+     - 223,956
+     - 14,591
+     - 29,251
+     - +1,173
+     - +727
+     - +1,885
    * - ``jw_agc_baseline``
      - N_LANES = 144
      - 24,623
@@ -210,6 +210,10 @@ unbuffered net with hundreds of loads.
      - ``cfg_i`` to the lock detector
      - -382
      - +118
+   * - ``jw_adc_front``, with the estimators
+     - ``adc_valid_i`` to the 864 S1 sample flops (1,729 loads)
+     - -2,899
+     - +727 or more (the worst input path is +727)
 
 Whole top
 ---------
