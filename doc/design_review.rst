@@ -58,7 +58,7 @@ covering test does not exist yet or does not pass says so in the last column.
    * - R9. Exported skew estimates carry the CDR phase
      - medium
      - every estimator update is ``Nc*t[i] - T``, whose lanes add up to zero
-     - ``jw_front_est_checker`` (zero-sum updates in every run); ``test_top_front_est.py`` ``skew_trim_closed`` and ``skew_trim_common`` are expected failures, because the floor of the exported value still drifts, see the known issues
+     - ``jw_front_est_checker`` (zero-sum updates in every run); ``test_top_front_est.py`` ``skew_trim_closed`` and ``skew_trim_common`` are expected failures until they run with the windowed estimate rounded half away from zero, see the known issues
    * - R10. The MLSE is about a million cells and one window does not lay out
      - high
      - branch metrics per window from carried ``y``, modulo path metrics,
