@@ -103,23 +103,26 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-     - with the ADC trim open a skew of 0.03 UI on one sub-ADC sets the gain
-       estimate of the next lane 1.3 % off, which left gain residuals of
-       2.08 % (bound 1.67 %) and a BER of 2.52e-4 against 1.03e-4; the case
-       has to run with the trim closed, and it has not been run that way on
-       the RTL; a floating-point run of the estimator rules on the testbench
-       channel at 23.1 dB with the trim closed leaves 0.5 LSB, 0.7 to 1.0 %
-       and 0.006 UI, but 1.9 times the symbol error rate of the same run
-       without mismatch (4.1e-4 against 2.1e-4), and offset or skew alone
-       each cost 1.5 times
-   * - Exported skew and an integrating trim (``test_top_front_est.py``
+     - the CDR does not lock within two million UI with offsets up to 3 LSB,
+       gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
+       from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
+       same with the estimators off, so the estimators, which wait for
+       capture, never start; without mismatch the same start locks after
+       1,843,200 UI; with the mismatch switched on after that lock (a
+       variant of the case run outside the suite), after 12,000 cycles the
+       offset left is 0.55 LSB (bound 1), the gain left 1.18 % (bound
+       1.67 %) and the timing left 0.0064 UI (bound 0.01), but the BER over
+       two million symbols is 1.75e-4 against 1.03e-4 (ratio 1.69, target
+       1.5)
+   * - Skew trim closed on ``adc_skew_est`` (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - ``adc_skew_est`` now carries a windowed estimate rounded half away
-       from zero, which an integrating trim turns into a first-order loop;
-       neither case has been run on the RTL with the trim gain that the
-       specification gives (2^-21 UI per LSB per cycle), and the
-       floating-point run above settles the spread to 0.006 UI in 14,000
-       cycles with the exported mean within 0.1 LSB
+     - both pass on the windowed estimate with the trim gain of the
+       specification (2^-21 UI per LSB per cycle, 16 cycles of trim delay):
+       after 11,000 cycles the timing left is 0.0047 and 0.0049 UI (bound
+       0.01), the lane mean of ``adc_skew_est`` stays between -0.08 and +0.07
+       LSB, the phase slope is 0.42 and 0.41 steps per 1,000 cycles, the RMS
+       phase error 0.81 and 0.80 steps, and lock holds; the marks stay until
+       a full run has passed them
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
