@@ -113,7 +113,8 @@ Targets not met or not measured
        offset left is 0.55 LSB (bound 1), the gain left 1.18 % (bound
        1.67 %) and the timing left 0.0064 UI (bound 0.01), but the BER over
        two million symbols is 1.75e-4 against 1.03e-4 (ratio 1.69, target
-       1.5)
+       1.5); the same variant without mismatch gives 1.19e-4 (ratio 1.15),
+       so the residual mismatch costs a factor of about 1.5
    * - Skew trim closed on ``adc_skew_est`` (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
      - both pass on the windowed estimate with the trim gain of the
