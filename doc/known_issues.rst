@@ -103,17 +103,27 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-     - with offsets up to 3 LSB, gains up to 5 % and skews up to 0.03 UI and
-       the trim open, the residuals are 0.58 LSB and 2.08 % (bound 1.67 %),
-       and the BER is 2.52e-4 against 1.03e-4 (ratio 2.44)
-   * - Exported skew and an integrating trim (``test_top_front_est.py``
+     - the CDR does not lock within two million UI with offsets up to 3 LSB,
+       gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
+       from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
+       same with the estimators off, so the estimators, which wait for
+       capture, never start; without mismatch the same start locks after
+       1,843,200 UI; with the mismatch switched on after that lock (a
+       variant of the case run outside the suite), after 12,000 cycles the
+       offset left is 0.55 LSB (bound 1), the gain left 1.18 % (bound
+       1.67 %) and the timing left 0.0064 UI (bound 0.01), but the BER over
+       two million symbols is 1.75e-4 against 1.03e-4 (ratio 1.69, target
+       1.5); the same variant without mismatch gives 1.19e-4 (ratio 1.15),
+       so the residual mismatch costs a factor of about 1.5
+   * - Skew trim closed on ``adc_skew_est`` (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - ``SKEW`` is the floor of its accumulator, so the mean of
-       ``adc_skew_est`` stays at -0.5 LSB and a trim that integrates it moves
-       every sub-ADC together (mean residual skew 0.015 to 0.125 UI in
-       11,000 cycles, CDR phase ramp of about one step per 1,000 cycles); the
-       lane spread grows from 0.05 to 0.18 UI, because a trim that integrates
-       an integrated estimate has no damping
+     - both pass on the windowed estimate with the trim gain of the
+       specification (2^-21 UI per LSB per cycle, 16 cycles of trim delay):
+       after 11,000 cycles the timing left is 0.0047 and 0.0049 UI (bound
+       0.01), the lane mean of ``adc_skew_est`` stays between -0.08 and +0.07
+       LSB, the phase slope is 0.42 and 0.41 steps per 1,000 cycles, the RMS
+       phase error 0.81 and 0.80 steps, and lock holds; the marks stay until
+       a full run has passed them
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
@@ -206,10 +216,6 @@ Weaknesses found by review or by the tests
      - no update is issued while a threshold swap request is in its access
        phase; this is a combinational path from the APB inputs into the
        update logic
-   * - Estimator convergence bounds
-     - the specification states no bound for the converged offset, gain and
-       skew; ``test_top_front_est.py`` takes a third of the injected mismatch
-       until one is stated
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip by whole UI costs no errors there; the

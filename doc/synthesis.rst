@@ -144,12 +144,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,631
    * - ``jw_adc_front``
      - N_LANES = 144
-     - 173,832
-     - 11,134
-     - 22,963
-     - +1,185
-     - +956
-     - +1,961
+     - 223,956
+     - 14,591
+     - 29,251
+     - +1,173
+     - +727
+     - +1,885
    * - ``jw_ffe_adapt``
      - N_LANES = 144
      - 92,376
