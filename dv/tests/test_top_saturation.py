@@ -11,12 +11,13 @@ import simrun
 from rxenv import RxEnv, config_writes
 from model.channel import Channel
 from model.front import full_scale
+from model.fixed import OUT_LAT_DFE, OUT_LAT_MLSE
 from model import floatrx
 from test_top_full import CDR_DEFAULTS, channel_config, phase_error, register_taps
 
 N_LANES = int(os.environ.get("JW_SAT_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_SAT_MLSE", "0"))
-OUT_LAT = 63 if MLSE_EN else 12
+OUT_LAT = OUT_LAT_MLSE if MLSE_EN else OUT_LAT_DFE
 LOCK_UI = 2_000_000
 LOCK_CYCLES = LOCK_UI // 144
 RMS_TARGET = 2.0
@@ -78,10 +79,10 @@ async def lock_figures(env, label, settle=2048):
     return lock_ui, rms, held
 
 
-async def burst_case(dut, ppm, hold_sat, model, seed):
+async def burst_case(dut, ppm, hold_sat, seed):
     """Lock, then a full-scale burst: errors confined to the burst and lock kept."""
     label = f"{ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
-    env = await bring_up(dut, seed, hold_sat, model, phase0_ui=0.71, ppm=ppm)
+    env = await bring_up(dut, seed, hold_sat, True, phase0_ui=0.71, ppm=ppm)
     lock_ui, rms, _ = await lock_figures(env, label)
     assert lock_ui is not None, f"{label}: no lock within {LOCK_UI} UI"
     assert lock_ui <= LOCK_UI and rms <= RMS_TARGET
@@ -123,25 +124,25 @@ async def burst_case(dut, ppm, hold_sat, model, seed):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_plus_200_hold_clear(dut):
     """+200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
-    await burst_case(dut, 200.0, False, True, 31)
+    await burst_case(dut, 200.0, False, 31)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_plus_200_hold_set(dut):
     """+200 ppm, cdr_hold_sat set: a burst disturbs only its own words."""
-    await burst_case(dut, 200.0, True, False, 32)
+    await burst_case(dut, 200.0, True, 32)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_minus_200_hold_clear(dut):
     """-200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
-    await burst_case(dut, -200.0, False, False, 33)
+    await burst_case(dut, -200.0, False, 33)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_minus_200_hold_set(dut):
-    """-200 ppm, cdr_hold_sat set: a burst disturbs only its own words, bit-exact."""
-    await burst_case(dut, -200.0, True, True, 34)
+    """-200 ppm, cdr_hold_sat set: a burst disturbs only its own words."""
+    await burst_case(dut, -200.0, True, 34)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
