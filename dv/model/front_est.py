@@ -6,15 +6,28 @@ import numpy as np
 
 EST_FRAC_W = 12
 DEC_COUNT_W = 15
+SKEW_SUM_W = 20
+SKEW_W = 8
+SKEW_ROUND = 6
 NAMES = ("offset", "gain", "skew")
+APPLIED = ("offset", "gain")
 
-# accumulator range and reset value of each per-lane value
+# accumulator range and reset value of the applied values
 ACC_RANGE = {
-    "offset": (-(1 << 18), (1 << 18) - 1),
-    "gain": (0, (1 << 21) - 1),
-    "skew": (-(1 << 19), (1 << 19) - 1),
+    "offset": (-64 << EST_FRAC_W, 63 << EST_FRAC_W),
+    "gain": (0, 511 << EST_FRAC_W),
 }
-ACC_RESET = {"offset": 0, "gain": 256 << EST_FRAC_W, "skew": 0}
+ACC_RESET = {"offset": 0, "gain": 256 << EST_FRAC_W}
+
+
+def rnd(values, bits):
+    """Shift right by bits, rounding half away from zero."""
+    values = np.asarray(values, dtype=np.int64)
+    return (values + (1 << (bits - 1)) - (values < 0)) >> bits
+
+
+def sat(values, width):
+    return np.clip(values, -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
 
 @dataclass
@@ -81,41 +94,90 @@ def settings(fields, valid, valid_before, valid_after, captured, nsat, sat_limit
 
 
 class FrontEstimators:
-    """Per-lane accumulators, decimation counters and the update of every estimator."""
+    """Per-lane state, window counters and the update of every estimator."""
 
     def __init__(self, n_lanes):
         self.n_lanes = n_lanes
-        self.acc = {name: np.full(n_lanes, ACC_RESET[name], dtype=np.int64) for name in NAMES}
+        self.acc = {name: np.full(n_lanes, ACC_RESET[name], dtype=np.int64) for name in APPLIED}
+        self.skew_sum = np.zeros(n_lanes, dtype=np.int64)
+        self.skew_est = np.zeros(n_lanes, dtype=np.int64)
+        self.skew = np.zeros(n_lanes, dtype=np.int64)
+        self.closed = False
         self.count = {name: 0 for name in NAMES}
+        self.touched = {name: np.zeros(n_lanes, dtype=bool) for name in NAMES}
 
     def value(self, name):
-        """Integer part of every lane, as S2, adc_skew_est and APB reads see it."""
-        return self.acc[name] >> EST_FRAC_W
+        """Value of every lane as S2 and the APB reads see it."""
+        if name == "skew":
+            return self.skew
+        return rnd(self.acc[name], EST_FRAC_W)
 
     def decimate(self, settings_by_name):
-        """Decimation step at the end of t_m + 12; returns which estimators apply the word."""
-        apply = {}
+        """Counter step at the end of t_m + 12; returns apply (offset, gain) or close (skew)."""
+        result = {}
         for name in NAMES:
             found = settings_by_name[name]
             count = self.count[name]
-            apply[name] = found.eligible and count % (1 << found.dec) == 0
+            period = 1 << found.dec
+            last = period - 1 if name == "skew" else 0
+            result[name] = found.eligible and count % period == last
             if not found.enable:
                 self.count[name] = 0
             elif found.eligible:
                 self.count[name] = (count + 1) % (1 << DEC_COUNT_W)
-        return apply
+        return result
 
     def update(self, updates, settings_by_name, apply):
-        """Accumulator step at the end of t_m + 13, before any software write of that cycle."""
-        for name in NAMES:
+        """Updates at the end of a cycle, before any software write of that cycle.
+
+        updates, settings_by_name and apply belong to the word at t_m + 13. The running sum
+        SKEW takes the estimate of the word before, which closed its window in t_m + 13 of
+        that word, so the sum uses the estimate as it is during this cycle.
+        """
+        n = self.n_lanes
+        self.touched = {name: np.zeros(n, dtype=bool) for name in NAMES}
+
+        # running sum of the last closed window (t_m + 14 of the word before)
+        if self.closed:
+            total = sat(self.skew + self.skew_est, SKEW_W)
+            self.touched["skew"] = total != self.skew
+            self.skew = total
+
+        # offset and gain accumulators
+        for name in APPLIED:
             acc = self.acc[name]
-            if not settings_by_name[name].enable:
-                self.acc[name] = (acc >> EST_FRAC_W) << EST_FRAC_W
+            found = settings_by_name[name]
+            if not found.enable:
+                self.acc[name] = rnd(acc, EST_FRAC_W) << EST_FRAC_W
             elif apply[name]:
                 low, high = ACC_RANGE[name]
-                step = settings_by_name[name].step
-                self.acc[name] = np.clip(acc + updates[name] * (1 << step), low, high)
+                self.acc[name] = np.clip(acc + updates[name] * (1 << found.step), low, high)
+                self.touched[name] = self.acc[name] != acc
+
+        # skew window and estimate
+        found = settings_by_name["skew"]
+        self.closed = False
+        if not found.enable:
+            self.skew_sum = np.zeros(n, dtype=np.int64)
+            self.skew_est = np.zeros(n, dtype=np.int64)
+        elif not found.eligible:
+            self.skew_est = np.zeros(n, dtype=np.int64)
+        else:
+            window = sat(self.skew_sum + updates["skew"] * (1 << found.step), SKEW_SUM_W)
+            if apply["skew"]:
+                self.skew_est = sat(rnd(window, SKEW_ROUND), SKEW_W)
+                self.skew_sum = np.zeros(n, dtype=np.int64)
+                self.closed = True
+            else:
+                self.skew_sum = window
 
     def write(self, name, lane, value):
-        """Software write of one lane value: the accumulator restarts with a zero fraction."""
-        self.acc[name][lane] = int(value) << EST_FRAC_W
+        """Software write of one lane value.
+
+        OFFSET and GAIN restart their accumulators with a zero fraction. SKEW takes the value
+        and leaves the window and adc_skew_est alone.
+        """
+        if name == "skew":
+            self.skew[lane] = int(value)
+        else:
+            self.acc[name][lane] = int(value) << EST_FRAC_W

@@ -113,7 +113,7 @@ RW_REGS = {
     SAT_LANE_LIMIT: (0x1FF, 36),
     EST_OFFSET_CFG: (0xF07, 0),
     EST_GAIN_CFG: (0xF07, 0),
-    EST_SKEW_CFG: (0xF07, 0),
+    EST_SKEW_CFG: (0xF07, 0x600),
     AGC_CTRL: (0x7F7, 0x144),
     AGC_TARGET: (0x3F3F, 0x220),
     BL_CTRL: (0xF7, 0x44),

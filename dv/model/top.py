@@ -295,7 +295,7 @@ class TopModel:
             "afe_gain_code": self.agc.code,
             "cdr_lock": int(self.cdr.lock),
             "irq": int(self.irq_pin),
-            "adc_skew_est": [int(v) for v in self.skew],
+            "adc_skew_est": [int(v) for v in self.front_est.skew_est],
         }
 
     # one cycle

@@ -12,7 +12,6 @@ from rxenv import RxEnv, config_writes
 from model.channel import Channel, random_mismatch
 from model.front_est import NAMES
 from model import floatrx
-from model.top import EST_APPLY_CYCLE
 from test_top_full import CDR_DEFAULTS, channel_config, phase_error, register_taps
 
 N_LANES = int(os.environ.get("JW_EST_LANES", "144"))
@@ -31,9 +30,10 @@ LANE_WIDTH = {"offset": 7, "gain": 9, "skew": 8}
 OFFSET_LSB, GAIN_REL, SKEW_UI = 3.0, 0.05, 0.03
 OFFSET_BOUND_LSB, GAIN_BOUND_REL, SKEW_BOUND_UI = 1.0, 0.05 / 3, 0.01
 
-# sub-ADC trim on adc_skew_est
-TRIM_UI_PER_LSB = 2e-5
+# sub-ADC trim on adc_skew_est, integrating 2^-21 UI per LSB every cycle
+TRIM_UI_PER_LSB = 2.0 ** -21
 TRIM_DELAY = 16
+EXPORT_MEAN_BOUND_LSB = 1.0
 
 
 def lane_mask(name):
@@ -94,35 +94,34 @@ def residuals(channel, offset, gain):
     return left_offset, left_gain
 
 
-def correlation(a, b):
-    a = a - a.mean()
-    b = b - b.mean()
-    return float(np.dot(a, b) / np.sqrt(np.dot(a, a) * np.dot(b, b)))
-
-
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def mismatch_convergence(dut):
-    """Random offsets, gains and skews: corrections converge and the BER stays within 1.5x."""
+    """Random offsets, gains and skews with the trim closed: corrections converge, BER within 1.5x."""
     snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
     reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000)
     dut._log.info("float receiver without mismatch: BER %.3g at %.2f dB", reference.ber, snr)
     offset, gain, skew = random_mismatch(N_LANES, 101, OFFSET_LSB, GAIN_REL, SKEW_UI)
+
+    # The skew is corrected only by the ADC's own trim, so the trim follows adc_skew_est here.
     env = await bring_up(dut, 101, False, est_ctrl=0x7, snr_db=snr, phase0_ui=0.35, ppm=100.0,
-                         lane_offset=offset, lane_gain=gain, lane_skew_ui=skew)
+                         lane_offset=offset, lane_gain=gain, lane_skew_ui=skew,
+                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
     await wait_lock(env, "mismatch")
 
     # let the corrections settle, then read them
     await env.cycles(12000)
     corrections = {name: await read_lanes(env, name) for name in NAMES}
     left_offset, left_gain = residuals(env.channel, corrections["offset"], corrections["gain"])
-    match = correlation(corrections["skew"].astype(float), skew)
+    left_skew = env.channel.residual_skew()
+    left_skew = left_skew - left_skew.mean()
     env.log.info("converged: offset residual max %.2f LSB (rms %.2f, injected max %.2f), gain residual max "
-                 "%.2f%% (rms %.2f%%, injected max %.2f%%), skew estimate correlation with the injected skew "
-                 "%.3f", np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)), np.max(np.abs(offset)),
+                 "%.2f%% (rms %.2f%%, injected max %.2f%%), skew residual max %.4f UI (rms %.4f, injected max "
+                 "%.4f)", np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)), np.max(np.abs(offset)),
                  100 * np.max(np.abs(left_gain)), 100 * np.sqrt(np.mean(left_gain ** 2)),
-                 100 * np.max(np.abs(gain - 1)), match)
+                 100 * np.max(np.abs(gain - 1)), np.max(np.abs(left_skew)), np.sqrt(np.mean(left_skew ** 2)),
+                 np.max(np.abs(skew - skew.mean())))
 
-    # measure the BER over two million symbols with the estimators running
+    # measure the BER over two million symbols with the estimators and the trim running
     start = env.cycle
     await env.cycles(2_000_000 // N_LANES + 20)
     errors, bits = env.bit_errors(start, env.cycle)
@@ -131,7 +130,7 @@ async def mismatch_convergence(dut):
                  ber / reference.ber)
     assert np.max(np.abs(left_offset)) <= OFFSET_BOUND_LSB
     assert np.max(np.abs(left_gain)) <= GAIN_BOUND_REL
-    assert match >= 0.9, "skew estimates do not follow the injected skew"
+    assert np.max(np.abs(left_skew)) <= SKEW_BOUND_UI
     assert bits >= 4_000_000 and ber <= BER_RATIO * reference.ber
 
 
@@ -140,27 +139,37 @@ async def trim_case(dut, label, seed, common_ui):
     _, _, skew = random_mismatch(N_LANES, seed, OFFSET_LSB, GAIN_REL, SKEW_UI)
     env = await bring_up(dut, seed, False, est_ctrl=0x4, phase0_ui=0.5, ppm=-150.0, lane_skew_ui=skew + common_ui,
                          skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
+
+    # record the lane mean of adc_skew_est on every cycle
+    channel = env.channel
+    follow = channel.follow_skew
+    exported = []
+
+    def follow_with_record(estimate):
+        exported.append(float(np.mean(estimate)))
+        follow(estimate)
+
+    channel.follow_skew = follow_with_record
     lock = await wait_lock(env, label)
-    estimates = []
+    recorded_at_lock = len(exported)
     phase_start = None
     for block in range(12):
         await env.cycles(1000)
-        estimates.append(np.asarray(env.skew_est, dtype=float))
         if block == 5:
             phase_start = env.cycle
-        left = env.channel.residual_skew()
-        env.log.info("%s: cycle %d, residual skew max %.4f UI, mean %.4f UI, exported mean %.2f LSB", label,
-                     env.cycle, np.max(np.abs(left - left.mean())), left.mean(), estimates[-1].mean())
-    left = env.channel.residual_skew()
+        left = channel.residual_skew()
+        env.log.info("%s: cycle %d, residual skew max %.4f UI, mean %.4f UI, exported mean %.3f LSB", label,
+                     env.cycle, np.max(np.abs(left - left.mean())), left.mean(), exported[-1])
+    left = channel.residual_skew()
     spread = np.max(np.abs(left - left.mean()))
-    means = np.array([e.mean() for e in estimates[6:]])
+    means = np.asarray(exported[recorded_at_lock:])
 
     # fit the slope of the phase error over the second half
     error = phase_error(env, phase_start, env.cycle)
     slope = np.polyfit(np.arange(len(error)), error, 1)[0] * 1000
     rms = float(np.sqrt(np.mean(error ** 2)))
-    env.log.info("%s: residual skew max %.4f UI (bound %.3f), exported mean %.2f to %.2f LSB, phase slope "
-                 "%.3f steps per 1000 cycles, RMS %.2f steps, lock held %s", label, spread, SKEW_BOUND_UI,
+    env.log.info("%s: residual skew max %.4f UI (bound %.3f), exported mean %.3f to %.3f LSB after lock, phase "
+                 "slope %.3f steps per 1000 cycles, RMS %.2f steps, lock held %s", label, spread, SKEW_BOUND_UI,
                  means.min(), means.max(), slope, rms, all(env.trace_lock[lock:]))
     return spread, means, slope, rms, all(env.trace_lock[lock:])
 
@@ -170,7 +179,7 @@ async def skew_trim_closed(dut):
     """Trim closed on adc_skew_est: residual skew below the bound, zero-mean estimates, no phase ramp."""
     spread, means, slope, rms, held = await trim_case(dut, "trim closed", 111, 0.0)
     assert spread <= SKEW_BOUND_UI
-    assert np.max(np.abs(means)) <= 1.0, "exported estimates are not centred"
+    assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
     assert abs(slope) <= 1.0 and held and rms <= 2.0
 
 
@@ -179,24 +188,21 @@ async def skew_trim_common(dut):
     """A common skew on every lane stays with the CDR: estimates centred, lock held."""
     spread, means, slope, rms, held = await trim_case(dut, "common skew 0.2 UI", 112, 0.2)
     assert spread <= SKEW_BOUND_UI
-    assert np.max(np.abs(means)) <= 1.0, "exported estimates are not centred"
+    assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
     assert abs(slope) <= 1.0 and held and rms <= 2.0
 
 
 def count_collisions(env):
-    """Count software lane writes that land in the cycle of a nonzero update of the same value."""
+    """Count software lane writes that land in the cycle of an estimator change of the same value."""
     model = env.model
     write_lane = model.datapath_write
     env.collisions = 0
 
     def hooked(write):
         addr = write[0] & 0x3FFC
-        word = model.pipe[EST_APPLY_CYCLE + 1]
         for name, base in LANE_BASE.items():
-            if base <= addr < base + 4 * N_LANES and word.est is not None:
-                lane = (addr - base) >> 2
-                if word.est_apply[name] and word.est_u[name][lane] != 0:
-                    env.collisions += 1
+            if base <= addr < base + 4 * N_LANES and model.front_est.touched[name][(addr - base) >> 2]:
+                env.collisions += 1
         write_lane(write)
 
     model.datapath_write = hooked
@@ -286,14 +292,14 @@ async def freeze_and_restart(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def accumulator_limits(dut):
-    """Estimates driven past their range stop at the limit and never wrap."""
+    """Values driven past their range stop at the limit and never wrap."""
     skew = np.zeros(N_LANES)
     skew[2::4] = 0.1
     skew[0::4] = -0.1
     gain = np.ones(N_LANES)
     gain[5] = 0.45
-    env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 7, 7), amplitude=4.5, snr_db=26.0,
-                         phase0_ui=0.1, acquire=False, lane_gain=gain, lane_skew_ui=skew)
+    env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 7, 7), decs=(0, 0, 4), amplitude=4.5,
+                         snr_db=26.0, phase0_ui=0.1, acquire=False, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
     await env.cycles(1000)
 
@@ -302,18 +308,24 @@ async def accumulator_limits(dut):
         await env.write(LANE_BASE["skew"] + 4 * lane, (120 if lane % 4 else -120) & 0xFF)
     await env.write(LANE_BASE["gain"] + 4 * 5, 505)
     trace = []
-    for _ in range(60):
+    for _ in range(30):
         await env.cycles(50)
         trace.append(np.asarray(env.skew_est).copy())
+
+    # lengthen the window so that its sum reaches the limit too
+    await env.write(EST_CFG["skew"], 7 | (10 << 8))
+    for _ in range(30):
+        await env.cycles(100)
+        trace.append(np.asarray(env.skew_est).copy())
     trace = np.asarray(trace)
-    jumps = int(np.max(np.abs(np.diff(trace, axis=0))))
+    sums = await read_lanes(env, "skew")
     gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
     status = await env.read(0x018)
-    env.log.info("limits: adc_skew_est range %d..%d, largest change between samples %d, GAIN[5] %d, STATUS %#x",
-                 trace.min(), trace.max(), jumps, gain_read.rdata, status.rdata)
-    assert trace.max() == 127 and trace.min() == -128, "no lane reached the skew limit"
-    assert jumps < 128, "an estimate wrapped"
-    assert gain_read.rdata >= 500, "the gain wrapped at its limit"
+    env.log.info("limits: adc_skew_est range %d..%d, SKEW of the late lanes %s, of the early lanes %s, GAIN[5] "
+                 "%d, STATUS %#x", trace.min(), trace.max(), sums[2::4], sums[0::4], gain_read.rdata, status.rdata)
+    assert trace.max() == 127 and trace.min() == -128, "no lane reached the estimate limit"
+    assert np.all(sums[2::4] == 127) and np.all(sums[0::4] == -128), "SKEW did not stop at its limit"
+    assert gain_read.rdata == 511, "the gain did not stop at its limit"
     env.assert_clean()
 
 
@@ -347,8 +359,8 @@ def run_case(case, lanes):
 WIDE_WORD = ("at 144 lanes adc_skew_est leaves the model at cycle 675 (3 lanes, first lane 8) with steps 5, 5 and 6 "
              "and dec 0, before any lane write, while the 16-lane run is bit-exact; the model's lane updates reach "
              "|u| = 194 at 144 lanes and at most 32 at 16 lanes")
-MISMATCH = ("after 12,000 cycles the gain residual is 2.08% (bound 1.67%) and the BER 2.52e-4 against 1.03e-4 "
-            "(ratio 2.44) with the skew uncorrected, because the trim is open in this test")
+MISMATCH = ("not yet measured with the trim closed; with the trim open the gain residual was 2.08% (bound 1.67%) and "
+            "the BER 2.52e-4 against 1.03e-4 (ratio 2.44), because the skew was never corrected")
 TRIM = ("SKEW is the floor of its accumulator, so the lane mean of adc_skew_est sits at -0.5 LSB and the trim moves "
         "every sub-ADC together (mean residual 0.015 to 0.125 UI in 11,000 cycles, CDR phase ramp near -1 step per "
         "1000 cycles); the lane spread grows from 0.05 to 0.18 UI, because a trim that integrates an integrated "
@@ -360,6 +372,7 @@ TRIM = ("SKEW is the floor of its accumulator, so the lane mean of adc_skew_est 
     pytest.param("skew_trim_closed", marks=pytest.mark.xfail(strict=False, reason=TRIM)),
     pytest.param("skew_trim_common", marks=pytest.mark.xfail(strict=False, reason=TRIM)),
     pytest.param("lane_writes_stream", marks=pytest.mark.xfail(strict=False, reason=WIDE_WORD)),
+    "freeze_and_restart",
 ])
 def test_front_est_full(case):
     run_case(case, 144)
@@ -389,15 +402,17 @@ def test_model_update_sums_to_zero():
 
 
 def test_model_accumulators_clamp_and_writes_restart():
-    from model.front_est import ACC_RANGE, EST_FRAC_W, EstimatorSettings, FrontEstimators
+    from model.front_est import ACC_RANGE, EST_FRAC_W, EstimatorSettings, FrontEstimators, rnd
+    assert list(rnd([-2048, 2048, -2047, 2047, -6144, 6143], 12)) == [-1, 1, 0, 0, -2, 1]
     est = FrontEstimators(16)
     run = {name: EstimatorSettings(True, True, 7, 0) for name in NAMES}
     push = {name: np.full(16, 300, dtype=np.int64) for name in NAMES}
     push["skew"][::2] = -300
     for _ in range(400):
         est.update(push, run, est.decimate(run))
-    assert np.all(est.acc["offset"] == ACC_RANGE["offset"][1])
-    assert np.all(est.acc["gain"] == ACC_RANGE["gain"][1])
+    assert np.all(est.acc["offset"] == ACC_RANGE["offset"][1]) and np.all(est.value("offset") == 63)
+    assert np.all(est.acc["gain"] == ACC_RANGE["gain"][1]) and np.all(est.value("gain") == 511)
+    assert np.all(est.skew_est[::2] == -128) and np.all(est.skew_est[1::2] == 127)
     assert np.all(est.value("skew")[::2] == -128) and np.all(est.value("skew")[1::2] == 127)
 
     # a write leaves a zero fraction and the next update adds to it
@@ -408,8 +423,34 @@ def test_model_accumulators_clamp_and_writes_restart():
     est.update(small, slow, est.decimate(slow))
     assert est.acc["offset"][3] == (-5 << EST_FRAC_W) + 1
 
-    # disabling clears the fractions and keeps the integer parts
+    # disabling rounds the fractions away and zeroes the skew window and estimate
     off = {name: EstimatorSettings(False, False, 0, 0) for name in NAMES}
     est.update(small, off, est.decimate(off))
     assert est.acc["offset"][3] == -5 << EST_FRAC_W
+    assert not np.any(est.skew_est) and not np.any(est.skew_sum)
     assert all(count == 0 for count in est.count.values())
+
+
+def test_model_skew_window():
+    from model.front_est import EstimatorSettings, FrontEstimators
+    est = FrontEstimators(16)
+    window = {name: EstimatorSettings(True, True, 0, 2) for name in NAMES}
+    held = {name: EstimatorSettings(True, False, 0, 2) for name in NAMES}
+    push = {name: np.arange(16, dtype=np.int64) * 16 - 120 for name in NAMES}
+
+    # four eligible words close a window, the sum goes to SKEW one cycle later
+    closes = []
+    for _ in range(4):
+        closes.append(est.decimate(window)["skew"])
+        est.update(push, window, {"offset": False, "gain": False, "skew": closes[-1]})
+    assert closes == [False, False, False, True]
+    expected = (4 * push["skew"] + 32 - (push["skew"] < 0)) >> 6
+    assert np.array_equal(est.skew_est, expected) and not np.any(est.skew)
+
+    # an ineligible word zeroes the estimate and leaves the window sum alone
+    est.update(push, held, est.decimate(held) | {"skew": False})
+    assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and not np.any(est.skew_sum)
+
+    # a write of SKEW changes neither the window nor the estimate
+    est.write("skew", 2, 40)
+    assert est.skew[2] == 40 and not np.any(est.skew_est)
