@@ -45,8 +45,11 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-async def bring_up(dut, seed, model, est_ctrl=0, steps=(0, 0, 0), decs=(0, 0, 0), acquire=True, **channel_args):
-    """Start the block with designed taps, the CDR running and the estimators programmed."""
+async def bring_up(dut, seed, model, est_ctrl=0, steps=None, decs=(0, 0, 0), acquire=True, **channel_args):
+    """Start the block with designed taps, the CDR running and the estimators programmed.
+
+    Without steps the estimator fields keep their register defaults.
+    """
     args = dict(n_lanes=N_LANES)
     args.update(channel_args)
     channel = Channel(channel_config(seed, **args))
@@ -58,8 +61,9 @@ async def bring_up(dut, seed, model, est_ctrl=0, steps=(0, 0, 0), decs=(0, 0, 0)
     if N_LANES < 144:
         await env.write(0x404, 11 << 8)
         await env.write(0x408, 2)
-    for name, step, dec in zip(NAMES, steps, decs):
-        await env.write(EST_CFG[name], step | (dec << 8))
+    if steps is not None:
+        for name, step, dec in zip(NAMES, steps, decs):
+            await env.write(EST_CFG[name], step | (dec << 8))
     await env.write(BL_CTRL, 1 | (1 << 2) | (4 << 4))
     await env.write(EST_CTRL, est_ctrl)
     await env.write(CDR_CTRL, 3 if acquire else 1)
