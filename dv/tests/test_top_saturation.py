@@ -1,5 +1,7 @@
 """Per-lane saturation and clock recovery from any phase"""
 
+import fcntl
+import json
 import os
 
 import numpy as np
@@ -190,6 +192,9 @@ async def lock_from_phase(dut):
     label = f"{ppm:+.0f} ppm from phase {phase0:.3f} UI (phase {index + 1} of 8)"
     env = await bring_up(dut, seed + index, False, False, phase0_ui=phase0, ppm=ppm)
     lock_ui, rms, held = await lock_figures(env, label)
+    result = {"ppm": ppm, "phase": index + 1, "phase0_ui": phase0, "lock_ui": lock_ui, "rms": rms, "held": held}
+    with open("lock_result.json", "w") as handle:
+        json.dump(result, handle)
     assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
     assert rms <= RMS_TARGET and held, f"{label}: RMS phase error {rms:.2f} steps"
 
@@ -312,14 +317,46 @@ def phase_case(ppm, index):
     return pytest.param(ppm, index)
 
 
+def phase_result_path(ppm, index):
+    return simrun.BUILD / "vtop/n144_dfe" / f"run_test_top_saturation_lock_from_phase_{ppm}_{index}" / \
+        "lock_result.json"
+
+
+def record_phase(ppm, index):
+    """Add one phase result to the table of the build and print the worst case found so far."""
+    result_path = phase_result_path(ppm, index)
+    if not result_path.exists():
+        return
+    table_path = simrun.BUILD / "vtop/n144_dfe" / "lock_phases.json"
+    with open(simrun.BUILD / "vtop/n144_dfe" / ".lock_phases.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        table = json.loads(table_path.read_text()) if table_path.exists() else {}
+        table[f"{ppm} {index}"] = json.loads(result_path.read_text())
+        table_path.write_text(json.dumps(table, indent=1))
+    for sign in (1, -1):
+        rows = [row for row in table.values() if row["ppm"] * sign > 0]
+        if not rows:
+            continue
+        slowest = max(rows, key=lambda row: float("inf") if row["lock_ui"] is None else row["lock_ui"])
+        measured = [row for row in rows if row["rms"] is not None]
+        line = f"{sign * 200:+d} ppm, {len(rows)} of 8 phases run: slowest lock at phase {slowest['phase']} " \
+               f"({slowest['lock_ui']} UI)"
+        if measured:
+            worst = max(measured, key=lambda row: row["rms"])
+            line += f", largest RMS phase error {worst['rms']:.2f} steps at phase {worst['phase']}"
+        print(line)
+
+
 @pytest.mark.parametrize("ppm, index", [phase_case(ppm, index) for ppm in (200, -200) for index in range(8)])
 def test_lock_eight_phases(ppm, index):
-    simrun.run("vtop/n144_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
-               parameters={"N_LANES": 144, "MLSE_EN": 0}, testcase="lock_from_phase",
-               extra_env={"JW_SAT_LANES": "144", "JW_SAT_MLSE": "0", "JW_LOCK_PPM": str(ppm),
-                          "JW_LOCK_PHASE": str(index)}, run_tag=f"_{ppm}_{index}")
-
-
+    phase_result_path(ppm, index).unlink(missing_ok=True)
+    try:
+        simrun.run("vtop/n144_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
+                   parameters={"N_LANES": 144, "MLSE_EN": 0}, testcase="lock_from_phase",
+                   extra_env={"JW_SAT_LANES": "144", "JW_SAT_MLSE": "0", "JW_LOCK_PPM": str(ppm),
+                              "JW_LOCK_PHASE": str(index)}, run_tag=f"_{ppm}_{index}")
+    finally:
+        record_phase(ppm, index)
 
 
 @pytest.mark.parametrize("case", [
