@@ -49,21 +49,36 @@ def baseline_update(accumulator, error_sum, enable, considered, shift):
 
 
 class Agc:
-    """AGC accumulator, word count and gain code."""
+    """AGC accumulator, word count, run of clipped words and gain code."""
 
     def __init__(self, code=32):
         self.acc = 0
         self.cnt = 0
+        self.run = 0
         self.code = code
 
-    def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes):
-        """Apply one word at the end of its AGC cycle."""
+    def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes, clipped=False):
+        """Apply one word at the end of its AGC cycle.
+
+        clipped marks a valid word held only by the full-scale rule; 2**window of them in a row
+        step the gain down.
+        """
         if not enable:
             self.acc = 0
             self.cnt = 0
+            self.run = 0
+            return
+        if clipped and not considered:
+            run = self.run + 1
+            if run >= (1 << window):
+                self.code = max(self.code - step, 0)
+                self.run = 0
+            else:
+                self.run = run
             return
         if not considered:
             return
+        self.run = 0
         acc1 = self.acc + int(abs_sum)
         cnt1 = self.cnt + 1
         if cnt1 >= (1 << window):

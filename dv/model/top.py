@@ -534,11 +534,11 @@ class TopModel:
 
         # AGC (t_m + 5)
         word = pipe[AGC_CYCLE]
-        considered = word.x_valid and cfg["agc_enable"] and not cfg["agc_freeze"] and \
-            not (cfg["agc_hold_sat"] and word.full_scale > cfg["sat_lane_limit"])
-        self.agc.update(int(np.abs(word.x).sum()), cfg["agc_enable"], considered,
+        clipping = cfg["agc_hold_sat"] and word.full_scale > cfg["sat_lane_limit"]
+        running = word.x_valid and cfg["agc_enable"] and not cfg["agc_freeze"]
+        self.agc.update(int(np.abs(word.x).sum()), cfg["agc_enable"], running and not clipping,
                         cfg["agc_window"], cfg["agc_target"], cfg["agc_tolerance"],
-                        cfg["agc_step"], n)
+                        cfg["agc_step"], n, clipped=running and clipping)
 
         # FFE: y of word m in cycle t_m + 4 with the taps of that cycle
         word = pipe[FFE_CYCLE]

@@ -404,12 +404,12 @@ class AgcBench:
         flags = unpack_flags(self.x_flags)
         self.amplitude_pipe.append((flags["valid"], flags["sat"], int(np.abs(self.x).sum())))
         valid, sat, amplitude = self.amplitude_pipe.popleft()
-        considered = (valid and cfg.get("agc_enable", 0) and not cfg.get("agc_freeze", 0)
-                      and not (cfg.get("agc_hold_sat", 0) and sat))
+        running = valid and cfg.get("agc_enable", 0) and not cfg.get("agc_freeze", 0)
+        clipping = cfg.get("agc_hold_sat", 0) and sat
         code = self.agc.code
-        self.agc.update(amplitude, cfg.get("agc_enable", 0), considered, cfg.get("agc_window", 0),
+        self.agc.update(amplitude, cfg.get("agc_enable", 0), running and not clipping, cfg.get("agc_window", 0),
                         cfg.get("agc_target", 0), cfg.get("agc_tolerance", 0),
-                        cfg.get("agc_step", 0), self.n)
+                        cfg.get("agc_step", 0), self.n, clipped=bool(running and clipping))
         if self.agc.code > code:
             self.steps["up"] += 1
         elif self.agc.code < code:
@@ -514,6 +514,30 @@ async def agc_baseline_random(dut):
                           bench.agc.code, bench.bl, bench.steps)
     assert bench.steps["up"] > 20 and bench.steps["down"] > 20, f"AGC rarely stepped: {bench.steps}"
     assert bench.bl_rails == {-1, 1}, "the baseline did not reach both rails"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def agc_baseline_clipping_run(dut):
+    """Runs of clipped words step the gain down; considered words restart a run, invalid and frozen words do not."""
+    start_clock(dut)
+    bench = AgcBench(dut, seed=23)
+    dut.rst_n.value = 0
+    await bench.reset(3)
+    cfg = dict(CFG_RESET, agc_enable=1, agc_window=2, agc_step=1, agc_target=20, agc_tolerance=2)
+
+    # c clipped, v considered, i invalid and clipped, f frozen and clipped, w clipped with a code write
+    pattern = "c" * 24 + "cccv" * 6 + "ccic" * 6 + "cfcfcf" * 3 + "w" * 8 + "c" * 40 + "v" * 12 + "c" * 3 + "v"
+    for kind in pattern:
+        inputs = bench.idle_inputs()
+        inputs["cfg"] = dict(cfg, agc_freeze=int(kind == "f"))
+        inputs["xc_flags"] = pack_flags(valid=int(kind != "i"), sat=int(kind != "v"))
+        if kind == "w":
+            inputs["code_write"], inputs["code"] = 1, 40
+        await bench.cycle_once(inputs)
+    for _ in range(4):
+        await bench.cycle_once(bench.idle_inputs())
+    dut._log.info("clipping runs: %d cycles, code %d, steps %s", bench.cycle, bench.agc.code, bench.steps)
+    assert bench.steps["down"] >= 12, f"too few gain-down steps: {bench.steps}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

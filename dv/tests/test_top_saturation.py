@@ -271,12 +271,14 @@ async def agc_clipping_start(dut):
         words = np.asarray(env.full_scale_words[-500:])
         code = env.last_outputs["afe_gain_code"]
         env.log.info("clipping start at amplitude %.0f: afe_gain_code 32 -> %d, full-scale samples per word %.1f "
-                     "at the end (limit %d)", amplitude, code, words.mean(), N_LANES // 4)
+                     "(median %.0f) over the last 500 words (limit %d)", amplitude, code, words.mean(),
+                     np.median(words), N_LANES // 4)
         env.assert_clean()
-        results.append((amplitude, code))
+        results.append((amplitude, code, float(np.median(words))))
         env.stop()
-    for amplitude, code in results:
+    for amplitude, code, median in results:
         assert code < 32, f"amplitude {amplitude}: the AGC never stepped down from a clipping start"
+        assert median <= N_LANES // 4, f"amplitude {amplitude}: the words still clip beyond the limit"
 
 
 def run_case(case, lanes, mlse):
