@@ -100,9 +100,8 @@ class FrontEstimators:
         self.n_lanes = n_lanes
         self.acc = {name: np.full(n_lanes, ACC_RESET[name], dtype=np.int64) for name in APPLIED}
         self.skew_sum = np.zeros(n_lanes, dtype=np.int64)
-        self.skew_est = np.zeros(n_lanes, dtype=np.int64)
         self.skew = np.zeros(n_lanes, dtype=np.int64)
-        self.closed = False
+        self.live = False
         self.count = {name: 0 for name in NAMES}
         self.touched = {name: np.zeros(n_lanes, dtype=bool) for name in NAMES}
 
@@ -111,6 +110,11 @@ class FrontEstimators:
         if name == "skew":
             return self.skew
         return rnd(self.acc[name], EST_FRAC_W)
+
+    @property
+    def skew_est(self):
+        """adc_skew_est: the last window estimate after a word the estimator took, else 0."""
+        return self.skew if self.live else np.zeros(self.n_lanes, dtype=np.int64)
 
     def decimate(self, settings_by_name):
         """Counter step at the end of t_m + 12; returns apply (offset, gain) or close (skew)."""
@@ -128,20 +132,9 @@ class FrontEstimators:
         return result
 
     def update(self, updates, settings_by_name, apply):
-        """Updates at the end of a cycle, before any software write of that cycle.
-
-        updates, settings_by_name and apply belong to the word at t_m + 13. The running sum
-        SKEW takes the estimate of the word before, which closed its window in t_m + 13 of
-        that word, so the sum uses the estimate as it is during this cycle.
-        """
+        """Updates of the word at t_m + 13, before any software write of that cycle."""
         n = self.n_lanes
         self.touched = {name: np.zeros(n, dtype=bool) for name in NAMES}
-
-        # running sum of the last closed window (t_m + 14 of the word before)
-        if self.closed:
-            total = sat(self.skew + self.skew_est, SKEW_W)
-            self.touched["skew"] = total != self.skew
-            self.skew = total
 
         # offset and gain accumulators
         for name in APPLIED:
@@ -156,18 +149,16 @@ class FrontEstimators:
 
         # skew window and estimate
         found = settings_by_name["skew"]
-        self.closed = False
+        self.live = found.enable and found.eligible
         if not found.enable:
             self.skew_sum = np.zeros(n, dtype=np.int64)
-            self.skew_est = np.zeros(n, dtype=np.int64)
-        elif not found.eligible:
-            self.skew_est = np.zeros(n, dtype=np.int64)
-        else:
+        elif found.eligible:
             window = sat(self.skew_sum + updates["skew"] * (1 << found.step), SKEW_SUM_W)
             if apply["skew"]:
-                self.skew_est = sat(rnd(window, SKEW_ROUND), SKEW_W)
+                estimate = sat(rnd(window, SKEW_ROUND), SKEW_W)
+                self.touched["skew"] = estimate != self.skew
+                self.skew = estimate
                 self.skew_sum = np.zeros(n, dtype=np.int64)
-                self.closed = True
             else:
                 self.skew_sum = window
 
@@ -175,7 +166,7 @@ class FrontEstimators:
         """Software write of one lane value.
 
         OFFSET and GAIN restart their accumulators with a zero fraction. SKEW takes the value
-        and leaves the window and adc_skew_est alone.
+        and leaves the window sum and live alone.
         """
         if name == "skew":
             self.skew[lane] = int(value)

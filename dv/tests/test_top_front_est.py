@@ -307,7 +307,7 @@ async def accumulator_limits(dut):
     env.read_skew = True
     await env.cycles(1000)
 
-    # start every pushed lane a few steps from its limit
+    # write estimates near the limits, which the next windows replace
     for lane in range(0, N_LANES, 2):
         await env.write(LANE_BASE["skew"] + 4 * lane, (120 if lane % 4 else -120) & 0xFF)
     await env.write(LANE_BASE["gain"] + 4 * 5, 505)
@@ -328,7 +328,7 @@ async def accumulator_limits(dut):
     env.log.info("limits: adc_skew_est range %d..%d, SKEW of the late lanes %s, of the early lanes %s, GAIN[5] "
                  "%d, STATUS %#x", trace.min(), trace.max(), sums[2::4], sums[0::4], gain_read.rdata, status.rdata)
     assert trace.max() == 127 and trace.min() == -128, "no lane reached the estimate limit"
-    assert np.all(sums[2::4] == 127) and np.all(sums[0::4] == -128), "SKEW did not stop at its limit"
+    assert np.all(sums[2::4] == 127) and np.all(sums[0::4] == -128), "a long window did not stop at the limit"
     assert gain_read.rdata == 511, "the gain did not stop at its limit"
     env.assert_clean()
 
@@ -417,7 +417,6 @@ def test_model_accumulators_clamp_and_writes_restart():
     assert np.all(est.acc["offset"] == ACC_RANGE["offset"][1]) and np.all(est.value("offset") == 63)
     assert np.all(est.acc["gain"] == ACC_RANGE["gain"][1]) and np.all(est.value("gain") == 511)
     assert np.all(est.skew_est[::2] == -128) and np.all(est.skew_est[1::2] == 127)
-    assert np.all(est.value("skew")[::2] == -128) and np.all(est.value("skew")[1::2] == 127)
 
     # a write leaves a zero fraction and the next update adds to it
     est.write("offset", 3, -5)
@@ -427,11 +426,11 @@ def test_model_accumulators_clamp_and_writes_restart():
     est.update(small, slow, est.decimate(slow))
     assert est.acc["offset"][3] == (-5 << EST_FRAC_W) + 1
 
-    # disabling rounds the fractions away and zeroes the skew window and estimate
+    # disabling rounds the fractions away, zeroes the export and keeps SKEW
     off = {name: EstimatorSettings(False, False, 0, 0) for name in NAMES}
     est.update(small, off, est.decimate(off))
     assert est.acc["offset"][3] == -5 << EST_FRAC_W
-    assert not np.any(est.skew_est) and not np.any(est.skew_sum)
+    assert not np.any(est.skew_est) and not np.any(est.skew_sum) and np.all(est.value("skew") == 0)
     assert all(count == 0 for count in est.count.values())
 
 
@@ -442,19 +441,21 @@ def test_model_skew_window():
     held = {name: EstimatorSettings(True, False, 0, 2) for name in NAMES}
     push = {name: np.arange(16, dtype=np.int64) * 16 - 120 for name in NAMES}
 
-    # four eligible words close a window, the sum goes to SKEW one cycle later
+    # four eligible words close a window and set SKEW
     closes = []
     for _ in range(4):
         closes.append(est.decimate(window)["skew"])
         est.update(push, window, {"offset": False, "gain": False, "skew": closes[-1]})
     assert closes == [False, False, False, True]
     expected = (4 * push["skew"] + 32 - (push["skew"] < 0)) >> 6
-    assert np.array_equal(est.skew_est, expected) and not np.any(est.skew)
+    assert np.array_equal(est.skew, expected) and np.array_equal(est.skew_est, expected)
 
-    # an ineligible word zeroes the estimate and leaves the window sum alone
-    est.update(push, held, est.decimate(held) | {"skew": False})
+    # an ineligible word zeroes the export and keeps SKEW and the window sum
+    est.update(push, held, {"offset": False, "gain": False, "skew": est.decimate(held)["skew"]})
     assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and not np.any(est.skew_sum)
 
-    # a write of SKEW changes neither the window nor the estimate
+    # a write of SKEW is exported after the next word the estimator takes
     est.write("skew", 2, 40)
     assert est.skew[2] == 40 and not np.any(est.skew_est)
+    est.update(push, window, {"offset": False, "gain": False, "skew": est.decimate(window)["skew"]})
+    assert est.skew_est[2] == 40 and np.array_equal(est.skew_sum, push["skew"])
