@@ -141,7 +141,7 @@ class CdrLoop:
         cap_ok = (stall_ok if sweeping else pd_ok) and not self.lim
         f_ok = abs(self.freq - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
         e_ok = self.ne <= cfg["lock_e_max"]
-        good = self.captured and pd_ok and f_ok and e_ok
+        good = self.captured and pd_ok and stall_ok and f_ok and e_ok
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
 

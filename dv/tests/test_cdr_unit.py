@@ -232,9 +232,9 @@ class CdrModel:
             pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
             f_ok = abs(new["freq"] - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
             e_ok = self.ne <= cfg["lock_e_max"]
-            good = self.captured and pd_ok and f_ok and e_ok
             sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
             stall_ok = (self.sstall >> window) <= cfg["cdr_capture_thr"]
+            good = self.captured and pd_ok and stall_ok and f_ok and e_ok
             cap_ok = (stall_ok if sweeping else pd_ok) and not self.lim
             lock_count = max(cfg["lock_count"], 1)
             loss_count = max(cfg["loss_count"], 1)
