@@ -259,8 +259,13 @@ class Channel:
             self.skew_trim += self.cfg.skew_trim_ui_per_lsb * self.skew_pending.popleft()
 
     def residual_skew(self):
-        """Sub-ADC timing error left after the trims, in UI."""
-        return self.lane_skew - self.skew_trim
+        """Sub-ADC timing error left after the trims, in UI, less a part common to every lane.
+
+        The interpolator moves once per word, so under a frequency offset sub-ADC i also samples
+        epsilon * i UI away from its symbol, and a trim that follows adc_skew_est takes this ramp
+        out with the skew.
+        """
+        return (self.lane_skew - self.skew_trim) * (1.0 + self.epsilon) + self.epsilon * self.lanes
 
     def word(self, pi_code, afe_gain_code=32, skew_estimate=None):
         """Return the ADC word of this cycle given the codes on the DUT's ports during it."""

@@ -162,8 +162,8 @@ async def trim_case(dut, label, seed, common_ui):
         if block == 5:
             phase_start = env.cycle
         left = channel.residual_skew()
-        env.log.info("%s: cycle %d, residual skew max %.4f UI, mean %.4f UI, exported mean %.3f LSB", label,
-                     env.cycle, np.max(np.abs(left - left.mean())), left.mean(), exported[-1])
+        env.log.info("%s: cycle %d, residual skew max %.4f UI, rms %.4f UI, exported mean %.3f LSB", label,
+                     env.cycle, np.max(np.abs(left - left.mean())), np.std(left), exported[-1])
     left = channel.residual_skew()
     spread = np.max(np.abs(left - left.mean()))
     means = np.asarray(exported[recorded_at_lock:])
