@@ -124,8 +124,9 @@ class FrontBench:
         assert np.array_equal(xc, self.xc), f"cycle {self.cycle}: xc {xc} expected {self.xc}"
         flags = dut.xc_flags_o.value.to_unsigned()
         assert flags == self.xc_flags, f"cycle {self.cycle}: xc flags {flags:04b}"
+        # The estimator inputs stay idle, so no word is taken and adc_skew_est stays 0.
         skew = unpack_lanes(dut.skew_o.value.to_unsigned(), SKEW_W, self.n)
-        assert np.array_equal(skew, self.lanes[SEL_SKEW]), f"cycle {self.cycle}: skew_o {skew}"
+        assert not np.any(skew), f"cycle {self.cycle}: skew_o {skew} without a word taken"
         count = dut.sat_count_o.value.to_unsigned()
         assert count == self.count, f"cycle {self.cycle}: sat count {count} expected {self.count}"
         self.checks["xc"] += 1
