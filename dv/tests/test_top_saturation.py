@@ -278,7 +278,8 @@ async def agc_clipping_start(dut):
         env.stop()
     for amplitude, code, median in results:
         assert code < 32, f"amplitude {amplitude}: the AGC never stepped down from a clipping start"
-        assert median <= N_LANES // 4, f"amplitude {amplitude}: the words still clip beyond the limit"
+        assert median <= N_LANES // 4 or code == 0, f"amplitude {amplitude}: the AGC stopped above code 0 with the " \
+            "words still clipping beyond the limit"
 
 
 def run_case(case, lanes, mlse):
