@@ -78,12 +78,19 @@ Targets not met or not measured
      - from two of the eight phases (cases 3 and 6) the sweep misses capture
        on its first pass and no lock comes within two million UI; the other phases
        lock after 1,548,288 to 1,622,016 UI, close to the limit, and every
-       phase at -200 ppm locks within 737,280 UI
+       phase at -200 ppm locks within 737,280 UI. The capture on block sums
+       keeps the upward start of the sweep, so at +200 ppm (``freq`` near
+       -241,600) the sweep reaches the offset only after about 10,300
+       informative words and passes it once within two million UI. On the
+       testbench model alone, with no RTL, case 3 locks after 1,603,584 UI
+       and case 6 does not lock
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
        not captured within two million UI, while -200 ppm locks after
-       663,552 UI
+       663,552 UI. With the capture on block sums the testbench model alone
+       gives the same picture: -200 ppm locks after 718,848 UI, and at +200
+       ppm the sweep passes the offset once without capture
    * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
        (``test_top_saturation.py``, both builds, marked as expected failures)
      - on the ``MLSE_EN`` = 0 build no lock comes within two million UI from
@@ -103,17 +110,25 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-     - with offsets up to 3 LSB, gains up to 5 % and skews up to 0.03 UI and
-       the trim open, the residuals are 0.58 LSB and 2.08 % (bound 1.67 %),
-       and the BER is 2.52e-4 against 1.03e-4 (ratio 2.44)
+     - the case now closes the testbench trim on ``adc_skew_est``, because
+       the skew is corrected only by the ADC and the BER target assumes
+       corrected mismatch, and it takes the bounds of the specification; it
+       has not been run that way yet. With offsets up to 3 LSB, gains up to
+       5 % and skews up to 0.03 UI and the trim open, the residuals were
+       0.58 LSB and 2.08 % (bound 1.67 %), and the BER 2.52e-4 against
+       1.03e-4 (ratio 2.44)
    * - Exported skew and an integrating trim (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - ``SKEW`` is the floor of its accumulator, so the mean of
-       ``adc_skew_est`` stays at -0.5 LSB and a trim that integrates it moves
-       every sub-ADC together (mean residual skew 0.015 to 0.125 UI in
-       11,000 cycles, CDR phase ramp of about one step per 1,000 cycles); the
-       lane spread grows from 0.05 to 0.18 UI, because a trim that integrates
-       an integrated estimate has no damping
+     - on the design before the windowed skew estimate, ``SKEW`` was the
+       floor of an accumulator, the mean of ``adc_skew_est`` stayed at -0.5
+       LSB and the lane spread grew from 0.05 to 0.18 UI. The residual timing
+       is now measured against the symbol instants, so it includes the ramp
+       of ``epsilon * i`` UI across the word that a frequency offset leaves
+       and that the trim takes out with the skew (0.006 UI rms at -150 ppm).
+       With the windowed estimate the testbench model alone leaves 0.005 UI
+       at most and 0.0019 UI rms after 24,000 cycles, with the lane mean of
+       ``adc_skew_est`` within 0.07 LSB; the RTL has not been run at 144
+       lanes
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
@@ -121,10 +136,13 @@ Targets not met or not measured
        the merged design, and the mark stays until it has passed again
    * - AGC at a clipping start (``test_top_saturation.py``
        ``agc_clipping_start``, expected failure)
-     - the AGC holds on every word with more full-scale samples than
-       ``SAT_LANE_LIMIT`` and no such word forces a gain-down step, so a
-       start-up gain that clips every word is never left (review finding
-       F2, not yet fixed)
+     - with the gain-down on runs of clipped words, the bound checker
+       ``jw_front_agc_checker`` (``a_agc_code_hold``) stops the simulation
+       here, in ``lane_marks_stream`` and in the AGC unit test, because it
+       still allows a code change only at a window end. The model alone
+       steps the code from 32 to 19 at amplitude 12 (2 full-scale samples
+       per word at the end, limit 4) and to 0 at amplitude 30, where the
+       8 dB below the centre code cannot end the clipping
    * - ``make synth`` at full size
      - the 144-lane FFE was synthesized (772,940 cells before buffering) but
        its buffering did not finish, so its slack and the tap-mark path are
@@ -163,6 +181,10 @@ Failing checks of the merged design
 
    * - Item
      - Reason
+   * - Internal estimator bench (``test_front_est.py``, expected failure)
+     - with the windowed skew estimate, ``step_o`` of ``jw_front_est``
+       differs from the bench at cycle 5; its fields are internal and not
+       specified, so the top-level tests are the reference
    * - Adaptation model convergence (``test_adapt_model.py``
        ``test_adaptation_model_converges_and_update_timing``, expected
        failure)
@@ -200,9 +222,9 @@ Weaknesses found by review or by the tests
        phase; this is a combinational path from the APB inputs into the
        update logic
    * - Estimator convergence bounds
-     - the specification states no bound for the converged offset, gain and
-       skew; ``test_top_front_est.py`` takes a third of the injected mismatch
-       until one is stated
+     - the bounds of the specification (1 LSB, 1.67 % and 0.01 UI) are a
+       third of the injected mismatch, and they hold only with the ADC trim
+       closed, so ``mismatch_convergence`` depends on the testbench trim
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip by whole UI costs no errors there; the

@@ -365,10 +365,8 @@ WIDE_WORD = ("at 144 lanes adc_skew_est leaves the model at cycle 675 (3 lanes, 
              "|u| = 194 at 144 lanes and at most 32 at 16 lanes")
 MISMATCH = ("not yet measured with the trim closed; with the trim open the gain residual was 2.08% (bound 1.67%) and "
             "the BER 2.52e-4 against 1.03e-4 (ratio 2.44), because the skew was never corrected")
-TRIM = ("SKEW is the floor of its accumulator, so the lane mean of adc_skew_est sits at -0.5 LSB and the trim moves "
-        "every sub-ADC together (mean residual 0.015 to 0.125 UI in 11,000 cycles, CDR phase ramp near -1 step per "
-        "1000 cycles); the lane spread grows from 0.05 to 0.18 UI, because a trim that integrates an integrated "
-        "estimate has no damping")
+TRIM = ("not yet run on the windowed skew estimate at 144 lanes; the model alone leaves 0.005 UI at most and 0.0019 "
+        "UI rms with the trim closed, and on the design before it the lane spread grew from 0.05 to 0.18 UI")
 
 
 @pytest.mark.parametrize("case", [

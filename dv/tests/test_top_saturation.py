@@ -372,9 +372,9 @@ def test_saturation_full_mlse(case):
     run_case(case, 144, 1)
 
 
-AGC_LOCKOUT = ("the AGC holds on every word whose full-scale count exceeds SAT_LANE_LIMIT, so a start-up gain "
-               "that clips every word never steps down (amplitude 30 on 16 lanes: 11.8 full-scale samples per word "
-               "against a limit of 4, afe_gain_code stays at 32 for 3000 cycles)")
+AGC_LOCKOUT = ("with the gain-down on runs of clipped words the bound checker jw_front_agc_checker (a_agc_code_hold) "
+               "stops the simulation, because it still allows a code change only at a window end; the model alone "
+               "steps the code from 32 to 19 at amplitude 12 and to 0 at amplitude 30")
 
 
 @pytest.mark.parametrize("case", [
