@@ -110,30 +110,37 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-     - the case now closes the testbench trim on ``adc_skew_est``, because
-       the skew is corrected only by the ADC and the BER target assumes
-       corrected mismatch, and it takes the bounds of the specification; it
-       has not been run that way yet. With offsets up to 3 LSB, gains up to
-       5 % and skews up to 0.03 UI and the trim open, the residuals were
-       0.58 LSB and 2.08 % (bound 1.67 %), and the BER 2.52e-4 against
-       1.03e-4 (ratio 2.44)
+     - with the ADC trim open a skew of 0.03 UI on one sub-ADC sets the gain
+       estimate of the next lane 1.3 % off, which left gain residuals of
+       2.08 % (bound 1.67 %) and a BER of 2.52e-4 against 1.03e-4; the case
+       has to run with the trim closed, and it has not been run that way on
+       the RTL; a floating-point run of the estimator rules on the testbench
+       channel at 23.1 dB with the trim closed leaves 0.5 LSB, 0.7 to 1.0 %
+       and 0.006 UI, but 1.9 times the symbol error rate of the same run
+       without mismatch (4.1e-4 against 2.1e-4), and offset or skew alone
+       each cost 1.5 times
    * - Exported skew and an integrating trim (``test_top_front_est.py``
        ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - on the design before the windowed skew estimate, ``SKEW`` was the
-       floor of an accumulator, the mean of ``adc_skew_est`` stayed at -0.5
-       LSB and the lane spread grew from 0.05 to 0.18 UI. The residual timing
-       is now measured against the symbol instants, so it includes the ramp
-       of ``epsilon * i`` UI across the word that a frequency offset leaves
-       and that the trim takes out with the skew (0.006 UI rms at -150 ppm).
-       With the windowed estimate the testbench model alone leaves 0.005 UI
-       at most and 0.0019 UI rms after 24,000 cycles, with the lane mean of
-       ``adc_skew_est`` within 0.07 LSB; the RTL has not been run at 144
-       lanes
+     - ``adc_skew_est`` now carries a windowed estimate rounded half away
+       from zero, which an integrating trim turns into a first-order loop;
+       neither case has been run on the RTL with the trim gain that the
+       specification gives (2^-21 UI per LSB per cycle), and the
+       floating-point run above settles the spread to 0.006 UI in 14,000
+       cycles with the exported mean within 0.1 LSB
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
        model at cycle 675 in 3 lanes; the case passed in the last full run of
        the merged design, and the mark stays until it has passed again
+   * - Residual sub-ADC timing (``test_top_front_est.py``
+       ``mismatch_convergence``, ``skew_trim_closed`` and
+       ``skew_trim_common``)
+     - the tests measure the residual against the symbol instants, so it
+       includes the ramp of ``epsilon * i`` UI across the word that a
+       frequency offset leaves and that the trim takes out with the skew
+       (0.006 UI rms at -150 ppm); on the cycle-accurate model alone, with no
+       RTL, the trim case leaves 0.005 UI at most and 0.0019 UI rms after
+       24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - AGC at a clipping start (``test_top_saturation.py``
        ``agc_clipping_start``, expected failure)
      - with the gain-down on runs of clipped words, the bound checker
@@ -221,10 +228,6 @@ Weaknesses found by review or by the tests
      - no update is issued while a threshold swap request is in its access
        phase; this is a combinational path from the APB inputs into the
        update logic
-   * - Estimator convergence bounds
-     - the bounds of the specification (1 LSB, 1.67 % and 0.01 UI) are a
-       third of the injected mismatch, and they hold only with the ADC trim
-       closed, so ``mismatch_convergence`` depends on the testbench trim
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip by whole UI costs no errors there; the
