@@ -143,13 +143,12 @@ Targets not met or not measured
        24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - AGC at a clipping start (``test_top_saturation.py``
        ``agc_clipping_start``, expected failure)
-     - with the gain-down on runs of clipped words, the bound checker
-       ``jw_front_agc_checker`` (``a_agc_code_hold``) stops the simulation
-       here, in ``lane_marks_stream`` and in the AGC unit test, because it
-       still allows a code change only at a window end. The model alone
-       steps the code from 32 to 19 at amplitude 12 (2 full-scale samples
-       per word at the end, limit 4) and to 0 at amplitude 30, where the
-       8 dB below the centre code cannot end the clipping
+     - the gain-down on runs of clipped words passes the AGC unit test
+       (``agc_baseline_clipping_run``); this case has not been run on it at
+       the top level. The model alone steps the code from 32 to 19 at
+       amplitude 12 (2 full-scale samples per word at the end, limit 4) and
+       to 0 at amplitude 30, where the 8 dB below the centre code cannot end
+       the clipping
    * - ``make synth`` at full size
      - the 144-lane FFE was synthesized (772,940 cells before buffering) but
        its buffering did not finish, so its slack and the tap-mark path are
