@@ -78,12 +78,19 @@ Targets not met or not measured
      - from two of the eight phases (cases 3 and 6) the sweep misses capture
        on its first pass and no lock comes within two million UI; the other phases
        lock after 1,548,288 to 1,622,016 UI, close to the limit, and every
-       phase at -200 ppm locks within 737,280 UI
+       phase at -200 ppm locks within 737,280 UI. The capture on block sums
+       keeps the upward start of the sweep, so at +200 ppm (``freq`` near
+       -241,600) the sweep reaches the offset only after about 10,300
+       informative words and passes it once within two million UI. On the
+       testbench model alone, with no RTL, case 3 locks after 1,603,584 UI
+       and case 6 does not lock
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
        not captured within two million UI, while -200 ppm locks after
-       663,552 UI
+       663,552 UI. With the capture on block sums the testbench model alone
+       gives the same picture: -200 ppm locks after 718,848 UI, and at +200
+       ppm the sweep passes the offset once without capture
    * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
        (``test_top_saturation.py``, both builds, marked as expected failures)
      - on the ``MLSE_EN`` = 0 build no lock comes within two million UI from
@@ -103,6 +110,7 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
+<<<<<<< HEAD
      - the CDR does not lock within two million UI with offsets up to 3 LSB,
        gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
        from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
@@ -124,17 +132,47 @@ Targets not met or not measured
        LSB, the phase slope is 0.42 and 0.41 steps per 1,000 cycles, the RMS
        phase error 0.81 and 0.80 steps, and lock holds; the marks stay until
        a full run has passed them
+=======
+     - with the ADC trim open a skew of 0.03 UI on one sub-ADC sets the gain
+       estimate of the next lane 1.3 % off, which left gain residuals of
+       2.08 % (bound 1.67 %) and a BER of 2.52e-4 against 1.03e-4; the case
+       has to run with the trim closed, and it has not been run that way on
+       the RTL; a floating-point run of the estimator rules on the testbench
+       channel at 23.1 dB with the trim closed leaves 0.5 LSB, 0.7 to 1.0 %
+       and 0.006 UI, but 1.9 times the symbol error rate of the same run
+       without mismatch (4.1e-4 against 2.1e-4), and offset or skew alone
+       each cost 1.5 times
+   * - Exported skew and an integrating trim (``test_top_front_est.py``
+       ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
+     - ``adc_skew_est`` now carries a windowed estimate rounded half away
+       from zero, which an integrating trim turns into a first-order loop;
+       neither case has been run on the RTL with the trim gain that the
+       specification gives (2^-21 UI per LSB per cycle), and the
+       floating-point run above settles the spread to 0.006 UI in 14,000
+       cycles with the exported mean within 0.1 LSB
+>>>>>>> vloops
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
        model at cycle 675 in 3 lanes; the case passed in the last full run of
        the merged design, and the mark stays until it has passed again
+   * - Residual sub-ADC timing (``test_top_front_est.py``
+       ``mismatch_convergence``, ``skew_trim_closed`` and
+       ``skew_trim_common``)
+     - the tests measure the residual against the symbol instants, so it
+       includes the ramp of ``epsilon * i`` UI across the word that a
+       frequency offset leaves and that the trim takes out with the skew
+       (0.006 UI rms at -150 ppm); on the cycle-accurate model alone, with no
+       RTL, the trim case leaves 0.005 UI at most and 0.0019 UI rms after
+       24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - AGC at a clipping start (``test_top_saturation.py``
        ``agc_clipping_start``, expected failure)
-     - the AGC holds on every word with more full-scale samples than
-       ``SAT_LANE_LIMIT`` and no such word forces a gain-down step, so a
-       start-up gain that clips every word is never left (review finding
-       F2, not yet fixed)
+     - the gain-down on runs of clipped words passes the AGC unit test
+       (``agc_baseline_clipping_run``); this case has not been run on it at
+       the top level. The model alone steps the code from 32 to 19 at
+       amplitude 12 (2 full-scale samples per word at the end, limit 4) and
+       to 0 at amplitude 30, where the 8 dB below the centre code cannot end
+       the clipping
    * - ``make synth`` at full size
      - the whole top is timed at 16 lanes only, because its 144-lane netlist
        does not fit one job's share of memory (see :doc:`synthesis`); the
@@ -180,6 +218,10 @@ Failing checks of the merged design
 
    * - Item
      - Reason
+   * - Internal estimator bench (``test_front_est.py``, expected failure)
+     - with the windowed skew estimate, ``step_o`` of ``jw_front_est``
+       differs from the bench at cycle 5; its fields are internal and not
+       specified, so the top-level tests are the reference
    * - Adaptation model convergence (``test_adapt_model.py``
        ``test_adaptation_model_converges_and_update_timing``, expected
        failure)

@@ -1,5 +1,7 @@
 """Per-lane saturation and clock recovery from any phase"""
 
+import fcntl
+import json
 import os
 
 import numpy as np
@@ -11,12 +13,13 @@ import simrun
 from rxenv import RxEnv, config_writes
 from model.channel import Channel
 from model.front import full_scale
+from model.fixed import OUT_LAT_DFE, OUT_LAT_MLSE
 from model import floatrx
 from test_top_full import CDR_DEFAULTS, channel_config, phase_error, register_taps
 
 N_LANES = int(os.environ.get("JW_SAT_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_SAT_MLSE", "0"))
-OUT_LAT = 63 if MLSE_EN else 12
+OUT_LAT = OUT_LAT_MLSE if MLSE_EN else OUT_LAT_DFE
 LOCK_UI = 2_000_000
 LOCK_CYCLES = LOCK_UI // 144
 RMS_TARGET = 2.0
@@ -78,10 +81,10 @@ async def lock_figures(env, label, settle=2048):
     return lock_ui, rms, held
 
 
-async def burst_case(dut, ppm, hold_sat, model, seed):
+async def burst_case(dut, ppm, hold_sat, seed):
     """Lock, then a full-scale burst: errors confined to the burst and lock kept."""
     label = f"{ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
-    env = await bring_up(dut, seed, hold_sat, model, phase0_ui=0.71, ppm=ppm)
+    env = await bring_up(dut, seed, hold_sat, True, phase0_ui=0.71, ppm=ppm)
     lock_ui, rms, _ = await lock_figures(env, label)
     assert lock_ui is not None, f"{label}: no lock within {LOCK_UI} UI"
     assert lock_ui <= LOCK_UI and rms <= RMS_TARGET
@@ -123,25 +126,25 @@ async def burst_case(dut, ppm, hold_sat, model, seed):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_plus_200_hold_clear(dut):
     """+200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
-    await burst_case(dut, 200.0, False, True, 31)
+    await burst_case(dut, 200.0, False, 31)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_plus_200_hold_set(dut):
     """+200 ppm, cdr_hold_sat set: a burst disturbs only its own words."""
-    await burst_case(dut, 200.0, True, False, 32)
+    await burst_case(dut, 200.0, True, 32)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_minus_200_hold_clear(dut):
     """-200 ppm, cdr_hold_sat clear: a burst disturbs only its own words."""
-    await burst_case(dut, -200.0, False, False, 33)
+    await burst_case(dut, -200.0, False, 33)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_minus_200_hold_set(dut):
-    """-200 ppm, cdr_hold_sat set: a burst disturbs only its own words, bit-exact."""
-    await burst_case(dut, -200.0, True, True, 34)
+    """-200 ppm, cdr_hold_sat set: a burst disturbs only its own words."""
+    await burst_case(dut, -200.0, True, 34)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -189,6 +192,9 @@ async def lock_from_phase(dut):
     label = f"{ppm:+.0f} ppm from phase {phase0:.3f} UI (phase {index + 1} of 8)"
     env = await bring_up(dut, seed + index, False, False, phase0_ui=phase0, ppm=ppm)
     lock_ui, rms, held = await lock_figures(env, label)
+    result = {"ppm": ppm, "phase": index + 1, "phase0_ui": phase0, "lock_ui": lock_ui, "rms": rms, "held": held}
+    with open("lock_result.json", "w") as handle:
+        json.dump(result, handle)
     assert lock_ui is not None and lock_ui <= LOCK_UI, f"{label}: no lock within {LOCK_UI} UI"
     assert rms <= RMS_TARGET and held, f"{label}: RMS phase error {rms:.2f} steps"
 
@@ -265,12 +271,15 @@ async def agc_clipping_start(dut):
         words = np.asarray(env.full_scale_words[-500:])
         code = env.last_outputs["afe_gain_code"]
         env.log.info("clipping start at amplitude %.0f: afe_gain_code 32 -> %d, full-scale samples per word %.1f "
-                     "at the end (limit %d)", amplitude, code, words.mean(), N_LANES // 4)
+                     "(median %.0f) over the last 500 words (limit %d)", amplitude, code, words.mean(),
+                     np.median(words), N_LANES // 4)
         env.assert_clean()
-        results.append((amplitude, code))
+        results.append((amplitude, code, float(np.median(words))))
         env.stop()
-    for amplitude, code in results:
+    for amplitude, code, median in results:
         assert code < 32, f"amplitude {amplitude}: the AGC never stepped down from a clipping start"
+        assert median <= N_LANES // 4 or code == 0, f"amplitude {amplitude}: the AGC stopped above code 0 with the " \
+            "words still clipping beyond the limit"
 
 
 def run_case(case, lanes, mlse):
@@ -311,14 +320,46 @@ def phase_case(ppm, index):
     return pytest.param(ppm, index)
 
 
+def phase_result_path(ppm, index):
+    return simrun.BUILD / "vtop/n144_dfe" / f"run_test_top_saturation_lock_from_phase_{ppm}_{index}" / \
+        "lock_result.json"
+
+
+def record_phase(ppm, index):
+    """Add one phase result to the table of the build and print the worst case found so far."""
+    result_path = phase_result_path(ppm, index)
+    if not result_path.exists():
+        return
+    table_path = simrun.BUILD / "vtop/n144_dfe" / "lock_phases.json"
+    with open(simrun.BUILD / "vtop/n144_dfe" / ".lock_phases.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        table = json.loads(table_path.read_text()) if table_path.exists() else {}
+        table[f"{ppm} {index}"] = json.loads(result_path.read_text())
+        table_path.write_text(json.dumps(table, indent=1))
+    for sign in (1, -1):
+        rows = [row for row in table.values() if row["ppm"] * sign > 0]
+        if not rows:
+            continue
+        slowest = max(rows, key=lambda row: float("inf") if row["lock_ui"] is None else row["lock_ui"])
+        measured = [row for row in rows if row["rms"] is not None]
+        line = f"{sign * 200:+d} ppm, {len(rows)} of 8 phases run: slowest lock at phase {slowest['phase']} " \
+               f"({slowest['lock_ui']} UI)"
+        if measured:
+            worst = max(measured, key=lambda row: row["rms"])
+            line += f", largest RMS phase error {worst['rms']:.2f} steps at phase {worst['phase']}"
+        print(line)
+
+
 @pytest.mark.parametrize("ppm, index", [phase_case(ppm, index) for ppm in (200, -200) for index in range(8)])
 def test_lock_eight_phases(ppm, index):
-    simrun.run("vtop/n144_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
-               parameters={"N_LANES": 144, "MLSE_EN": 0}, testcase="lock_from_phase",
-               extra_env={"JW_SAT_LANES": "144", "JW_SAT_MLSE": "0", "JW_LOCK_PPM": str(ppm),
-                          "JW_LOCK_PHASE": str(index)}, run_tag=f"_{ppm}_{index}")
-
-
+    phase_result_path(ppm, index).unlink(missing_ok=True)
+    try:
+        simrun.run("vtop/n144_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
+                   parameters={"N_LANES": 144, "MLSE_EN": 0}, testcase="lock_from_phase",
+                   extra_env={"JW_SAT_LANES": "144", "JW_SAT_MLSE": "0", "JW_LOCK_PPM": str(ppm),
+                              "JW_LOCK_PHASE": str(index)}, run_tag=f"_{ppm}_{index}")
+    finally:
+        record_phase(ppm, index)
 
 
 @pytest.mark.parametrize("case", [
@@ -331,9 +372,9 @@ def test_saturation_full_mlse(case):
     run_case(case, 144, 1)
 
 
-AGC_LOCKOUT = ("the AGC holds on every word whose full-scale count exceeds SAT_LANE_LIMIT, so a start-up gain "
-               "that clips every word never steps down (amplitude 30 on 16 lanes: 11.8 full-scale samples per word "
-               "against a limit of 4, afe_gain_code stays at 32 for 3000 cycles)")
+AGC_LOCKOUT = ("not yet run at the top level with the gain-down on runs of clipped words; the model alone steps "
+               "the code from 32 to 19 at amplitude 12 and to 0 at amplitude 30, and before that change the code "
+               "stayed at 32 for 3000 cycles")
 
 
 @pytest.mark.parametrize("case", [
