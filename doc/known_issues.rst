@@ -154,22 +154,6 @@ Targets not met or not measured
        or are listed (``dv/mutants_known.tsv``), and none has been proved
        equivalent with eqy yet
 
-Failing checks of the merged design
------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Adaptation model convergence (``test_adapt_model.py``
-       ``test_adaptation_model_converges_and_update_timing``, expected
-       failure)
-     - with the per-lane saturation hold added to the model, the model's MSE
-       falls from 18.98 dB to 16.80 dB in 9,000 words, not the 6 dB the check
-       expects
-
 Weaknesses found by review or by the tests
 ------------------------------------------
 

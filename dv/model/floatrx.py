@@ -80,11 +80,11 @@ def target(symbols, alpha=0.0, tx_levels=UNIFORM_LEVELS):
     return value + alpha * previous
 
 
-def design_taps(cfg, alpha=0.0, phase_ui=0.0, count=200000):
+def design_taps(cfg, alpha=0.0, phase_ui=0.0, count=200000, rx_levels=None):
     """Return MMSE taps (y per ADC LSB) for the channel at the given SNR and phase."""
     samples, symbols, _ = ideal_samples(cfg, count, phase_ui, noise_seed=cfg.seed + 104729)
     rows = regressor(samples)[64:-64]
-    goal = target(symbols, alpha, cfg.tx_levels)[64:-64]
+    goal = target(symbols, alpha, cfg.tx_levels if rx_levels is None else rx_levels)[64:-64]
     taps, *_ = np.linalg.lstsq(rows, goal, rcond=None)
     return taps
 
@@ -157,10 +157,14 @@ def gray_bits(decisions, precode=False):
     return bits
 
 
-def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, chunk=250_000):
-    """Run the float receiver at ideal timing and return its pre-FEC error counts."""
+def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, chunk=250_000, rx_levels=None):
+    """Run the float receiver at ideal timing and return its pre-FEC error counts.
+
+    The receiver's levels are the transmitted ones unless rx_levels is given.
+    """
+    levels = cfg.tx_levels if rx_levels is None else rx_levels
     if taps is None:
-        taps = design_taps(cfg, alpha, phase_ui)
+        taps = design_taps(cfg, alpha, phase_ui, rx_levels=levels)
     bit_errors = 0
     symbol_errors = 0
     done = 0
@@ -171,7 +175,7 @@ def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, 
         samples, tx, channel = ideal_samples(cfg, count + (done - start) + guard, phase_ui, start,
                                              noise_seed=cfg.seed + 7919 + done)
         y = regressor(samples) @ taps
-        decided = viterbi(y, alpha, cfg.tx_levels) if mlse else slicer(y, alpha, cfg.tx_levels)
+        decided = viterbi(y, alpha, levels) if mlse else slicer(y, alpha, levels)
         keep = slice(done - start, done - start + count)
         rx_bits = gray_bits(decided, cfg.precode)[2 * keep.start: 2 * keep.stop]
         tx_bits = channel.source.bits[2 * (start + keep.start): 2 * (start + keep.stop)]

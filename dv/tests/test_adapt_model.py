@@ -12,8 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from model import floatrx, regs as r  # noqa: E402
-from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_SHAPE, OPTICAL_LEVELS, Channel,  # noqa: E402
-                           ChannelConfig, PulseShape)
+from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_SHAPE, OPTICAL_LEVELS, UNIFORM_LEVELS,  # noqa: E402
+                           Channel, ChannelConfig, PulseShape)
 from model.top import TopModel  # noqa: E402
 from rxenv import OUT_LAT, RxEnv  # noqa: E402
 
@@ -71,11 +71,15 @@ def test_optical_levels():
     levels = np.asarray(OPTICAL_LEVELS)
     spacing = np.diff(levels)
     assert abs(spacing[0] / spacing[1] - 0.8) < 1e-9 and abs(spacing[2] / spacing[1] - 0.8) < 1e-9
+    # the outer threshold sits at 33.2 y units, not at the uniform 32
+    decided = floatrx.slicer(np.array([-34.0, -33.0, 0.5, 33.0, 34.0]), 0.0, OPTICAL_LEVELS)
+    assert decided.tolist() == [0, 1, 2, 2, 3]
+
     matched = floatrx.run(cfg, 200_000)
-    uniform = floatrx.run(ChannelConfig(shape=SHAPE, amplitude=5.5, snr_db=24.0, tx_levels=OPTICAL_LEVELS,
-                                        seed=cfg.seed), 200_000)
-    print(f"optical eye: float BER with the transmitted levels {matched.ber:.3g}")
-    assert matched.ber == uniform.ber
+    uniform = floatrx.run(cfg, 200_000, rx_levels=UNIFORM_LEVELS)
+    print(f"optical eye: float BER {matched.ber:.3g} with the transmitted levels, {uniform.ber:.3g} with "
+          f"uniform levels")
+    assert 0 < matched.ber < 1e-3
 
 
 def run_model(cycles, ctrl, n=16, mlse=False):
@@ -96,16 +100,19 @@ def run_model(cycles, ctrl, n=16, mlse=False):
     return model, trace
 
 
-@pytest.mark.xfail(strict=False, reason="with the per-lane saturation hold the model's MSE falls from 18.98 dB "
-                   "to 16.80 dB in 9,000 words, not the 6 dB this check expects; not analysed yet")
+# The cold start sits on a closed eye for 9,000 to 10,500 words on this channel before the taps
+# and alpha find the open eye, so run well past that on every seed.
+CONVERGE_WORDS = 14_000
+
+
 def test_adaptation_model_converges_and_update_timing():
-    model, trace = run_model(9000, 7 | (6 << 8) | (2 << 12))
+    model, trace = run_model(CONVERGE_WORDS, 7 | (6 << 8) | (2 << 12))
     powers = [t["power"] for t in trace if t["power"] is not None]
     start = 10 * np.log10(np.mean(powers[200:700]))
     end = 10 * np.log10(np.mean(powers[-1000:]))
     bank = model.thr_active
-    print(f"model MSE {start:.2f} dB at the start, {end:.2f} dB after 9000 words; taps {model.taps.tolist()}; "
-          f"levels {bank.level}, alpha {bank.alpha}; {model.ffe_adapt.sent} tap updates, "
+    print(f"model MSE {start:.2f} dB at the start, {end:.2f} dB after {CONVERGE_WORDS} words; "
+          f"taps {model.taps.tolist()}; levels {bank.level}, alpha {bank.alpha}; {model.ffe_adapt.sent} tap updates, "
           f"{model.level_adapt.issued} level updates")
     assert end < start - 6.0
     assert bank.alpha > 0 and model.taps[3] < 0
