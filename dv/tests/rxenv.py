@@ -531,13 +531,14 @@ class RxEnv:
             bits += 2 * n
         return errors, bits
 
-    def aligned_errors(self, first_cycle, last_cycle=None, search=7):
+    def aligned_errors(self, first_cycle, last_cycle=None, search=7, count_from=None):
         """Count output bit errors with the alignment to the transmitted bits fixed once.
 
         The alignment is taken on the first valid word of the range, as the lag with the fewest
         errors, and every later word is compared at that alignment, so a slip of the sampling
         clock by a UI counts as errors. A word with many errors is searched over the other lags
-        to tell a slip from a burst. Returns a dict with errors, bits, slips and the lag history.
+        to tell a slip from a burst. Slips are counted over the whole range, errors and bits only
+        from count_from on. Returns a dict with errors, bits, slips and the lag history.
         """
         channel = self.channel
         n = self.n_lanes
@@ -577,9 +578,10 @@ class RxEnv:
                 offset = 0
                 result["slips"] += 1
                 result["slip_cycles"].append(cycle)
-            result["errors"] += count
-            result["bits"] += 2 * n
-            result["words"] += 1
+            if count_from is None or cycle >= count_from:
+                result["errors"] += count
+                result["bits"] += 2 * n
+                result["words"] += 1
         return result
 
     def channel_slips(self, first_cycle, last_cycle=None):

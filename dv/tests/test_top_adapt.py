@@ -9,7 +9,7 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import RxEnv, config_writes
+from rxenv import OUT_LAT, RxEnv, config_writes
 from model import floatrx
 from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_SHAPE, OPTICAL_LEVELS, Channel,
                            ChannelConfig, PulseShape)
@@ -215,8 +215,11 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
     snap = await read_coefficients(env)
     start = env.cycle
     await env.cycles(BER_SYMBOLS // N_LANES + 20)
-    counted = env.aligned_errors(start, env.cycle)
-    slips = env.channel_slips(start - 64, env.cycle - 64)
+
+    # fix the alignment on the first word sampled after lock, count errors from start
+    latency = OUT_LAT[bool(MLSE_EN)]
+    counted = env.aligned_errors(lock + latency, env.cycle, count_from=start + latency)
+    slips = env.channel_slips(lock, env.cycle - 64)
     ber = counted["errors"] / max(counted["bits"], 1)
     ratio = ber / reference["ber"] if reference["ber"] else np.inf
     env.log.info("%s: adapted alpha %d/64, levels %s; RTL BER %.3g (%d errors in %d bits), ratio %.2f, "
@@ -295,6 +298,7 @@ async def optical_eye(dut):
     expected = (OPTICAL_LEVELS[1] - OPTICAL_LEVELS[0]) / (OPTICAL_LEVELS[2] - OPTICAL_LEVELS[1])
     env.log.info("optical eye: outer to inner spacing %.3f, transmitted %.3f", outer / inner, expected)
     assert abs(outer / inner - expected) <= 0.1, f"levels {snap['bank'].level} do not follow the eye"
+    assert counted["bits"] >= 2 * BER_SYMBOLS
     assert counted["slips"] == 0
     assert ber <= BER_RATIO * reference["ber"]
 
