@@ -83,6 +83,7 @@ class LevelAdapt:
         self.partial = np.zeros(4, dtype=np.int64)
         self.partial_alpha = 0
         self.count = 0
+        self.count_alpha = 0
         self.acc_epoch = 0
         self.tb_epoch = 0
         self.candidate = (tuple(DEFAULT_LEVELS), 0, 0)
@@ -138,7 +139,7 @@ class LevelAdapt:
 
         # step and common-mode removal (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
-        if record is not None and record.get("delta") is not None:
+        if record is not None and (record.get("delta") is not None or record.get("alpha_delta") is not None):
             record["step"] = self._step(record, cfg)
 
         # blocks (t_m + 12)
@@ -153,7 +154,9 @@ class LevelAdapt:
         word = pipe[CONSIDER_CYCLE + 1]
         record = self.records.get(id(word))
         if record is not None and "considered" in record:
-            record["considered"] = record["considered"] and word.nsat <= values[r.SAT_LANE_LIMIT]
+            within = word.nsat <= values[r.SAT_LANE_LIMIT]
+            record["considered"] = record["considered"] and within
+            record["alpha_considered"] = record["alpha_considered"] and within
 
         # sign sums and the considered test (t_m + 10)
         word = pipe[CONSIDER_CYCLE]
@@ -162,8 +165,10 @@ class LevelAdapt:
             mask = lane_set(self.n_lanes, *record["lanes"])
             sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
             sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev)
-            considered = bool(word.y_valid and not (cdr_enable and not captured))
-            record.update(sums=sums, alpha_sum=alpha_sum, considered=considered)
+            considered = bool(word.y_valid)
+            alpha_considered = considered and not (cdr_enable and not captured)
+            record.update(sums=sums, alpha_sum=alpha_sum, considered=considered,
+                          alpha_considered=alpha_considered)
 
         # registered lane set (t_m + 9)
         self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride_shift"])}
@@ -182,34 +187,45 @@ class LevelAdapt:
 
     def _block(self, word, record, cfg):
         record["delta"] = None
+        record["alpha_delta"] = None
+        if not cfg["on"] or word.thr_mark:
+            self.partial[:] = 0
+            self.partial_alpha = 0
+            self.count = 0
+            self.count_alpha = 0
         if not cfg["on"]:
-            self.partial[:] = 0
-            self.partial_alpha = 0
-            self.count = 0
             return
-        if word.thr_mark:
-            self.partial[:] = 0
-            self.partial_alpha = 0
-            self.count = 0
+        last = (1 << cfg["dec_shift"]) - 1
+
+        # levels
         if record["considered"]:
-            if self.count >= (1 << cfg["dec_shift"]) - 1:
-                record["delta"] = (self.partial + record["sums"],
-                                   self.partial_alpha + record["alpha_sum"])
+            if self.count >= last:
+                record["delta"] = self.partial + record["sums"]
                 self.partial[:] = 0
-                self.partial_alpha = 0
                 self.count = 0
             else:
                 self.partial += record["sums"]
-                self.partial_alpha += record["alpha_sum"]
                 self.count += 1
 
+        # alpha
+        if record["alpha_considered"]:
+            if self.count_alpha >= last:
+                record["alpha_delta"] = self.partial_alpha + record["alpha_sum"]
+                self.partial_alpha = 0
+                self.count_alpha = 0
+            else:
+                self.partial_alpha += record["alpha_sum"]
+                self.count_alpha += 1
+
     def _step(self, record, cfg):
-        level_delta, alpha_delta = record["delta"]
-        g = 4 * level_delta - int(level_delta.sum()) + 4 * record["q"]
-        inc = [int(v) << (16 - cfg["level_shift"]) for v in g]
-        inc_alpha = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
-        return {"inc": inc, "inc_alpha": inc_alpha, "level_step": cfg["level_step"],
-                "alpha_step": cfg["alpha_step"]}
+        level_delta, alpha_delta = record["delta"], record["alpha_delta"]
+        step = {"inc": None, "inc_alpha": None}
+        if level_delta is not None and cfg["level_step"]:
+            g = 4 * level_delta - int(level_delta.sum()) + 4 * record["q"]
+            step["inc"] = [int(v) << (16 - cfg["level_shift"]) for v in g]
+        if alpha_delta is not None and cfg["alpha_step"]:
+            step["inc_alpha"] = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
+        return step
 
     def _accumulate(self, word, record, cfg, bank):
         if not cfg["on"] or word.thr_mark:
@@ -217,10 +233,10 @@ class LevelAdapt:
             self.acc_alpha = int(bank.alpha) << LEVEL_ACC_FRAC
         step = record.get("step")
         if cfg["on"] and step is not None:
-            if step["level_step"]:
+            if step["inc"] is not None:
                 self.acc_level = [min(max(a + inc, LEVEL_MIN), LEVEL_MAX)
                                   for a, inc in zip(self.acc_level, step["inc"])]
-            if step["alpha_step"]:
+            if step["inc_alpha"] is not None:
                 self.acc_alpha = min(max(self.acc_alpha + step["inc_alpha"], 0),
                                      cfg["alpha_max"] << LEVEL_ACC_FRAC)
         if word.thr_mark:
