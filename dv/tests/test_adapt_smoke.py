@@ -16,7 +16,7 @@ TAP_W = 9
 WATCHDOG_US = 400
 
 SWAP, TAP_SHADOW, TAP_ACTIVE = 0x020, 0x100, 0x180
-ADAPT_CTRL, ADAPT_ANCHOR = 0x300, 0x30C
+ADAPT_CTRL, ADAPT_FREEZE, ADAPT_ANCHOR = 0x300, 0x304, 0x30C
 STEP_SHIFT = 4
 ADAPT_CYCLES = 4000
 POLL_CYCLES = 100
@@ -64,6 +64,9 @@ async def adapt_moves_taps(dut):
     before = await read_taps(env)
     assert before == start, f"start set not active: {before}"
     dut._log.info("start set active, enabling adaptation with step shift %d", STEP_SHIFT)
+
+    # Free c[5], which is frozen after reset, because alpha does not adapt here
+    await env.write(ADAPT_FREEZE, 0)
 
     # Adapt with the CDR off, polling two taps that only an accepted update can change
     enabled = env.cycle

@@ -35,7 +35,8 @@ ALPHA_LONG_REACH = 0.3
 # registers
 SWAP, STATUS, BL_CTRL, BL_VALUE, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x400
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
-ADAPT_CTRL, ADAPT_ANCHOR, LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x300, 0x30C, 0x310, 0x314, 0x31C
+ADAPT_CTRL, ADAPT_FREEZE, ADAPT_ANCHOR = 0x300, 0x304, 0x30C
+LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x310, 0x314, 0x31C
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
@@ -45,10 +46,9 @@ CDR_144 = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_ste
                lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
 CDR_16 = dict(kp_shift=0, ki_shift=11, tr_min=4)
 
-# FFE step shift 8 and 4-word periods; levels and alpha at shift 12, every word
+# FFE step shift 8 and 4-word periods; levels and alpha at shift 8, every word
 ADAPT_STEP = 8
 ADAPT_DEC = 2
-LEVEL_SETTINGS = 12 | (12 << 4) | (0 << 8) | (48 << 24)
 LEVEL_FAST = 8 | (8 << 4) | (0 << 8) | (48 << 24)
 SNAPSHOT_CYCLES = 1024
 MSE_WORDS = 256
@@ -75,8 +75,12 @@ def signed(value, width):
 # --- cold start
 
 async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None, anchor=None,
-                     level_mean=0, level_settings=LEVEL_SETTINGS, record=False, **channel_args):
-    """Start from c[4] at the anchor, every other tap 0 and the default levels, CDR acquiring."""
+                     level_mean=0, level_settings=None, record=False, **channel_args):
+    """Start from c[4] at the anchor, every other tap 0 and the default levels, CDR acquiring.
+
+    Without ctrl and level_settings the start follows the specification's usage: the reset
+    values of ADAPT_CTRL, ADAPT_FREEZE and LEVEL_CTRL, with only the enables set.
+    """
     channel = Channel(channel_config(seed, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
     env.samples = []
@@ -93,16 +97,25 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
     # loops and adaptation settings
     cdr_settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
     await env.program(config_writes(cdr_settings))
-    if anchor is not None:
-        await env.write(ADAPT_ANCHOR, anchor)
     await env.write(LEVEL_MEAN, level_mean & 0xFF)
-    await env.write(LEVEL_CTRL, level_settings)
+    if level_settings is not None:
+        await env.write(LEVEL_CTRL, level_settings)
+
+    # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
+    anchor = 128 if anchor is None else anchor
+    await env.write(ADAPT_ANCHOR, anchor)
+    await env.write(TAP_SHADOW + 4 * 4, anchor & 0x1FF)
+    await env.write(SWAP, 1)
     if baseline is not None:
         await env.write(BL_CTRL, baseline)
 
     # the CDR first, so that the adaptation waits for capture
     await env.write(CDR_CTRL, 3 if N_LANES == 144 else 1)
-    await env.write(ADAPT_CTRL, adapt_ctrl() if ctrl is None else ctrl)
+    if ctrl is None:
+        ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
+    await env.write(ADAPT_CTRL, ctrl)
+    env.log.info("ADAPT_CTRL 0x%06x, LEVEL_CTRL 0x%08x, ADAPT_FREEZE 0x%06x", ctrl,
+                 (await env.read(LEVEL_CTRL)).rdata, (await env.read(ADAPT_FREEZE)).rdata)
     env.cdr_start = env.cycle
     env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d", env.cycle, N_LANES, MLSE_EN, seed)
     return env
