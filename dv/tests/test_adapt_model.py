@@ -128,3 +128,24 @@ def test_adaptation_model_converges_and_update_timing():
         assert not trace[u + out_lat - 3]["swap"] & 2
         changes = [c for c in range(u + 1, u + out_lat - 3) if trace[c]["level0"] != trace[c - 1]["level0"]]
         assert changes in ([], [u + 4]), f"THR_ACTIVE changed in cycles {changes} after the update of cycle {u}"
+
+
+def test_levels_adapt_before_capture():
+    """While the CDR is enabled and not captured, the levels adapt and alpha and the taps wait."""
+    channel = Channel(ChannelConfig(n_lanes=16, shape=SHAPE, amplitude=5.5, snr_db=26.0))
+    model = TopModel(n_lanes=16, mlse_en=False)
+
+    # no lock window ever counts, so the CDR never reports capture
+    writes = {20: (r.CDR_GAIN, 11 << 8, 0xF), 22: (r.LOCK_MIN_WORDS, 0xFFFF, 0xF), 24: (r.CDR_CTRL, 1, 0xF),
+              30: (r.ADAPT_CTRL, 7 | (10 << 8) | (2 << 12), 0xF)}
+    outputs = {"pi_code": 0}
+    for cycle in range(3000):
+        reset = 0 if cycle < 4 else 1
+        outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
+    bank = model.thr_active
+    print(f"before capture: levels {bank.level}, alpha {bank.alpha}, {model.level_adapt.issued} level updates, "
+          f"{model.ffe_adapt.sent} tap updates, captured {int(model.cdr.captured)}")
+    assert not model.cdr.captured
+    assert model.level_adapt.issued > 0 and bank.level != (-48, -16, 16, 48)
+    assert bank.alpha == 0
+    assert model.ffe_adapt.sent == 0 and model.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
