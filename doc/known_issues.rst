@@ -32,6 +32,13 @@ Targets not met or not measured
 
    * - Item
      - Reason
+   * - 144-lane adaptation cases with the cold-start usage
+     - ``test_top_adapt.py`` now starts every 144-lane case as the
+       specification's usage says (reset values of ``ADAPT_CTRL``,
+       ``ADAPT_FREEZE`` and ``LEVEL_CTRL``, levels adapting during the
+       sweep); these cases have not been run with it, so the figures in the
+       rows below come from the earlier settings (``s`` = 8,
+       ``level_shift`` = 12, ``c[5]`` free)
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
