@@ -32,6 +32,13 @@ Targets not met or not measured
 
    * - Item
      - Reason
+   * - 144-lane adaptation cases with the cold-start usage
+     - ``test_top_adapt.py`` now starts every 144-lane case as the
+       specification's usage says (reset values of ``ADAPT_CTRL``,
+       ``ADAPT_FREEZE`` and ``LEVEL_CTRL``, levels adapting during the
+       sweep); these cases have not been run with it, so the figures in the
+       rows below come from the earlier settings (``s`` = 8,
+       ``level_shift`` = 12, ``c[5]`` free)
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
@@ -209,6 +216,7 @@ Targets not met or not measured
        or are listed (``dv/mutants_known.tsv``), and none has been proved
        equivalent with eqy yet
 
+<<<<<<< HEAD
 Failing checks of the merged design
 -----------------------------------
 
@@ -229,6 +237,8 @@ Failing checks of the merged design
        falls from 18.98 dB to 16.80 dB in 9,000 words, not the 6 dB the check
        expects
 
+=======
+>>>>>>> vadapt
 Weaknesses found by review or by the tests
 ------------------------------------------
 
@@ -285,5 +295,11 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
+   * - Expected failures and failed builds
+     - the expected failures of ``test_top_full.py``, ``test_top_saturation.py``,
+       ``test_top_front_est.py`` and ``test_top_monitor.py`` accept any
+       exception, so a Verilator build killed for lack of memory (as a
+       144-lane ``MLSE_EN`` = 1 build was on a loaded machine) reads as an
+       expected failure; ``test_top_adapt.py`` accepts only a failed case
    * - ``jw_apb_regs.sv`` size
      - the register block has grown past the 600-line guide and is not split
