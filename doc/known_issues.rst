@@ -117,7 +117,6 @@ Targets not met or not measured
        1 in 200 at -200 ppm lock without a false lock
    * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
        ``mismatch_convergence``, expected failure)
-<<<<<<< HEAD
      - the CDR does not lock within two million UI with offsets up to 3 LSB,
        gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
        from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
@@ -139,25 +138,6 @@ Targets not met or not measured
        LSB, the phase slope is 0.42 and 0.41 steps per 1,000 cycles, the RMS
        phase error 0.81 and 0.80 steps, and lock holds; the marks stay until
        a full run has passed them
-=======
-     - with the ADC trim open a skew of 0.03 UI on one sub-ADC sets the gain
-       estimate of the next lane 1.3 % off, which left gain residuals of
-       2.08 % (bound 1.67 %) and a BER of 2.52e-4 against 1.03e-4; the case
-       has to run with the trim closed, and it has not been run that way on
-       the RTL; a floating-point run of the estimator rules on the testbench
-       channel at 23.1 dB with the trim closed leaves 0.5 LSB, 0.7 to 1.0 %
-       and 0.006 UI, but 1.9 times the symbol error rate of the same run
-       without mismatch (4.1e-4 against 2.1e-4), and offset or skew alone
-       each cost 1.5 times
-   * - Exported skew and an integrating trim (``test_top_front_est.py``
-       ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - ``adc_skew_est`` now carries a windowed estimate rounded half away
-       from zero, which an integrating trim turns into a first-order loop;
-       neither case has been run on the RTL with the trim gain that the
-       specification gives (2^-21 UI per LSB per cycle), and the
-       floating-point run above settles the spread to 0.006 UI in 14,000
-       cycles with the exported mean within 0.1 LSB
->>>>>>> vloops
    * - Estimator updates at 144 lanes (``test_top_front_est.py``
        ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
      - on the estimator design before the merge ``adc_skew_est`` left the
@@ -216,7 +196,6 @@ Targets not met or not measured
        or are listed (``dv/mutants_known.tsv``), and none has been proved
        equivalent with eqy yet
 
-<<<<<<< HEAD
 Failing checks of the merged design
 -----------------------------------
 
@@ -230,15 +209,7 @@ Failing checks of the merged design
      - with the windowed skew estimate, ``step_o`` of ``jw_front_est``
        differs from the bench at cycle 5; its fields are internal and not
        specified, so the top-level tests are the reference
-   * - Adaptation model convergence (``test_adapt_model.py``
-       ``test_adaptation_model_converges_and_update_timing``, expected
-       failure)
-     - with the per-lane saturation hold added to the model, the model's MSE
-       falls from 18.98 dB to 16.80 dB in 9,000 words, not the 6 dB the check
-       expects
 
-=======
->>>>>>> vadapt
 Weaknesses found by review or by the tests
 ------------------------------------------
 
