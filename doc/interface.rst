@@ -433,12 +433,13 @@ writes.
    * - 0x300
      - ``ADAPT_CTRL``
      - RW
-     - 0 ffe_adapt, 1 level adaptation, 2 alpha adaptation, 11:8 step
-       shift s, 15:12 decimation shift D, 23:16 leakage shift L (0)
+     - 0 ffe_adapt (0), 1 level adaptation (0), 2 alpha adaptation (0),
+       11:8 step shift s (10), 15:12 decimation shift D (2), 23:16 leakage
+       shift L (0)
    * - 0x304
      - ``ADAPT_FREEZE``
      - RW
-     - 23:0 per-tap freeze of c[k] at bit k (0)
+     - 23:0 per-tap freeze of c[k] at bit k (0x000020, c[5] frozen)
    * - 0x308
      - ``ADAPT_LANES``
      - RW
@@ -467,7 +468,7 @@ table updates.
    * - 0x314
      - ``LEVEL_CTRL``
      - RW
-     - 3:0 level_shift (12), 7:4 alpha_shift (12), 10:8 dec_shift (0), 16
+     - 3:0 level_shift (8), 7:4 alpha_shift (10), 10:8 dec_shift (0), 16
        level_freeze (0), 17 alpha_freeze (0), 29:24 alpha_max (48)
    * - 0x318
      - ``LEVEL_LANES``

@@ -614,26 +614,41 @@ word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
 ``sat[-1]`` is the mark of the last lane of the previous S10 word, kept every
 cycle whether the word is valid or not. ``LEVEL_LANES`` is used as it was in
 cycle ``t_m + 9``, because the lane set is registered. The word is considered
-when it is valid, not both ``cdr_enable`` is set and ``captured`` is clear
-(all three as in cycle ``t_m + 10``), and ``NSAT`` does not exceed the
-saturation lane limit (as in cycle ``t_m + 11``). ``captured`` is the capture
-state of the CDR (``STATUS`` bit 1).
+for the levels when it is valid (as in cycle ``t_m + 10``) and ``NSAT`` does
+not exceed the saturation lane limit (as in cycle ``t_m + 11``). It is
+considered for ``alpha`` when it is considered for the levels and not both
+``cdr_enable`` is set and ``captured`` is clear (both as in cycle
+``t_m + 10``). ``captured`` is the capture state of the CDR (``STATUS``
+bit 1).
+
+The levels adapt while the CDR sweeps, because the phase detector weighs its
+precursor estimate with the table levels. Default levels on an eye of another
+size give ``P`` a bias of one sign over every beat, and the capture test takes
+that bias for tracking. On the testbench channel with ``c[4]`` = 128 and the
+default levels, the integer loop model declares capture within 500 cycles at
+0 and -200 ppm, and its frequency then drifts away from the offset. ``alpha``
+waits for capture like the FFE taps.
 
 Decimation
 ^^^^^^^^^^
 
-Partial sums ``P[a]`` and ``PR`` and a word count ``cnt`` collect the
-considered words of a block of ``2**dec_shift`` words. At the end of cycle
+The partial sums ``P[a]`` with the word count ``cntL`` collect the words
+considered for the levels, and ``PR`` with ``cntA`` the words considered for
+``alpha``, each in blocks of ``2**dec_shift`` words. At the end of cycle
 ``t_m + 12``, with ``dec_shift`` as in that cycle:
 
 .. code-block:: text
 
-   if (!on) { P = 0; PR = 0; cnt = 0 }
+   if (!on) { P = 0; PR = 0; cntL = 0; cntA = 0 }
    else {
-     if (word m carries thr_mark) { P = 0; PR = 0; cnt = 0 }     (before the word is added)
-     if (considered) {
-       if (cnt >= 2**dec_shift - 1) { apply word m with D = P + S, DR = PR + R; P = 0; PR = 0; cnt = 0 }
-       else { P = P + S; PR = PR + R; cnt = cnt + 1 }
+     if (word m carries thr_mark) { P = 0; PR = 0; cntL = 0; cntA = 0 }   (before the word is added)
+     if (considered for the levels) {
+       if (cntL >= 2**dec_shift - 1) { levels apply word m with D = P + S; P = 0; cntL = 0 }
+       else { P = P + S; cntL = cntL + 1 }
+     }
+     if (considered for alpha) {
+       if (cntA >= 2**dec_shift - 1) { alpha applies word m with DR = PR + R; PR = 0; cntA = 0 }
+       else { PR = PR + R; cntA = cntA + 1 }
      }
    }
 
@@ -643,7 +658,8 @@ considered words of a block of ``2**dec_shift`` words. At the end of cycle
 Step and common-mode removal
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-For a word that applies, in cycle ``t_m + 13``:
+For a word at which the levels apply (``inc``) or ``alpha`` applies
+(``incA``), in cycle ``t_m + 13``:
 
 .. code-block:: text
 
@@ -669,9 +685,9 @@ cycle:
    if (!on)                       { AL[a] = TB.L[a] * 2**18; AA = TB.alpha * 2**18 }
    else {
      if (word m carries thr_mark) { AL[a] = TB.L[a] * 2**18; AA = TB.alpha * 2**18 }
-     if (word m applies and the levels step)
+     if (the levels apply word m and the levels step)
        AL[a] = clamp(AL[a] + inc[a], -128 * 2**18, 127 * 2**18)
-     if (word m applies and alpha steps)
+     if (alpha applies word m and alpha steps)
        AA = clamp(AA + incA, 0, alpha_max * 2**18)
    }
 
@@ -726,12 +742,50 @@ Reset values
 ^^^^^^^^^^^^
 
 ``rst_n`` sets ``AL[a]`` to the default levels times 2^18, ``AA``, ``P``,
-``PR``, ``cnt``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT`` to 0, the
+``PR``, ``cntL``, ``cntA``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT``
+to 0, the
 candidate to the default levels and ``alpha``, and clears the update register,
 so ``TB`` is the staging bank. The release load then reaches the accumulators
 as a threshold mark does, so the adaptation starts from the committed bank.
 Nothing is issued before the release load has reached them, because the epochs
 differ until then.
+
+Starting the adaptation from cold
+---------------------------------
+
+From a main-cursor-only start the taps are ``c[4]`` at the anchor and 0
+elsewhere, and the levels are the defaults. The eye is closed at first, so
+decisions are often wrong until the levels and ``alpha`` have moved. Start the
+block as follows:
+
+#. Program ``ADAPT_ANCHOR`` and the same ``c[4]`` in the tap shadow, then swap
+   the tap bank, because the anchor only acts at a tap update.
+#. Keep the reset values of ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2),
+   ``ADAPT_FREEZE`` (``c[5]`` frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
+   ``alpha_shift`` = 10), or choose your own within the rules below.
+#. Enable the CDR with acquisition, then set ``ADAPT_CTRL`` bits 0 to 2. The
+   levels start at once, and the taps and ``alpha`` start when the CDR reports
+   capture.
+
+The levels must move at least as fast as the taps, so keep ``level_shift`` at
+or below ``s``. One sign moves a level by ``2**-level_shift`` and a tap by
+``2**-s`` LSB, and a tap LSB moves ``y`` by about a quarter of a level unit at
+the testbench amplitude. With slower levels, the sign of ``e`` is set by the
+level error rather than by the residual ISI, and the taps follow the gain
+error instead of the channel. On the 16-lane model at 26 dB with
+``s`` = 6 and ``D`` = 2, ``level_shift`` = 8 leaves the MSE at 16.8 dB after
+9,000 words, while ``level_shift`` = 6 reaches 5.3 dB after 3,000 words and
+``s`` = ``level_shift`` = 8 reaches 6.6 dB after 7,000 words.
+
+Freeze ``c[5]`` at 0 whenever ``alpha`` adapts, which is the reset value of
+``ADAPT_FREEZE``. The first postcursor can be cancelled by ``c[5]`` or kept by
+``alpha``, and with both free the faster tap takes it and ``alpha`` stays
+small. On the 144-lane model at 23 dB and a fixed sampling phase, ``alpha``
+settles after 5,000 words at 18/64 with ``c[5]`` free and at 28/64 with
+``c[5]`` frozen on the testbench channel, at the same MSE within 0.1 dB, and
+at 22/64 and 34/64 on the long-reach profile. Clear
+the freeze bit only when ``alpha`` is frozen or its target is 0, for example
+with a slicer-only link, or when ``alpha`` stands at ``alpha_max``.
 
 Speculative DFE (jw_dfe)
 ------------------------
