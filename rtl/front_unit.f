@@ -8,5 +8,6 @@ jw_level_est.sv
 sva/jw_front_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_level_checker.sv
+sva/jw_level_adapt_checker.sv
 sva/jw_front_sat_checker.sv
 sva/jw_agc_sat_checker.sv

@@ -179,12 +179,12 @@ module jw_apb_regs
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
       RW_SAT_LANE_LIMIT:  return '{offset: 'h064, mask: 'h0000_01FF, reset: 'h0000_0024};
-      RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_0000};
-      RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0000};
+      RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_2A00};
+      RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0020};
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_ADAPT_ANCHOR:    return '{offset: 'h30C, mask: 'h01FF_01FF, reset: 'h0000_0080};
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
-      RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00CC};
+      RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00A8};
       RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_07FF, reset: 'h0000_0000};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0600};

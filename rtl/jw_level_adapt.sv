@@ -150,7 +150,8 @@ module jw_level_adapt
 
   group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum_s11;
   group_count_t [N_GROUPS-1:0]             group_sat_s11;
-  logic                                    word_ok_s11;
+  logic                                    level_ok_s11;
+  logic                                    alpha_ok_s11;
   logic                                    mark_s11;
 
   always_ff @(posedge clk) begin
@@ -158,14 +159,18 @@ module jw_level_adapt
     group_sat_s11 <= group_sat;
   end
 
-  // Hold on invalid words and while the CDR is closed but not captured
+  // Hold on invalid words, and alpha also while the CDR is closed but not captured
+  // The levels run during the sweep, because the phase detector weighs its precursor estimate
+  // with them and default levels on another eye size bias it into a false capture.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_ok_s11 <= 1'b0;
-      mark_s11    <= 1'b0;
+      level_ok_s11 <= 1'b0;
+      alpha_ok_s11 <= 1'b0;
+      mark_s11     <= 1'b0;
     end else begin
-      word_ok_s11 <= flags_i.valid && !(cdr_enable_i && !captured_i);
-      mark_s11    <= flags_i.thr_mark;
+      level_ok_s11 <= flags_i.valid;
+      alpha_ok_s11 <= flags_i.valid && !(cdr_enable_i && !captured_i);
+      mark_s11     <= flags_i.thr_mark;
     end
   end
 
@@ -208,6 +213,7 @@ module jw_level_adapt
   assign block_end = DEC_COUNT_W'((1 << cfg_i.dec_shift) - 1);
 
   for (genvar s = 0; s < N_SUMS; s++) begin : g_block
+    localparam bit IsAlpha = s == ALPHA_SUM;
     logic mark_q;
     logic considered_q;
     logic [DEC_COUNT_W-1:0] count_q;
@@ -223,7 +229,7 @@ module jw_level_adapt
         considered_q <= 1'b0;
       end else begin
         mark_q       <= mark_s11;
-        considered_q <= word_ok_s11 && sat_ok;
+        considered_q <= (IsAlpha ? alpha_ok_s11 : level_ok_s11) && sat_ok;
       end
     end
 
