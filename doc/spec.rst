@@ -1026,9 +1026,10 @@ with ``cdr_enable`` clear writes 0 to every loop and lock register
 ``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
 from the last enabled judging cycle still sets the status bit. Capture uses the detector alone, so the sweep stops
 as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
-The error count takes part only in ``cdr_lock``. The FFE and level adaptation
-will be held while ``captured`` is clear, so that the taps never adapt on
-slipping data.
+The error count takes part only in ``cdr_lock``. The FFE adaptation and
+``alpha`` are held while ``captured`` is clear, so that the taps never adapt on
+slipping data. The levels keep adapting (see Level adaptation and table
+updates).
 
 Windowed MLSE (jw_mlse)
 -----------------------
