@@ -148,8 +148,12 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_top_adapt.py`` ``swap_under_traffic`` (bit-exact through the swaps)
    * - F10. The loops cannot start when the unequalized eye is closed
      - medium
-     - no change before measurement
-     - ``test_top_adapt.py`` ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
+     - the levels adapt during the CDR sweep, the taps and ``alpha`` wait for
+       capture, ``c[5]`` is frozen by default while ``alpha`` adapts, and the
+       level step defaults to faster than the tap step; the CDR still
+       captures falsely on the closed eye, see the known issues
+     - ``jw_level_adapt_checker`` ``a_alpha_held``; ``test_top_adapt.py``
+       ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
    * - F11. Lane-set limits (stride 0, an empty set, every lane marked)
      - low
      - stride 0 acts as 1 in the FFE adaptation; a word with no contributing

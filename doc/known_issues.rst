@@ -35,15 +35,24 @@ Targets not met or not measured
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
-       error 3,712 steps), so the lock target from a main-cursor-only start
-       is not met
+       error 3,712 steps, before the levels adapted during the sweep); from a
+       main-cursor-only start the eye is closed and the CDR captures on a
+       detector bias: on the integer model with ``c[4]`` = 184, the default
+       levels and no adaptation, the loop at 0 ppm declares capture after
+       about 1,000 cycles and its frequency then runs to -2.1 steps per
+       cycle by cycle 3,000, and with ``c[4]`` = 128 and the levels adapting
+       it tracks the sweep at 0 ppm without capture on the first pass (phase
+       lag 693 steps after 1,900 cycles)
    * - Error rate with everything adapting (``error_rate_adapting``,
        expected failure)
      - after the cold start the sampling clock slips 7 times (from cycle
        10,387 on), and a slip counts as errors
    * - Long-reach profile (``error_rate_long_reach``, expected failure)
-     - the adapted ``alpha`` stays at 4/64, below the 0.3 the profile needs,
-       so the MLSE gain on that channel is not shown
+     - the adapted ``alpha`` stayed at 4/64, below the 0.3 the profile needs,
+       with ``c[5]`` free; ``c[5]`` is now frozen by default, and the
+       144-lane model at a fixed phase reaches 34/64 with it frozen and
+       22/64 with it free after 5,000 words; the case needs lock from the
+       cold start and has not passed on the block
    * - Optical eye (``optical_eye``, expected failure)
      - after lock at 515,808 UI the loop loses lock and slips 7 times (BER
        0.5); the levels follow the eye (outer to inner spacing 0.881 against
@@ -134,10 +143,13 @@ Targets not met or not measured
        yet, and the figures of ``make synth`` are for an unplaced netlist
    * - Timing of the new units before buffering
      - ``syn/synth.sh`` before buffering: ``jw_monitor`` -18,723 ps on the
-       2,814-fanout window enable and clear, ``jw_level_est`` -475 ps on the
-       threshold mark at the accumulator stage, ``jw_adc_front`` with the
+       2,814-fanout window enable and clear, ``jw_adc_front`` with the
        estimator accumulators -2,899 ps on the 1,729-fanout S1 load enable;
-       none has been timed after buffering
+       none of these has been timed after buffering; ``jw_level_est`` with
+       its adaptive part was timed after buffering (34,165 cells): register
+       to register +227 ps, so the threshold mark at the accumulator stage no
+       longer fails, but input to register -304 ps from ``e_i`` into the
+       16-lane group sums of the adaptation with the 540 ps input budget
    * - MLSE area
      - nine windows of 166,035 cells (before buffering) come to about 1.49
        million cells at 144 lanes, above the 0.7 to 1 million of the
@@ -166,9 +178,14 @@ Failing checks of the merged design
    * - Adaptation model convergence (``test_adapt_model.py``
        ``test_adaptation_model_converges_and_update_timing``, expected
        failure)
-     - with the per-lane saturation hold added to the model, the model's MSE
-       falls from 18.98 dB to 16.80 dB in 9,000 words, not the 6 dB the check
-       expects
+     - the check programs ``level_shift`` = 8 with a tap step ``s`` = 6, which
+       breaks the rule that the levels move at least as fast as the taps, so
+       the MSE falls only from 18.98 dB to 16.80 dB in 9,000 words; the
+       saturation hold is not the cause (after 4,000 words the run is at
+       17.8 dB with lane marks and 17.7 dB without them); with
+       ``level_shift`` = 6 the model reaches 5.3 dB and with ``s`` =
+       ``level_shift`` = 8 it reaches 6.6 dB, so the check must follow the
+       rule
 
 Weaknesses found by review or by the tests
 ------------------------------------------

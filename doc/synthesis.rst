@@ -145,12 +145,12 @@ flops than it has inside the 16-lane shell.
      - +324
    * - ``jw_level_est``
      - defaults
-     - 5,162
-     - 511
-     - 717
-     - +2,104
-     - +1,041
-     - +2,030
+     - 34,165
+     - 1,644
+     - 4,209
+     - +227
+     - -304
+     - +1,391
    * - ``jw_output``
      - N_LANES = 144
      - 6,360
@@ -175,6 +175,12 @@ configuration into the CDR lock counters (+118 ps against the 540 ps budget).
 In the 16-lane top, where the configuration comes straight from the register
 flops, that path has +644 ps. The top's register-to-output slack (+232 ps) is
 the APB read path to ``prdata`` under the 540 ps output budget.
+
+The ``jw_level_est`` row includes the level adaptation. Its input-to-register
+path (-304 ps) runs from ``e_i`` into the 16-lane group sums of
+``jw_level_adapt`` under the 540 ps input budget. In the top, ``e`` comes
+straight from the DFE output register at S10, so the path fails only if the
+wiring between the units takes more than 236 ps. It is not fixed yet.
 
 The 144-lane FFE (772,940 cells and 104,127 um² before buffering) did not
 finish buffering and timing in the time that this revision had on a heavily
