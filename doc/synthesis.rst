@@ -179,8 +179,9 @@ the APB read path to ``prdata`` under the 540 ps output budget.
 The ``jw_level_est`` row includes the level adaptation. Its input-to-register
 path (-304 ps) runs from ``e_i`` into the 16-lane group sums of
 ``jw_level_adapt`` under the 540 ps input budget. In the top, ``e`` comes
-straight from the DFE output register at S10, so the path fails only if the
-wiring between the units takes more than 236 ps. It is not fixed yet.
+straight from the DFE output register at S10, so the path fails only if that
+register's clock-to-output delay and the wiring take more than 236 ps. It is
+not fixed yet.
 
 The 144-lane FFE (772,940 cells and 104,127 um² before buffering) did not
 finish buffering and timing in the time that this revision had on a heavily
