@@ -36,8 +36,14 @@ Targets not met or not measured
        ``cold_start_lock``, expected failure)
      - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
        error 3,712 steps, before the levels adapted during the sweep); from a
-       main-cursor-only start the eye is closed and the CDR captures on a
-       detector bias: on the integer model with ``c[4]`` = 184, the default
+       main-cursor-only start the eye is closed and the decision-directed
+       phase detector has no zero: with ``c[4]`` alone on the testbench
+       channel at 26 dB, a slicer at levels matched to the eye makes 35 % to
+       58 % symbol errors over the UI, and the mean ``P`` is between -2,900
+       and -5,500 per word at every phase from -0.5 to +0.5 UI (a floating
+       point sweep of the detector with ``tau`` = 0), near the 4,608 that
+       cancels the sweep, so the CDR captures on this bias; on the integer
+       model with ``c[4]`` = 184, the default
        levels and no adaptation, the loop at 0 ppm declares capture after
        about 1,000 cycles and its frequency then runs to -2.1 steps per
        cycle by cycle 3,000, and with ``c[4]`` = 128 and the levels adapting
