@@ -184,14 +184,9 @@ Failing checks of the merged design
    * - Adaptation model convergence (``test_adapt_model.py``
        ``test_adaptation_model_converges_and_update_timing``, expected
        failure)
-     - the check programs ``level_shift`` = 8 with a tap step ``s`` = 6, which
-       breaks the rule that the levels move at least as fast as the taps, so
-       the MSE falls only from 18.98 dB to 16.80 dB in 9,000 words; the
-       saturation hold is not the cause (after 4,000 words the run is at
-       17.8 dB with lane marks and 17.7 dB without them); with
-       ``level_shift`` = 6 the model reaches 5.3 dB and with ``s`` =
-       ``level_shift`` = 8 it reaches 6.6 dB, so the check must follow the
-       rule
+     - with the per-lane saturation hold added to the model, the model's MSE
+       falls from 18.98 dB to 16.80 dB in 9,000 words, not the 6 dB the check
+       expects
 
 Weaknesses found by review or by the tests
 ------------------------------------------
