@@ -42,15 +42,30 @@ Targets not met or not measured
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
-       error 3,712 steps), so the lock target from a main-cursor-only start
-       is not met
+       error 3,712 steps, before the levels adapted during the sweep); from a
+       main-cursor-only start the eye is closed and the decision-directed
+       phase detector has no zero: with ``c[4]`` alone on the testbench
+       channel at 26 dB, a slicer at levels matched to the eye makes 35 % to
+       58 % symbol errors over the UI, and the mean ``P`` is between -2,900
+       and -5,500 per word at every phase from -0.5 to +0.5 UI (a floating
+       point sweep of the detector with ``tau`` = 0), near the 4,608 that
+       cancels the sweep, so the CDR captures on this bias; on the integer
+       model with ``c[4]`` = 184, the default
+       levels and no adaptation, the loop at 0 ppm declares capture after
+       about 1,000 cycles and its frequency then runs to -2.1 steps per
+       cycle by cycle 3,000, and with ``c[4]`` = 128 and the levels adapting
+       it tracks the sweep at 0 ppm without capture on the first pass (phase
+       lag 693 steps after 1,900 cycles)
    * - Error rate with everything adapting (``error_rate_adapting``,
        expected failure)
      - after the cold start the sampling clock slips 7 times (from cycle
        10,387 on), and a slip counts as errors
    * - Long-reach profile (``error_rate_long_reach``, expected failure)
-     - the adapted ``alpha`` stays at 4/64, below the 0.3 the profile needs,
-       so the MLSE gain on that channel is not shown
+     - the adapted ``alpha`` stayed at 4/64, below the 0.3 the profile needs,
+       with ``c[5]`` free; ``c[5]`` is now frozen by default, and the
+       144-lane model at a fixed phase reaches 34/64 with it frozen and
+       22/64 with it free after 5,000 words; the case needs lock from the
+       cold start and has not passed on the block
    * - Optical eye (``optical_eye``, expected failure)
      - after lock at 515,808 UI the loop loses lock and slips 7 times (BER
        0.5); the levels follow the eye (outer to inner spacing 0.881 against
