@@ -348,10 +348,31 @@ AGC has an accumulator ``acc`` and a word count ``cnt``. At the end of cycle
      } else { acc = acc1; cnt = cnt1 }
    }
 
+A word that is held only by the full-scale rule still steps the gain down
+when enough of them come in a row. Such a word is clipped: it is valid,
+``agc_enable`` and ``agc_hold_sat`` are set, ``agc_freeze`` is clear, and
+``NFS_m > sat_lane_limit``. The AGC counts clipped words in ``run``, also at the
+end of cycle ``t_m + 5``:
+
+.. code-block:: text
+
+   if (!agc_enable)      run = 0
+   else if (considered)  run = 0
+   else if (clipped) {
+     run1 = run + 1
+     if (run1 >= 2**agc_window) { code = max(code - agc_step, 0); run = 0 }
+     else run = run1
+   }
+
+An invalid or frozen word leaves ``run`` where it is. A start-up gain that
+clips every word therefore steps down once every ``2**agc_window`` words until
+the words fall within the limit, and a burst shorter than ``2**agc_window``
+words leaves ``code`` alone.
+
 ``code`` drives ``afe_gain_code`` and resets to 32. A higher code asks the
 analog front end for more gain. An APB write of ``AGC_CODE`` completing in a
 cycle sets ``code`` at the end of that cycle and overrides an AGC step in the
-same cycle.
+same cycle, whether the step comes from the window or from ``run``.
 
 FFE (jw_ffe)
 ------------
@@ -801,7 +822,8 @@ the ADC saturation counter.
      - ``bl_hold_sat`` and ``sat_over``
    * - AGC
      - none
-     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``
+     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``, and a run of
+       ``2**agc_window`` such words steps the gain down
    * - CDR detector term and transition
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``cdr_hold_sat`` and ``sat_over``
@@ -830,9 +852,10 @@ and with the other registers at their defaults:
   build the bound assumes ``alpha`` = 0, because a 1-tap decision feedback
   can carry a wrong decision further. A reduced build with fewer lanes
   reaches further in words (``m_b + 3`` at 16 lanes with ``MLSE_EN`` = 0).
-* With the hold bits set, a word over the limit leaves ``B``, the AGC, ``freq``,
-  the sweep and the lock windows exactly where an invalid word would, and
-  ``pi_code`` moves on at ``freq``. With ``cdr_hold_sat`` clear, a burst at
+* With the hold bits set, a word over the limit leaves ``B``, the AGC window,
+  ``freq``, the sweep and the lock windows exactly where an invalid word would,
+  and ``pi_code`` moves on at ``freq``. The AGC ``code`` steps down once for
+  every ``2**agc_window`` such words in a row (see AGC). With ``cdr_hold_sat`` clear, a burst at
   four times the gain leaves 8 unmarked lanes in a word on average (channel
   model), so most burst words fall below ``cdr_tr_min`` and are held by the
   transition rule.
