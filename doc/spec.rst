@@ -965,9 +965,9 @@ and the counts restart:
    pd_ok    = (sabs >> lock_window) <= lock_pd_thr
    f_ok     = |freq - f_start| <= lock_freq_thr && !lim
    e_ok     = ne <= lock_e_max
-   good     = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
    sweeping = cdr_acq_enable && !captured && sweep_step != 0
    stall_ok = (sstall >> lock_window) <= capture_thr
+   good     = captured && pd_ok && stall_ok && f_ok && e_ok   (captured before this window's update)
    cap_ok   = (sweeping ? stall_ok : pd_ok) && !lim
 
 ``f_start`` is ``freq`` at the end of the previous window. An uncounted
@@ -1000,6 +1000,15 @@ capture and 3,300 or more in every window of a slipping loop. The default
 ``capture_thr`` of 2,048 lies between. A window in which the integrator
 reached ``freq_limit`` never counts toward capture, because a clamped
 integrator stalls ``freq`` whether the loop tracks or not.
+
+After capture ``g`` is ``P``, and ``stall_ok`` also takes part in ``good``. It
+keeps ``cdr_lock`` low on a captured loop that slips. Such a loop can pass
+``pd_ok`` and ``f_ok``, because at a fast beat the mean ``|P|`` stays near the
+tracking level and a biased detector moves ``freq`` by less than
+``lock_freq_thr`` per window. Its block sums stay large all the same. Note that
+sinusoidal jitter of 0.04 UI at 1 MHz and above raises ``sstall`` above the
+default ``capture_thr`` on the testbench channel, so ``cdr_lock`` can drop
+while the loop tracks such jitter.
 
 A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
 the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
