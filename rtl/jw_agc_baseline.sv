@@ -169,6 +169,29 @@ module jw_agc_baseline
     end
   end
 
+  // Count the run of clipped words
+  // A held word never reaches the window, so without this run a start-up gain that clips
+  // every word would never be left. A run of 2**agc_window such words steps the gain down.
+  logic                 agc_clipped;
+  logic [AGC_CNT_W-1:0] agc_clip_run_q;
+  logic [AGC_CNT_W-1:0] agc_clip_run_next;
+  logic                 agc_clip_end;
+
+  assign agc_clipped = amplitude_valid_s5 && cfg_i.agc_enable && !cfg_i.agc_freeze
+      && cfg_i.agc_hold_sat && full_scale_over_s5;
+  assign agc_clip_run_next = agc_clip_run_q + 1'b1;
+  assign agc_clip_end = agc_clipped && ((agc_clip_run_next >> cfg_i.agc_window) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_clip_run_q <= '0;
+    end else if (!cfg_i.agc_enable || agc_considered || agc_clip_end) begin
+      agc_clip_run_q <= '0;
+    end else if (agc_clipped) begin
+      agc_clip_run_q <= agc_clip_run_next;
+    end
+  end
+
   // Compare the window mean with the target band
   // The band limits are shifted up by the window instead of shifting the sum down, which keeps
   // the shifter off the accumulator path. acc >> w > hi is acc >= (hi + 1) << w, and
@@ -210,6 +233,8 @@ module jw_agc_baseline
       agc_code_o <= cmd_i.agc_code_value;
     end else if (agc_code_step) begin
       agc_code_o <= agc_above ? agc_code_down : agc_code_up;
+    end else if (agc_clip_end) begin
+      agc_code_o <= agc_code_down;
     end
   end
 

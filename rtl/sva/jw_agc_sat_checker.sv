@@ -16,6 +16,10 @@ module jw_agc_sat_checker
     input logic          [            N_LANES-1:0] x_fs_o,
     input logic                                    amplitude_valid_s5,
     input logic                                    agc_considered,
+    input logic                                    agc_clip_end,
+    input logic                                    agc_code_write,
+    input logic          [         AGC_CODE_W-1:0] agc_code_down,
+    input logic          [         AGC_CODE_W-1:0] agc_code,
     input logic                                    e_valid_s10,
     input logic          [            N_LANES-1:0] sat_lane_i,
     input logic                                    sat_over_i,
@@ -72,6 +76,14 @@ module jw_agc_sat_checker
       && (!agc_hold_sat || (fs_count_s5 <= COUNT_W'(sat_lane_limit))) |-> agc_considered)
   else $error("AGC held a word within the saturation limit");
 
+  // A full run of clipped words steps the gain down
+  a_agc_clip_run_steps_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agc_clip_end && !agc_code_write |=> agc_code == $past(
+      agc_code_down
+  ))
+  else $error("AGC ended a run of clipped words without a gain-down step");
+
   // The baseline sum leaves out marked lanes and holds on words over the limit
   a_bl_sum_marked :
   assert property (@(posedge clk) disable iff (!rst_n) all_marked_s12 |-> (e_sum_s12 == '0))
@@ -98,6 +110,10 @@ bind jw_agc_baseline jw_agc_sat_checker #(
     .x_fs_o            (x_fs_o),
     .amplitude_valid_s5(amplitude_valid_s5),
     .agc_considered    (agc_considered),
+    .agc_clip_end      (agc_clip_end),
+    .agc_code_write    (cmd_i.agc_code_write),
+    .agc_code_down     (agc_code_down),
+    .agc_code          (agc_code_o),
     .e_valid_s10       (e_flags_i.valid),
     .sat_lane_i        (sat_lane_i),
     .sat_over_i        (sat_over_i),
