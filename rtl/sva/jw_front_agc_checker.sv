@@ -17,6 +17,7 @@ module jw_front_agc_checker
     input logic signed [  BL_ACC_W-1:0] bl_value_o,
     input logic                         agc_considered,
     input logic                         agc_window_end,
+    input logic                         agc_clip_end,
     input logic                         agc_acc_zero,
     input logic                         bl_considered
 );
@@ -51,10 +52,11 @@ module jw_front_agc_checker
   assert property (@(posedge clk) !rst_n |-> !x_valid_s3)
   else $error("valid flag set in reset");
 
-  // The code moves only on a window end or a write
+  // The code moves only on a window end, a full clip run or a write
   a_agc_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !agc_code_write && !(agc_considered && agc_window_end) |=> (agc_code_o == agc_code_prev))
+      !agc_code_write && !(agc_considered && agc_window_end) && !agc_clip_end
+      |=> (agc_code_o == agc_code_prev))
   else $error("AGC code moved outside a window end");
 
   a_agc_code_step :
@@ -107,6 +109,7 @@ bind jw_agc_baseline jw_front_agc_checker #(
     .bl_value_o    (bl_value_o),
     .agc_considered(agc_considered),
     .agc_window_end(agc_window_end),
+    .agc_clip_end  (agc_clip_end),
     .agc_acc_zero  ((agc_acc_q == '0) && (agc_cnt_q == '0)),
     .bl_considered (bl_considered)
 );
