@@ -107,8 +107,10 @@ covering test does not exist yet or does not pass says so in the last column.
    * - F2. A start-up gain that clips every word holds an AGC that holds on
        saturation
      - high
-     - not fixed; the AGC holds only on words over ``SAT_LANE_LIMIT``
-     - ``test_top_saturation.py`` ``agc_clipping_start``, expected failure
+     - a run of ``2**agc_window`` clipped words steps the gain down by
+       ``agc_step``, so a clipping start is left at one step per window
+     - ``test_top_saturation.py`` ``agc_clipping_start``;
+       ``jw_agc_sat_checker`` ``a_agc_clip_run_steps_down``
    * - F3. A mark skipped while an adaptive unit holds leaves its epoch out
        of step
      - high

@@ -56,7 +56,10 @@ Targets not met or not measured
      - with the per-lane saturation rule and the signed capture test, the
        2 MHz point measures -1.46 dB against 1.06 dB for the linearized loop
        (limit 1 dB); the other four points were within the limit before
-       these changes and were not compared again
+       these changes and were not compared again. On the integer loop model
+       the mean ``|P|`` of a window is 6,300 to 10,000 with 0.04 UI of jitter
+       at 2 MHz, above ``lock_pd_thr`` (5,800), so ``captured`` clears and the
+       sweep restarts during the measurement
    * - Error rate on the testbench channel (``test_top_full.py``
        ``error_rate``, expected failure)
      - with the signed capture test the BER setup at 0 ppm from 0.55 UI did
@@ -68,11 +71,13 @@ Targets not met or not measured
        ``CDR_FREQ`` -183,422 before the integrator reaches a limit set just
        below the -200 ppm offset, so ``FREQ_LIMIT`` is never raised; this is
        a false capture
-   * - Signed capture test
-     - ``CDR_CAPTURE_THR`` resets to 3,072, which turns the signed test on;
-       the three failures above appeared with it, and the suite has not been
-       run with the test off (``CDR_CAPTURE_THR`` = 0, which keeps the mean
-       ``|P|`` test during the sweep)
+   * - Capture and lock on the block sums of the integrator input
+     - the specification replaces the signed capture test with the block test
+       of Capture and lock (``CDR_CAPTURE_THR`` resets to 2,048), adds it to
+       the lock test, and adds the AGC run of clipped words; the reference
+       model, ``test_cdr_unit.py`` and ``test_front_unit.py`` still follow the
+       previous text, so they disagree with the block where the new rules act
+       until they are updated from the specification
    * - Lock from any phase at +200 ppm (``test_top_saturation.py``
        ``test_lock_eight_phases``, two phases expected to fail)
      - from two of the eight phases (cases 3 and 6) the sweep misses capture
@@ -120,11 +125,12 @@ Targets not met or not measured
        model at cycle 675 in 3 lanes; the case passed in the last full run of
        the merged design, and the mark stays until it has passed again
    * - AGC at a clipping start (``test_top_saturation.py``
-       ``agc_clipping_start``, expected failure)
-     - the AGC holds on every word with more full-scale samples than
-       ``SAT_LANE_LIMIT`` and no such word forces a gain-down step, so a
-       start-up gain that clips every word is never left (review finding
-       F2, not yet fixed)
+       ``agc_clipping_start``, 16 lanes, expected failure)
+     - a run of ``2**agc_window`` clipped words now steps the gain down
+       (review finding F2); at amplitude 12 the code falls from 32 to 19 in
+       3,000 cycles, but at amplitude 30 it reaches 0 with 5.8 full-scale
+       samples per word left against a limit of 4, because the 32 codes of
+       0.25 dB below the centre cannot take that amplitude within the limit
    * - ``make synth`` at full size
      - the 144-lane FFE was synthesized (772,940 cells before buffering) but
        its buffering did not finish, so its slack and the tap-mark path are
@@ -225,6 +231,16 @@ Weaknesses found by review or by the tests
        ``test_level_smoke.py``, ``test_monitor_smoke.py`` and
        ``test_front_est_top.py`` are smoke runs; the model-based tests above
        are the reference
+   * - Capture from a main-cursor-only start
+     - on the integer loop model with only ``c[4]`` set, the detector output
+       of a fast beat at -200 ppm has a mean near the sweep's tracking level,
+       so ``freq`` stalls about 0 and the block test declares capture after
+       383 cycles; ``cdr_lock`` stays low because the block sums after capture
+       stay at 3,500 to 4,200, but the sweep has stopped
+   * - Timing of the capture test
+     - the block total of ``jw_cdr_lock`` adds ``P`` and the shifted sweep,
+       the block sum, its magnitude and the window total in one cycle before
+       the compare; ``jw_cdr`` has not been synthesized with it
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
