@@ -118,33 +118,55 @@ module jw_level_adapt
     end
   end
 
-  // Add groups of 16 lanes
+  // Select the lane terms of every sum
+  term_t [N_SUMS-1:0][N_LANES-1:0] lane_term;
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      logic level_ok;
+      logic alpha_ok;
+      level_ok = lane_in_set[lane] && !sat_before[lane+1];
+      alpha_ok = level_ok && !sat_before[lane];
+      for (int a = 0; a < N_LEVELS; a++) begin
+        lane_term[a][lane] = (level_ok && d_i[lane] == D_W'(a)) ? lane_sign[lane] : '0;
+      end
+      if (!alpha_ok) begin
+        lane_term[ALPHA_SUM][lane] = '0;
+      end else if (d_before[lane][D_W-1]) begin
+        lane_term[ALPHA_SUM][lane] = lane_sign[lane];
+      end else begin
+        lane_term[ALPHA_SUM][lane] = -lane_sign[lane];
+      end
+    end
+  end
+
+  // Add groups of 16 lanes in balanced trees
   group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum;
   group_count_t [N_GROUPS-1:0]             group_sat;
 
   always_comb begin
+    group_t       node [2*LANE_GROUP];
+    group_count_t count[2*LANE_GROUP];
     for (int group = 0; group < N_GROUPS; group++) begin
-      group_sum[group] = '0;
-      group_sat[group] = '0;
-      for (int k = 0; k < LANE_GROUP; k++) begin
-        int   lane;
-        logic level_ok;
-        logic alpha_ok;
-        lane = group * LANE_GROUP + k;
-        level_ok = lane_in_set[lane] && !sat_before[lane+1];
-        alpha_ok = level_ok && !sat_before[lane];
-        for (int a = 0; a < N_LEVELS; a++) begin
-          if (level_ok && d_i[lane] == D_W'(a)) begin
-            group_sum[group][a] = group_sum[group][a] + group_t'(lane_sign[lane]);
-          end
+      for (int sum = 0; sum < N_SUMS; sum++) begin
+        node[0] = '0;
+        for (int k = 0; k < LANE_GROUP; k++) begin
+          node[LANE_GROUP+k] = group_t'(lane_term[sum][group*LANE_GROUP+k]);
         end
-        if (alpha_ok) begin
-          group_sum[group][ALPHA_SUM] = d_before[lane][D_W-1]
-              ? group_sum[group][ALPHA_SUM] + group_t'(lane_sign[lane])
-              : group_sum[group][ALPHA_SUM] - group_t'(lane_sign[lane]);
+        for (int k = LANE_GROUP - 1; k >= 1; k--) begin
+          node[k] = node[2*k] + node[2*k+1];
         end
-        group_sat[group] = group_sat[group] + group_count_t'(sat_lane_i[lane]);
+        group_sum[group][sum] = node[1];
       end
+
+      count[0] = '0;
+      for (int k = 0; k < LANE_GROUP; k++) begin
+        count[LANE_GROUP+k] = group_count_t'(sat_lane_i[group*LANE_GROUP+k]);
+      end
+      for (int k = LANE_GROUP - 1; k >= 1; k--) begin
+        count[k] = count[2*k] + count[2*k+1];
+      end
+      group_sat[group] = count[1];
     end
   end
 
