@@ -143,12 +143,11 @@ Targets not met or not measured
        24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - AGC at a clipping start (``test_top_saturation.py``
        ``agc_clipping_start``, expected failure)
-     - the gain-down on runs of clipped words passes the AGC unit test
-       (``agc_baseline_clipping_run``); this case has not been run on it at
-       the top level. The model alone steps the code from 32 to 19 at
-       amplitude 12 (2 full-scale samples per word at the end, limit 4) and
-       to 0 at amplitude 30, where the 8 dB below the centre code cannot end
-       the clipping
+     - the design with the gain-down on runs of clipped words passes this
+       case bit-exact at 16 lanes (code 32 to 19 at amplitude 12 with 1.8
+       full-scale samples per word at the end, limit 4, and 32 to 0 at
+       amplitude 30, where 8 dB below the centre code cannot end the
+       clipping); the mark stays until that design is merged
    * - ``make synth`` at full size
      - the 144-lane FFE was synthesized (772,940 cells before buffering) but
        its buffering did not finish, so its slack and the tap-mark path are

@@ -372,9 +372,8 @@ def test_saturation_full_mlse(case):
     run_case(case, 144, 1)
 
 
-AGC_LOCKOUT = ("not yet run at the top level with the gain-down on runs of clipped words; the model alone steps "
-               "the code from 32 to 19 at amplitude 12 and to 0 at amplitude 30, and before that change the code "
-               "stayed at 32 for 3000 cycles")
+AGC_LOCKOUT = ("before the gain-down on runs of clipped words the code stayed at 32 for 3000 cycles (amplitude 30 on "
+               "16 lanes); the design with it passes, code 32 to 19 at amplitude 12 and 32 to 0 at amplitude 30")
 
 
 @pytest.mark.parametrize("case", [
