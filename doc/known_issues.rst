@@ -173,12 +173,12 @@ Targets not met or not measured
        RTL, the trim case leaves 0.005 UI at most and 0.0019 UI rms after
        24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - AGC at a clipping start (``test_top_saturation.py``
-       ``agc_clipping_start``, 16 lanes, expected failure)
-     - a run of ``2**agc_window`` clipped words now steps the gain down
-       (review finding F2); at amplitude 12 the code falls from 32 to 19 in
-       3,000 cycles, but at amplitude 30 it reaches 0 with 5.8 full-scale
-       samples per word left against a limit of 4, because the 32 codes of
-       0.25 dB below the centre cannot take that amplitude within the limit
+       ``agc_clipping_start``, expected failure)
+     - the design with the gain-down on runs of clipped words passes this
+       case bit-exact at 16 lanes (code 32 to 19 at amplitude 12 with 1.8
+       full-scale samples per word at the end, limit 4, and 32 to 0 at
+       amplitude 30, where 8 dB below the centre code cannot end the
+       clipping); the mark stays until that design is merged
    * - ``make synth`` at full size
      - the whole top is timed at 16 lanes only, because its 144-lane netlist
        does not fit one job's share of memory (see :doc:`synthesis`); the
