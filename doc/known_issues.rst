@@ -129,7 +129,7 @@ Targets not met or not measured
      - the whole top is timed at 16 lanes only, because its 144-lane netlist
        does not fit one job's share of memory (see :doc:`synthesis`); the
        144-lane FFE is timed with its sub-filters as timing models, not flat;
-       ``make synth`` has not run as a whole on this revision, and five of
+       ``make synth`` has not run as a whole on this revision, and four of
        its rows come from the revision before the adaptation, estimator and
        monitor units were merged; the figures are for an unplaced netlist
    * - Level adaptation input path (``syn/synth.sh jw_level_est``)

@@ -198,6 +198,14 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,258
      - +1,888
      - +1,993
+   * - ``jw_dfe``
+     - N_LANES = 144
+     - 122,023
+     - 8,190
+     - 15,480
+     - +1,327
+     - +1,326
+     - +1,992
    * - ``jw_rxdsp``
      - N_LANES = 16, MLSE_EN = 1, MON_EN = 1
      - 440,836
@@ -241,14 +249,6 @@ figures must be measured again.
      - +853
      - +1,924
      - +2,041
-   * - ``jw_dfe``
-     - N_LANES = 144
-     - 119,163
-     - 7,701
-     - 15,132
-     - +1,327
-     - +1,367
-     - +1,992
    * - ``jw_cdr``
      - N_LANES = 144
      - 102,600
