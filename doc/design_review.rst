@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before any design work by working concrete
 cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
-they were built (rows F1 to F12). The table keeps every finding that held, its
-severity, the change made, and the test or run that covers it. A finding whose
+they were built (rows F1 to F12). The later changes to the capture test, the
+AGC, the skew export and the cold start were reviewed from their
+specification text (rows G1 to G11). The table keeps every finding that held,
+its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
 .. list-table::
@@ -167,3 +169,85 @@ covering test does not exist yet or does not pass says so in the last column.
      - the monitor loads its tables on the S10 word that carries
        ``thr_mark`` or ``upd_mark``
      - ``test_top_monitor.py`` ``monitor_exact`` (three threshold swaps and the release load at zero offset, no disagreement); table updates are not covered by a test with the monitors built
+   * - G1. The capture statistic sums the informative words but divides by
+       the window length, so a window with gaps (78 of 128 words) reads a
+       slipping loop at 3,300 per word as 2,011 and captures falsely
+     - high
+     - not fixed in this revision; the proposed fix compares the block sum
+       with ``capture_thr`` added once per informative word
+     - no test; listed in the known issues
+   * - G2. A captured loop that slips keeps ``captured`` set, because loss of
+       capture still uses the mean ``|P|``, which a slipping loop passes, so
+       the sweep never restarts after a false capture
+     - high
+     - not fixed in this revision; the proposed fix clears ``captured`` when
+       ``cdr_lock`` has not set within a programmed number of windows
+     - no test; listed in the known issues
+   * - G3. With ``freq_limit`` below ``sweep_limit`` the sweep pins at the
+       limit and never turns, and no window at the limit counts toward
+       capture, so the loop never locks
+     - high
+     - not fixed in this revision; the proposed fix turns the sweep when
+       ``at_limit`` is set
+     - ``test_top_full.py`` ``integrator_limits`` (limit above the offset,
+       sweep limit at its default)
+   * - G4. ``sstall`` saturates at 2^32-1, so at ``lock_window`` 21 and above
+       a slipping loop passes the capture test
+     - low
+     - not fixed in this revision; ``lock_window`` must stay at 20 or below
+     - no test; listed in the known issues
+   * - G5. With ``agc_enable`` set, a burst of 160 clipped words steps the
+       gain down 10 times, and the window rule takes at least as long to
+       raise it again
+     - medium
+     - not fixed in this revision; the proposed fix lets clip runs step the
+       gain only until the first complete AGC window
+     - no test; listed in the known issues
+   * - G6. The skew window sum is not divided by the window length, so the
+       gain of a trim loop grows with the square of ``2**dec`` and a long
+       window makes the trim limit-cycle
+     - medium
+     - not fixed in this revision; the default window (``dec`` 6) is stable
+       with the trim gain that the specification gives
+     - ``test_top_front_est.py`` ``skew_trim_closed`` and ``skew_trim_common``
+       at the defaults only
+   * - G7. The rounded lane estimates of one window do not add up to zero,
+       so the common trim random-walks by about 1.8e-3 UI times the square
+       root of the time in seconds
+     - medium
+     - not fixed in this revision; the proposed fix carries the rounding
+       remainder into the next window
+     - no test (the drift is below the bound over any simulated run); listed
+       in the known issues
+   * - G8. At 144 lanes with the MLSE the level tables change at most once
+       per 54 cycles, and ``level_shift`` 8 gives a loop gain of about 2.3
+       per update period, so the tables swing by about 3 units
+     - high
+     - not fixed in this revision; the proposed fix makes the level step
+       depend on the lanes in the set, or a default of 10 at 144 lanes
+     - ``test_top_adapt.py`` 144-lane cases (``MLSE_EN`` = 0 only); listed in
+       the known issues
+   * - G9. ``ADAPT_FREEZE`` resets with ``c[5]`` frozen while ``alpha``
+       adaptation resets off, so enabling the tap adaptation alone leaves
+       the first postcursor uncancelled
+     - medium
+     - not fixed in this revision; the cold-start procedure of the
+       specification sets both, and the proposed fix ties the freeze of
+       ``c[5]`` to the ``alpha`` enable
+     - ``test_adapt_smoke.py`` clears ``ADAPT_FREEZE``; listed in the known
+       issues
+   * - G10. On a main-cursor-only eye the detector has no zero crossing, so
+       the block capture test can capture a slipping loop during a cold
+       start
+     - high
+     - not fixed; a cold start needs a tap preset or a detector that does
+       not use decisions
+     - ``test_top_adapt.py`` ``cold_start_lock``, expected failure
+   * - G11. Tracked sinusoidal jitter raises the block statistic, so 0.04 UI
+       at 1 MHz and above blocks capture and drops ``cdr_lock`` on a loop that
+       tracks
+     - high
+     - not fixed in this revision; the proposed fix judges capture from the
+       net movement of ``freq`` and keeps the block statistic out of
+       ``cdr_lock``
+     - ``test_top_full.py`` ``jitter_transfer``

@@ -186,11 +186,6 @@ Targets not met or not measured
        ``make synth`` has not run as a whole on this revision, and four of
        its rows come from the revision before the adaptation, estimator and
        monitor units were merged; the figures are for an unplaced netlist
-   * - Level adaptation input path (``syn/synth.sh jw_level_est``)
-     - after buffering, the path from ``e_i`` to the group sums of
-       ``jw_level_adapt`` has -325 ps against the 540 ps input budget, and
-       +218 ps in the 16-lane top, because each group of 16 lane signs is
-       summed by a chain of adders
    * - MLSE area
      - nine windows of 166,035 cells (before buffering) come to about 1.49
        million cells at 144 lanes, above the 0.7 to 1 million of the

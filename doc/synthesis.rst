@@ -160,12 +160,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +2,030
    * - ``jw_level_est``
      - N_LANES = 144
-     - 34,171
-     - 1,642
-     - 4,188
-     - +208
-     - -325
-     - +1,496
+     - 25,601
+     - 1,644
+     - 3,245
+     - +995
+     - +894
+     - +1,410
    * - ``jw_front_est``
      - N_LANES = 144
      - 19,637
@@ -298,7 +298,7 @@ the module, which bounds the named path.
    * - ``jw_level_est``
      - threshold mark at the accumulator stage
      - -475
-     - at least +208
+     - at least +995
    * - ``jw_adc_front``
      - S1 load enable of the estimator accumulators, 1,729 loads
      - -2,899
@@ -315,16 +315,11 @@ the module, which bounds the named path.
 Failing paths
 -------------
 
-One path fails after buffering on this revision, at a unit boundary. In
-``jw_level_est`` the input-to-register path from ``e_i`` to the group sums of
-the level adaptation (``u_adapt.group_sum_s11``) has -325 ps against the
-540 ps input budget. The sum of each group of 16 lanes is written as a chain
-of 16 additions of a sign, which Yosys maps as a ripple of adders about
-2.4 ns deep. In the 16-lane top, where ``e_i`` comes straight from the DFE
-output flops, the same path has +218 ps, which leaves little margin for wire
-delay. The fix is to form each group sum as the count of plus signs minus the
-count of minus signs with a carry-save tree (as ``jw_lane_sum`` does), which
-keeps the stage.
+No measured path fails after buffering on this revision. The input path of
+the level adaptation, from ``e_i`` to the group sums
+(``u_adapt.group_sum_s11``), had -325 ps against the 540 ps input budget while
+each group of 16 lane signs was added as a chain. The group sums are now
+balanced trees in the same stage, and the path has +894 ps.
 
 Whole top
 ---------
