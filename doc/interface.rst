@@ -554,8 +554,8 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x438
      - ``CDR_CAPTURE_THR``
      - RW
-     - 23:0 capture_thr (2048), mean block ``|g|`` per word at or below
-       which a sweeping window counts toward capture
+     - 23:0 capture_thr (3072), mean ``P`` against the sweep that counts
+       as tracking
 
 .. list-table:: Output and PRBS
    :header-rows: 1

@@ -1104,35 +1104,21 @@ whose count is ``2**lock_window - 1`` or more is the last of its window, so a
 smaller ``lock_window`` ends the current window at once.
 During a window the CDR counts ``nw``, the informative words, and adds
 ``sabs``, the sum of ``|P|`` over them, and ``ne``, the sum of ``NE`` over
-them (both saturating at 2^32-1). ``lim`` records whether ``at_limit`` was
-true in any cycle of the window.
-
-The window is also cut into blocks of 8 cycles. A cycle ends a block when the
-three low bits of its window count are all set or when it is the last cycle of
-the window. Every informative word adds its integrator input
+them (both saturating at 2^32-1), and ``spd``, the signed sum of ``P`` over
+them (saturating at -(2^32-1) and 2^32-1). ``lim`` records whether ``at_limit`` was
+true in any cycle of the window. In the last cycle of a window, after that
+cycle's update, the window is judged and the counts restart:
 
 .. code-block:: text
 
-   g = P + sweep * 2**ki_shift
-
-to the block sum ``gb``, with ``sweep`` as in the loop filter for that word (0
-when the loop does not sweep). ``g`` is formed in full, without rounding or
-saturation. In the cycle that ends a block, after that cycle's word, ``sstall``
-adds ``|gb|`` (saturating at 2^32-1) and ``gb`` restarts from 0.
-
-In the last cycle of a window, after that cycle's update, the window is judged
-and the counts restart:
-
-.. code-block:: text
-
-   counted  = nw >= lock_min_words
-   pd_ok    = (sabs >> lock_window) <= lock_pd_thr
-   f_ok     = |freq - f_start| <= lock_freq_thr && !lim
-   e_ok     = ne <= lock_e_max
+   counted = nw >= lock_min_words
+   pd_ok   = (sabs >> lock_window) <= lock_pd_thr
+   f_ok    = |freq - f_start| <= lock_freq_thr && !lim
+   e_ok    = ne <= lock_e_max
+   good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
    sweeping = cdr_acq_enable && !captured && sweep_step != 0
-   stall_ok = (sstall >> lock_window) <= capture_thr
-   good     = captured && pd_ok && stall_ok && f_ok && e_ok   (captured before this window's update)
-   cap_ok   = (sweeping ? stall_ok : pd_ok) && !lim
+   pull     = dir ? spd : -spd
+   cap_ok   = sweeping ? (pull >= capture_thr * 2**lock_window) : pd_ok
 
 ``f_start`` is ``freq`` at the end of the previous window. An uncounted
 window changes nothing. For a counted window, capture and lock each keep a
@@ -1146,41 +1132,31 @@ run counter:
   ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
   interrupt ``LOCK_LOST`` are set.
 
-``sweeping`` and ``captured`` in these tests are their values before the
-judging cycle's update, and ``sstall`` includes the block that this cycle
-ends.
+``sweeping``, ``dir`` and ``captured`` in these tests are their values before
+the judging cycle's update, and ``spd`` includes that cycle's word.
 
-While the loop tracks the sweep, its integrator cancels the sweep on every
-informative word, so ``freq`` stalls and ``g`` is noise about zero, which a
-block of 8 words averages down. A slipping loop moves ``freq`` at the sweep
-rate, and its ``P`` swings through the whole detector range on every beat, so
-the block sums stay large whether the mean of ``P`` is biased or not.
-``sstall >> lock_window`` is the mean ``|g|`` of a block per word when every
-word is informative, and the test does not depend on ``sweep_step`` or
-``ki_shift``. On the integer loop model of the testbench channel at 23 dB, and
-at 21.2 dB (2 dB below the floating-point receiver's 1e-4 point) with 0.04 UI
-of sinusoidal jitter at 0.25 MHz, it is 480 to 1,800 in the windows that
-capture and 3,300 or more in every window of a slipping loop. The default
-``capture_thr`` of 2,048 lies between. A window in which the integrator
-reached ``freq_limit`` never counts toward capture, because a clamped
-integrator stalls ``freq`` whether the loop tracks or not.
-
-After capture ``g`` is ``P``, and ``stall_ok`` also takes part in ``good``. It
-keeps ``cdr_lock`` low on a captured loop that slips. Such a loop can pass
-``pd_ok`` and ``f_ok``, because at a fast beat the mean ``|P|`` stays near the
-tracking level and a biased detector moves ``freq`` by less than
-``lock_freq_thr`` per window. Its block sums stay large all the same. Note that
-sinusoidal jitter of 0.04 UI at 1 MHz and above raises ``sstall`` above the
-default ``capture_thr`` on the testbench channel, so ``cdr_lock`` can drop
-while the loop tracks such jitter.
+While the loop tracks the sweep, its integrator must cancel ``sweep_step`` on
+every informative word, so the mean of ``P`` stands at about
+``sweep_step * 2**ki_shift`` against the sweep (4,608 at the defaults). A
+slipping loop averages ``P`` toward zero over every beat. Capture during the
+sweep is therefore judged from the signed mean, because noise lifts the mean
+``|P|`` of a slipping loop to the tracking level. On the integer loop model of
+the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
+(21.2 dB) with 0.04 UI of sinusoidal jitter at 0.25 MHz, the signed mean is
+4,000 to 5,200 while tracking and below 2,600 while slipping. A test on the
+mean ``|P|`` alone declares capture there while the loop still slips, after
+895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
+locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
+level, so you must scale it with ``sweep_step * 2**ki_shift`` when you change
+either.
 
 A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
 the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
 which ``cdr_lock`` clears. ``NE`` uses ``lock_e_thr`` as it is in cycle
 ``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. A cycle
 with ``cdr_enable`` clear writes 0 to every loop and lock register
-(``captured``, ``cdr_lock``, both run counters, the window totals, ``gb``,
-``lim`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
+(``captured``, ``cdr_lock``, both run counters, the window totals, ``lim`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
 from the last enabled judging cycle still sets the status bit. Capture uses the detector alone, so the sweep stops
 as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
 The error count takes part only in ``cdr_lock``. The FFE adaptation and

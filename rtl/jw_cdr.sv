@@ -70,15 +70,15 @@ module jw_cdr
   );
 
   // Run the loop filter, S13 to S14
-  logic                      loop_lock_ok;
-  logic signed [   PH_W-1:0] loop_phase_inc_s14;
-  logic signed [ FREQ_W-1:0] loop_lock_freq_next;
-  logic                      loop_lock_freq_steady;
-  logic                      loop_lock_at_limit;
-  logic                      loop_lock_sweep_on;
-  logic signed [STALL_W-1:0] loop_lock_stall;
-  logic signed [ FREQ_W-1:0] lock_loop_freq_start;
-  logic                      lock_loop_captured;
+  logic                     loop_lock_ok;
+  logic signed [  PH_W-1:0] loop_phase_inc_s14;
+  logic signed [FREQ_W-1:0] loop_lock_freq_next;
+  logic                     loop_lock_freq_steady;
+  logic                     loop_lock_at_limit;
+  logic                     loop_lock_sweep_on;
+  logic                     loop_lock_sweep_down;
+  logic signed [FREQ_W-1:0] lock_loop_freq_start;
+  logic                     lock_loop_captured;
 
   jw_cdr_loop #(
       .LANE_COUNT_W(LANE_COUNT_W)
@@ -106,7 +106,7 @@ module jw_cdr
       .freq_steady_o(loop_lock_freq_steady),
       .at_limit_o   (loop_lock_at_limit),
       .sweep_on_o   (loop_lock_sweep_on),
-      .stall_o      (loop_lock_stall)
+      .sweep_down_o (loop_lock_sweep_down)
   );
 
   assign freq_at_limit_o = loop_lock_at_limit;
@@ -127,8 +127,9 @@ module jw_cdr
       .capture_thr_i(cfg_i.cdr_capture_thr),
       .ok_i         (loop_lock_ok),
       .pd_abs_i     (detector_lock_pd_abs_s13),
-      .stall_i      (loop_lock_stall),
+      .pd_sum_i     (detector_loop_pd_s13),
       .sweep_on_i   (loop_lock_sweep_on),
+      .sweep_down_i (loop_lock_sweep_down),
       .err_count_i  (detector_lock_err_count_s13),
       .freq_next_i  (loop_lock_freq_next),
       .freq_steady_i(loop_lock_freq_steady),

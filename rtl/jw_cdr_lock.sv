@@ -17,8 +17,9 @@ module jw_cdr_lock
     input  logic        [            23:0] capture_thr_i,
     input  logic                           ok_i,
     input  logic        [        PD_W-2:0] pd_abs_i,
-    input  logic signed [     STALL_W-1:0] stall_i,
+    input  logic signed [        PD_W-1:0] pd_sum_i,
     input  logic                           sweep_on_i,
+    input  logic                           sweep_down_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic signed [      FREQ_W-1:0] freq_next_i,
     input  logic                           freq_steady_i,
@@ -34,22 +35,20 @@ module jw_cdr_lock
   localparam int BOUND_W = CNT_W + 1;
   localparam int WIDE_W = 24 + 31 + 1;
   localparam int TEST_W = CNT_W + 3;
-  localparam int BLOCK_CYCLES_W = 3;
-  localparam int BLOCK_W = STALL_W + BLOCK_CYCLES_W;
-  localparam int STALL_SUM_W = BLOCK_W + 1;
 
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [WORDS_W-1:0] words_t;
   typedef logic [RUN_W-1:0] run_t;
   typedef logic signed [TEST_W-1:0] test_t;
-  typedef logic signed [BLOCK_W-1:0] block_t;
+  typedef logic signed [TEST_W-1:0] signed_total_t;
+
+  localparam signed_total_t SIGNED_MAX = signed_total_t'({CNT_W{1'b1}});
 
   count_t window_count_q;
   words_t words_q;
   count_t pd_total_q;
   count_t err_total_q;
-  block_t block_q;
-  count_t stall_total_q;
+  signed_total_t pd_signed_q;
   logic limit_seen_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
@@ -82,19 +81,21 @@ module jw_cdr_lock
   assign err_total_next = err_total_sum[CNT_W] ? '1 : err_total_sum[CNT_W-1:0];
   assign limit_seen_next = limit_seen_q || at_limit_i;
 
-  // Sum the integrator input over blocks of 8 cycles
-  logic block_end;
-  block_t block_next;
-  logic [BLOCK_W-1:0] block_abs;
-  logic [STALL_SUM_W-1:0] stall_total_sum;
-  count_t stall_total_next;
+  // Add the signed detector output of the window
+  signed_total_t pd_signed_sum;
+  signed_total_t pd_signed_next;
 
-  assign block_end = window_last || (&window_count_q[BLOCK_CYCLES_W-1:0]);
-  assign block_next = block_q + block_t'(stall_i);
-  assign block_abs = block_next[BLOCK_W-1] ? unsigned'(-block_next) : unsigned'(block_next);
-  assign stall_total_sum = STALL_SUM_W'(stall_total_q) + STALL_SUM_W'(block_abs);
-  assign stall_total_next = !block_end ? stall_total_q
-      : (|stall_total_sum[STALL_SUM_W-1:CNT_W]) ? '1 : stall_total_sum[CNT_W-1:0];
+  assign pd_signed_sum = pd_signed_q + (ok_i ? signed_total_t'(pd_sum_i) : '0);
+
+  always_comb begin
+    if (pd_signed_sum > SIGNED_MAX) begin
+      pd_signed_next = SIGNED_MAX;
+    end else if (pd_signed_sum < -SIGNED_MAX) begin
+      pd_signed_next = -SIGNED_MAX;
+    end else begin
+      pd_signed_next = pd_signed_sum;
+    end
+  end
 
   // Form the detector bound
   // Compare the total with (pd_thr + 1) * 2**lock_window - 1 instead of shifting the total,
@@ -130,23 +131,24 @@ module jw_cdr_lock
   assign freq_ok = freq_steady_i && !limit_seen_next;
   assign err_ok = !(ok_i ? err_room_word[TEST_W-1] : err_room[TEST_W-1]);
 
-  // Test the stall of the integrator
-  // A window at the frequency limit never counts, because the clamp stalls the integrator
-  // whether the loop tracks or slips.
-  logic [WIDE_W-1:0] stall_bound_wide;
-  logic [BOUND_W-1:0] stall_bound;
-  logic stall_bound_over;
-  logic stall_ok;
+  // Test the pull against the sweep
+  // While the loop tracks the sweep its integrator cancels the sweep step on every word, so the
+  // window's signed sum stands against the sweep. Noise lifts the mean |P| of a slipping loop
+  // toward the tracking level, but not this sum. The bound never exceeds the saturation value,
+  // so the sum before saturation gives the same result and keeps the clamp off this path.
+  logic [WIDE_W-1:0] capture_bound_wide;
+  signed_total_t capture_bound;
+  logic capture_bound_over;
+  logic restore_ok;
   logic capture_ok;
 
-  assign stall_bound_wide = (WIDE_W'(capture_thr_i) << lock_window_i)
-      | ~({WIDE_W{1'b1}} << lock_window_i);
-  assign stall_bound = stall_bound_wide[BOUND_W-1:0];
-  assign stall_bound_over = |stall_bound_wide[WIDE_W-1:BOUND_W];
-  assign stall_ok = stall_bound_over || (BOUND_W'(stall_total_next) <= stall_bound);
-  assign capture_ok = (sweep_on_i ? stall_ok : pd_ok) && !limit_seen_next;
-  assign good = captured_q && pd_ok && stall_ok && freq_ok && err_ok;
-
+  assign capture_bound_wide = WIDE_W'(capture_thr_i) << lock_window_i;
+  assign capture_bound = signed_total_t'(capture_bound_wide[CNT_W-1:0]);
+  assign capture_bound_over = |capture_bound_wide[WIDE_W-1:CNT_W];
+  assign restore_ok = !capture_bound_over && (sweep_down_i ? (pd_signed_sum >= capture_bound)
+      : (pd_signed_sum <= -capture_bound));
+  assign capture_ok = sweep_on_i ? restore_ok : pd_ok;
+  assign good = captured_q && pd_ok && freq_ok && err_ok;
 
   // Count the capture and lock runs
   // A count of 0 acts as 1 because run + 1 is never below 1.
@@ -176,8 +178,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
-      block_q        <= '0;
-      stall_total_q  <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= '0;
@@ -185,8 +186,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
-      block_q        <= '0;
-      stall_total_q  <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= '0;
@@ -194,8 +194,7 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       pd_total_q     <= '0;
-      block_q        <= '0;
-      stall_total_q  <= '0;
+      pd_signed_q    <= '0;
       err_total_q    <= '0;
       limit_seen_q   <= 1'b0;
       freq_start_q   <= freq_next_i;
@@ -203,8 +202,7 @@ module jw_cdr_lock
       window_count_q <= window_count_q + 1'b1;
       words_q        <= words_next;
       pd_total_q     <= pd_total_next;
-      block_q        <= block_end ? '0 : block_next;
-      stall_total_q  <= stall_total_next;
+      pd_signed_q    <= pd_signed_next;
       err_total_q    <= err_total_next;
       limit_seen_q   <= limit_seen_next;
     end

@@ -28,7 +28,7 @@ module jw_cdr_loop
     output logic                           freq_steady_o,
     output logic                           at_limit_o,
     output logic                           sweep_on_o,
-    output logic signed [     STALL_W-1:0] stall_o
+    output logic                           sweep_down_o
 );
 
   localparam int FILTER_W = PD_W + 1;
@@ -182,17 +182,9 @@ module jw_cdr_loop
     end
   end
 
-  // Form the integrator input at full scale
-  // The sweep is shifted up by ki_shift instead of shifting P down, so no bit of P is lost.
-  typedef logic signed [STALL_W-1:0] stall_t;
-
-  stall_t sweep_scaled;
-
-  assign sweep_scaled = stall_t'(sweep_term) <<< ki_shift_i;
-  assign stall_o = (ok_o ? stall_t'(pd_sum_i) : '0) + sweep_scaled;
-
   assign freq_o = freq_q;
   assign sweep_on_o = sweep_on;
+  assign sweep_down_o = dir_q;
   assign inc_o = PH_W'(inc_q);
 
 endmodule

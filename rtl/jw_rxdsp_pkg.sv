@@ -56,7 +56,6 @@ package jw_rxdsp_pkg;
   localparam int PI_STEP_MAX = 6;
   localparam int PD_W = 26;
   localparam int CNT_W = 32;
-  localparam int STALL_W = 16 + 31 + 2;
   localparam int SAT_LIMIT_W = 9;
 
   // FFE adaptation widths

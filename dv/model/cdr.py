@@ -5,7 +5,6 @@ import numpy as np
 from .fixed import PH_FRAC, PH_W, PI_STEP_MAX
 
 COUNT_MAX = (1 << 32) - 1
-BLOCK_CYCLES = 8
 
 
 def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False):
@@ -47,8 +46,7 @@ class CdrLoop:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
-        self.gb = 0
-        self.sstall = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = 0
@@ -62,9 +60,9 @@ class CdrLoop:
         return self.phase >> PH_FRAC
 
     def loop_step(self, p_sum, ntr, valid, cfg):
-        """Return ok, inc, sweep, f1, the new freq and direction, and at_limit of one update."""
+        """Return ok, inc, f1, the new freq and direction, and at_limit of one update."""
         if not cfg["cdr_enable"]:
-            return {"ok": False, "inc": 0, "sweep": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False}
+            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False}
         ok = bool(valid) and ntr >= cfg["cdr_tr_min"]
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
@@ -80,7 +78,7 @@ class CdrLoop:
             direction = 1
         if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
             direction = 0
-        return {"ok": ok, "inc": inc, "sweep": sweep, "f1": f1, "freq": min(max(f1, -limit), limit),
+        return {"ok": ok, "inc": inc, "f1": f1, "freq": min(max(f1, -limit), limit),
                 "direction": direction, "at_limit": f1 >= limit or f1 <= -limit}
 
     def filter(self, p_sum, ntr, ne_word, valid, cfg):
@@ -90,6 +88,7 @@ class CdrLoop:
         registered pulse holds it during this cycle.
         """
         events = {"at_limit": False, "lock_lost": self.lock_lost}
+        direction = self.direction
         update = self.loop_step(p_sum, ntr, valid, cfg)
         self.inc = update["inc"]
         self.freq = update["freq"]
@@ -101,28 +100,22 @@ class CdrLoop:
             return events
         events["at_limit"] = self.at_limit
 
-        # window counts and the block sum of the integrator input
+        # window counts
         if update["ok"]:
             self.nw += 1
             self.sabs = min(self.sabs + abs(p_sum), COUNT_MAX)
+            self.spd = min(max(self.spd + p_sum, -COUNT_MAX), COUNT_MAX)
             self.ne = min(self.ne + ne_word, COUNT_MAX)
-            self.gb += p_sum + update["sweep"] * (1 << cfg["cdr_ki_shift"])
         self.lim = self.lim or self.at_limit
 
-        # close a block every 8 cycles and at the end of the window
-        window = cfg["lock_window"]
-        last = self.window_count >= (1 << window) - 1
-        if last or self.window_count % BLOCK_CYCLES == BLOCK_CYCLES - 1:
-            self.sstall = min(self.sstall + abs(self.gb), COUNT_MAX)
-            self.gb = 0
-
         # judge the window in its last cycle
-        if last:
-            self.lock_lost = self.judge(cfg)
+        window = cfg["lock_window"]
+        if self.window_count >= (1 << window) - 1:
+            self.lock_lost = self.judge(cfg, direction)
             self.window_count = 0
             self.nw = 0
             self.sabs = 0
-            self.sstall = 0
+            self.spd = 0
             self.ne = 0
             self.lim = False
             self.f_start = self.freq
@@ -130,18 +123,21 @@ class CdrLoop:
             self.window_count += 1
         return events
 
-    def judge(self, cfg):
-        """Apply one finished window to capture and lock; returns True on loss of lock."""
+    def judge(self, cfg, direction):
+        """Apply one finished window to capture and lock; returns True on loss of lock.
+
+        direction is the sweep direction before the judging cycle's update.
+        """
         window = cfg["lock_window"]
         if self.nw < cfg["lock_min_words"]:
             return False
         pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
         sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
-        stall_ok = (self.sstall >> window) <= cfg["cdr_capture_thr"]
-        cap_ok = (stall_ok if sweeping else pd_ok) and not self.lim
+        pull = self.spd if direction else -self.spd
+        cap_ok = pull >= cfg["cdr_capture_thr"] << window if sweeping else pd_ok
         f_ok = abs(self.freq - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
         e_ok = self.ne <= cfg["lock_e_max"]
-        good = self.captured and pd_ok and stall_ok and f_ok and e_ok
+        good = self.captured and pd_ok and f_ok and e_ok
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
 

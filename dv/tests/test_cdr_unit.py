@@ -134,8 +134,7 @@ class CdrModel:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
-        self.gb = 0
-        self.sstall = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = 0
@@ -175,7 +174,7 @@ class CdrModel:
         pd = s13["p"] if ok else 0
         new = {"ok": ok}
         if not enable:
-            new.update(inc=0, freq=0, dir=0, at_limit=False, sweep=0)
+            new.update(inc=0, freq=0, dir=0, at_limit=False)
         else:
             new["inc"] = max(-INC_MAX, min(INC_MAX, (pd >> cfg["cdr_kp_shift"]) + self.freq))
             if cfg["cdr_acq_enable"] and not self.captured:
@@ -187,7 +186,6 @@ class CdrModel:
             new["freq"] = max(-limit, min(limit, f1))
             new["at_limit"] = f1 >= limit or f1 <= -limit
             new["dir"] = self.dir
-            new["sweep"] = sweep
             if sweep != 0 and f1 >= cfg["cdr_sweep_limit"]:
                 new["dir"] = 1
             if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
@@ -217,25 +215,24 @@ class CdrModel:
         if new["ok"]:
             self.nw += 1
             self.sabs = min(self.sabs + new["p_abs"], COUNT_MAX)
+            self.spd = max(-COUNT_MAX, min(self.spd + new["p"], COUNT_MAX))
             self.ne = min(self.ne + new["ne"], COUNT_MAX)
-            self.gb += new["p"] + (new["sweep"] << cfg["cdr_ki_shift"])
         self.lim = self.lim or new["at_limit"]
         window = cfg["lock_window"]
-        last = self.window_count >= (1 << window) - 1
-        if last or self.window_count % 8 == 7:
-            self.sstall = min(self.sstall + abs(self.gb), COUNT_MAX)
-            self.gb = 0
-        if not last:
+        if self.window_count < (1 << window) - 1:
             self.window_count += 1
             return lost
         if self.nw >= cfg["lock_min_words"]:
             pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
             f_ok = abs(new["freq"] - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
             e_ok = self.ne <= cfg["lock_e_max"]
+            good = self.captured and pd_ok and f_ok and e_ok
             sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
-            stall_ok = (self.sstall >> window) <= cfg["cdr_capture_thr"]
-            good = self.captured and pd_ok and stall_ok and f_ok and e_ok
-            cap_ok = (stall_ok if sweeping else pd_ok) and not self.lim
+            pull = self.spd if self.dir else -self.spd
+            if sweeping:
+                cap_ok = pull >= cfg["cdr_capture_thr"] << window
+            else:
+                cap_ok = pd_ok
             lock_count = max(cfg["lock_count"], 1)
             loss_count = max(cfg["loss_count"], 1)
             if not self.captured:
@@ -262,7 +259,7 @@ class CdrModel:
         self.window_count = 0
         self.nw = 0
         self.sabs = 0
-        self.sstall = 0
+        self.spd = 0
         self.ne = 0
         self.lim = False
         self.f_start = new["freq"]
@@ -620,24 +617,6 @@ async def table_swap_on_marked_word(dut):
     dut._log.info("table swap matches the model")
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def capture_blocked_at_limit(dut):
-    """A window in which the integrator reached its limit never counts toward capture."""
-    bench = Bench(dut, 110)
-    await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=1, cdr_freq_limit=5000,
-                     lock_window=3, lock_count=1, loss_count=1, lock_min_words=1, lock_pd_thr=1 << 20)
-    dut._log.info("integrator pinned at a low limit")
-    results = await bench.run(alternating(bench, 64, error=-30))
-    assert all(r["freq_at_limit"] for r in results[4:]), "the integrator left its limit"
-    assert not any(r["captured"] for r in results), "captured at the limit"
-    dut._log.info("limit raised, the same words capture")
-    bench.cfg.update(cdr_freq_limit=(1 << 23) - 1)
-    results = await bench.run(alternating(bench, 32, error=-30))
-    assert results[-1]["captured"], "no capture off the limit"
-    dut._log.info("capture at the limit matches the model")
-
-
 # Ranges of the configuration changes in the random run
 RANDOM_CFG = {
     "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_ki_shift": (0, 12),
@@ -645,7 +624,6 @@ RANDOM_CFG = {
     "cdr_sweep_limit": (10000, 200000), "lock_window": (0, 5), "lock_count": (0, 3),
     "loss_count": (0, 3), "lock_min_words": (0, 20), "lock_pd_thr": (0, 20000),
     "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000),
-    "cdr_capture_thr": (0, 3000000),
 }
 
 
@@ -662,8 +640,7 @@ async def random_regression(dut):
     baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_ki_shift=8,
                     cdr_tr_min=6, cdr_freq_limit=100000, cdr_sweep_step=300,
                     cdr_sweep_limit=120000, lock_window=4, lock_count=2, loss_count=2,
-                    lock_min_words=6, lock_pd_thr=3000, lock_freq_thr=3000, lock_e_max=400,
-                    cdr_capture_thr=300000)
+                    lock_min_words=6, lock_pd_thr=3000, lock_freq_thr=3000, lock_e_max=400)
     modes = ("quiet", "quiet", "noisy", "random", "quiet", "run", "idle", "noisy")
     seen = {"lock": 0, "captured": 0, "lock_lost": 0, "freq_at_limit": 0}
     for count in range(6000):
@@ -704,8 +681,7 @@ async def random_regression(dut):
 
 
 CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clamp", "integrator_limit",
-         "sweep_reversal", "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word",
-         "capture_blocked_at_limit"]
+         "sweep_reversal", "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word"]
 
 
 @pytest.mark.parametrize("case", CASES + ["random_regression"])

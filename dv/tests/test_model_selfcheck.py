@@ -505,7 +505,6 @@ def test_top_lock_lost_irq_timing():
                    (regs.LOCK_CTRL, 0x010101, 0xF), (regs.LOCK_MIN_WORDS, 1, 0xF),
                    (regs.LOCK_PD_THR, 0xFFFFFF, 0xF), (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
                    (regs.LOCK_E_MAX, 0xFFFFFF, 0xF), (regs.LOCK_E_THR, 0, 0xF),
-                   (regs.CDR_CAPTURE_THR, 0xFFFFFF, 0xF),
                    (regs.IRQ_ENABLE, 1, 0xF), (regs.CDR_CTRL, 1, 0xF)])
     words = rng.integers(-32, 32, (200, n_lanes))
     trace = record(model, 200, lambda c: words[c], lambda c: 1,
