@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before any design work by working concrete
 cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
-they were built (rows F1 to F12). The later changes to the capture test, the
+they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
 specification text (rows G1 to G11). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
@@ -173,29 +173,31 @@ covering test does not exist yet or does not pass says so in the last column.
        the window length, so a window with gaps (78 of 128 words) reads a
        slipping loop at 3,300 per word as 2,011 and captures falsely
      - high
-     - not fixed in this revision; the proposed fix compares the block sum
-       with ``capture_thr`` added once per informative word
-     - no test; listed in the known issues
+     - the block test was withdrawn before merging (its one-cycle block
+       total failed timing), and the signed capture test stays
+     - does not apply to this revision
    * - G2. A captured loop that slips keeps ``captured`` set, because loss of
        capture still uses the mean ``|P|``, which a slipping loop passes, so
        the sweep never restarts after a false capture
      - high
-     - not fixed in this revision; the proposed fix clears ``captured`` when
-       ``cdr_lock`` has not set within a programmed number of windows
+     - not fixed; the signed capture test has the same weakness, and the
+       proposed fix clears ``captured`` when ``cdr_lock`` has not set within a
+       programmed number of windows
      - no test; listed in the known issues
    * - G3. With ``freq_limit`` below ``sweep_limit`` the sweep pins at the
        limit and never turns, and no window at the limit counts toward
        capture, so the loop never locks
      - high
-     - not fixed in this revision; the proposed fix turns the sweep when
-       ``at_limit`` is set
-     - ``test_top_full.py`` ``integrator_limits`` (limit above the offset,
-       sweep limit at its default)
+     - not fixed; the signed capture test has no window rule at the limit,
+       and the proposed fix turns the sweep when ``at_limit`` is set
+     - ``test_top_full.py`` ``integrator_limits``, expected failure (false
+       capture at the limit)
    * - G4. ``sstall`` saturates at 2^32-1, so at ``lock_window`` 21 and above
        a slipping loop passes the capture test
      - low
-     - not fixed in this revision; ``lock_window`` must stay at 20 or below
-     - no test; listed in the known issues
+     - the block test was withdrawn before merging (its one-cycle block
+       total failed timing), and the signed capture test stays
+     - does not apply to this revision
    * - G5. With ``agc_enable`` set, a burst of 160 clipped words steps the
        gain down 10 times, and the window rule takes at least as long to
        raise it again
@@ -237,8 +239,8 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_adapt_smoke.py`` clears ``ADAPT_FREEZE``; listed in the known
        issues
    * - G10. On a main-cursor-only eye the detector has no zero crossing, so
-       the block capture test can capture a slipping loop during a cold
-       start
+       a capture test on the detector output can capture a slipping loop
+       during a cold start
      - high
      - not fixed; a cold start needs a tap preset or a detector that does
        not use decisions
@@ -247,7 +249,7 @@ covering test does not exist yet or does not pass says so in the last column.
        at 1 MHz and above blocks capture and drops ``cdr_lock`` on a loop that
        tracks
      - high
-     - not fixed in this revision; the proposed fix judges capture from the
-       net movement of ``freq`` and keeps the block statistic out of
-       ``cdr_lock``
-     - ``test_top_full.py`` ``jitter_transfer``
+     - the block test was withdrawn before merging (its one-cycle block
+       total failed timing), and the signed capture test stays, and a later capture test
+       must judge the net movement of ``freq`` instead
+     - does not apply to this revision

@@ -93,31 +93,28 @@ Targets not met or not measured
        ``CDR_FREQ`` -183,422 before the integrator reaches a limit set just
        below the -200 ppm offset, so ``FREQ_LIMIT`` is never raised; this is
        a false capture
-   * - Capture and lock on the block sums of the integrator input
-     - the specification replaces the signed capture test with the block test
-       of Capture and lock (``CDR_CAPTURE_THR`` resets to 2,048), adds it to
-       the lock test, and adds the AGC run of clipped words; the reference
-       model, ``test_cdr_unit.py`` and ``test_front_unit.py`` still follow the
-       previous text, so they disagree with the block where the new rules act
-       until they are updated from the specification
+   * - Capture test on block sums of the integrator input
+     - a capture and lock test on 8-cycle block sums of the integrator input
+       was specified and built as a replacement for the signed test, but it
+       is not part of this revision, because after buffering ``jw_cdr`` at
+       144 lanes failed by -1,850 ps (register to register) and -2,514 ps
+       (configuration input to register) on its one-cycle block total, and
+       review found that tracked jitter of 0.04 UI at 1 MHz and above blocks
+       its capture and drops ``cdr_lock`` (review findings G1 to G4 and G11)
    * - Lock from any phase at +200 ppm (``test_top_saturation.py``
        ``test_lock_eight_phases``, two phases expected to fail)
      - from two of the eight phases (cases 3 and 6) the sweep misses capture
        on its first pass and no lock comes within two million UI; the other phases
        lock after 1,548,288 to 1,622,016 UI, close to the limit, and every
-       phase at -200 ppm locks within 737,280 UI. The capture on block sums
-       keeps the upward start of the sweep, so at +200 ppm (``freq`` near
-       -241,600) the sweep reaches the offset only after about 10,300
-       informative words and passes it once within two million UI. On the
-       testbench model alone, with no RTL, case 3 locks after 1,603,584 UI
-       and case 6 does not lock
+       phase at -200 ppm locks within 737,280 UI. The sweep starts upward, so
+       at +200 ppm (``freq`` near -241,600) it reaches the offset only after
+       about 10,300 informative words and passes it once within two million
+       UI
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
        not captured within two million UI, while -200 ppm locks after
-       663,552 UI. With the capture on block sums the testbench model alone
-       gives the same picture: -200 ppm locks after 718,848 UI, and at +200
-       ppm the sweep passes the offset once without capture
+       663,552 UI.
    * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
        (``test_top_saturation.py``, both builds, marked as expected failures)
      - on the ``MLSE_EN`` = 0 build no lock comes within two million UI from
@@ -275,16 +272,6 @@ Weaknesses found by review or by the tests
        ``test_level_smoke.py``, ``test_monitor_smoke.py`` and
        ``test_front_est_top.py`` are smoke runs; the model-based tests above
        are the reference
-   * - Capture from a main-cursor-only start
-     - on the integer loop model with only ``c[4]`` set, the detector output
-       of a fast beat at -200 ppm has a mean near the sweep's tracking level,
-       so ``freq`` stalls about 0 and the block test declares capture after
-       383 cycles; ``cdr_lock`` stays low because the block sums after capture
-       stay at 3,500 to 4,200, but the sweep has stopped
-   * - Timing of the capture test
-     - the block total of ``jw_cdr_lock`` adds ``P`` and the shifted sweep,
-       the block sum, its magnitude and the window total in one cycle before
-       the compare; ``jw_cdr`` has not been synthesized with it
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
