@@ -33,16 +33,19 @@ Targets not met or not measured
    * - Item
      - Reason
    * - 144-lane adaptation cases with the cold-start usage
-     - ``test_top_adapt.py`` now starts every 144-lane case as the
+     - ``test_top_adapt.py`` starts every 144-lane case as the
        specification's usage says (reset values of ``ADAPT_CTRL``,
        ``ADAPT_FREEZE`` and ``LEVEL_CTRL``, levels adapting during the
-       sweep); these cases have not been run with it, so the figures in the
-       rows below come from the earlier settings (``s`` = 8,
-       ``level_shift`` = 12, ``c[5]`` free)
+       sweep); in ``make test`` on this revision ``adaptation_target`` passes
+       and the five cases below end with no lock within two million UI, so
+       their BER, ``alpha`` and long-run figures are not measured on it; the
+       figures after the first sentence of each row come from the earlier
+       settings (``s`` = 8, ``level_shift`` = 12, ``c[5]`` free)
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
-     - lock is declared at -200 ppm but the phase keeps slipping (RMS phase
-       error 3,712 steps, before the levels adapted during the sweep); from a
+     - no lock within two million UI at -200 ppm; with the earlier settings
+       lock was declared but the phase kept slipping (RMS phase error 3,712
+       steps); from a
        main-cursor-only start the eye is closed and the decision-directed
        phase detector has no zero: with ``c[4]`` alone on the testbench
        channel at 26 dB, a slicer at levels matched to the eye makes 35 % to
@@ -58,21 +61,25 @@ Targets not met or not measured
        lag 693 steps after 1,900 cycles)
    * - Error rate with everything adapting (``error_rate_adapting``,
        expected failure)
-     - after the cold start the sampling clock slips 7 times (from cycle
-       10,387 on), and a slip counts as errors
+     - no lock within two million UI; with the earlier settings the
+       sampling clock slipped 7 times after the cold start (from cycle 10,387
+       on), and a slip counts as errors
    * - Long-reach profile (``error_rate_long_reach``, expected failure)
-     - the adapted ``alpha`` stayed at 4/64, below the 0.3 the profile needs,
+     - no lock within two million UI; the adapted ``alpha`` stayed at 4/64,
+       below the 0.3 the profile needs,
        with ``c[5]`` free; ``c[5]`` is now frozen by default, and the
        144-lane model at a fixed phase reaches 34/64 with it frozen and
        22/64 with it free after 5,000 words; the case needs lock from the
        cold start and has not passed on the block
    * - Optical eye (``optical_eye``, expected failure)
-     - after lock at 515,808 UI the loop loses lock and slips 7 times (BER
+     - no lock within two million UI; with the earlier settings the loop
+       locked at 515,808 UI, then lost lock and slipped 7 times (BER
        0.5); the levels follow the eye (outer to inner spacing 0.881 against
        0.800 transmitted) and ``alpha`` adapts to 10/64
    * - Loops over a long run (``long_run_loops``, expected failure)
-     - with every loop adapting the phase wanders (RMS 7,546 steps about its
-       start), so R7 and R8 are not shown at the top level
+     - no lock within two million UI; with the earlier settings the phase
+       wandered (RMS 7,546 steps about its start), so R7 and R8 are not shown
+       at the top level
    * - Jitter transfer (``test_top_full.py`` ``jitter_transfer``, expected
        failure)
      - with the per-lane saturation rule and the signed capture test, the
@@ -116,11 +123,11 @@ Targets not met or not measured
        not captured within two million UI, while -200 ppm locks after
        663,552 UI.
    * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
-       (``test_top_saturation.py``, both builds, marked as expected failures)
-     - on the ``MLSE_EN`` = 0 build no lock comes within two million UI from
-       0.71 UI with the signed capture test, so the burst is never reached;
-       the same case on the ``MLSE_EN`` = 1 build passed in the last full
-       run, and the other burst cases leave no error from word ``m_b + 2`` on
+       (``test_top_saturation.py``, ``MLSE_EN`` = 0 build, expected failure)
+     - no lock comes within two million UI from 0.71 UI with the signed
+       capture test, so the burst is never reached; the same case passes on
+       the ``MLSE_EN`` = 1 build, and the other burst cases leave no error
+       from word ``m_b + 2`` on
    * - Gaps at +200 ppm (``test_top_full.py`` ``lock_plus_200_gaps_burst``,
        expected failure)
      - with the signed capture test 1 bit in 309,024 is wrong around the gaps
@@ -146,20 +153,11 @@ Targets not met or not measured
        two million symbols is 1.75e-4 against 1.03e-4 (ratio 1.69, target
        1.5); the same variant without mismatch gives 1.19e-4 (ratio 1.15),
        so the residual mismatch costs a factor of about 1.5
-   * - Skew trim closed on ``adc_skew_est`` (``test_top_front_est.py``
-       ``skew_trim_closed`` and ``skew_trim_common``, expected failures)
-     - both pass on the windowed estimate with the trim gain of the
-       specification (2^-21 UI per LSB per cycle, 16 cycles of trim delay):
-       after 11,000 cycles the timing left is 0.0047 and 0.0049 UI (bound
-       0.01), the lane mean of ``adc_skew_est`` stays between -0.08 and +0.07
-       LSB, the phase slope is 0.42 and 0.41 steps per 1,000 cycles, the RMS
-       phase error 0.81 and 0.80 steps, and lock holds; the marks stay until
-       a full run has passed them
-   * - Estimator updates at 144 lanes (``test_top_front_est.py``
-       ``lane_writes_stream`` at 144 lanes, marked as an expected failure)
-     - on the estimator design before the merge ``adc_skew_est`` left the
-       model at cycle 675 in 3 lanes; the case passed in the last full run of
-       the merged design, and the mark stays until it has passed again
+   * - Restart after a freeze at 144 lanes (``test_top_front_est.py``
+       ``freeze_and_restart`` at 144 lanes, expected failure)
+     - the frozen estimators hold exactly, but no value of lane 3 moves
+       within 400 cycles after the unfreeze (offset 9, gain 300 and skew -50
+       read back unchanged); the 16-lane case passes
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_convergence``, ``skew_trim_closed`` and
        ``skew_trim_common``)
@@ -169,13 +167,6 @@ Targets not met or not measured
        (0.006 UI rms at -150 ppm); on the cycle-accurate model alone, with no
        RTL, the trim case leaves 0.005 UI at most and 0.0019 UI rms after
        24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
-   * - AGC at a clipping start (``test_top_saturation.py``
-       ``agc_clipping_start``, expected failure)
-     - the design with the gain-down on runs of clipped words passes this
-       case bit-exact at 16 lanes (code 32 to 19 at amplitude 12 with 1.8
-       full-scale samples per word at the end, limit 4, and 32 to 0 at
-       amplitude 30, where 8 dB below the centre code cannot end the
-       clipping); the mark stays until that design is merged
    * - ``make synth`` at full size
      - the whole top is timed at 16 lanes only, because its 144-lane netlist
        does not fit one job's share of memory (see :doc:`synthesis`); the
@@ -190,17 +181,16 @@ Targets not met or not measured
        of :doc:`mlse` were the two reductions tried
    * - CI run time
      - before the tests were sped up, ``.ci/run`` took 32 minutes on 8 cores
-       in a clean clone (``make test`` 20 minutes, 161 CPU minutes in all),
-       above the 30-minute aim. A clean clone of commit 93e6afa pinned to two
-       cores took 17.5 minutes for ``make lint``, 5.7 for ``make elab`` and
-       17.3 for ``make mutants`` (19 killed, the 10 listed survivors), so 40
-       minutes pass before ``make test`` starts. Its ``make test`` and the
-       8-core run of that commit are not timed here. The model and channel
-       changes cut the CPU time of a 144-lane lock test without the model from
-       39.8 to 34.3 seconds and of one with the bit-exact model from 64.4 to
-       59.6 seconds, because the Verilator model and its cocotb interface take
-       most of the time at 144 lanes. The 2-core aim is therefore probably
-       still missed
+       in a clean clone (``make test`` 20 minutes, 161 CPU minutes in all).
+       On this revision ``make test`` took 20 minutes on six cores (10 of
+       them building the simulation models first) and 111 CPU minutes. A
+       clean clone of an earlier commit of the same test flow (93e6afa)
+       pinned to two cores with ``taskset -c 0,1`` took 17.5 minutes for
+       ``make lint``, 5.7 for ``make elab``, 17.3 for ``make mutants`` and
+       about 35 to build the simulation models, and was stopped at 100
+       minutes with 37 of the 145 tests of ``make test`` done, so the
+       100-minute aim on two cores is missed; the 8-core time of this
+       revision is given in the README
    * - Mutants
      - the new units (FFE adaptation, level adaptation, front estimators,
        monitors) have no drawn mutants; 10 of the 29 drawn mutants survive

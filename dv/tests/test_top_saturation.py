@@ -289,8 +289,8 @@ def run_case(case, lanes, mlse):
                extra_env={"JW_SAT_LANES": str(lanes), "JW_SAT_MLSE": str(mlse)})
 
 
-SLOW_BURST = ("at +200 ppm from 0.71 UI with cdr_hold_sat set no lock comes within two million UI on either build, "
-              "so the burst is never reached; the three other burst cases of each build pass")
+SLOW_BURST = ("at +200 ppm from 0.71 UI with cdr_hold_sat set no lock comes within two million UI on the "
+              "MLSE_EN = 0 build, so the burst is never reached; the same case passes on the MLSE_EN = 1 build")
 SCATTERED = ("with 1 in 200 samples at full scale at +200 ppm from 0.7 UI and cdr_hold_sat clear no lock comes within "
              "two million UI; 1 in 2,000 at +200 ppm locks after 1,695,744 UI and 1 in 200 at -200 ppm after 700,416 UI")
 CAPTURE = ("at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is not captured within two million "
@@ -364,7 +364,7 @@ def test_lock_eight_phases(ppm, index):
 
 @pytest.mark.parametrize("case", [
     "burst_plus_200_hold_clear",
-    pytest.param("burst_plus_200_hold_set", marks=pytest.mark.xfail(strict=False, reason=SLOW_BURST)),
+    "burst_plus_200_hold_set",
     "burst_minus_200_hold_clear",
     "burst_minus_200_hold_set",
 ])
@@ -372,13 +372,9 @@ def test_saturation_full_mlse(case):
     run_case(case, 144, 1)
 
 
-AGC_LOCKOUT = ("before the gain-down on runs of clipped words the code stayed at 32 for 3000 cycles (amplitude 30 on "
-               "16 lanes); the design with it passes, code 32 to 19 at amplitude 12 and 32 to 0 at amplitude 30")
-
-
 @pytest.mark.parametrize("case", [
     "lane_marks_stream",
-    pytest.param("agc_clipping_start", marks=pytest.mark.xfail(strict=False, reason=AGC_LOCKOUT)),
+    "agc_clipping_start",
 ])
 def test_saturation_reduced(case):
     run_case(case, 16, 0)

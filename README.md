@@ -63,13 +63,11 @@ The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`. The
 144-lane cases of `test_top_full.py` and `test_top_adapt.py` run on the
 `MLSE_EN` = 0 build; set `JW_FULL_MLSE=1` to run them on the `MLSE_EN` = 1
-build. Before the tests were sped up, `.ci/run` took 32 minutes in a clean
-clone on 8 cores, of which `make test` took 20 (161 CPU minutes in all). A
-clean clone of commit 93e6afa pinned to two cores with `taskset -c 0,1` spent
-17.5 minutes in `make lint`, 5.7 in `make elab` and 17.3 in `make mutants`,
-on a shared machine that was short of memory. Its `make test` time and the
-8-core time of that commit are not recorded here, so neither the 100-minute
-aim on two cores nor the 30-minute aim on eight is shown yet.
+build. On 8 cores `.ci/run` took 32 minutes in a clean clone before the
+suite started building every model first. On this revision `make test` took 20
+minutes on six cores. A run pinned to two cores was stopped at 100 minutes
+with 37 of the 145 tests done, so this suite does not yet fit a 2-core
+machine within 100 minutes (see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -85,7 +83,9 @@ testbench channel, except where a row names another command or build.
 | Lock from eight phases over one UI | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | -200 ppm 8 of 8; +200 ppm 6 of 8, the other two are expected failures (`test_top_saturation.py`) |
 | Lock at -200 ppm with precoding and gaps | within 2,000,000 UI, no error after refill | passes (`test_top_full.py` `lock_minus_200_precoded`) |
 | Lock at -100, 0 and +100 ppm from random phases | within 2,000,000 UI | passes (`test_top_full.py` `lock_other_offsets`) |
-| Saturation burst of 30 words at four times the gain | errors stop by word m_b+2, lock kept | passes at -200 ppm with `cdr_hold_sat` clear and set, and at +200 ppm with it clear, on both builds (`test_top_saturation.py`) |
+| Saturation burst of 30 words at four times the gain | errors stop by word m_b+2, lock kept | passes at -200 ppm with `cdr_hold_sat` clear and set on both builds, and at +200 ppm with it clear on both builds and set on the `MLSE_EN` = 1 build, bit-exact against the model (`test_top_saturation.py`) |
+| AGC at a start-up gain that clips every word | gain steps down until the words fall within the lane limit | code 32 to 19 at amplitude 12, bit-exact, 16 lanes (`test_top_saturation.py` `agc_clipping_start`) |
+| Skew trim closed on `adc_skew_est` | residual skew below 0.01 UI, exported mean at zero, no phase ramp | passes at 144 lanes with and without a common skew (`test_top_front_est.py` `skew_trim_closed`, `skew_trim_common`) |
 | Burst during acquisition | lock within 2,000,000 UI | passes (`test_top_saturation.py` `burst_during_acquisition`) |
 | Monitor registers (`MON_EN` = 1) | bit-exact against the model | every monitor read of about 4,000 cycles with windows, swaps and both resets, 16 lanes, both builds (`test_top_monitor.py`) |
 | SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 16 lanes in `make test`: +0.22, 0.00 and -0.02 dB at 20, 24 and 28 dB; 144 lanes: +0.07, -0.03 and +0.03 dB (`JW_MON_LANES=144`, run on the monitor design before the merge) (`test_top_monitor.py`) |
@@ -93,13 +93,14 @@ testbench channel, except where a row names another command or build.
 | Ports with and without the monitors | identical on the same stimulus | 0 differing cycles on both builds, 16 lanes (`test_top_monitor.py`) |
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
+| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps; the whole top at 16 lanes only (`syn/synth.sh`, see `doc/synthesis.rst`) |
 
 Not met in the last run, each listed with its figure in
-`doc/known_issues.rst`: cold-start lock and the error rate with every loop
-adapting, the long-reach and optical-eye cases, the long run with every loop
-on, the jitter transfer at 2 MHz, the error rate and the integrator limit of
-`test_top_full.py` with the signed capture test, the capture margin at
-+200 ppm, and the error rate with sub-ADC mismatch.
+`doc/known_issues.rst`: cold-start lock and every case that needs it (error
+rate with every loop adapting, long reach, optical eye, long run), the jitter
+transfer at 2 MHz, the error rate and the integrator limit of
+`test_top_full.py`, two of eight phases and the capture margin at +200 ppm,
+and the error rate with sub-ADC mismatch.
 
 ## Documents
 
