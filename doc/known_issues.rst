@@ -256,9 +256,9 @@ Weaknesses found by review or by the tests
        lower ``cdr_tr_min`` (the 16-lane tests use 11 and 4), and the 16-lane
        CDR settles 0.067 UI early, which makes the 16-lane eye comparison of
        ``test_top_monitor.py`` an expected failure
-   * - Designer-written checks
-     - ``test_front_est.py`` checks ``jw_front_est`` against a reading of the
-       specification written by its designer, and ``test_adapt_smoke.py``,
+   * - Unit checks outside the model
+     - ``test_front_est.py`` checks ``jw_front_est`` against its own reading
+       of the specification, not the reference model, and ``test_adapt_smoke.py``,
        ``test_level_smoke.py``, ``test_monitor_smoke.py`` and
        ``test_front_est_top.py`` are smoke runs; the model-based tests above
        are the reference

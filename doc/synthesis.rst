@@ -215,8 +215,8 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,395
      - +161
 
-``make synth`` was not run as a whole on this revision, because the machine
-was shared by several engineers and the list takes several hours there. The
+``make synth`` was not run as a whole on this revision, because the list
+takes several hours on a shared machine. The
 modules below were measured on the revision before the FFE adaptation, the
 level adaptation, the front estimators and the monitors were merged. The RTL
 of every one of them except ``jw_mlse_window`` has changed since, so their
