@@ -189,8 +189,8 @@ Targets not met or not measured
        ``make lint``, 5.7 for ``make elab``, 17.3 for ``make mutants`` and
        about 35 to build the simulation models, and was stopped at 100
        minutes with 37 of the 145 tests of ``make test`` done, so the
-       100-minute aim on two cores is missed; the 8-core time of this
-       revision is given in the README
+       100-minute aim on two cores is missed. On 8 cores ``.ci/run`` of this
+       revision took 26 minutes in a clean clone, 169 CPU minutes in all
    * - Mutants
      - the new units (FFE adaptation, level adaptation, front estimators,
        monitors) have no drawn mutants; 10 of the 29 drawn mutants survive
