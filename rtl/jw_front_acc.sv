@@ -44,14 +44,7 @@ module jw_front_acc
   // Select the candidate of this lane
   logic signed [EST_CAND_W-1:0] delta;
 
-  always_comb begin
-    unique case (term_i)
-      EST_TERM_PLUS:  delta = step_i.plus;
-      EST_TERM_ZERO:  delta = step_i.zero;
-      EST_TERM_MINUS: delta = step_i.minus;
-      default:        delta = '0;
-    endcase
-  end
+  assign delta = jw_est_candidate(step_i, term_i);
 
   // Add and clamp to whole values at the ends of the range
   logic signed [ WIDE_W-1:0] acc_wide;

@@ -28,14 +28,7 @@ module jw_front_skew
   // Select the candidate of this lane
   logic signed [    EST_CAND_W-1:0] delta;
 
-  always_comb begin
-    unique case (term_i)
-      EST_TERM_PLUS:  delta = step_i.plus;
-      EST_TERM_ZERO:  delta = step_i.zero;
-      EST_TERM_MINUS: delta = step_i.minus;
-      default:        delta = '0;
-    endcase
-  end
+  assign delta = jw_est_candidate(step_i, term_i);
 
   // Add the word, and in parallel the two rounding offsets of the estimate
   logic signed [WIDE_W-1:0] sum_wide;

@@ -349,6 +349,20 @@ package jw_rxdsp_pkg;
     EST_TERM_MINUS = 2'd3
   } jw_est_term_e;
 
+  // Select the candidate that a lane's term picks from an estimator update
+  // The control bits of the update are not read here, so their lint warning is waived.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [EST_CAND_W-1:0] jw_est_candidate(input jw_est_step_t step,
+                                                                    input jw_est_term_e term);
+    unique case (term)
+      EST_TERM_PLUS:  return step.plus;
+      EST_TERM_ZERO:  return step.zero;
+      EST_TERM_MINUS: return step.minus;
+      default:        return '0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Default threshold bank and default tap set
   localparam jw_thr_bank_t THR_BANK_DEFAULT = '{
       level: {8'sd48, 8'sd16, -8'sd16, -8'sd48},
