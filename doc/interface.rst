@@ -217,7 +217,8 @@ Where requests meet
    * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
      - the clear wins and that update is not counted
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
-     - the write wins
+     - the write wins, and the AGC takes clip runs again until its next
+       complete window
    * - Counter write in a cycle where the counter increments
      - the clear wins and that increment is lost
    * - Per-lane write in a cycle where S2 uses the lane

@@ -420,8 +420,11 @@ Baseline loop
 ~~~~~~~~~~~~~
 
 The baseline loop takes the error word that leaves the DFE at S10. For word
-``m`` at S10, ``E_m`` is the sum of the errors of its unmarked lanes (those
-with ``sat_lane[i]`` clear), and the word is considered when it is valid,
+``m`` at S10, ``E_m`` is the sum of the errors of the lanes ``i`` with both
+``sat_lane[i]`` and ``sat_lane[i-1]`` clear, because ``e[i]`` is formed with
+``d[i-1]``. Lane -1 is the last lane of the S10 word of the cycle before,
+whatever its validity, and reads as unmarked until the first word after a
+data-path reset has passed S10. The word is considered when it is valid,
 ``bl_enable`` is set, ``bl_freeze`` is clear, and not both ``bl_hold_sat`` and
 ``sat_over`` are set. At the end of cycle ``t_m + 12``:
 
@@ -458,26 +461,33 @@ AGC has an accumulator ``acc`` and a word count ``cnt``. At the end of cycle
      } else { acc = acc1; cnt = cnt1 }
    }
 
-A word that is held only by the full-scale rule still steps the gain down
-when enough of them come in a row. Such a word is clipped: it is valid,
-``agc_enable`` and ``agc_hold_sat`` are set, ``agc_freeze`` is clear, and
-``NFS_m > sat_lane_limit``. The AGC counts clipped words in ``run``, also at the
-end of cycle ``t_m + 5``:
+Until the AGC has closed its first window, a word that is held only by the
+full-scale rule still steps the gain down when enough of them come in a row.
+Such a word is clipped: it is valid, ``agc_enable`` and ``agc_hold_sat`` are
+set, ``agc_freeze`` is clear, and ``NFS_m > sat_lane_limit``. The AGC counts
+clipped words in ``run`` and keeps a flag ``settled``, also at the end of
+cycle ``t_m + 5``:
 
 .. code-block:: text
 
-   if (!agc_enable)      run = 0
-   else if (considered)  run = 0
-   else if (clipped) {
+   if (!agc_enable)      { run = 0; settled = 0 }
+   else if (considered)  { run = 0; if (cnt1 >= 2**agc_window) settled = 1 }
+   else if (clipped && !settled) {
      run1 = run + 1
      if (run1 >= 2**agc_window) { code = max(code - agc_step, 0); run = 0 }
      else run = run1
    }
 
-An invalid or frozen word leaves ``run`` where it is. A start-up gain that
-clips every word therefore steps down once every ``2**agc_window`` words until
-the words fall within the limit, and a burst shorter than ``2**agc_window``
-words leaves ``code`` alone.
+An APB write of ``AGC_CODE`` clears ``settled`` at the end of its cycle, and
+this wins over a window that closes in the same cycle. An invalid or frozen
+word leaves ``run`` and ``settled`` where they are. A start-up gain, or a
+written code, that clips every word therefore steps down once every
+``2**agc_window`` words until the words fall within the limit. Once a window
+has closed, clipped words only hold the AGC, so a saturation burst of any
+length leaves ``code`` alone and the gain is not pulled down by an overload
+that the window rule would take as long to undo. A later input that clips
+every word holds the AGC until software writes ``AGC_CODE`` or clears
+``agc_enable``.
 
 ``code`` drives ``afe_gain_code`` and resets to 32. A higher code asks the
 analog front end for more gain. An APB write of ``AGC_CODE`` completing in a

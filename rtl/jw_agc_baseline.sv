@@ -169,25 +169,41 @@ module jw_agc_baseline
     end
   end
 
+  // Mark the first complete window after an enable or a code write
+  logic agc_settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_settled_q <= 1'b0;
+    end else if (!cfg_i.agc_enable || cmd_i.agc_code_write) begin
+      agc_settled_q <= 1'b0;
+    end else if (agc_considered && agc_window_end) begin
+      agc_settled_q <= 1'b1;
+    end
+  end
+
   // Count the run of clipped words
   // A held word never reaches the window, so without this run a start-up gain that clips
-  // every word would never be left. A run of 2**agc_window such words steps the gain down.
+  // every word would never be left. A run of 2**agc_window such words steps the gain down, but
+  // only until the first window closes, so that a later burst cannot pull the gain down.
   logic                 agc_clipped;
+  logic                 agc_clip_counted;
   logic [AGC_CNT_W-1:0] agc_clip_run_q;
   logic [AGC_CNT_W-1:0] agc_clip_run_next;
   logic                 agc_clip_end;
 
   assign agc_clipped = amplitude_valid_s5 && cfg_i.agc_enable && !cfg_i.agc_freeze
       && cfg_i.agc_hold_sat && full_scale_over_s5;
+  assign agc_clip_counted = agc_clipped && !agc_settled_q;
   assign agc_clip_run_next = agc_clip_run_q + 1'b1;
-  assign agc_clip_end = agc_clipped && ((agc_clip_run_next >> cfg_i.agc_window) != '0);
+  assign agc_clip_end = agc_clip_counted && ((agc_clip_run_next >> cfg_i.agc_window) != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_clip_run_q <= '0;
     end else if (!cfg_i.agc_enable || agc_considered || agc_clip_end) begin
       agc_clip_run_q <= '0;
-    end else if (agc_clipped) begin
+    end else if (agc_clip_counted) begin
       agc_clip_run_q <= agc_clip_run_next;
     end
   end
@@ -238,16 +254,31 @@ module jw_agc_baseline
     end
   end
 
-  // Sum the errors of the unmarked lanes of the S10 word
+  // Keep the mark of the last lane of the S10 word before
+  logic bl_sat_last_s11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bl_sat_last_s11 <= 1'b0;
+    end else begin
+      bl_sat_last_s11 <= sat_lane_i[N_LANES-1];
+    end
+  end
+
+  // Sum the errors of the S10 lanes whose own and previous marks are clear
+  // The error of a lane is formed with the decision of the lane before, so its mark counts too.
+  logic        [N_LANES-1:0] sat_before;
   jw_e_t       [N_LANES-1:0] e_kept;
   logic                      bl_valid_s12;
   logic signed [E_SUM_W-1:0] e_sum_s12;
   logic                      bl_over_s11;
   logic                      bl_over_s12;
 
+  assign sat_before = {sat_lane_i[N_LANES-2:0], bl_sat_last_s11};
+
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
-      e_kept[lane] = sat_lane_i[lane] ? '0 : e_i[lane];
+      e_kept[lane] = (sat_lane_i[lane] || sat_before[lane]) ? '0 : e_i[lane];
     end
   end
 

@@ -49,26 +49,35 @@ def baseline_update(accumulator, error_sum, enable, considered, shift):
 
 
 class Agc:
-    """AGC accumulator, word count, run of clipped words and gain code."""
+    """AGC accumulator, word count, run of clipped words, settled flag and gain code."""
 
     def __init__(self, code=32):
         self.acc = 0
         self.cnt = 0
         self.run = 0
+        self.settled = False
         self.code = code
+
+    def write_code(self, code):
+        """APB write of AGC_CODE, after the update of its cycle."""
+        self.code = code
+        self.settled = False
 
     def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes, clipped=False):
         """Apply one word at the end of its AGC cycle.
 
-        clipped marks a valid word held only by the full-scale rule; 2**window of them in a row
-        step the gain down.
+        clipped marks a valid word held only by the full-scale rule; until the first window has
+        closed, 2**window of them in a row step the gain down.
         """
         if not enable:
             self.acc = 0
             self.cnt = 0
             self.run = 0
+            self.settled = False
             return
         if clipped and not considered:
+            if self.settled:
+                return
             run = self.run + 1
             if run >= (1 << window):
                 self.code = max(self.code - step, 0)
@@ -91,6 +100,7 @@ class Agc:
                 self.code = min(self.code + step, AGC_CODE_MAX)
             self.acc = 0
             self.cnt = 0
+            self.settled = True
         else:
             self.acc = acc1
             self.cnt = cnt1

@@ -487,7 +487,8 @@ class TopModel:
         word = pipe[BL_CYCLE]
         considered = word.y_valid and cfg["bl_enable"] and not cfg["bl_freeze"] and \
             not (cfg["bl_hold_sat"] and word.sat_over)
-        error_sum = int(word.e[~word.sat_lane].sum())
+        kept = ~word.sat_lane & ~np.concatenate([[pipe[BL_CYCLE + 1].sat_lane[-1]], word.sat_lane[:-1]])
+        error_sum = int(word.e[kept].sum())
         self.bl_acc = baseline_update(self.bl_acc, error_sum, cfg["bl_enable"],
                                       considered, cfg["bl_shift"])
 
@@ -642,7 +643,7 @@ class TopModel:
             if keep:
                 self.front_est.write(name, lane, wrap_signed(raw, width) if signed else raw)
         elif kind == "agc" and strb & 1:
-            self.agc.code = data & 0x3F
+            self.agc.write_code(data & 0x3F)
         elif kind == "cnt":
             if addr in self.counters:
                 self.counters[addr] = 0

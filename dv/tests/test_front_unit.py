@@ -361,12 +361,13 @@ class AgcBench:
         self.agc = Agc(AGC_CODE_RESET)
         self.amplitude_pipe = deque([(0, 0, 0)] * AGC_DELAY)
         self.error_pipe = deque([(0, 0, 0)] * BL_DELAY)
+        self.last_mark = False
 
     def idle_inputs(self):
         n = self.n
         return {"rst_n": 1, "cfg": dict(CFG_RESET), "clear": 0, "code_write": 0, "code": 0,
                 "xc": np.zeros(n, dtype=np.int64), "xc_flags": 0,
-                "e": np.zeros(n, dtype=np.int64), "e_flags": 0}
+                "e": np.zeros(n, dtype=np.int64), "e_flags": 0, "sat_lane": np.zeros(n, dtype=bool)}
 
     def check(self):
         dut = self.dut
@@ -392,7 +393,7 @@ class AgcBench:
         # map the word flag onto the lane marks: one full-scale lane against a limit of 0, and the
         # over-limit bit of the error word
         dut.xc_fs_i.value = unpack_flags(inputs["xc_flags"])["sat"]
-        dut.sat_lane_i.value = 0
+        dut.sat_lane_i.value = pack_lanes(inputs["sat_lane"].astype(np.int64), 1)
         dut.sat_over_i.value = unpack_flags(inputs["e_flags"])["sat"]
 
     def step(self, inputs):
@@ -416,12 +417,15 @@ class AgcBench:
         elif self.agc.code < code:
             self.steps["down"] += 1
         if inputs["code_write"]:
-            self.agc.code = inputs["code"]
+            self.agc.write_code(inputs["code"])
             self.steps["write"] += 1
 
-        # Baseline on the S10 word of two cycles ago
+        # Baseline on the S10 word of two cycles ago, without a lane whose own or previous mark is set
         flags = unpack_flags(inputs["e_flags"])
-        self.error_pipe.append((flags["valid"], flags["sat"], int(np.sum(inputs["e"]))))
+        marks = np.asarray(inputs["sat_lane"], dtype=bool)
+        kept = ~marks & ~np.concatenate([[self.last_mark], marks[:-1]])
+        self.last_mark = bool(marks[-1])
+        self.error_pipe.append((flags["valid"], flags["sat"], int(np.sum(inputs["e"][kept]))))
         valid, sat, error_sum = self.error_pipe.popleft()
         considered = (valid and cfg.get("bl_enable", 0) and not cfg.get("bl_freeze", 0)
                       and not (cfg.get("bl_hold_sat", 0) and sat))
@@ -479,6 +483,7 @@ class AgcBench:
         e = np.clip(np.rint(rng.normal(error_bias, error_spread, n)), -128, 127).astype(np.int64)
         inputs["e"] = e
         inputs["e_flags"] = pack_flags(valid=int(rng.random() < 0.9), sat=int(rng.random() < 0.1))
+        inputs["sat_lane"] = rng.random(n) < rng.choice([0.0, 0.05, 0.3])
         return inputs
 
 
@@ -526,11 +531,12 @@ async def agc_baseline_clipping_run(dut):
     await bench.reset(3)
     cfg = dict(CFG_RESET, agc_enable=1, agc_window=2, agc_step=1, agc_target=20, agc_tolerance=2)
 
-    # c clipped, v considered, i invalid and clipped, f frozen and clipped, w clipped with a code write
-    pattern = "c" * 24 + "cccv" * 6 + "ccic" * 6 + "cfcfcf" * 3 + "w" * 8 + "c" * 40 + "v" * 12 + "c" * 3 + "v"
+    # c clipped, v considered, i invalid and clipped, f frozen and clipped, w clipped with a code write,
+    # x disabled, which lets clip runs step again after a closed window
+    pattern = "c" * 24 + "cccv" * 6 + "x" + "ccic" * 6 + "cfcfcf" * 3 + "w" * 8 + "c" * 40 + "v" * 12 + "c" * 3 + "v"
     for kind in pattern:
         inputs = bench.idle_inputs()
-        inputs["cfg"] = dict(cfg, agc_freeze=int(kind == "f"))
+        inputs["cfg"] = dict(cfg, agc_freeze=int(kind == "f"), agc_enable=int(kind != "x"))
         inputs["xc_flags"] = pack_flags(valid=int(kind != "i"), sat=int(kind != "v"))
         if kind == "w":
             inputs["code_write"], inputs["code"] = 1, 40
@@ -539,6 +545,44 @@ async def agc_baseline_clipping_run(dut):
         await bench.cycle_once(bench.idle_inputs())
     dut._log.info("clipping runs: %d cycles, code %d, steps %s", bench.cycle, bench.agc.code, bench.steps)
     assert bench.steps["down"] >= 12, f"too few gain-down steps: {bench.steps}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def agc_baseline_settled_burst(dut):
+    """After a closed window a long clipped burst leaves the code alone, until a code write or a disable."""
+    start_clock(dut)
+    bench = AgcBench(dut, seed=24)
+    dut.rst_n.value = 0
+    await bench.reset(3)
+    cfg = dict(CFG_RESET, agc_enable=1, agc_window=4, agc_step=1, agc_target=0, agc_tolerance=0)
+
+    async def run(kind, count):
+        start = dict(bench.steps)
+        for _ in range(count):
+            inputs = bench.idle_inputs()
+            inputs["cfg"] = dict(cfg, agc_enable=int(kind != "x"))
+            inputs["xc_flags"] = pack_flags(valid=1, sat=int(kind in "cw"))
+            if kind == "w":
+                inputs["code_write"], inputs["code"] = 1, 40
+            await bench.cycle_once(inputs)
+        return bench.steps["down"] - start["down"]
+
+    # close one window, then a burst of 160 clipped words
+    await run("v", 20)
+    burst = await run("c", 160)
+    dut._log.info("burst of 160 clipped words after a closed window: %d gain-down steps, code %d", burst,
+                  bench.agc.code)
+
+    # a code write, then a disable, re-arm the clip runs
+    await run("w", 1)
+    after_write = await run("c", 32)
+    await run("x", 2)
+    after_enable = await run("c", 56)
+    for _ in range(4):
+        await bench.cycle_once(bench.idle_inputs())
+    dut._log.info("gain-down steps: %d after a code write, %d after a disable", after_write, after_enable)
+    assert burst == 0, f"{burst} gain-down steps from a burst after a closed window"
+    assert after_write == 2 and after_enable == 3, (after_write, after_enable)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
