@@ -228,7 +228,8 @@ Where requests meet
      - the write wins, and the accumulator restarts from the written value
        with a zero fraction, while other lanes and values update as usual
    * - ``SKEW`` write in the cycle in which a skew window closes
-     - the write wins over that window's estimate and the window sum clears;
+     - the write wins over that window's estimate and the window sum keeps
+       only the rounding remainder;
        ``adc_skew_est`` shows the written value from the next cycle if the
        estimator took the word of that cycle, and 0 otherwise
    * - ``GAIN`` write with one strobe while the gain estimator runs
@@ -386,7 +387,8 @@ writes.
    * - 0x070
      - ``EST_SKEW_CFG``
      - RW
-     - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words
+     - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words,
+       and ``SKEW`` is the window mean
 
 .. list-table:: Banks
    :header-rows: 1

@@ -214,8 +214,8 @@ The per-lane state is held in ``jw_adc_front``:
      - 0
      - ``adc_skew_est[i] = live[i] ? SKEW[i] : 0``
 
-Every value that is applied or exported is rounded half away from zero, so a
-sum that is zero on average gives an estimate that is zero on average:
+The applied values are rounded half away from zero, so a sum that is zero on
+average gives a correction that is zero on average:
 
 .. code-block:: text
 
@@ -243,12 +243,13 @@ as invalid, with ``d`` = 0 and no saturation marks. A positive ``t_skew`` means
 that the sub-ADC sampled late, so a positive ``SKEW[i]`` asks the ADC to
 move sub-ADC ``i`` earlier.
 
-A lane contributes (``c[i]`` = 1) unless its saturation mark ``sat[i]`` (input
-``sat_lane_i``, aligned with ``e`` at S10) is set. For the skew estimator,
-lane ``i`` contributes only when ``sat[i-1]``, ``sat[i]`` and ``sat[i+1]`` are
-all clear, with the neighbours taken across word edges as above. Each
-estimator removes the mean over its contributing lanes from its terms, scaled
-by their number:
+For the offset and gain estimators, lane ``i`` contributes (``c[i]`` = 1)
+when its saturation mark ``sat[i]`` (input ``sat_lane_i``, aligned with ``e``
+at S10) and the mark ``sat[i-1]`` of the lane before it are both clear,
+because ``e[i]`` is formed with ``d[i-1]``. For the skew estimator, lane ``i``
+contributes only when ``sat[i-1]``, ``sat[i]`` and ``sat[i+1]`` are all clear.
+The neighbours are taken across word edges as above. Each estimator removes
+the mean over its contributing lanes from its terms, scaled by their number:
 
 .. code-block:: text
 
@@ -269,9 +270,13 @@ when
 
 .. code-block:: text
 
-   eligible = enable && !freeze && captured && NSAT <= sat_limit && words_valid
+   eligible = enable && !freeze && captured && NSAT <= sat_limit && words_valid && Nc >= 2
    words_valid = valid(m)                             offset and gain
    words_valid = valid(m-1) && valid(m) && valid(m+1)   skew
+
+``Nc`` is the contributing lane count of the estimator itself. With fewer
+than two contributing lanes every ``u[i]`` is 0, so such a word is not
+eligible and does not count as one of the ``2**dec`` words.
 
 Each estimator keeps a 15-bit counter ``k`` of eligible words that ``rst_n``
 clears. At the end of cycle ``t_m + 12``:
@@ -305,22 +310,34 @@ Skew
 ^^^^
 
 The skew estimator adds every eligible word to a window of ``2**dec`` eligible
-words and takes the scaled window sum as its estimate when the window closes.
-At the end of cycle ``t_m + 13`` every lane ``i`` updates:
+words. When the window closes, its estimate is the window sum divided by the
+window length and rounded down, and the remainder of the division stays in
+``skew_sum`` as the start of the next window. At the end of cycle ``t_m + 13``
+every lane ``i`` updates:
 
 .. code-block:: text
 
    w = sat_20(skew_sum + u[i] * 2**step)
    if (!enable)         skew_sum = 0
    else if (!eligible)  skew_sum unchanged
-   else if (close)      SKEW = sat_8(rnd_6(w)), skew_sum = 0
+   else if (close)      SKEW = sat_8(w >>> dec), skew_sum = w - (w >>> dec) * 2**dec
    else                 skew_sum = w
    live = enable && eligible
 
+The remainder lies in 0 to ``2**dec - 1``. Dividing by the window length
+keeps the gain of a trim loop independent of ``dec``. Carrying the remainder
+makes the rounding error of one window part of the next, so over any number
+of windows the exported estimates of a lane add up to the sum of its updates
+divided by ``2**dec``, less at most one LSB. The rounding is therefore not
+biased, and the lane updates, which add up to zero, leave no common part in
+the exported estimates that could random-walk the common trim. A clamped
+``w`` or ``SKEW`` breaks that for the window in which it occurs. ``rst_n`` and
+a clear ``enable`` zero the remainders.
+
 A software write of ``SKEW[i]`` that completes in cycle ``t_m + 13`` wins over
-the estimate of a closing window, and the window sum still clears. A write
-changes neither ``skew_sum`` nor ``live``. ``adc_skew_est`` changes in cycle
-``t_m + 14``. It carries the estimate of the last closed window after every
+the estimate of a closing window, and the window sum still takes the
+remainder. A write changes neither ``skew_sum`` nor ``live``.
+``adc_skew_est`` changes in cycle ``t_m + 14``. It carries the estimate of the last closed window after every
 word that the estimator took, and 0 after every word that it did not take, so
 an integrating trim holds while the CDR has not captured, across gaps in
 ``adc_valid``, on saturated words and while the estimator is frozen or
@@ -340,7 +357,7 @@ over the sub-ADCs removed), the mean of ``SKEW[i]`` is
 
 .. code-block:: text
 
-   E[SKEW[i]] = K * r[i],   K = kappa * Nc * 2**(step + dec - 6)
+   E[SKEW[i]] = K * r[i],   K = kappa * Nc * 2**step
 
 ``kappa`` is the slope of the mean of ``t_skew`` against the timing error. It
 depends on the channel and the noise. On the testbench channel at the SNR
@@ -354,7 +371,11 @@ residual timing error of about ``0.6 / (kappa * sqrt(1 / (g * K)))`` UI rms on
 every sub-ADC, whatever ``step`` and ``dec`` are. The defaults (``step`` 0,
 ``dec`` 6) with ``g`` = 2^-21 UI per LSB per cycle give ``K`` of about 750 per
 UI at 144 lanes, a time constant of about 2,800 cycles and about 0.002 UI rms.
-At 16 lanes ``K`` is nine times smaller, and ``step`` 3 brings it close again.
+A longer window leaves ``K`` alone and adds only its own delay, so ``dec`` up
+to 10 (1,024 cycles) keeps the default loop stable. At 16 lanes ``K`` is nine
+times smaller, and ``step`` 3 brings it close again. The window sum saturates
+when ``2**(step + dec)`` times the mean ``|u[i]|`` reaches 2^19, which the
+defaults are far from.
 
 Convergence
 ^^^^^^^^^^^
@@ -394,7 +415,7 @@ Writes and resets
 When a software write of a lane value and an estimator update of the same
 value fall in the same cycle, the write wins. ``off_acc`` and ``gain_acc``
 restart from the written value with a zero fraction, and ``SKEW`` takes the
-written value while the window sum clears. The other lanes, and the other two
+written value while the window sum keeps only its remainder. The other lanes, and the other two
 values of the same lane, update as usual.
 
 ``rst_n`` clears the estimator pipeline, the counters and every per-lane

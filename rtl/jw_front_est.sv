@@ -95,6 +95,7 @@ module jw_front_est
     sign_t error_sign;
     sign_t level_sign;
     sign_t slope_sign;
+    logic  lane_used;
     logic  skew_used;
     for (int lane = 0; lane < N_LANES; lane++) begin
       error_sign = sample_s11[lane].e_nonzero ? (sample_s11[lane].e_negative ? -2'sd1 : 2'sd1) : 2'sd0;
@@ -106,9 +107,12 @@ module jw_front_est
       end else begin
         slope_sign = 2'sd0;
       end
-      skew_used = !sat_around[lane] && !sat_around[lane+1] && !sat_around[lane+2];
-      term[lane][EST_OFFSET] = term_code(!sample_s11[lane].sat, -error_sign);
-      term[lane][EST_GAIN] = term_code(!sample_s11[lane].sat, -(error_sign * level_sign));
+
+      // The error of a lane is formed with the decision of the lane before
+      lane_used = !sat_around[lane] && !sat_around[lane+1];
+      skew_used = lane_used && !sat_around[lane+2];
+      term[lane][EST_OFFSET] = term_code(lane_used, -error_sign);
+      term[lane][EST_GAIN] = term_code(lane_used, -(error_sign * level_sign));
       term[lane][EST_SKEW] = term_code(skew_used, error_sign * slope_sign);
     end
   end
@@ -230,6 +234,7 @@ module jw_front_est
 
   // Form the candidates used_count * t - term_sum, shifted by the step
   // Offset and gain take the first word of every 2**dec, and skew adds them all and closes on the last.
+  // A word with fewer than two used lanes has zero updates and is not counted.
   jw_est_step_t [N_EST-1:0]                      step;
   logic         [N_EST-1:0]                      eligible;
   logic         [N_EST-1:0][EST_DEC_COUNT_W-1:0] dec_count_q;
@@ -246,8 +251,9 @@ module jw_front_est
       sum_wide = EST_DELTA_W'($signed(term_sum[est]));
       dec_mask = EST_DEC_COUNT_W'((1 << ctrl_s12[est].dec) - 1);
       eligible[est] = ctrl_s12[est].enable && !ctrl_s12[est].freeze && word_ok_s12[est]
-          && (sat_count <= sat_limit_s12);
+          && (sat_count <= sat_limit_s12) && (used_count[est] >= LANE_COUNT_W'(EST_MIN_LANES));
       step[est].enable = ctrl_s12[est].enable;
+      step[est].dec = ctrl_s12[est].dec;
       if (est == EST_SKEW) begin
         step[est].apply = eligible[est];
         step[est].close = eligible[est] && ((dec_count_q[est] & dec_mask) == dec_mask);

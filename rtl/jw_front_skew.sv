@@ -16,10 +16,8 @@ module jw_front_skew
   localparam int WIDE_W = EST_SKEW_SUM_W + 1;
   localparam logic signed [WIDE_W-1:0] SUM_MAX = (WIDE_W'(1) <<< (EST_SKEW_SUM_W - 1)) - 1;
   localparam logic signed [WIDE_W-1:0] SUM_MIN = -(WIDE_W'(1) <<< (EST_SKEW_SUM_W - 1));
-  localparam int ROUND_W = WIDE_W - EST_SKEW_SHIFT;
-  localparam logic signed [ROUND_W-1:0] SKEW_MAX = ROUND_W'(2 ** (SKEW_W - 1) - 1);
-  localparam logic signed [ROUND_W-1:0] SKEW_MIN = -ROUND_W'(2 ** (SKEW_W - 1));
-  localparam logic signed [WIDE_W-1:0] HALF = WIDE_W'(1) <<< (EST_SKEW_SHIFT - 1);
+  localparam logic signed [EST_SKEW_SUM_W-1:0] SKEW_MAX = EST_SKEW_SUM_W'(2 ** (SKEW_W - 1) - 1);
+  localparam logic signed [EST_SKEW_SUM_W-1:0] SKEW_MIN = -EST_SKEW_SUM_W'(2 ** (SKEW_W - 1));
 
   logic signed [EST_SKEW_SUM_W-1:0] sum_q;
   jw_skew_t                         estimate_q;
@@ -30,15 +28,11 @@ module jw_front_skew
 
   assign delta = jw_est_candidate(step_i, term_i);
 
-  // Add the word, and in parallel the two rounding offsets of the estimate
-  logic signed [WIDE_W-1:0] sum_wide;
-  logic signed [WIDE_W-1:0] sum_up;
-  logic signed [WIDE_W-1:0] sum_down;
+  // Add the word with saturation
+  logic signed [        WIDE_W-1:0] sum_wide;
   logic signed [EST_SKEW_SUM_W-1:0] sum_sat;
 
   assign sum_wide = WIDE_W'(sum_q) + WIDE_W'(delta);
-  assign sum_up   = WIDE_W'(sum_q) + WIDE_W'(delta) + HALF;
-  assign sum_down = WIDE_W'(sum_q) + WIDE_W'(delta) + HALF - 1'b1;
 
   always_comb begin
     if (sum_wide > SUM_MAX) begin
@@ -50,21 +44,25 @@ module jw_front_skew
     end
   end
 
-  // Round half away from zero and clamp to the estimate width
-  // The estimate is taken from the sum before it saturates, which clamps to the same value.
-  logic signed [ROUND_W-1:0] rounded;
-  jw_skew_t                  estimate_close;
+  // Divide by the window length, rounding down, and clamp to the estimate width
+  // The low bits dropped by the shift stay in the sum, so the rounding error of a window is
+  // carried into the next one instead of adding up across windows.
+  logic signed [EST_SKEW_SUM_W-1:0] quotient;
+  logic        [EST_SKEW_SUM_W-1:0] remainder_mask;
+  logic signed [EST_SKEW_SUM_W-1:0] remainder;
+  jw_skew_t                         estimate_close;
 
-  assign rounded = sum_wide[WIDE_W-1] ? ROUND_W'(sum_down >>> EST_SKEW_SHIFT) :
-      ROUND_W'(sum_up >>> EST_SKEW_SHIFT);
+  assign quotient = sum_sat >>> step_i.dec;
+  assign remainder_mask = (EST_SKEW_SUM_W'(1) << step_i.dec) - 1'b1;
+  assign remainder = sum_sat & remainder_mask;
 
   always_comb begin
-    if (rounded > SKEW_MAX) begin
+    if (quotient > SKEW_MAX) begin
       estimate_close = SKEW_W'(SKEW_MAX);
-    end else if (rounded < SKEW_MIN) begin
+    end else if (quotient < SKEW_MIN) begin
       estimate_close = SKEW_W'(SKEW_MIN);
     end else begin
-      estimate_close = SKEW_W'(rounded);
+      estimate_close = SKEW_W'(quotient);
     end
   end
 
@@ -75,10 +73,12 @@ module jw_front_skew
   always_comb begin
     sum_load = 1'b1;
     sum_next = sum_sat;
-    if (!step_i.enable || (step_i.apply && step_i.close)) begin
+    if (!step_i.enable) begin
       sum_next = '0;
     end else if (!step_i.apply) begin
       sum_load = 1'b0;
+    end else if (step_i.close) begin
+      sum_next = remainder;
     end
   end
 

@@ -77,7 +77,7 @@ package jw_rxdsp_pkg;
   localparam int EST_DELTA_W = 10;
   localparam int EST_CAND_W = EST_DELTA_W + EST_STEP_MAX;
   localparam int EST_SKEW_SUM_W = 20;
-  localparam int EST_SKEW_SHIFT = 6;
+  localparam int EST_MIN_LANES = 2;
 
   // Level adaptation widths
   localparam int LVL_FRAC = 18;
@@ -331,11 +331,12 @@ package jw_rxdsp_pkg;
   } jw_est_cfg_t;
 
   // Update of one estimator, shared by its lanes. A lane adds the candidate that its term selects,
-  // and close ends a skew window.
+  // and close ends a skew window of 2**dec words.
   typedef struct packed {
     logic enable;
     logic apply;
     logic close;
+    logic [EST_DEC_W-1:0] dec;
     logic signed [EST_CAND_W-1:0] plus;
     logic signed [EST_CAND_W-1:0] zero;
     logic signed [EST_CAND_W-1:0] minus;

@@ -8,7 +8,7 @@ EST_FRAC_W = 12
 DEC_COUNT_W = 15
 SKEW_SUM_W = 20
 SKEW_W = 8
-SKEW_ROUND = 6
+MIN_LANES = 2
 NAMES = ("offset", "gain", "skew")
 APPLIED = ("offset", "gain")
 
@@ -66,8 +66,9 @@ def contributing(sat_lane, sat_before, sat_after):
     marked = np.asarray(sat_lane, dtype=bool)
     previous = np.concatenate([[bool(sat_before)], marked[:-1]])
     following = np.concatenate([marked[1:], [bool(sat_after)]])
-    plain = ~marked
-    return {"offset": plain, "gain": plain, "skew": plain & ~previous & ~following}
+    # e[i] is formed with d[i-1], so the lane before counts too
+    plain = ~marked & ~previous
+    return {"offset": plain, "gain": plain, "skew": plain & ~following}
 
 
 def mean_removed(term, contrib):
@@ -78,8 +79,11 @@ def mean_removed(term, contrib):
     return np.where(contrib, count * term - total, 0)
 
 
-def settings(fields, valid, valid_before, valid_after, captured, nsat, sat_limit):
-    """Return the settings of each estimator for one word from the register fields."""
+def settings(fields, valid, valid_before, valid_after, captured, nsat, sat_limit, lanes):
+    """Return the settings of each estimator for one word from the register fields.
+
+    lanes holds the contributing lanes of each estimator; a word with fewer than two of them is not taken.
+    """
     result = {}
     within = nsat <= sat_limit
     for name in NAMES:
@@ -88,7 +92,8 @@ def settings(fields, valid, valid_before, valid_after, captured, nsat, sat_limit
             words_valid = valid_before and valid and valid_after
         else:
             words_valid = valid
-        eligible = bool(enable and not freeze and captured and within and words_valid)
+        enough = int(np.count_nonzero(lanes[name])) >= MIN_LANES
+        eligible = bool(enable and not freeze and captured and within and words_valid and enough)
         result[name] = EstimatorSettings(bool(enable), eligible, step, dec)
     return result
 
@@ -155,10 +160,12 @@ class FrontEstimators:
         elif found.eligible:
             window = sat(self.skew_sum + updates["skew"] * (1 << found.step), SKEW_SUM_W)
             if apply["skew"]:
-                estimate = sat(rnd(window, SKEW_ROUND), SKEW_W)
+                # window mean rounded down, with the remainder kept for the next window
+                mean = window >> found.dec
+                estimate = sat(mean, SKEW_W)
                 self.touched["skew"] = estimate != self.skew
                 self.skew = estimate
-                self.skew_sum = np.zeros(n, dtype=np.int64)
+                self.skew_sum = window - (mean << found.dec)
             else:
                 self.skew_sum = window
 
@@ -166,7 +173,7 @@ class FrontEstimators:
         """Software write of one lane value.
 
         OFFSET and GAIN restart their accumulators with a zero fraction. SKEW takes the value
-        and leaves the window sum and live alone.
+        and leaves the window sum, which holds the remainder of a window that closed, and live alone.
         """
         if name == "skew":
             self.skew[lane] = int(value)

@@ -477,10 +477,10 @@ class TopModel:
         # front estimator terms and settings (t_m + 11)
         word = pipe[EST_TERM_CYCLE]
         before, after = pipe[EST_TERM_CYCLE + 1], pipe[EST_TERM_CYCLE - 1]
-        word.est = settings(cfg["est"], word.y_valid, before.y_valid, after.y_valid, captured_now,
-                            word.nsat, cfg["sat_lane_limit"])
         lane_terms = terms(word.d, word.e, before.d[-1], after.d[0])
         lanes = contributing(word.sat_lane, before.sat_lane[-1], after.sat_lane[0])
+        word.est = settings(cfg["est"], word.y_valid, before.y_valid, after.y_valid, captured_now,
+                            word.nsat, cfg["sat_lane_limit"], lanes)
         word.est_u = {name: mean_removed(lane_terms[name], lanes[name]) for name in lane_terms}
 
         # baseline loop (t_m + 12)

@@ -399,6 +399,8 @@ def test_model_update_sums_to_zero():
             assert not np.any(update[~lanes[name]])
         assert not np.any(lanes["skew"] & np.concatenate([[False], marks[:-1]]))
         assert not np.any(lanes["skew"] & np.concatenate([marks[1:], [False]]))
+        assert not np.any(lanes["offset"] & np.concatenate([[False], marks[:-1]]))
+        assert np.array_equal(lanes["offset"], lanes["gain"])
 
 
 def test_model_accumulators_clamp_and_writes_restart():
@@ -426,7 +428,7 @@ def test_model_accumulators_clamp_and_writes_restart():
     off = {name: EstimatorSettings(False, False, 0, 0) for name in NAMES}
     est.update(small, off, est.decimate(off))
     assert est.acc["offset"][3] == -5 << EST_FRAC_W
-    assert not np.any(est.skew_est) and not np.any(est.skew_sum) and np.all(est.value("skew") == 0)
+    assert not np.any(est.skew_est) and not np.any(est.skew_sum) and np.all(est.value("skew") == 1)
     assert all(count == 0 for count in est.count.values())
 
 
@@ -436,22 +438,26 @@ def test_model_skew_window():
     window = {name: EstimatorSettings(True, True, 0, 2) for name in NAMES}
     held = {name: EstimatorSettings(True, False, 0, 2) for name in NAMES}
     push = {name: np.arange(16, dtype=np.int64) * 16 - 120 for name in NAMES}
+    last = {name: push[name] + 1 for name in NAMES}
 
-    # four eligible words close a window and set SKEW
+    # four eligible words close a window and set SKEW to the window mean rounded down
     closes = []
-    for _ in range(4):
+    for index in range(4):
         closes.append(est.decimate(window)["skew"])
-        est.update(push, window, {"offset": False, "gain": False, "skew": closes[-1]})
+        est.update(last if index == 3 else push, window, {"offset": False, "gain": False, "skew": closes[-1]})
     assert closes == [False, False, False, True]
-    expected = (4 * push["skew"] + 32 - (push["skew"] < 0)) >> 6
+    expected = push["skew"]
     assert np.array_equal(est.skew, expected) and np.array_equal(est.skew_est, expected)
+
+    # the remainder of the division starts the next window
+    assert np.all(est.skew_sum == 1)
 
     # an ineligible word zeroes the export and keeps SKEW and the window sum
     est.update(push, held, {"offset": False, "gain": False, "skew": est.decimate(held)["skew"]})
-    assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and not np.any(est.skew_sum)
+    assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and np.all(est.skew_sum == 1)
 
     # a write of SKEW is exported after the next word the estimator takes
     est.write("skew", 2, 40)
     assert est.skew[2] == 40 and not np.any(est.skew_est)
     est.update(push, window, {"offset": False, "gain": False, "skew": est.decimate(window)["skew"]})
-    assert est.skew_est[2] == 40 and np.array_equal(est.skew_sum, push["skew"])
+    assert est.skew_est[2] == 40 and np.array_equal(est.skew_sum, push["skew"] + 1)

@@ -39,6 +39,18 @@ module jw_front_est_checker
     end
   end
 
+  // Count the lanes with a term
+  logic [N_EST-1:0][$clog2(N_LANES+1)-1:0] used_count;
+
+  always_comb begin
+    for (int est = 0; est < N_EST; est++) begin
+      used_count[est] = '0;
+      for (int lane = 0; lane < N_LANES; lane++) begin
+        used_count[est] += $clog2(N_LANES + 1)'(term_o[lane][est] != EST_TERM_NONE);
+      end
+    end
+  end
+
   // Count cycles since reset, so that two-cycle histories are known
   logic [1:0] age_q;
 
@@ -59,6 +71,12 @@ module jw_front_est_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         step_o[est].apply |-> (update_total[est] == '0))
     else $error("estimator %0d: lane updates do not add up to zero", est);
+
+    // A word with fewer than two used lanes is not taken
+    a_enough_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_o[est].apply |-> int'(used_count[est]) >= EST_MIN_LANES)
+    else $error("estimator %0d: update from fewer than two lanes", est);
 
     a_candidates :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,8 +135,8 @@ module jw_front_est_checker
     if (lane > 0) begin : g_left
       a_marked_left :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sat_lane_i[lane-1] |-> ##3 term_o[lane][EST_SKEW] == EST_TERM_NONE)
-      else $error("lane %0d has a skew term beside a marked lane", lane);
+          sat_lane_i[lane-1] |-> ##3 term_o[lane] == {N_EST{EST_TERM_NONE}})
+      else $error("lane %0d has a term after a marked lane", lane);
     end
 
     if (lane < N_LANES - 1) begin : g_right
@@ -136,8 +154,8 @@ module jw_front_est_checker
 
   a_marked_previous_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sat_lane_i[N_LANES-1] |-> ##4 term_o[0][EST_SKEW] == EST_TERM_NONE)
-  else $error("lane 0 has a skew term beside a marked lane of the previous word");
+      sat_lane_i[N_LANES-1] |-> ##4 term_o[0] == {N_EST{EST_TERM_NONE}})
+  else $error("lane 0 has a term after a marked lane of the previous word");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
