@@ -282,6 +282,35 @@ async def agc_clipping_start(dut):
             "words still clipping beyond the limit"
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_long_burst(dut):
+    """A burst of 160 clipped words with the AGC settled leaves the gain code where it was."""
+    env = await bring_up(dut, 93, False, True, phase0_ui=0.1)
+    await env.write(SAT_LANE_LIMIT, N_LANES // 4)
+    await env.write(AGC_TARGET, 22 | (2 << 8))
+    await env.write(AGC_CTRL, 0x145)
+    await env.cycles(1500)
+
+    # a burst of ten AGC windows of clipped words
+    burst_words = 160
+    burst = env.cycle + 20
+    env.channel.cfg.saturation_bursts = ((burst, burst_words, BURST_GAIN),)
+    await env.cycles(20 + burst_words + 400)
+    codes = np.asarray(env.trace_gain)
+    words = np.asarray(env.full_scale_words)
+    before = codes[burst - 200:burst]
+    during = codes[burst:burst + burst_words + 8]
+    after = codes[burst + burst_words + 8:]
+    clipped = int(np.count_nonzero(words[burst:burst + burst_words] > N_LANES // 4))
+    env.log.info("AGC long burst: %d of %d words over the lane limit, afe_gain_code %d to %d before, %d to %d "
+                 "during, %d to %d after", clipped, burst_words, before.min(), before.max(), during.min(),
+                 during.max(), after.min(), after.max())
+    env.assert_clean()
+    assert clipped >= burst_words - 2, "the burst did not clip"
+    assert during.min() >= before.min() - 1, "the burst stepped the gain down"
+    assert after.min() >= before.min() - 1 and after.max() <= before.max() + 1
+
+
 def run_case(case, lanes, mlse):
     build = f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}"
     simrun.run(build, "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
@@ -375,6 +404,7 @@ def test_saturation_full_mlse(case):
 @pytest.mark.parametrize("case", [
     "lane_marks_stream",
     "agc_clipping_start",
+    "agc_long_burst",
 ])
 def test_saturation_reduced(case):
     run_case(case, 16, 0)
