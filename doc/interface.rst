@@ -594,7 +594,7 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x2000 + 4i
      - ``OFFSET[i]``, i < N_LANES
      - RW
-     - 6:0 offset (0), sign-extended on read
+     - 6:0 offset (0) in eighths of an LSB, sign-extended on read
    * - 0x2800 + 4i
      - ``GAIN[i]``
      - RW

@@ -119,7 +119,7 @@ is exact integer arithmetic.
    * - ADC sample ``s``
      - 6-bit signed, -32 and +31 are full scale
    * - Per-lane offset ``off``
-     - 7-bit signed, half-LSB units
+     - 7-bit signed, eighth-LSB units
    * - Per-lane gain ``g``
      - 9-bit unsigned, 256 is 1.0
    * - Corrected sample ``xc``
@@ -160,8 +160,12 @@ cycle of S1:
 
 .. code-block:: text
 
-   v     = 2*s[i] + off[i]
-   xc[i] = (v * g[i] + 128) >>> 8
+   v     = 8*s[i] + off[i]
+   xc[i] = (v * g[i] + 512) >>> 10
+
+The offset is finer than ``xc``. Where ``g`` differs from 256, the rounding of
+``xc`` moves with the sample, so on average a lane is corrected to about an
+eighth of an LSB and not only to the nearest half LSB.
 
 The full-scale bit ``fs[i]`` of a lane is set when its sample is -32 or +31,
 and the word's ``sat`` flag is the OR of the ``fs`` bits. Both are formed on

@@ -32,9 +32,9 @@ module jw_adc_front
   localparam int GROUP_INDEX_W = $clog2(LANE_GROUP);
   localparam int GROUP_SELECT_W = LANE_INDEX_W - GROUP_INDEX_W;
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
-  localparam int OFFSET_SUM_W = ADC_W + 2;
+  localparam int OFFSET_SUM_W = ADC_W + OFFSET_FRAC + 1;
   localparam int PRODUCT_W = OFFSET_SUM_W + GAIN_W + 1;
-  localparam int ROUND_SHIFT = 8;
+  localparam int ROUND_SHIFT = $clog2(GAIN_ONE) + OFFSET_FRAC - 1;
   localparam int COUNT_VALUE_W = 2;
   localparam int WORD_COUNT_W = COUNT_VALUE_W + $clog2(N_LANES);
   localparam jw_adc_t ADC_MIN = jw_adc_t'(-(2 ** (ADC_W - 1)));
@@ -192,13 +192,14 @@ module jw_adc_front
   end
 
   // Apply offset and gain
+  // The offset is in eighths of an LSB and xc in halves, so the product drops two more bits.
   jw_xc_t [N_LANES-1:0] xc_corrected;
 
   always_comb begin
     logic signed [OFFSET_SUM_W-1:0] offset_sum;
     logic signed [PRODUCT_W-1:0] product;
     for (int lane = 0; lane < N_LANES; lane++) begin
-      offset_sum = OFFSET_SUM_W'($signed({adc_data_s1[lane], 1'b0})) +
+      offset_sum = OFFSET_SUM_W'($signed({adc_data_s1[lane], OFFSET_FRAC'(0)})) +
           OFFSET_SUM_W'(lane_offset[lane]);
       product = offset_sum * $signed({1'b0, lane_gain[lane]}) + PRODUCT_W'(2 ** (ROUND_SHIFT - 1));
       xc_corrected[lane] = XC_W'(product >>> ROUND_SHIFT);

@@ -11,6 +11,7 @@ package jw_rxdsp_pkg;
   localparam int X_W = 7;
   localparam int XC_W = 9;
   localparam int OFFSET_W = 7;
+  localparam int OFFSET_FRAC = 3;
   localparam int GAIN_W = 9;
   localparam int GAIN_ONE = 256;
   localparam int SKEW_W = 8;

@@ -4,15 +4,18 @@ import numpy as np
 
 from .fixed import BL_ACC_W, BL_FRAC, X_W, sat
 
+# offsets are in eighths of an ADC LSB, xc in halves
+OFFSET_FRAC = 3
+
 ADC_MIN = -32
 ADC_MAX = 31
 AGC_CODE_MAX = 63
 
 
 def correct(samples, offset, gain):
-    """Return xc = ((2*s + off) * g + 128) >>> 8 per lane."""
-    value = 2 * np.asarray(samples, dtype=np.int64) + np.asarray(offset, dtype=np.int64)
-    return (value * np.asarray(gain, dtype=np.int64) + 128) >> 8
+    """Return xc = ((8*s + off) * g + 512) >>> 10 per lane."""
+    value = (np.asarray(samples, dtype=np.int64) << OFFSET_FRAC) + np.asarray(offset, dtype=np.int64)
+    return (value * np.asarray(gain, dtype=np.int64) + 512) >> 10
 
 
 def full_scale(samples):

@@ -76,7 +76,7 @@ async def estimators_follow_lane_errors(dut):
     env.log.info("offset of lane %d and gain of lane %d by block: %s", OFFSET_LANE, GAIN_LANE, history)
     env.stop()
 
-    # A smoke check of direction only: the offset falls toward -6 half-LSB, the gain toward 205
+    # A smoke check of direction only: the offset falls toward -24 eighths of an LSB, the gain toward 205
     assert history[-1][0] <= -3, f"offset of lane {OFFSET_LANE} did not move down: {history}"
     assert history[-1][1] <= 236, f"gain of lane {GAIN_LANE} did not move down: {history}"
     assert not env.apb_errors, env.apb_errors[:3]

@@ -91,7 +91,7 @@ async def read_lanes(env, name):
 
 def residuals(channel, offset, gain):
     """Per-lane offset (LSB) and relative gain left after the corrections, common parts removed."""
-    left_offset = offset / 2.0 + channel.lane_offset
+    left_offset = offset / 8.0 + channel.lane_offset
     left_offset -= left_offset.mean()
     product = gain * channel.lane_gain
     left_gain = product / product.mean() - 1.0
