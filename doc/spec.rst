@@ -310,6 +310,13 @@ so word ``m + 13`` is the first word that S2 corrects with the update from
 word ``m``. An estimator with ``enable`` clear adds nothing and keeps every
 value as software wrote it. A clamped lane breaks the zero sum of that update.
 
+Because ``u[i]`` grows with ``Nc``, the same ``step`` moves the values about
+nine times faster at 144 lanes than at 16, so a reduced build needs a
+``step`` about 3 higher for the same loop gain. At 144 lanes, ``step`` 6
+moves a value by up to 4.5 units per word, which lets the corrections wander
+far enough to close the eye. The CDR then loses capture, which stops every
+estimator.
+
 Skew
 ^^^^
 

@@ -98,8 +98,7 @@ def residuals(channel, offset, gain):
     return left_offset, left_gain
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
-async def mismatch_convergence(dut):
+async def mismatch_case(dut, label, after_lock):
     """Random offsets, gains and skews with the trim closed: corrections converge, BER within 1.5x."""
     snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
     reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000)
@@ -107,10 +106,15 @@ async def mismatch_convergence(dut):
     offset, gain, skew = random_mismatch(N_LANES, 101, OFFSET_LSB, GAIN_REL, SKEW_UI)
 
     # The skew is corrected only by the ADC's own trim, so the trim follows adc_skew_est here.
+    mismatch = {} if after_lock else dict(lane_offset=offset, lane_gain=gain, lane_skew_ui=skew)
     env = await bring_up(dut, 101, False, est_ctrl=0x7, snr_db=snr, phase0_ui=0.35, ppm=100.0,
-                         lane_offset=offset, lane_gain=gain, lane_skew_ui=skew,
-                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
-    await wait_lock(env, "mismatch")
+                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY, **mismatch)
+    await wait_lock(env, label)
+    if after_lock:
+        env.channel.lane_offset = offset
+        env.channel.lane_gain = gain
+        env.channel.lane_skew = skew
+        env.log.info("%s: mismatch switched on at cycle %d", label, env.cycle)
 
     # let the corrections settle, then read them
     await env.cycles(12000)
@@ -118,10 +122,10 @@ async def mismatch_convergence(dut):
     left_offset, left_gain = residuals(env.channel, corrections["offset"], corrections["gain"])
     left_skew = env.channel.residual_skew()
     left_skew = left_skew - left_skew.mean()
-    env.log.info("converged: offset residual max %.2f LSB (rms %.2f, injected max %.2f), gain residual max "
+    env.log.info("%s: offset residual max %.2f LSB (rms %.2f, injected max %.2f), gain residual max "
                  "%.2f%% (rms %.2f%%, injected max %.2f%%), skew residual max %.4f UI (rms %.4f, injected max "
-                 "%.4f)", np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)), np.max(np.abs(offset)),
-                 100 * np.max(np.abs(left_gain)), 100 * np.sqrt(np.mean(left_gain ** 2)),
+                 "%.4f)", label, np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)),
+                 np.max(np.abs(offset)), 100 * np.max(np.abs(left_gain)), 100 * np.sqrt(np.mean(left_gain ** 2)),
                  100 * np.max(np.abs(gain - 1)), np.max(np.abs(left_skew)), np.sqrt(np.mean(left_skew ** 2)),
                  np.max(np.abs(skew - skew.mean())))
 
@@ -130,19 +134,32 @@ async def mismatch_convergence(dut):
     await env.cycles(2_000_000 // N_LANES + 20)
     errors, bits = env.bit_errors(start, env.cycle)
     ber = errors / bits
-    env.log.info("BER with mismatch and estimators %.3g (%d errors in %d bits), ratio %.2f", ber, errors, bits,
-                 ber / reference.ber)
+    env.log.info("%s: BER with mismatch and estimators %.3g (%d errors in %d bits), ratio %.2f", label, ber,
+                 errors, bits, ber / reference.ber)
     assert np.max(np.abs(left_offset)) <= OFFSET_BOUND_LSB
     assert np.max(np.abs(left_gain)) <= GAIN_BOUND_REL
     assert np.max(np.abs(left_skew)) <= SKEW_BOUND_UI
     assert bits >= 4_000_000 and ber <= BER_RATIO * reference.ber
 
 
-async def trim_case(dut, label, seed, common_ui):
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def mismatch_convergence(dut):
+    """Mismatch present from the start: lock, convergence and BER within 1.5x."""
+    await mismatch_case(dut, "mismatch", False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def mismatch_after_lock(dut):
+    """Mismatch switched on after lock: convergence and BER within 1.5x."""
+    await mismatch_case(dut, "mismatch after lock", True)
+
+
+async def trim_case(dut, label, seed, common_ui, skew_dec=None):
     """Close the testbench trim on adc_skew_est and measure what is left."""
     _, _, skew = random_mismatch(N_LANES, seed, OFFSET_LSB, GAIN_REL, SKEW_UI)
+    fields = {} if skew_dec is None else dict(steps=(0, 0, 0), decs=(0, 0, skew_dec))
     env = await bring_up(dut, seed, False, est_ctrl=0x4, phase0_ui=0.5, ppm=-150.0, lane_skew_ui=skew + common_ui,
-                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
+                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY, **fields)
 
     # record the lane mean of adc_skew_est on every cycle
     channel = env.channel
@@ -191,6 +208,15 @@ async def skew_trim_closed(dut):
 async def skew_trim_common(dut):
     """A common skew on every lane stays with the CDR: estimates centred, lock held."""
     spread, means, slope, rms, held = await trim_case(dut, "common skew 0.2 UI", 112, 0.2)
+    assert spread <= SKEW_BOUND_UI
+    assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
+    assert abs(slope) <= 1.0 and held and rms <= 2.0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def skew_trim_long_window(dut):
+    """A window of 1,024 words keeps the trim loop gain of the default window."""
+    spread, means, slope, rms, held = await trim_case(dut, "window of 1,024 words", 113, 0.0, skew_dec=10)
     assert spread <= SKEW_BOUND_UI
     assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
     assert abs(slope) <= 1.0 and held and rms <= 2.0
@@ -260,7 +286,10 @@ async def lane_writes_stream(dut):
 async def freeze_and_restart(dut):
     """Frozen estimators hold exactly, and an unfrozen one restarts from the value software wrote."""
     offset, gain, skew = random_mismatch(N_LANES, 131, OFFSET_LSB, GAIN_REL, SKEW_UI)
-    env = await bring_up(dut, 131, True, est_ctrl=0x7, steps=(6, 6, 6), amplitude=4.5, snr_db=24.0,
+
+    # The lane updates grow with the lane count, so 144 lanes take a step three lower than 16 lanes.
+    step = 6 - int(round(np.log2(N_LANES / 16)))
+    env = await bring_up(dut, 131, True, est_ctrl=0x7, steps=(step, step, step), amplitude=4.5, snr_db=24.0,
                          phase0_ui=0.1, acquire=False, lane_offset=offset, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
     await env.cycles(800)
@@ -281,12 +310,14 @@ async def freeze_and_restart(dut):
         await env.write(LANE_BASE[name] + 4 * 3, value & lane_mask(name))
     await env.cycles(5)
     before = {name: (await read_lanes(env, name))[3] for name in NAMES}
+    status = (await env.read(0x018)).rdata
     await env.write(EST_CTRL, 0x7)
     await env.cycles(400)
     after = {name: (await read_lanes(env, name))[3] for name in NAMES}
     env.log.info("frozen: lanes moved %s, adc_skew_est lanes moved %d; lane 3 written %s, read %s before and "
                  "%s 400 cycles after the unfreeze", moved, port_moved, written,
                  {k: int(v) for k, v in before.items()}, {k: int(v) for k, v in after.items()})
+    assert status & 0x2, f"the CDR was not captured at the unfreeze (STATUS {status:#x})"
     assert not any(moved.values()) and port_moved == 0, "a frozen estimator moved"
     assert all(int(before[name]) == signed(written[name] & lane_mask(name), LANE_WIDTH[name])
                if name != "gain" else int(before[name]) == written[name] for name in NAMES)
@@ -363,16 +394,15 @@ def run_case(case, lanes):
 MISMATCH = ("the CDR does not lock within two million UI with the mismatch present from the start (+100 ppm from "
             "0.35 UI), so the estimators, which wait for capture, never start; with the mismatch switched on after "
             "lock (run outside the suite) the residuals meet their bounds but the BER ratio is 1.69 against 1.5")
-RESTART = ("at 144 lanes no lane-3 value moves within 400 cycles after the unfreeze (offset 9, gain 300 and skew -50 "
-           "read back unchanged), while the 16-lane case passes; the frozen part of the case holds exactly")
-
 
 @pytest.mark.parametrize("case", [
     pytest.param("mismatch_convergence", marks=pytest.mark.xfail(strict=False, reason=MISMATCH)),
+    "mismatch_after_lock",
     "skew_trim_closed",
     "skew_trim_common",
+    "skew_trim_long_window",
     "lane_writes_stream",
-    pytest.param("freeze_and_restart", marks=pytest.mark.xfail(strict=False, reason=RESTART)),
+    "freeze_and_restart",
 ])
 def test_front_est_full(case):
     run_case(case, 144)
