@@ -41,6 +41,13 @@ Targets not met or not measured
        their BER, ``alpha`` and long-run figures are not measured on it; the
        figures after the first sentence of each row come from the earlier
        settings (``s`` = 8, ``level_shift`` = 12, ``c[5]`` free)
+   * - Adaptation target (``test_top_adapt.py`` ``adaptation_target``)
+     - the case passes but does not check the target: in a run on this
+       revision no tap moved in 4.3 million UI (``c[3]`` 0, ``c[4]`` 128,
+       ``c[5]`` 0, ``alpha`` 0, no lock at every snapshot) and the MSE stayed
+       near 18.7 dB from start to end, because the taps and ``alpha`` wait for
+       capture and the CDR never captured; the case asserts neither lock nor a
+       converged MSE against an independent figure
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - no lock within two million UI at -200 ppm; with the earlier settings

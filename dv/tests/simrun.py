@@ -7,7 +7,9 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
+import pytest
 from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -85,19 +87,58 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     if extra_env:
         env.update(extra_env)
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        testcase=testcase,
-        seed=seed,
-        build_dir=build_dir,
-        test_dir=build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}",
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        extra_env=env,
-    )
+    test_dir = build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}"
+    results = test_dir / "results.xml"
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            results_xml=str(results),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            extra_env=env,
+        )
+    except SystemExit as stop:
+        # The runner exits on any failure; judge the results file below, so that a crash or a
+        # time-out never reads as a failed check
+        exit_code = stop.code
+    else:
+        exit_code = 0
+    judge(test_module, results, exit_code)
+
+
+class CheckFailed(AssertionError):
+    """A check of the test itself failed: the only outcome an expected failure may accept."""
+
+
+def known_failure(reason):
+    """Mark a known failing case: only a failed check passes as expected, and a pass fails the run."""
+    return pytest.mark.xfail(strict=True, raises=CheckFailed, reason=reason)
+
+
+def judge(test_module, results, exit_code):
+    """Pass, raise CheckFailed for failed assertions only, or RuntimeError for anything else."""
+    if not results.is_file():
+        raise RuntimeError(f"{test_module}: simulation ended abnormally (exit {exit_code}), no results")
     total, failed = get_results(results)
-    assert total > 0, f"{test_module}: no test ran"
-    assert failed == 0, f"{test_module}: {failed} of {total} failed"
+    if total == 0:
+        raise RuntimeError(f"{test_module}: no test ran")
+    if failed == 0:
+        if exit_code:
+            raise RuntimeError(f"{test_module}: simulator exit {exit_code} after passing tests")
+        return
+
+    # List the exception type of every failed or errored case
+    kinds = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        for outcome in list(case.findall("failure")) + list(case.findall("error")):
+            kinds.append(outcome.get("type") or outcome.tag)
+    if kinds and all(kind == "AssertionError" for kind in kinds):
+        raise CheckFailed(f"{test_module}: {failed} of {total} failed a check")
+    raise RuntimeError(f"{test_module}: {failed} of {total} ended without a failed check ({', '.join(kinds)})")
 
 
 # Every configuration that make test simulates: folder, top module, file list, parameters and

@@ -212,7 +212,7 @@ UNIT_FIELDS = ("with the windowed skew estimate, step_o of jw_front_est differs 
                "specification, so the top-level tests are the reference")
 
 
-@pytest.mark.xfail(strict=False, reason=UNIT_FIELDS)
+@simrun.known_failure(UNIT_FIELDS)
 def test_front_est_sim():
     simrun.run(f"front/front_est_{N_LANES}", "jw_front_est", simrun.read_filelist("front_est_unit.f"),
                "test_front_est", parameters={"N_LANES": N_LANES})

@@ -430,13 +430,8 @@ FULL_KNOWN = {
 }
 
 
-# A failed case ends the simulator with SystemExit. A build that fails raises RuntimeError, which
-# must not pass as an expected failure.
-FAILED_CASE = (SystemExit, AssertionError)
-
-
 @pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(strict=False, raises=FAILED_CASE, reason=FULL_KNOWN[case]))
+    pytest.param(case, marks=simrun.known_failure(FULL_KNOWN[case]))
     if case in FULL_KNOWN else case for case in FULL_CASES])
 def test_top_adapt_full_sim(case):
     run_case(case, 144, int(os.environ.get("JW_FULL_MLSE", "0")))

@@ -368,11 +368,11 @@ RESTART = ("at 144 lanes no lane-3 value moves within 400 cycles after the unfre
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param("mismatch_convergence", marks=pytest.mark.xfail(strict=False, reason=MISMATCH)),
+    pytest.param("mismatch_convergence", marks=simrun.known_failure(MISMATCH)),
     "skew_trim_closed",
     "skew_trim_common",
     "lane_writes_stream",
-    pytest.param("freeze_and_restart", marks=pytest.mark.xfail(strict=False, reason=RESTART)),
+    pytest.param("freeze_and_restart", marks=simrun.known_failure(RESTART)),
 ])
 def test_front_est_full(case):
     run_case(case, 144)

@@ -266,13 +266,13 @@ LIMITS = ("with the signed capture test the loop declares capture at CDR_FREQ -1
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param("lock_plus_200_gaps_burst", marks=pytest.mark.xfail(strict=False, reason=GAPS)),
+    pytest.param("lock_plus_200_gaps_burst", marks=simrun.known_failure(GAPS)),
     "lock_minus_200_precoded",
     "lock_other_offsets",
-    pytest.param("jitter_transfer", marks=pytest.mark.xfail(strict=False, reason=JITTER)),
-    pytest.param("error_rate", marks=pytest.mark.xfail(strict=False, reason=BER_LOCK)),
+    pytest.param("jitter_transfer", marks=simrun.known_failure(JITTER)),
+    pytest.param("error_rate", marks=simrun.known_failure(BER_LOCK)),
     "single_level_runs",
-    pytest.param("integrator_limits", marks=pytest.mark.xfail(strict=False, reason=LIMITS)),
+    pytest.param("integrator_limits", marks=simrun.known_failure(LIMITS)),
 ])
 def test_top_full_sim(case):
     simrun.run(f"vtop/n144_{'mlse' if MLSE_EN else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),

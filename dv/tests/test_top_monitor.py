@@ -495,7 +495,7 @@ EYE_IDEAL = ("on the 16-lane build the CDR samples 0.067 UI before the pulse pea
              "at -0.011 UI and passes")
 
 
-@pytest.mark.parametrize("phase", [pytest.param("ideal", marks=pytest.mark.xfail(strict=False, reason=EYE_IDEAL)),
+@pytest.mark.parametrize("phase", [pytest.param("ideal", marks=simrun.known_failure(EYE_IDEAL)),
                                    "sampled"])
 def test_monitor_eye_sim(phase):
     run_monitor("eye_contour", 0, extra_env={"JW_EYE_PHASE": phase})

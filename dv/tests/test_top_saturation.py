@@ -299,12 +299,12 @@ CAPTURE = ("at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm i
 
 @pytest.mark.parametrize("case", [
     "burst_plus_200_hold_clear",
-    pytest.param("burst_plus_200_hold_set", marks=pytest.mark.xfail(strict=False, reason=SLOW_BURST)),
+    pytest.param("burst_plus_200_hold_set", marks=simrun.known_failure(SLOW_BURST)),
     "burst_minus_200_hold_clear",
     "burst_minus_200_hold_set",
-    pytest.param("scattered_full_scale", marks=pytest.mark.xfail(strict=False, reason=SCATTERED)),
+    pytest.param("scattered_full_scale", marks=simrun.known_failure(SCATTERED)),
     "burst_during_acquisition",
-    pytest.param("capture_margin", marks=pytest.mark.xfail(strict=False, reason=CAPTURE)),
+    pytest.param("capture_margin", marks=simrun.known_failure(CAPTURE)),
 ])
 def test_saturation_full(case):
     run_case(case, 144, 0)
@@ -316,7 +316,7 @@ SLOW_PASS = ("at +200 ppm the sweep misses capture on its first pass from this p
 
 def phase_case(ppm, index):
     if ppm > 0 and index in (3, 6):
-        return pytest.param(ppm, index, marks=pytest.mark.xfail(strict=False, reason=SLOW_PASS))
+        return pytest.param(ppm, index, marks=simrun.known_failure(SLOW_PASS))
     return pytest.param(ppm, index)
 
 
