@@ -274,11 +274,5 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
-   * - Expected failures and failed builds
-     - the expected failures of ``test_top_full.py``, ``test_top_saturation.py``,
-       ``test_top_front_est.py`` and ``test_top_monitor.py`` accept any
-       exception, so a Verilator build killed for lack of memory (as a
-       144-lane ``MLSE_EN`` = 1 build was on a loaded machine) reads as an
-       expected failure; ``test_top_adapt.py`` accepts only a failed case
    * - ``jw_apb_regs.sv`` size
      - the register block has grown past the 600-line guide and is not split
