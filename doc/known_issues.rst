@@ -41,6 +41,13 @@ Targets not met or not measured
        their BER, ``alpha`` and long-run figures are not measured on it; the
        figures after the first sentence of each row come from the earlier
        settings (``s`` = 8, ``level_shift`` = 12, ``c[5]`` free)
+   * - Adaptation target (``test_top_adapt.py`` ``adaptation_target``)
+     - the case passes but does not check the target: in a run on this
+       revision no tap moved in 4.3 million UI (``c[3]`` 0, ``c[4]`` 128,
+       ``c[5]`` 0, ``alpha`` 0, no lock at every snapshot) and the MSE stayed
+       near 18.7 dB from start to end, because the taps and ``alpha`` wait for
+       capture and the CDR never captured; the case asserts neither lock nor a
+       converged MSE against an independent figure
    * - Cold-start lock with every loop adapting (``test_top_adapt.py``
        ``cold_start_lock``, expected failure)
      - no lock within two million UI at -200 ppm; with the earlier settings
@@ -267,11 +274,5 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
-   * - Expected failures and failed builds
-     - the expected failures of ``test_top_full.py``, ``test_top_saturation.py``,
-       ``test_top_front_est.py`` and ``test_top_monitor.py`` accept any
-       exception, so a Verilator build killed for lack of memory (as a
-       144-lane ``MLSE_EN`` = 1 build was on a loaded machine) reads as an
-       expected failure; ``test_top_adapt.py`` accepts only a failed case
    * - ``jw_apb_regs.sv`` size
      - the register block has grown past the 600-line guide and is not split

@@ -396,7 +396,7 @@ MISMATCH = ("the CDR does not lock within two million UI with the mismatch prese
             "lock (run outside the suite) the residuals meet their bounds but the BER ratio is 1.69 against 1.5")
 
 @pytest.mark.parametrize("case", [
-    pytest.param("mismatch_convergence", marks=pytest.mark.xfail(strict=False, reason=MISMATCH)),
+    pytest.param("mismatch_convergence", marks=simrun.known_failure(MISMATCH)),
     "mismatch_after_lock",
     "skew_trim_closed",
     "skew_trim_common",
