@@ -347,20 +347,33 @@ async def accumulator_limits(dut):
         await env.cycles(50)
         trace.append(np.asarray(env.skew_est).copy())
 
-    # lengthen the window so that its sum reaches the limit too
+    # lengthen the window, then lengthen it so far that its sum reaches the 20-bit limit
     await env.write(EST_CFG["skew"], 7 | (10 << 8))
     for _ in range(30):
         await env.cycles(100)
         trace.append(np.asarray(env.skew_est).copy())
+    means = await read_lanes(env, "skew")
+    gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
+
+    # restart the skew estimator, so that its first window is a whole one of 8,192 words
+    await env.write(EST_CFG["skew"], 7 | (13 << 8))
+    await env.write(EST_CTRL, 0x2)
+    await env.write(EST_CTRL, 0x6)
+    for _ in range(30):
+        await env.cycles(300)
+        trace.append(np.asarray(env.skew_est).copy())
     trace = np.asarray(trace)
     sums = await read_lanes(env, "skew")
-    gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
     status = await env.read(0x018)
-    env.log.info("limits: adc_skew_est range %d..%d, SKEW of the late lanes %s, of the early lanes %s, GAIN[5] "
-                 "%d, STATUS %#x", trace.min(), trace.max(), sums[2::4], sums[0::4], gain_read.rdata, status.rdata)
+    env.log.info("limits: adc_skew_est range %d..%d, SKEW after windows of 1,024 words %s, after windows of 8,192 "
+                 "words %s, GAIN[5] %d, STATUS %#x", trace.min(), trace.max(), means, sums, gain_read.rdata,
+                 status.rdata)
     env.assert_clean()
     assert trace.max() == 127 and trace.min() == -128, "no lane reached the estimate limit"
-    assert np.all(np.isin(sums[0::2], (-128, 127))), "a long window did not stop at a limit"
+
+    # the sum of a window of 8,192 words stops at its 20-bit limit, which bounds the mean by 64
+    rails = (((1 << 19) - 1) >> 13, -(1 << 19) >> 13)
+    assert np.max(np.abs(sums)) <= 64 and np.any(np.isin(sums, rails)), "a long window did not stop at a limit"
     assert gain_read.rdata == 511, "the gain did not stop at its limit"
 
 
