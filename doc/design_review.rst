@@ -126,9 +126,13 @@ covering test does not exist yet or does not pass says so in the last column.
    * - F5. ``e[n]`` uses ``d[n-1]``, so a term of lane ``i`` is wrong when
        lane ``i-1`` holds a clipped symbol
      - medium
-     - adopted for the CDR detector, ``alpha`` and skew; the other terms
-       leave out only the marked lane itself
-     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); the rest is listed in the known issues
+     - adopted for the CDR detector, ``alpha``, the baseline sum and the
+       offset, gain and skew estimators; ``NE``, the FFE adaptation and the
+       level updates leave out only the marked lane itself
+     - ``test_front_est.py`` ``est_marked_neighbours``; ``test_front_unit.py``
+       ``agc_baseline_random`` (random lane marks); ``jw_front_est_checker``
+       ``a_marked_left``; ``test_top_saturation.py`` ``lane_marks_stream``
+       (bit-exact at 16 lanes); the rest is listed in the known issues
    * - F6. A software write of a lane value is lost to an estimator update
        computed before it
      - medium
@@ -160,9 +164,11 @@ covering test does not exist yet or does not pass says so in the last column.
        ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
    * - F11. Lane-set limits (stride 0, an empty set, every lane marked)
      - low
-     - stride 0 acts as 1 in the FFE adaptation; a word with no contributing
-       lane adds nothing but still counts for decimation
-     - ``jw_ffe_adapt_checker`` lane-set properties; listed in the known issues
+     - stride 0 acts as 1 in the FFE adaptation; a front-estimator word with
+       fewer than two contributing lanes is not eligible and does not count
+       as one of the ``2**dec`` words
+     - ``jw_ffe_adapt_checker`` lane-set properties; ``test_front_est.py``
+       ``est_marked_neighbours``; ``jw_front_est_checker`` ``a_enough_lanes``
    * - F12. The second slicer takes new thresholds on a different word from
        the DFE
      - low
@@ -202,25 +208,27 @@ covering test does not exist yet or does not pass says so in the last column.
        gain down 10 times, and the window rule takes at least as long to
        raise it again
      - medium
-     - not fixed in this revision; the proposed fix lets clip runs step the
-       gain only until the first complete AGC window
-     - no test; listed in the known issues
+     - clip runs step the gain only until the first complete AGC window
+       after ``agc_enable`` is set or ``AGC_CODE`` is written
+     - ``test_front_unit.py`` ``agc_baseline_settled_burst``;
+       ``test_top_saturation.py`` ``agc_long_burst`` (16 lanes, bit-exact)
    * - G6. The skew window sum is not divided by the window length, so the
        gain of a trim loop grows with the square of ``2**dec`` and a long
        window makes the trim limit-cycle
      - medium
-     - not fixed in this revision; the default window (``dec`` 6) is stable
-       with the trim gain that the specification gives
-     - ``test_top_front_est.py`` ``skew_trim_closed`` and ``skew_trim_common``
-       at the defaults only
+     - the window sum is shifted right by ``dec``, so the trim gain no longer
+       depends on the window length
+     - ``test_front_est.py`` ``est_skew_window_length`` (16 and 1,024 words);
+       ``test_top_front_est.py`` ``skew_trim_long_window`` (1,024 words),
+       ``skew_trim_closed`` and ``skew_trim_common``
    * - G7. The rounded lane estimates of one window do not add up to zero,
        so the common trim random-walks by about 1.8e-3 UI times the square
        root of the time in seconds
      - medium
-     - not fixed in this revision; the proposed fix carries the rounding
-       remainder into the next window
-     - no test (the drift is below the bound over any simulated run); listed
-       in the known issues
+     - the remainder of the division starts the next window, so the
+       exported estimates of a lane add up to its updates within one LSB
+     - ``test_front_est.py`` ``est_skew_common_drift`` (24,000 cycles, the
+       integrated common part of ``adc_skew_est`` stays within its bound)
    * - G8. At 144 lanes with the MLSE the level tables change at most once
        per 54 cycles, and ``level_shift`` 8 gives a loop gain of about 2.3
        per update period, so the tables swing by about 3 units

@@ -146,34 +146,26 @@ Targets not met or not measured
      - with 1 in 200 samples at full scale at +200 ppm and ``cdr_hold_sat``
        clear no lock comes within two million UI; 1 in 2,000 at +200 ppm and
        1 in 200 at -200 ppm lock without a false lock
-   * - Error rate with sub-ADC mismatch (``test_top_front_est.py``
-       ``mismatch_convergence``, expected failure)
+   * - Error rate with sub-ADC mismatch from the start
+       (``test_top_front_est.py`` ``mismatch_convergence``, expected
+       failure)
      - the CDR does not lock within two million UI with offsets up to 3 LSB,
        gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
        from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
        same with the estimators off, so the estimators, which wait for
-       capture, never start; without mismatch the same start locks after
-       1,843,200 UI; with the mismatch switched on after that lock (a
-       variant of the case run outside the suite), after 12,000 cycles the
-       offset left is 0.55 LSB (bound 1), the gain left 1.18 % (bound
-       1.67 %) and the timing left 0.0064 UI (bound 0.01), but the BER over
-       two million symbols is 1.75e-4 against 1.03e-4 (ratio 1.69, target
-       1.5); the same variant without mismatch gives 1.19e-4 (ratio 1.15),
-       so the residual mismatch costs a factor of about 1.5
-   * - Restart after a freeze at 144 lanes (``test_top_front_est.py``
-       ``freeze_and_restart`` at 144 lanes, expected failure)
-     - the frozen estimators hold exactly, but no value of lane 3 moves
-       within 400 cycles after the unfreeze (offset 9, gain 300 and skew -50
-       read back unchanged); the 16-lane case passes
+       capture, never start. With the same mismatch switched on after lock
+       (``mismatch_after_lock``), the case meets its bounds and the error
+       rate target
    * - Residual sub-ADC timing (``test_top_front_est.py``
-       ``mismatch_convergence``, ``skew_trim_closed`` and
-       ``skew_trim_common``)
+       ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
+       and ``skew_trim_long_window``)
      - the tests measure the residual against the symbol instants, so it
        includes the ramp of ``epsilon * i`` UI across the word that a
        frequency offset leaves and that the trim takes out with the skew
        (0.006 UI rms at -150 ppm); on the cycle-accurate model alone, with no
-       RTL, the trim case leaves 0.005 UI at most and 0.0019 UI rms after
-       24,000 cycles, with the lane mean of ``adc_skew_est`` within 0.07 LSB
+       RTL and before the skew window was divided by its length, the trim
+       case left 0.005 UI at most and 0.0019 UI rms after 24,000 cycles, with
+       the lane mean of ``adc_skew_est`` within 0.07 LSB
    * - ``make synth`` at full size
      - the whole top is timed at 16 lanes only, because its 144-lane netlist
        does not fit one job's share of memory (see :doc:`synthesis`); the
@@ -204,20 +196,6 @@ Targets not met or not measured
        or are listed (``dv/mutants_known.tsv``), and none has been proved
        equivalent with eqy yet
 
-Failing checks of the merged design
------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Internal estimator bench (``test_front_est.py``, expected failure)
-     - with the windowed skew estimate, ``step_o`` of ``jw_front_est``
-       differs from the bench at cycle 5; its fields are internal and not
-       specified, so the top-level tests are the reference
-
 Weaknesses found by review or by the tests
 ------------------------------------------
 
@@ -228,13 +206,14 @@ Weaknesses found by review or by the tests
    * - Item
      - Reason
    * - Saturated neighbour of an error term
-     - ``e[n]`` uses ``d[n-1]``, but the baseline sum, ``NE``, the FFE
-       adaptation, the level updates and the offset and gain estimators leave
-       out lane ``i`` only when lane ``i`` itself is marked (review finding
-       F5, adopted for the CDR detector, ``alpha`` and skew only)
-   * - Estimator decimation on a word without contributing lanes
-     - a word whose every lane is marked still counts as one of the
-       ``2**dec`` words of the front estimators (F11)
+     - ``e[n]`` uses ``d[n-1]``, but ``NE``, the FFE adaptation and the level
+       updates leave out lane ``i`` only when lane ``i`` itself is marked
+       (review finding F5, adopted for the CDR detector, ``alpha``, the
+       baseline sum and the front estimators only)
+   * - AGC after an overload
+     - once an AGC window has closed, clipped words only hold the AGC, so an
+       input that later clips every word holds it until software writes
+       ``AGC_CODE`` or clears ``agc_enable`` (the fix of review finding G5)
    * - Lane sets
      - the FFE adaptation takes a stride (0 acts as 1) and the level
        adaptation a power-of-two stride shift, so the two lane-set registers
@@ -264,11 +243,9 @@ Weaknesses found by review or by the tests
        CDR settles 0.067 UI early, which makes the 16-lane eye comparison of
        ``test_top_monitor.py`` an expected failure
    * - Unit checks outside the model
-     - ``test_front_est.py`` checks ``jw_front_est`` against its own reading
-       of the specification, not the reference model, and ``test_adapt_smoke.py``,
-       ``test_level_smoke.py``, ``test_monitor_smoke.py`` and
-       ``test_front_est_top.py`` are smoke runs; the model-based tests above
-       are the reference
+     - ``test_adapt_smoke.py``, ``test_level_smoke.py``,
+       ``test_monitor_smoke.py`` and ``test_front_est_top.py`` are smoke
+       runs; the model-based tests above are the reference
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can

@@ -12,6 +12,7 @@ LONG_TESTS = {
     "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[long_run_loops]": 150,
     "dv/tests/test_top_saturation.py::test_saturation_full_mlse[burst_plus_200_hold_set]": 150,
     "dv/tests/test_top_saturation.py::test_saturation_full_mlse[burst_plus_200_hold_clear]": 130,
+    "dv/tests/test_top_front_est.py::test_front_est_full[mismatch_after_lock]": 210,
     "dv/tests/test_top_front_est.py::test_front_est_full[mismatch_convergence]": 130,
     "dv/tests/test_top_full.py::test_top_full_sim[jitter_transfer]": 110,
     "dv/tests/test_top_full.py::test_top_full_sim[error_rate]": 110,

@@ -405,8 +405,8 @@ def run_case(case, lanes):
 
 
 MISMATCH = ("the CDR does not lock within two million UI with the mismatch present from the start (+100 ppm from "
-            "0.35 UI), so the estimators, which wait for capture, never start; with the mismatch switched on after "
-            "lock (run outside the suite) the residuals meet their bounds but the BER ratio is 1.69 against 1.5")
+            "0.35 UI), so the estimators, which wait for capture, never start; mismatch_after_lock, which switches "
+            "the mismatch on after lock, meets the bounds and the BER ratio")
 
 @pytest.mark.parametrize("case", [
     pytest.param("mismatch_convergence", marks=simrun.known_failure(MISMATCH)),

@@ -86,7 +86,9 @@ testbench channel, except where a row names another command or build.
 | Lock at -100, 0 and +100 ppm from random phases | within 2,000,000 UI | passes (`test_top_full.py` `lock_other_offsets`) |
 | Saturation burst of 30 words at four times the gain | errors stop by word m_b+2, lock kept | passes at -200 ppm with `cdr_hold_sat` clear and set on both builds, and at +200 ppm with it clear on both builds and set on the `MLSE_EN` = 1 build, bit-exact against the model (`test_top_saturation.py`) |
 | AGC at a start-up gain that clips every word | gain steps down until the words fall within the lane limit | code 32 to 19 at amplitude 12, bit-exact, 16 lanes (`test_top_saturation.py` `agc_clipping_start`) |
-| Skew trim closed on `adc_skew_est` | residual skew below 0.01 UI, exported mean at zero, no phase ramp | passes at 144 lanes with and without a common skew (`test_top_front_est.py` `skew_trim_closed`, `skew_trim_common`) |
+| AGC through a burst of 160 clipped words | gain code held once the AGC has settled | code 29 to 30 before, 30 during and 30 to 31 after the burst, bit-exact, 16 lanes (`test_top_saturation.py` `agc_long_burst`) |
+| Skew trim closed on `adc_skew_est` | residual skew below 0.01 UI, exported mean at zero, no phase ramp | passes at 144 lanes with and without a common skew (`test_top_front_est.py` `skew_trim_closed`, `skew_trim_common`), and with a window of 1,024 words with 0.0056 UI left (`skew_trim_long_window`) |
+| Error rate with sub-ADC mismatch of 3 LSB, 5 % and 0.03 UI switched on after lock | within 1.5 times the floating-point receiver; offset, gain and timing left below 1 LSB, 1.67 % and 0.01 UI | 1.42e-4 against 1.03e-4 (ratio 1.37); 0.18 LSB, 1.07 % and 0.0053 UI left, 144 lanes (`test_top_front_est.py` `mismatch_after_lock`) |
 | Burst during acquisition | lock within 2,000,000 UI | passes (`test_top_saturation.py` `burst_during_acquisition`) |
 | Monitor registers (`MON_EN` = 1) | bit-exact against the model | every monitor read of about 4,000 cycles with windows, swaps and both resets, 16 lanes, both builds (`test_top_monitor.py`) |
 | SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 16 lanes in `make test`: +0.22, 0.00 and -0.02 dB at 20, 24 and 28 dB; 144 lanes: +0.07, -0.03 and +0.03 dB (`JW_MON_LANES=144`, run on the monitor design before the merge) (`test_top_monitor.py`) |
@@ -101,7 +103,7 @@ Not met in the last run, each listed with its figure in
 rate with every loop adapting, long reach, optical eye, long run), the jitter
 transfer at 2 MHz, the error rate and the integrator limit of
 `test_top_full.py`, two of eight phases and the capture margin at +200 ppm,
-and the error rate with sub-ADC mismatch.
+and the error rate with sub-ADC mismatch present from the cold start.
 
 ## Documents
 
