@@ -355,7 +355,7 @@
 #define JW_PRBS_LOS_THR_VALUE_SHIFT     0u
 #define JW_PRBS_LOS_THR_VALUE_MASK      0x000001FFu
 
-/* Per-lane fields; OFFSET and SKEW read sign-extended */
+/* Per-lane fields; OFFSET and SKEW read sign-extended, OFFSET in eighths of an ADC LSB */
 #define JW_OFFSET_VALUE_SHIFT           0u
 #define JW_OFFSET_VALUE_MASK            0x0000007Fu
 #define JW_GAIN_VALUE_SHIFT             0u
