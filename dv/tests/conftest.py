@@ -28,6 +28,7 @@ LONG_TESTS = {
     "dv/tests/test_top_saturation.py::test_lock_eight_phases[200-": 50,
     "dv/tests/test_top_saturation.py::test_lock_eight_phases": 30,
     "dv/tests/test_top_adapt.py::test_top_adapt_exact_sim": 25,
+    "dv/tests/test_front_est.py": 60,
     "dv/tests/test_front_unit.py::test_front_unit_sim": 25,
     "dv/tests/test_level_smoke.py": 25,
     "dv/tests/test_top_monitor.py": 20,
