@@ -273,5 +273,3 @@ Weaknesses found by review or by the tests
        exception, so a Verilator build killed for lack of memory (as a
        144-lane ``MLSE_EN`` = 1 build was on a loaded machine) reads as an
        expected failure; ``test_top_adapt.py`` accepts only a failed case
-   * - ``jw_apb_regs.sv`` size
-     - the register block has grown past the 600-line guide and is not split

@@ -184,12 +184,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,960
    * - ``jw_apb_regs``
      - N_LANES = 144
-     - 8,216
+     - 8,200
      - 1,386
      - 1,162
-     - +2,074
-     - +1,591
-     - +1,575
+     - +2,088
+     - +1,614
+     - +1,603
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -214,6 +214,11 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +218
      - +1,395
      - +161
+
+The two ``jw_rxdsp`` rows were measured before the register block was split
+into one module per register group, and were not measured again. The split
+changed the ``jw_apb_regs`` run from 8,216 to 8,200 cells and each of its
+slacks by less than 30 ps.
 
 ``make synth`` was not run as a whole on this revision, because the list
 takes several hours on a shared machine. The

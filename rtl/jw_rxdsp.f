@@ -1,8 +1,14 @@
 // Jaworzno-RXDSP sources, package first
 jw_rxdsp_pkg.sv
 jw_ffe_pkg.sv
+jw_reg_pkg.sv
 jw_reset_sync.sv
 jw_reg_banks.sv
+jw_reg_access.sv
+jw_reg_config.sv
+jw_reg_status.sv
+jw_reg_shadow.sv
+jw_reg_lane.sv
 jw_apb_regs.sv
 jw_front_acc.sv
 jw_front_skew.sv

@@ -1,5 +1,6 @@
 jw_rxdsp_pkg.sv
 jw_ffe_pkg.sv
+jw_reg_pkg.sv
 jw_front_acc.sv
 jw_front_skew.sv
 jw_adc_front.sv
@@ -33,7 +34,12 @@ jw_monitor.sv
 jw_output.sv
 jw_prbs_check.sv
 jw_prbs_gen.sv
+jw_reg_access.sv
 jw_reg_banks.sv
+jw_reg_config.sv
+jw_reg_lane.sv
+jw_reg_shadow.sv
+jw_reg_status.sv
 jw_reset_sync.sv
 jw_rxdsp.sv
 sva/jw_apb_checker.sv

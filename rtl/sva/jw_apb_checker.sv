@@ -108,7 +108,7 @@ bind jw_apb_regs jw_apb_checker u_apb_checker (
     .pready    (pready),
     .prdata    (prdata),
     .pslverr   (pslverr),
-    .irq_status(irq_status_q),
-    .irq_enable(rw_q[RW_IRQ_ENABLE][2:0]),
+    .irq_status(u_status.irq_status_q),
+    .irq_enable(u_config.rw_q[jw_reg_pkg::RW_IRQ_ENABLE][2:0]),
     .irq_o     (irq_o)
 );

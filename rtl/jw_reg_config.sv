@@ -1,0 +1,263 @@
+// Configuration registers
+
+module jw_reg_config
+  import jw_rxdsp_pkg::*;
+  import jw_reg_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_apb_n,
+    input  logic                      write_done,
+    input  logic          [ N_RW-1:0] rw_hit_q,
+    input  word_t                     pwdata,
+    input  strobe_t                   pstrb,
+    output word_t                     rdata_o,
+    output logic          [IRQ_W-1:0] irq_enable_d,
+    output jw_cfg_t                   cfg_o,
+    output jw_adapt_t                 adapt_cfg_o,
+    output jw_est_cfg_t               est_cfg_o,
+    output jw_level_cfg_t             level_cfg_o
+);
+
+  // Field layouts of the configuration registers
+  typedef struct packed {
+    logic [20:0] unused_31_11;
+    logic [2:0]  step;
+    logic [3:0]  window;
+    logic        unused_3;
+    logic        hold_sat;
+    logic        freeze;
+    logic        enable;
+  } agc_ctrl_t;
+
+  typedef struct packed {
+    logic [17:0] unused_31_14;
+    logic [5:0]  tolerance;
+    logic [1:0]  unused_7_6;
+    logic [5:0]  target;
+  } agc_target_t;
+
+  typedef struct packed {
+    logic [23:0] unused_31_8;
+    logic [3:0]  shift;
+    logic        unused_3;
+    logic        hold_sat;
+    logic        freeze;
+    logic        enable;
+  } bl_ctrl_t;
+
+  typedef struct packed {
+    logic [28:0] unused_31_3;
+    logic        hold_sat;
+    logic        acq_enable;
+    logic        enable;
+  } cdr_ctrl_t;
+
+  typedef struct packed {
+    logic [24:0]      unused_31_7;
+    logic [N_EST-1:0] freeze;
+    logic             unused_3;
+    logic [N_EST-1:0] enable;
+  } est_ctrl_t;
+
+  typedef struct packed {
+    logic [19:0]           unused_31_12;
+    logic [EST_DEC_W-1:0]  dec;
+    logic [4:0]            unused_7_3;
+    logic [EST_STEP_W-1:0] step;
+  } est_knob_t;
+
+  typedef struct packed {
+    logic [18:0] unused_31_13;
+    logic [4:0]  ki_shift;
+    logic [2:0]  unused_7_5;
+    logic [4:0]  kp_shift;
+  } cdr_gain_t;
+
+  typedef struct packed {
+    logic [7:0] unused_31_24;
+    logic [7:0] loss_count;
+    logic [7:0] lock_count;
+    logic [2:0] unused_7_5;
+    logic [4:0] window;
+  } lock_ctrl_t;
+
+  typedef struct packed {
+    logic [28:0] unused_31_3;
+    logic        alpha_enable;
+    logic        level_enable;
+    logic        ffe_enable;
+  } adapt_ctrl_t;
+
+  typedef struct packed {
+    logic [1:0]             unused_31_30;
+    logic [ALPHA_W-1:0]     alpha_max;
+    logic [5:0]             unused_23_18;
+    logic                   alpha_freeze;
+    logic                   level_freeze;
+    logic [4:0]             unused_15_11;
+    logic [LVL_DEC_W-1:0]   dec_shift;
+    logic [LVL_SHIFT_W-1:0] alpha_shift;
+    logic [LVL_SHIFT_W-1:0] level_shift;
+  } level_ctrl_t;
+
+  typedef struct packed {
+    logic [20:0]              unused_31_11;
+    logic [LANE_STRIDE_W-1:0] stride_shift;
+    logic [LANE_FIRST_W-1:0]  first_lane;
+  } level_lanes_t;
+
+  typedef struct packed {
+    logic [28:0] unused_31_3;
+    logic        prbs_chk_enable;
+    logic        prbs_gen_enable;
+    logic        precode_enable;
+  } out_ctrl_t;
+
+  word_t                    rw_q        [N_RW];
+  word_t                    rw_d        [N_RW];
+  word_t                    rw_read;
+  jw_cfg_t                  cfg;
+
+  // Register layouts carry bits above their fields, which are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  agc_ctrl_t                agc_ctrl;
+  agc_target_t              agc_target;
+  bl_ctrl_t                 bl_ctrl;
+  cdr_ctrl_t                cdr_ctrl;
+  est_ctrl_t                est_ctrl;
+  est_knob_t    [N_EST-1:0] est_knob;
+  cdr_gain_t                cdr_gain;
+  lock_ctrl_t               lock_ctrl;
+  out_ctrl_t                out_ctrl;
+  adapt_ctrl_t              adapt_ctrl;
+  level_ctrl_t              level_ctrl;
+  level_lanes_t             level_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Plain read-write registers
+  for (genvar r = 0; r < N_RW; r++) begin : g_rw
+    localparam rw_reg_t Reg = rw_reg(r);
+
+    assign rw_d[r] = (write_done && rw_hit_q[r]) ? strobe_merge(
+        rw_q[r], pwdata, pstrb
+    ) & Reg.mask : rw_q[r];
+
+    always_ff @(posedge clk or negedge rst_apb_n) begin
+      if (!rst_apb_n) begin
+        rw_q[r] <= Reg.reset;
+      end else if (write_done && rw_hit_q[r]) begin
+        rw_q[r] <= rw_d[r];
+      end
+    end
+  end
+
+  always_comb begin
+    rw_read = '0;
+    for (int r = 0; r < N_RW; r++) begin
+      rw_read = rw_read | (rw_hit_q[r] ? rw_q[r] : '0);
+    end
+  end
+
+  // Configuration fields
+  assign agc_ctrl = agc_ctrl_t'(rw_q[RW_AGC_CTRL]);
+  assign agc_target = agc_target_t'(rw_q[RW_AGC_TARGET]);
+  assign bl_ctrl = bl_ctrl_t'(rw_q[RW_BL_CTRL]);
+  assign cdr_ctrl = cdr_ctrl_t'(rw_q[RW_CDR_CTRL]);
+  assign cdr_gain = cdr_gain_t'(rw_q[RW_CDR_GAIN]);
+  assign lock_ctrl = lock_ctrl_t'(rw_q[RW_LOCK_CTRL]);
+  assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
+  assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
+  assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
+  assign level_lanes = level_lanes_t'(rw_q[RW_LEVEL_LANES]);
+
+  always_comb begin
+    cfg = '0;
+    cfg.agc_enable = agc_ctrl.enable;
+    cfg.agc_freeze = agc_ctrl.freeze;
+    cfg.agc_hold_sat = agc_ctrl.hold_sat;
+    cfg.agc_window = agc_ctrl.window;
+    cfg.agc_step = agc_ctrl.step;
+    cfg.agc_target = agc_target.target;
+    cfg.agc_tolerance = agc_target.tolerance;
+    cfg.bl_enable = bl_ctrl.enable;
+    cfg.bl_freeze = bl_ctrl.freeze;
+    cfg.bl_hold_sat = bl_ctrl.hold_sat;
+    cfg.bl_shift = bl_ctrl.shift;
+    cfg.sat_lane_limit = rw_q[RW_SAT_LANE_LIMIT][SAT_LIMIT_W-1:0];
+    cfg.cdr_enable = cdr_ctrl.enable;
+    cfg.cdr_acq_enable = cdr_ctrl.acq_enable;
+    cfg.cdr_hold_sat = cdr_ctrl.hold_sat;
+    cfg.cdr_kp_shift = cdr_gain.kp_shift;
+    cfg.cdr_ki_shift = cdr_gain.ki_shift;
+    cfg.cdr_tr_min = rw_q[RW_CDR_TR_MIN][$bits(cfg.cdr_tr_min)-1:0];
+    cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
+    cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
+    cfg.cdr_sweep_limit = rw_q[RW_CDR_SWEEP_LIMIT][$bits(cfg.cdr_sweep_limit)-1:0];
+    cfg.cdr_capture_thr = rw_q[RW_CDR_CAPTURE_THR][$bits(cfg.cdr_capture_thr)-1:0];
+    cfg.lock_window = lock_ctrl.window;
+    cfg.lock_count = lock_ctrl.lock_count;
+    cfg.loss_count = lock_ctrl.loss_count;
+    cfg.lock_min_words = rw_q[RW_LOCK_MIN_WORDS][$bits(cfg.lock_min_words)-1:0];
+    cfg.lock_pd_thr = rw_q[RW_LOCK_PD_THR][$bits(cfg.lock_pd_thr)-1:0];
+    cfg.lock_freq_thr = rw_q[RW_LOCK_FREQ_THR][$bits(cfg.lock_freq_thr)-1:0];
+    cfg.lock_e_thr = rw_q[RW_LOCK_E_THR][$bits(cfg.lock_e_thr)-1:0];
+    cfg.lock_e_max = rw_q[RW_LOCK_E_MAX][$bits(cfg.lock_e_max)-1:0];
+    cfg.precode_enable = out_ctrl.precode_enable;
+    cfg.prbs_gen_enable = out_ctrl.prbs_gen_enable;
+    cfg.prbs_chk_enable = out_ctrl.prbs_chk_enable;
+    cfg.prbs_los_thr = rw_q[RW_PRBS_LOS_THR][$bits(cfg.prbs_los_thr)-1:0];
+  end
+
+  assign cfg_o = cfg;
+
+  // Adaptation fields
+  always_comb begin
+    adapt_cfg_o             = '0;
+    adapt_cfg_o.ffe_adapt   = rw_q[RW_ADAPT_CTRL][0];
+    adapt_cfg_o.step_shift  = rw_q[RW_ADAPT_CTRL][8+:ADAPT_SHIFT_W];
+    adapt_cfg_o.decim_shift = rw_q[RW_ADAPT_CTRL][12+:ADAPT_SHIFT_W];
+    adapt_cfg_o.leak_shift  = rw_q[RW_ADAPT_CTRL][16+:ADAPT_LEAK_W];
+    adapt_cfg_o.freeze      = rw_q[RW_ADAPT_FREEZE][N_TAPS-1:0];
+    adapt_cfg_o.lane_first  = rw_q[RW_ADAPT_LANES][0+:LANE_FIELD_W];
+    adapt_cfg_o.lane_stride = rw_q[RW_ADAPT_LANES][8+:LANE_FIELD_W];
+    adapt_cfg_o.anchor      = rw_q[RW_ADAPT_ANCHOR][0+:TAP_W];
+    adapt_cfg_o.pre_hold    = rw_q[RW_ADAPT_ANCHOR][16+:TAP_W];
+  end
+
+  // Estimator fields
+  assign est_ctrl = est_ctrl_t'(rw_q[RW_EST_CTRL]);
+  assign est_knob[EST_OFFSET] = est_knob_t'(rw_q[RW_EST_OFFSET_CFG]);
+  assign est_knob[EST_GAIN] = est_knob_t'(rw_q[RW_EST_GAIN_CFG]);
+  assign est_knob[EST_SKEW] = est_knob_t'(rw_q[RW_EST_SKEW_CFG]);
+
+  always_comb begin
+    jw_est_ctrl_t [N_EST-1:0] fields;
+    for (int est = 0; est < N_EST; est++) begin
+      fields[est].enable = est_ctrl.enable[est];
+      fields[est].freeze = est_ctrl.freeze[est];
+      fields[est].step   = est_knob[est].step;
+      fields[est].dec    = est_knob[est].dec;
+    end
+    est_cfg_o = fields;
+  end
+
+  // Level adaptation fields
+  always_comb begin
+    level_cfg_o = '0;
+    level_cfg_o.level_enable = adapt_ctrl.level_enable;
+    level_cfg_o.alpha_enable = adapt_ctrl.alpha_enable;
+    level_cfg_o.level_freeze = level_ctrl.level_freeze;
+    level_cfg_o.alpha_freeze = level_ctrl.alpha_freeze;
+    level_cfg_o.level_shift = level_ctrl.level_shift;
+    level_cfg_o.alpha_shift = level_ctrl.alpha_shift;
+    level_cfg_o.dec_shift = level_ctrl.dec_shift;
+    level_cfg_o.alpha_max = level_ctrl.alpha_max;
+    level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
+    level_cfg_o.first_lane = level_lanes.first_lane;
+    level_cfg_o.stride_shift = level_lanes.stride_shift;
+  end
+
+  assign rdata_o = rw_read;
+  assign irq_enable_d = rw_d[RW_IRQ_ENABLE][IRQ_W-1:0];
+
+endmodule
