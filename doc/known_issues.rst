@@ -274,5 +274,3 @@ Weaknesses found by review or by the tests
        synchronizer, so a glitch where one pin rises as the other falls can
        clear the phase accumulator; the reset tree of a layout must treat it
        as an asynchronous reset
-   * - ``jw_apb_regs.sv`` size
-     - the register block has grown past the 600-line guide and is not split
