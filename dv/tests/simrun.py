@@ -3,6 +3,7 @@
 import argparse
 import fcntl
 import os
+import shutil
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -17,9 +18,15 @@ BUILD = Path(os.environ.get("JW_BUILD_DIR", ROOT / "build"))
 CORES = len(os.sched_getaffinity(0))
 MAKE_JOBS = min(CORES, 4)
 
+# Every build and every mutant copy compiles through one object cache in the main build folder
+CCACHE = shutil.which("ccache")
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
 
 class TopPortsVerilator(Verilator):
     """Verilator runner that makes only the top-level ports visible to cocotb."""
+
+    opt_fast = "-O1"
 
     def _build_command(self):
         # Replace --public-flat-rw, which keeps every internal signal and makes the model
@@ -32,6 +39,9 @@ class TopPortsVerilator(Verilator):
         # Run make on the cores this process may use, not on every core of the machine
         make = commands[1]
         make[make.index("-j") + 1] = str(MAKE_JOBS)
+        make.append(f"OPT_FAST={self.opt_fast}")
+        if CCACHE:
+            make.append("OBJCACHE=ccache")
         return commands
 
 
@@ -49,6 +59,12 @@ def build(build_name, toplevel, sources, parameters=None, extra_build_args=()):
     """Build one configuration under build/, or find it up to date; returns the runner and folder."""
     runner = TopPortsVerilator()
     build_dir = BUILD / build_name
+
+    # Compile the C++ of a unit bench without optimization, because its tests run for seconds
+    # and every mutant rebuilds it. The full block keeps -O1, which compiles faster than
+    # Verilator's default -Os and runs the 144-lane model as fast.
+    if toplevel != "jw_rxdsp":
+        runner.opt_fast = "-O0"
     build_args = [
         "--assert",
         "-Wno-fatal",
