@@ -5,6 +5,7 @@ import numpy as np
 from .fixed import BM_DIFF_W, MLSE_LOOK, MLSE_WARM, MLSE_WIN
 
 BIG = 1 << 40
+OLD_STATE = np.arange(4, dtype=np.int64)
 
 
 def branch_metrics(y, ref, bm_diff_w=BM_DIFF_W):
@@ -57,13 +58,17 @@ def decide_windows(y_windows, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_
         bm_all = branch_metrics(y_windows, ref if ref.ndim == 2 else ref[:, None], bm_diff_w)
 
     # forward recursion
+    # The predecessor sits in the two low bits of each candidate, so one minimum gives the metric
+    # and the predecessor, the lowest one on a tie as argmin would take.
     for step in range(length):
         if bm_all is None:
             bm = branch_metrics(y_windows[:, step], ref, bm_diff_w)
         else:
             bm = bm_all[:, step]
-        pm, pred, cand = acs(pm, bm)
-        preds[:, step] = pred
+        cand = pm[..., None, :] + bm
+        best = ((cand << 2) | OLD_STATE).min(axis=-1)
+        pm = best >> 2
+        preds[:, step] = best & 3
         if return_spread:
             spread = max(spread, int((cand.max(axis=(1, 2)) - cand.min(axis=(1, 2))).max()))
 
