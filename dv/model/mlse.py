@@ -51,26 +51,37 @@ def decide_windows(y_windows, ref, warm=MLSE_WARM, look=MLSE_LOOK, bm_diff_w=BM_
     assert length == warm + win + look
     ref = np.asarray(ref, dtype=np.int64)
     pm = start_metrics(start, rows, bm_diff_w)
-    preds = np.zeros((rows, length, 4), dtype=np.int8)
     spread = 0
     bm_all = None
     if rows * length < 100000:
         bm_all = branch_metrics(y_windows, ref if ref.ndim == 2 else ref[:, None], bm_diff_w)
+        bm_all = (bm_all << 2) | OLD_STATE
 
     # forward recursion
-    # The predecessor sits in the two low bits of each candidate, so one minimum gives the metric
-    # and the predecessor, the lowest one on a tie as argmin would take.
+    # Every metric is kept times four with its predecessor in the two low bits, so one minimum
+    # gives the new metric and its predecessor, the lowest one on a tie as argmin would take.
+    # A long stream keeps only the predecessors, to save memory.
+    best = np.zeros((rows, length if bm_all is not None else 1, 4), dtype=np.int64)
+    preds = None if bm_all is not None else np.zeros((rows, length, 4), dtype=np.int8)
+    keyed = pm << 2
     for step in range(length):
         if bm_all is None:
-            bm = branch_metrics(y_windows[:, step], ref, bm_diff_w)
+            slot = 0
+            bm = (branch_metrics(y_windows[:, step], ref, bm_diff_w) << 2) | OLD_STATE
         else:
+            slot = step
             bm = bm_all[:, step]
-        cand = pm[..., None, :] + bm
-        best = ((cand << 2) | OLD_STATE).min(axis=-1)
-        pm = best >> 2
-        preds[:, step] = best & 3
+        cand = keyed[..., None, :] + bm
+        best[:, slot] = cand.min(axis=-1)
+        if preds is not None:
+            preds[:, step] = best[:, slot] & 3
         if return_spread:
-            spread = max(spread, int((cand.max(axis=(1, 2)) - cand.min(axis=(1, 2))).max()))
+            metrics = cand >> 2
+            spread = max(spread, int((metrics.max(axis=(1, 2)) - metrics.min(axis=(1, 2))).max()))
+        keyed = best[:, slot] & ~3
+    pm = keyed >> 2
+    if preds is None:
+        preds = best & 3
 
     # traceback from the best final state
     state = np.argmin(pm, axis=1)
