@@ -27,20 +27,24 @@ start() {
 }
 pids=()
 
-for mlse in 0 1; do
-  for mon in 0 1; do
+# Start the longest runs first, so that a machine with few cores ends them together. The
+# checker runs and the MLSE builds take longest. UNUSEDSIGNAL is waived for the checker runs
+# only, because a checker binds whole port structs and looks at a few of their fields.
+for mon in 1 0; do
+  start "verilator_checkers_mon${mon}" verilator --lint-only -Wall -Wno-UNUSEDSIGNAL \
+    --top-module jw_rxdsp -GMON_EN="${mon}" "${sources[@]}" "${checkers[@]}"
+done
+for mlse in 1 0; do
+  for mon in 1 0; do
     start "verilator_mlse${mlse}_mon${mon}" verilator --lint-only -Wall --top-module jw_rxdsp \
       -GMLSE_EN="${mlse}" -GMON_EN="${mon}" "${sources[@]}"
+  done
+done
+for mlse in 1 0; do
+  for mon in 1 0; do
     start "slang_mlse${mlse}_mon${mon}" slang --quiet --top jw_rxdsp -G MLSE_EN="${mlse}" \
       -G MON_EN="${mon}" "${sources[@]}"
   done
-done
-
-# Check the bound assertion modules too. UNUSEDSIGNAL is waived for this run only,
-# because a checker binds whole port structs and looks at a few of their fields.
-for mon in 0 1; do
-  start "verilator_checkers_mon${mon}" verilator --lint-only -Wall -Wno-UNUSEDSIGNAL \
-    --top-module jw_rxdsp -GMON_EN="${mon}" "${sources[@]}" "${checkers[@]}"
 done
 
 # Collect the results in a fixed order
