@@ -180,17 +180,12 @@ Targets not met or not measured
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
    * - CI run time
-     - before the tests were sped up, ``.ci/run`` took 32 minutes on 8 cores
-       in a clean clone (``make test`` 20 minutes, 161 CPU minutes in all).
-       On this revision ``make test`` took 20 minutes on six cores (10 of
-       them building the simulation models first) and 111 CPU minutes. A
-       clean clone of an earlier commit of the same test flow (93e6afa)
-       pinned to two cores with ``taskset -c 0,1`` took 17.5 minutes for
-       ``make lint``, 5.7 for ``make elab``, 17.3 for ``make mutants`` and
-       about 35 to build the simulation models, and was stopped at 100
-       minutes with 37 of the 145 tests of ``make test`` done, so the
-       100-minute aim on two cores is missed. On 8 cores ``.ci/run`` of this
-       revision took 26 minutes in a clean clone, 169 CPU minutes in all
+     - the whole ``.ci/run`` has not been timed on two cores since the model
+       builds were changed. From its steps it comes to about 65 to 70
+       minutes on two cores (the table in the README), within the 100-minute
+       aim but not shown by a run. An earlier clean clone pinned to two cores
+       was stopped at 100 minutes with 37 of the 145 tests done. On 8 cores
+       ``.ci/run`` took 26 minutes before the change, 169 CPU minutes in all
    * - Mutants
      - the new units (FFE adaptation, level adaptation, front estimators,
        monitors) have no drawn mutants; 10 of the 29 drawn mutants survive

@@ -63,12 +63,38 @@ The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`. The
 144-lane cases of `test_top_full.py` and `test_top_adapt.py` run on the
 `MLSE_EN` = 0 build; set `JW_FULL_MLSE=1` to run them on the `MLSE_EN` = 1
-build. In a clean clone on 8 cores `.ci/run` took 26 minutes (`make lint` 2,
-`make elab` 2, `make mutants` 5 and `make test` 17, of which the model builds
-took 9; 130 passed and 18 expected failures; 169 CPU minutes in all). A run
-pinned to two cores was stopped at 100 minutes with 37 of the 145 tests done,
-so this suite does not yet fit a 2-core machine within 100 minutes (see
-`doc/known_issues.rst`).
+build.
+
+`.ci/run` installs ccache from Debian's packages and compiles every
+simulation model through it. The cache is kept in `build/ccache`, so a clean
+clone starts with an empty cache and only the builds of one run share it. The
+block models are compiled at `-O1` and the unit benches at `-O0`
+(`dv/tests/simrun.py`). To time a run on two cores, run this in a fresh clone:
+
+```
+HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
+```
+
+In a clean clone on 8 cores `.ci/run` took 26 minutes before these build
+changes (169 CPU minutes). The whole run has not yet been timed on two cores.
+The table gives each step on two cores. The earlier figures are wall times of
+a clean clone pinned with `taskset -c 0,1`. The later ones were measured in CPU
+seconds, pinned to the same two cores of a shared machine whose load made wall
+times meaningless, and are converted to minutes on two idle cores.
+
+| Step | Earlier, minutes | Now, CPU seconds measured | Now, minutes on two cores |
+| --- | --- | --- | --- |
+| Tools and Python packages | not measured | not measured | about 2, not measured |
+| `make lint` | 17.5 | 700 (`LINT_JOBS=2 make lint`) | about 6 |
+| `make elab` | 5.7 | not run again, unchanged | 5.7 |
+| `make mutants` | 17.3 | the five FFE mutants 1,042 before and 471 after (`scripts/mutants.py run --units ffe --jobs 2`) | about 8 |
+| Model builds (`dv/tests/simrun.py`) | about 35 | 2,600 in an empty build folder with an empty cache | about 22 |
+| Tests of `make test` | stopped at 100 with 37 of 145 done | not run whole, 40 to 55 CPU minutes from the 8-core runs less their builds | about 20 to 25 |
+| Whole run | more than 100 | | about 65 to 70, an estimate |
+
+On the `-O1` model the 144-lane case `lock_minus_200_precoded` of
+`test_top_full.py` took 52 CPU seconds against 55 on the `-Os` model, and
+`burst_plus_200_hold_clear` of `test_top_saturation.py` took 100.
 
 ## Measured results
 
