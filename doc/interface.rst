@@ -199,9 +199,11 @@ Where requests meet
    * - Adaptive update in the cycle of a marked load at the FFE
      - the marked load wins and the update is dropped, whatever its epoch
    * - Threshold swap request while the level adaptation has an update ready
-     - the request wins; no update is issued while it is in its access phase,
-       so it waits only for a swap or update already in flight and completes
-       in the first cycle the threshold bank is idle
+     - the request wins when its access phase includes the cycle of the
+       update, which is then not issued, and it completes in the first cycle
+       the threshold bank is idle; a request whose setup phase is in the cycle
+       of the update or later waits in PREADY until that update has left the
+       output unit (:doc:`spec`, Updates)
    * - Level update meeting a threshold swap mark in flight
      - never issued while the swap is in flight; a candidate from the
        accumulators before the swap carries the old epoch and is dropped, so
@@ -444,11 +446,12 @@ writes.
    * - 0x304
      - ``ADAPT_FREEZE``
      - RW
-     - 23:0 per-tap freeze of c[k] at bit k (0x000020, c[5] frozen)
+     - 23:0 per-tap freeze of c[k] at bit k (0); c[5] also holds while
+       alpha adapts
    * - 0x308
      - ``ADAPT_LANES``
      - RW
-     - 7:0 first lane, 15:8 lane stride where 0 acts as 1 (0)
+     - 7:0 first lane (0), 15:8 lane stride (0); lane set of the taps
    * - 0x30C
      - ``ADAPT_ANCHOR``
      - RW
@@ -461,7 +464,9 @@ writes.
 
 The level adaptation uses ``ADAPT_CTRL`` bits 1 and 2, ``LEVEL_MEAN`` and the
 registers below. Their arithmetic is in :doc:`spec`, Level adaptation and
-table updates.
+table updates. ``ADAPT_LANES`` and ``LEVEL_LANES`` follow one rule: lane ``i``
+is in the set when ``i`` is at least the first lane and ``i`` minus the first
+lane is a multiple of the stride, a stride of 0 acting as 1.
 
 .. list-table:: Level adaptation
    :header-rows: 1
@@ -478,8 +483,8 @@ table updates.
    * - 0x318
      - ``LEVEL_LANES``
      - RW
-     - 7:0 first_lane (0), 10:8 stride_shift (0); the lane set is every
-       ``2**stride_shift``-th lane from ``first_lane``
+     - 7:0 first lane (0), 15:8 lane stride (0); lane set of the levels
+       and alpha
    * - 0x31C
      - ``LEVEL_UPD_CNT``
      - CNT

@@ -563,22 +563,34 @@ and -1 for ``v < 0``. For lane ``i`` of word ``m`` at S10, with
 
 .. code-block:: text
 
-   prod[k][i] = (in_set[i] && !sat_lane[i]) ? sgn(e[n]) * sgn(x[n + 4 - k]) : 0
+   ok[i]      = in_set[i] && !sat_lane[i] && !sat_lane[i-1]
+   prod[k][i] = ok[i] ? sgn(e[n]) * sgn(x[n + 4 - k]) : 0
    T[k]       = sum over i of prod[k][i]
 
 ``x[j]`` is the S3 sample of symbol ``j``. The products of word ``m``
 therefore use the last 19 samples before the word (from earlier words, across
 the word edge) and the first 4 samples of word ``m+1``, exactly the samples
 from which the FFE formed ``y[n]``. ``sat_lane[i]`` is the per-lane
-saturation mark of lane ``i`` at S10, and a marked lane adds no product to
-any tap.
+saturation mark of lane ``i`` at S10. A lane adds no product to any tap when
+it or the lane before it is marked, because ``e[n]`` depends on ``d[n-1]``.
+``sat_lane[-1]`` is the mark of the last lane of the previous S10 word, which
+the unit keeps in every cycle whether that word is valid or not, and
+``rst_n`` clears it.
 
-Lane ``i`` is in the lane set when ``i >= first`` and ``i - first`` is a
-multiple of ``stride``. A stride of 0 acts as 1, so the reset value of
-``ADAPT_LANES`` selects every lane. A stride of ``N_LANES`` or more selects
-``first`` alone, and a ``first`` of ``N_LANES`` or more gives an empty set
-(the word still counts, with every ``T[k]`` = 0). The lane set of word ``m``
-is formed from ``ADAPT_LANES`` as it is in cycle ``t_m + 9``.
+``in_set`` is the lane set of ``ADAPT_LANES`` (see Adaptation lane sets). The lane
+set of word ``m`` is formed from ``ADAPT_LANES`` as it is in cycle
+``t_m + 9``. An empty set still counts the word, with every ``T[k]`` = 0.
+
+Adaptation lane sets
+~~~~~~~~~~~~~~~~~~~~
+
+``ADAPT_LANES`` for the taps and ``LEVEL_LANES`` for the levels and ``alpha``
+have one format, ``first`` in bits 7:0 and ``stride`` in bits 15:8, and one
+rule. Lane ``i`` is in the set when ``i >= first`` and ``i - first`` is a
+multiple of ``stride``, where a stride of 0 acts as 1. The reset value 0
+therefore selects every lane. A stride of ``N_LANES`` or more selects
+``first`` alone, and a ``first`` of ``N_LANES`` or more gives an empty set.
+Each unit registers its set one cycle ahead of the S10 word (``jw_lane_set``).
 
 Counted words
 ~~~~~~~~~~~~~
@@ -631,6 +643,7 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    else if (k == 4)                A[k] = anchor * 2**16
    else if (k == 3 && cdr_enable)  A[k] = pre * 2**16
    else if (freeze[k])             A[k] = base
+   else if (k == 5 && alpha_on)    A[k] = base
    else {
      delta = S[k] * 2**(16 - s)
      leak  = (L == 0) ? 0 : floor(base / 2**L)
@@ -640,8 +653,11 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
 cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
-``cdr_enable``, ``freeze`` and ``L`` are used as they are in cycle
-``t_m + 14``. The step is subtracted because ``e = y - ref``, so a positive
+``cdr_enable``, ``freeze``, ``alpha_on`` and ``L`` are used as they are in
+cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
+``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
+postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
+off or frozen ``c[5]`` adapts like any other tap. The step is subtracted because ``e = y - ref``, so a positive
 correlation of ``e`` with ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
 ``base`` and 0. ``c[4]`` takes the anchor value
@@ -735,18 +751,36 @@ word and ``sat[i]`` the per-lane saturation mark aligned with ``e``:
 .. code-block:: text
 
    sgn(v)    = +1 if v > 0, 0 if v = 0, -1 if v < 0
-   in_set(i) = i >= first_lane and (i - first_lane) mod 2**stride_shift = 0
-   ok(i)     = in_set(i) and not sat[i]
-   oka(i)    = ok(i) and not sat[i-1]
-   S[a]      = sum over lanes with ok(i) and d[i] = a of sgn(e[i])
-   R         = sum over lanes with oka(i) of sgn(e[i]) * (d[i-1] >= 2 ? +1 : -1)
+   ok(i)     = in_set(i) and not sat[i] and not sat[i-1]
+   t(i)      = (e[i] = 0) ? z[d[i]] : sgn(e[i])
+   r(i)      = (e[i] = 0) ? zA : sgn(e[i]) * (d[i-1] >= 2 ? +1 : -1)
+   S[a]      = sum over lanes with ok(i) and d[i] = a of t(i)
+   R         = sum over lanes with ok(i) of r(i)
    NSAT      = number of lanes with sat[i] set
 
+``in_set`` is the lane set of ``LEVEL_LANES`` under the rule of Adaptation
+lane sets, formed from ``LEVEL_LANES`` as it was in cycle ``t_m + 9``.
+``z[a]`` and ``zA`` are the votes of a lane whose error is 0. They are
+registered at the end of cycle ``t_m + 9`` from the accumulators and ``TB``
+as they are in that cycle:
+
+.. code-block:: text
+
+   z[a] = sgn(TB.L[a] * 2**18 - AL[a])
+   zA   = sgn(TB.alpha * 2**18 - AA)
+
+An error of 0 means that ``y`` lies on the table value, so the lane votes
+that the level sits on the table's side of its accumulator. Without this
+vote the accumulator integrates the distance from the level to the integer
+table value and never settles when the level lies between two integers.
+With it, a table value within half a unit of the level holds the accumulator
+near that value, so a steady eye issues no update.
 ``sat[-1]`` is the mark of the last lane of the previous S10 word, kept every
-cycle whether the word is valid or not. ``LEVEL_LANES`` is used as it was in
-cycle ``t_m + 9``, because the lane set is registered. The word is considered
-for the levels when it is valid (as in cycle ``t_m + 10``) and ``NSAT`` does
-not exceed the saturation lane limit (as in cycle ``t_m + 11``). It is
+cycle whether the word is valid or not. A lane is left out when it or the lane
+before it is marked, because ``e[i]`` depends on ``d[i-1]``. The word is
+considered for the levels when, in cycle ``t_m + 10``, it is valid and no
+threshold swap or update is in flight (``SWAP`` bit 1 reads 0), and ``NSAT``
+does not exceed the saturation lane limit (as in cycle ``t_m + 11``). It is
 considered for ``alpha`` when it is considered for the levels and not both
 ``cdr_enable`` is set and ``captured`` is clear (both as in cycle
 ``t_m + 10``). ``captured`` is the capture state of the CDR (``STATUS``
@@ -759,6 +793,15 @@ that bias for tracking. On the testbench channel with ``c[4]`` = 128 and the
 default levels, the integer loop model declares capture within 500 cycles at
 0 and -200 ppm, and its frequency then drifts away from the offset. ``alpha``
 waits for capture like the FFE taps.
+
+Words at S10 while a threshold swap or update is in flight are left out,
+because the DFE decided some of them with the tables before the change and the
+next update can come only when the mark has left the output unit. An
+accumulator that kept stepping over that time would run on past the tables.
+At 144 lanes with ``MLSE_EN`` = 1 and ``level_shift`` 8 its loop gain would be
+about 2.3 per update, and the tables would swing by about 3 units. With the
+words in flight left out, an update moves a value by about one unit, and the
+accumulators step again only on words decided after the update.
 
 Decimation
 ^^^^^^^^^^
@@ -794,18 +837,21 @@ For a word at which the levels apply (``inc``) or ``alpha`` applies
 
 .. code-block:: text
 
-   q      = sgn(4*LEVEL_MEAN - (TB.L[0] + TB.L[1] + TB.L[2] + TB.L[3]))
+   q      = sgn(4*LEVEL_MEAN * 2**18 - (AL[0] + AL[1] + AL[2] + AL[3]))
    g[a]   = 4*D[a] - (D[0] + D[1] + D[2] + D[3]) + 4*q
    inc[a] = g[a] * 2**(16 - level_shift)
    incA   = 4*DR * 2**(16 - alpha_shift)
 
-``LEVEL_MEAN`` is signed. ``q`` uses ``TB`` and ``LEVEL_MEAN`` as they were in
-cycle ``t_m + 12``, and the shifts and the step conditions are used as they
+``LEVEL_MEAN`` is signed. ``q`` uses the accumulators and ``LEVEL_MEAN`` as
+they were in cycle ``t_m + 12``, and the shifts and the step conditions are used as they
 are in cycle ``t_m + 13``. One sign on one level moves that level by
 ``2**-level_shift`` before the common part is removed. The sum of ``g[a]``
 over the four levels is ``16*q``, so the update moves the level sum only
-through ``q``, which pulls the sum of the table levels to ``4*LEVEL_MEAN`` by
-one step per level and update. The baseline loop alone therefore owns the DC
+through ``q``, which pulls the sum of the level accumulators to
+``4*LEVEL_MEAN`` by one step per level and update. The pull acts on the
+accumulators and not on the table levels, because a pull on the integer
+table sum stops only when a level reaches the edge of its update band and
+leaves it there. The baseline loop alone therefore owns the DC
 offset.
 
 At the end of cycle ``t_m + 14``, with ``TB`` and ``alpha_max`` as in that
@@ -831,8 +877,22 @@ above ``alpha_max`` stands until ``alpha`` steps. The accumulator epoch
 Updates
 ^^^^^^^
 
-At the end of every cycle the candidate takes ``rnd(AL[a])``, ``rnd(AA)`` and
-``acc_epoch`` as they are in that cycle. The table epoch ``tb_epoch`` toggles
+At the end of every cycle the candidate takes ``acc_epoch`` and, for each of
+the five values, ``v`` of ``TB`` (a level or ``alpha``) and its accumulator
+``A`` as they are in that cycle:
+
+.. code-block:: text
+
+   cand = (|A - v * 2**18| >= 3 * 2**16) ? rnd(A) : v
+
+A value therefore changes only when its accumulator has moved three quarters
+of a unit away from the table, and after the change it stands a quarter of a
+unit inside the new value. An accumulator that wanders about a half unit
+issues no update, where plain rounding would flip the value on every crossing
+and hold the threshold bank for ``OUT_LAT`` cycles each time. A band of a
+whole unit was tried and rejected, because on the 16-lane model at 26 dB
+(``test_adapt_model.py``) it left the cold start on a closed eye with every
+level a unit short after 22,000 words. The table epoch ``tb_epoch`` toggles
 at the end of every cycle in which the register block marks a word for the
 threshold bank. The adaptation issues an update in cycle ``u`` when, in that
 cycle:
@@ -843,6 +903,22 @@ cycle:
   (while the register block is out of reset),
 * the candidate's epoch equals ``tb_epoch``, and
 * the candidate's levels or ``alpha`` differ from those of ``TB``.
+
+The register block decodes such a write in its setup phase and keeps the
+decoded request in a register until the access completes, so the request
+reaches the update logic from a flop and not from the APB inputs. For an
+update that the candidate would issue in cycle ``u``, a request is ordered
+by its phases:
+
+* a request whose access phase includes cycle ``u`` blocks the update, and
+  the request completes in the first cycle the bank is idle,
+* a request whose setup phase is in cycle ``u`` or later waits in PREADY
+  until the update has left the output unit, because the bank is in flight
+  from cycle ``u + 1``,
+* a request that completed before cycle ``u`` has put the bank in flight, and
+  the update waits.
+
+A swap and an update therefore never start in the same cycle.
 
 At the end of cycle ``u`` the update register takes the candidate's levels and
 ``alpha``, which replace those of ``TB`` from cycle ``u+1``, ``LEVEL_UPD_CNT``
@@ -859,8 +935,7 @@ the output register. ``OUT_LAT`` is 12 with ``MLSE_EN`` = 0 and 57 with
 
 A candidate computed before a swap has reached the accumulators carries the
 old epoch and is never issued, so a swap always wins over an update from the
-old bank. An unchanged candidate issues nothing, so updates come only when a
-level or ``alpha`` changes by a whole unit.
+old bank. An unchanged candidate issues nothing.
 
 At most one threshold swap or update is in flight at a time (see Banks and
 swaps). Successive ``thr_mark`` or ``upd_mark`` words therefore reach the MLSE
@@ -873,8 +948,8 @@ Reset values
 ^^^^^^^^^^^^
 
 ``rst_n`` sets ``AL[a]`` to the default levels times 2^18, ``AA``, ``P``,
-``PR``, ``cntL``, ``cntA``, both epochs, ``sat[-1]`` and ``LEVEL_UPD_CNT``
-to 0, the
+``PR``, ``cntL``, ``cntA``, both epochs, ``sat[-1]``, the votes ``z`` and
+``zA`` and ``LEVEL_UPD_CNT`` to 0, the
 candidate to the default levels and ``alpha``, and clears the update register,
 so ``TB`` is the staging bank. The release load then reaches the accumulators
 as a threshold mark does, so the adaptation starts from the committed bank.
@@ -892,7 +967,7 @@ block as follows:
 #. Program ``ADAPT_ANCHOR`` and the same ``c[4]`` in the tap shadow, then swap
    the tap bank, because the anchor only acts at a tap update.
 #. Keep the reset values of ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2),
-   ``ADAPT_FREEZE`` (``c[5]`` frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
+   ``ADAPT_FREEZE`` (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
    ``alpha_shift`` = 10), or choose your own within the rules below.
 #. Enable the CDR with acquisition, then set ``ADAPT_CTRL`` bits 0 to 2. The
    levels start at once, and the taps and ``alpha`` start when the CDR reports
@@ -908,15 +983,15 @@ error instead of the channel. On the 16-lane model at 26 dB with
 9,000 words, while ``level_shift`` = 6 reaches 5.3 dB after 3,000 words and
 ``s`` = ``level_shift`` = 8 reaches 6.6 dB after 7,000 words.
 
-Freeze ``c[5]`` at 0 whenever ``alpha`` adapts, which is the reset value of
-``ADAPT_FREEZE``. The first postcursor can be cancelled by ``c[5]`` or kept by
+``c[5]`` holds whenever ``alpha`` adapts (see Accumulators), so you need not
+freeze it. The first postcursor can be cancelled by ``c[5]`` or kept by
 ``alpha``, and with both free the faster tap takes it and ``alpha`` stays
 small. On the 144-lane model at 23 dB and a fixed sampling phase, ``alpha``
 settles after 5,000 words at 18/64 with ``c[5]`` free and at 28/64 with
-``c[5]`` frozen on the testbench channel, at the same MSE within 0.1 dB, and
-at 22/64 and 34/64 on the long-reach profile. Clear
-the freeze bit only when ``alpha`` is frozen or its target is 0, for example
-with a slicer-only link, or when ``alpha`` stands at ``alpha_max``.
+``c[5]`` held on the testbench channel, at the same MSE within 0.1 dB, and
+at 22/64 and 34/64 on the long-reach profile. With the tap adaptation alone,
+or with ``alpha_freeze`` set, ``c[5]`` adapts and cancels the first
+postcursor, which suits a slicer-only link or a fixed ``alpha``.
 
 Speculative DFE (jw_dfe)
 ------------------------
