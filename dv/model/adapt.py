@@ -11,6 +11,7 @@ from . import regs as r
 ACC_W = 25
 ACC_FRAC = 16
 PRE_TAP = MAIN_TAP - 1
+POST_TAP = MAIN_TAP + 1
 
 # Cycles after t_m in which each step reads its fields or updates its state
 LANES_CYCLE = STAGE_DFE - 1
@@ -32,6 +33,7 @@ def adapt_cfg(values):
         "decimation": (ctrl >> 12) & 0xF,
         "leak": (ctrl >> 16) & 0xFF,
         "freeze": values[r.ADAPT_FREEZE] & 0xFFFFFF,
+        "alpha_on": bool((ctrl >> 2) & 1 and not (values[r.LEVEL_CTRL] >> 17) & 1),
         "first": lanes & 0xFF,
         "stride": (lanes >> 8) & 0xFF,
         "anchor": wrap_signed(anchor & 0x1FF, 9),
@@ -40,10 +42,17 @@ def adapt_cfg(values):
 
 
 def lane_set(n_lanes, first, stride):
-    """Lanes i >= first with i - first a multiple of stride (0 acts as 1)."""
+    """Lanes i >= first with i - first a multiple of stride (0 acts as 1), for both lane-set registers."""
     stride = max(int(stride), 1)
     lanes = np.arange(n_lanes)
     return (lanes >= first) & ((lanes - first) % stride == 0)
+
+
+def contributing(mask, sat_lane, sat_prev):
+    """Lanes of the set whose own mark and the mark of the lane before are both clear."""
+    sat_lane = np.asarray(sat_lane, dtype=bool)
+    before = np.concatenate([[bool(sat_prev)], sat_lane[:-1]])
+    return np.asarray(mask, dtype=bool) & ~sat_lane & ~before
 
 
 def sign_sums(e, x_stream, mask):
@@ -66,6 +75,8 @@ def tap_step(base, total, k, cfg, cdr_enable):
     if k == PRE_TAP and cdr_enable:
         return cfg["pre"] << ACC_FRAC
     if (cfg["freeze"] >> k) & 1:
+        return base
+    if k == POST_TAP and cfg["alpha_on"]:
         return base
     delta = int(total) << (ACC_FRAC - cfg["step"])
     leak = 0 if cfg["leak"] == 0 else base >> cfg["leak"]
@@ -128,7 +139,8 @@ class FfeAdapt:
         word = pipe[COUNT_CYCLE]
         record = self.records.get(id(word))
         if record is not None:
-            mask = lane_set(self.n_lanes, *record["lanes"]) & ~np.asarray(word.sat_lane, dtype=bool)
+            mask = contributing(lane_set(self.n_lanes, *record["lanes"]), word.sat_lane,
+                                pipe[COUNT_CYCLE + 1].sat_lane[-1])
             stream = self._x_stream(pipe)
             record["sums"] = sign_sums(word.e, stream, mask)
             record["ffe_adapt"] = acfg["ffe_adapt"]

@@ -5,12 +5,16 @@ from collections import deque
 import numpy as np
 
 from . import regs as r
+from .adapt import contributing, lane_set
 from .fixed import STAGE_DFE, STAGE_Y, wrap_signed
 from .tables import DEFAULT_LEVELS, ThrBank, make_tables
 
 LEVEL_ACC_FRAC = 18
 LEVEL_MIN = -128 << LEVEL_ACC_FRAC
 LEVEL_MAX = 127 << LEVEL_ACC_FRAC
+
+# a value changes when its accumulator is three quarters of a unit away from the table
+HYSTERESIS = 3 << (LEVEL_ACC_FRAC - 2)
 
 # Cycles after t_m in which each step reads its fields or updates its state
 LANES_CYCLE = STAGE_DFE - 1
@@ -42,7 +46,7 @@ def level_cfg(values):
         "dec_shift": (level_ctrl >> 8) & 0x7,
         "alpha_max": (level_ctrl >> 24) & 0x3F,
         "first": lanes & 0xFF,
-        "stride_shift": (lanes >> 8) & 0x7,
+        "stride": (lanes >> 8) & 0xFF,
         "mean": wrap_signed(values[r.LEVEL_MEAN], 8),
     }
 
@@ -55,22 +59,34 @@ def rnd(acc):
     return (int(acc) + (1 << (LEVEL_ACC_FRAC - 1))) >> LEVEL_ACC_FRAC
 
 
-def word_sums(d, e, d_prev, mask, sat_lane, sat_prev):
-    """Return S[a] and R of one S10 word over the unmarked lanes of mask."""
+def word_sums(d, e, d_prev, mask, sat_lane, sat_prev, zero_vote=(0, 0, 0, 0, 0)):
+    """Return S[a] and R of one S10 word over the lanes of mask whose own and previous marks are clear.
+
+    A lane with e = 0 adds zero_vote[a] to S[a] and zero_vote[4] to R instead of its regressor product.
+    """
     d = np.asarray(d, dtype=np.int64)
-    sat_lane = np.asarray(sat_lane, dtype=bool)
-    ok = mask & ~sat_lane
-    ok_alpha = ok & ~np.concatenate([[bool(sat_prev)], sat_lane[:-1]])
+    e = np.asarray(e, dtype=np.int64)
+    ok = contributing(mask, sat_lane, sat_prev)
     se = sign(e)
-    level_sums = np.array([int((se * ok)[d == a].sum()) for a in range(4)], dtype=np.int64)
+    zero = e == 0
+    level_term = np.where(zero, np.asarray(zero_vote[:4], dtype=np.int64)[d], se)
+    level_sums = np.array([int((level_term * ok)[d == a].sum()) for a in range(4)], dtype=np.int64)
     before = np.concatenate([[int(d_prev)], d[:-1]])
     regressor = np.where(before >= 2, 1, -1)
-    return level_sums, int((se * ok_alpha * regressor).sum())
+    alpha_term = np.where(zero, int(zero_vote[4]), se * regressor)
+    return level_sums, int((alpha_term * ok).sum())
 
 
-def lane_set(n_lanes, first, stride_shift):
-    lanes = np.arange(n_lanes)
-    return (lanes >= first) & ((lanes - first) % (1 << stride_shift) == 0)
+def vote(acc, table_value):
+    """Sign of the table value less the accumulator: the vote of a lane whose error is 0."""
+    return int(np.sign((int(table_value) << LEVEL_ACC_FRAC) - int(acc)))
+
+
+def candidate_value(acc, table_value):
+    """The table value, or the rounded accumulator once it is three quarters of a unit away."""
+    if abs(int(acc) - (int(table_value) << LEVEL_ACC_FRAC)) >= HYSTERESIS:
+        return rnd(acc)
+    return int(table_value)
 
 
 class LevelAdapt:
@@ -87,6 +103,7 @@ class LevelAdapt:
         self.acc_epoch = 0
         self.tb_epoch = 0
         self.candidate = (tuple(DEFAULT_LEVELS), 0, 0)
+        self.zero_vote = (0, 0, 0, 0, 0)
         self.update = None
         self.records = {}
         self.pending_marks = deque()
@@ -128,8 +145,15 @@ class LevelAdapt:
         staged = self.tables[0]
         mark_now = self._mark_due()
 
-        # candidate of the accumulators as they are in this cycle
-        candidate = (tuple(rnd(a) for a in self.acc_level), rnd(self.acc_alpha), self.acc_epoch)
+        # votes of the zero errors for the next cycle, from the accumulators and TB of this cycle
+        zero_vote = tuple(vote(a, v) for a, v in zip(self.acc_level, bank.level)) + (vote(self.acc_alpha, bank.alpha),)
+
+        # candidate of the accumulators and TB as they are in this cycle
+        candidate = (tuple(candidate_value(a, v) for a, v in zip(self.acc_level, bank.level)),
+                     candidate_value(self.acc_alpha, bank.alpha), self.acc_epoch)
+
+        # level sum of the accumulators as they are in this cycle, for the mean pull
+        acc_total = sum(self.acc_level)
 
         # accumulators (t_m + 14)
         word = pipe[ACC_CYCLE]
@@ -147,8 +171,7 @@ class LevelAdapt:
         record = self.records.get(id(word))
         if record is not None and "considered" in record:
             self._block(word, record, cfg)
-            total = sum(int(v) for v in bank.level)
-            record["q"] = int(np.sign(4 * cfg["mean"] - total))
+            record["q"] = int(np.sign((4 * cfg["mean"] << LEVEL_ACC_FRAC) - acc_total))
 
         # saturation lane limit (t_m + 11)
         word = pipe[CONSIDER_CYCLE + 1]
@@ -164,14 +187,15 @@ class LevelAdapt:
         if record is not None:
             mask = lane_set(self.n_lanes, *record["lanes"])
             sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
-            sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev)
-            considered = bool(word.y_valid)
+            sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev,
+                                        self.zero_vote)
+            considered = bool(word.y_valid) and not in_flight
             alpha_considered = considered and not (cdr_enable and not captured)
             record.update(sums=sums, alpha_sum=alpha_sum, considered=considered,
                           alpha_considered=alpha_considered)
 
         # registered lane set (t_m + 9)
-        self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride_shift"])}
+        self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride"])}
 
         # issue an update from the candidate of this cycle
         if issued:
@@ -180,6 +204,7 @@ class LevelAdapt:
             self.pending_marks.append(MARK_DELAY)
             self.issued += 1
         self.candidate = candidate
+        self.zero_vote = zero_vote
 
         # keep TB of this cycle for the tables two cycles on
         self.tables.append(make_tables(bank))

@@ -149,3 +149,173 @@ def test_levels_adapt_before_capture():
     assert model.level_adapt.issued > 0 and bank.level != (-48, -16, 16, 48)
     assert bank.alpha == 0
     assert model.ffe_adapt.sent == 0 and model.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
+
+
+# --- rules of the adaptation loops
+
+def ffe_sums_through_model(n, x_words, e, sat_lane, sat_prev, first=0, stride=0):
+    """Run one S10 word through FfeAdapt and return its sign sums T[k]."""
+    from model import adapt
+    from model.top import Word
+    values = r.RegisterFile().values.copy()
+    values[r.ADAPT_LANES] = first | (stride << 8)
+    pipe = [Word(n) for _ in range(adapt.LAST_STAGE + 2)]
+
+    # x_words[0] is the word after the S10 word, x_words[1] the S10 word, then older words
+    for age, x in enumerate(x_words):
+        pipe[adapt.COUNT_CYCLE - 2 + age].x = np.asarray(x, dtype=np.int64)
+    word = pipe[adapt.COUNT_CYCLE - 1]
+    word.e = np.asarray(e, dtype=np.int64)
+    word.sat_lane = np.asarray(sat_lane, dtype=bool)
+    pipe[adapt.COUNT_CYCLE].sat_lane = np.zeros(n, dtype=bool)
+    pipe[adapt.COUNT_CYCLE].sat_lane[-1] = bool(sat_prev)
+    unit = adapt.FfeAdapt(n)
+    taps = [0] * 24
+    unit.cycle(pipe, values, 0, 1, taps)
+    pipe.insert(0, Word(n))
+    pipe.pop()
+    unit.cycle(pipe, values, 0, 1, taps)
+    return unit.records[id(word)]["sums"]
+
+
+def test_ffe_sums_leave_out_the_neighbour_of_a_marked_lane():
+    """A lane whose previous lane is marked adds no sign product, across the word edge too (F5)."""
+    n = 16
+    rng = np.random.default_rng(5)
+    x_words = [rng.integers(-60, 61, n) for _ in range(4)]
+    e = rng.integers(-9, 10, n)
+    sat_lane = np.zeros(n, dtype=bool)
+    sat_lane[[3, 9]] = True
+    for sat_prev in (False, True):
+        sums = ffe_sums_through_model(n, x_words, e, sat_lane, sat_prev)
+
+        # independent sums: the stream runs from the oldest word to the next one
+        stream = np.concatenate(x_words[::-1])
+        start = 2 * n
+        expected = np.zeros(24, dtype=np.int64)
+        for i in range(n):
+            before = sat_prev if i == 0 else sat_lane[i - 1]
+            if sat_lane[i] or before:
+                continue
+            for k in range(24):
+                expected[k] += int(np.sign(e[i])) * int(np.sign(stream[start + i + 4 - k]))
+        print(f"sat[-1] {int(sat_prev)}: model T[0:6] {sums[:6].tolist()}, independent {expected[:6].tolist()}")
+        assert sums.tolist() == expected.tolist()
+
+
+def test_level_sums_neighbour_rule_and_zero_votes():
+    """Level and alpha sums leave out a lane after a marked lane, and a zero error takes the vote (F5)."""
+    from model import level
+    n = 16
+    d = np.array([0, 1, 2, 3] * 4)
+    e = np.array([1, -2, 0, 3, 0, 4, -1, 0, 2, 2, -3, 1, 0, -1, 1, 5])
+    sat_lane = np.zeros(n, dtype=bool)
+    sat_lane[5] = True
+    mask = np.ones(n, dtype=bool)
+    votes = (1, -1, 1, -1, 1)
+    sums, alpha_sum = level.word_sums(d, e, 3, mask, sat_lane, True, votes)
+
+    # independent sums: lanes 0, 5 and 6 are left out
+    expected = np.zeros(4, dtype=np.int64)
+    expected_alpha = 0
+    for i in range(n):
+        before_sat = True if i == 0 else sat_lane[i - 1]
+        if sat_lane[i] or before_sat:
+            continue
+        previous = 3 if i == 0 else d[i - 1]
+        if e[i] == 0:
+            expected[d[i]] += votes[d[i]]
+            expected_alpha += votes[4]
+        else:
+            expected[d[i]] += int(np.sign(e[i]))
+            expected_alpha += int(np.sign(e[i])) * (1 if previous >= 2 else -1)
+    print(f"level sums {sums.tolist()} against {expected.tolist()}, alpha {alpha_sum} against {expected_alpha}")
+    assert sums.tolist() == expected.tolist() and alpha_sum == expected_alpha
+
+
+def test_lane_sets_follow_one_rule():
+    """ADAPT_LANES and LEVEL_LANES decode the same first lane and stride, a stride of 0 acting as 1."""
+    from model import adapt, level
+    values = r.RegisterFile().values.copy()
+    for first, stride in ((0, 0), (1, 3), (2, 5), (0, 1), (7, 200), (20, 1)):
+        values[r.ADAPT_LANES] = first | (stride << 8)
+        values[r.LEVEL_LANES] = first | (stride << 8)
+        acfg, lcfg = adapt.adapt_cfg(values), level.level_cfg(values)
+        assert (lcfg["first"], lcfg["stride"]) == (acfg["first"], acfg["stride"]) == (first, stride)
+        lanes = adapt.lane_set(16, first, stride)
+        expected = [i >= first and (i - first) % max(stride, 1) == 0 for i in range(16)]
+        assert lanes.tolist() == expected
+    assert r.RegisterFile().values[r.LEVEL_LANES] == 0
+
+
+def c5_run(ctrl, level_ctrl=None, cycles=1500):
+    """Fixed phase, designed taps except c[5] = 0, and the given ADAPT_CTRL; returns the tap trace of c[5]."""
+    cfg = ChannelConfig(n_lanes=16, shape=SHAPE, amplitude=5.5, snr_db=26.0, seed=7)
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=40000))
+    taps[5] = 0
+    writes = {20 + k: (r.TAP_SHADOW + 4 * k, int(taps[k]) & 0x1FF, 0xF) for k in range(24)}
+    writes[45] = (r.ADAPT_ANCHOR, int(taps[4]) & 0x1FF, 0xF)
+    writes[46] = (r.SWAP, 1, 0xF)
+    if level_ctrl is not None:
+        writes[60] = (r.LEVEL_CTRL, level_ctrl, 0xF)
+    writes[70] = (r.ADAPT_CTRL, ctrl, 0xF)
+    channel = Channel(cfg)
+    model = TopModel(n_lanes=16, mlse_en=False)
+    outputs = {"pi_code": 0}
+    trace = []
+    for cycle in range(cycles):
+        reset = 0 if cycle < 4 else 1
+        outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
+        trace.append(int(model.taps[5]))
+    return trace, int(taps[4])
+
+
+def test_c5_adapts_unless_alpha_adapts():
+    """With the reset ADAPT_FREEZE, c[5] adapts with the taps alone and holds while alpha adapts (G9)."""
+    taps_only, _ = c5_run(1 | (6 << 8))
+    with_alpha, _ = c5_run(1 | 4 | (6 << 8))
+    frozen = r.RegisterFile().values[r.LEVEL_CTRL] | (1 << 17)
+    alpha_frozen, _ = c5_run(1 | 4 | (6 << 8), level_ctrl=frozen)
+    print(f"c[5] after 1,500 cycles: taps alone {taps_only[-1]}, with alpha {with_alpha[-1]} "
+          f"(range {min(with_alpha)}..{max(with_alpha)}), with alpha frozen {alpha_frozen[-1]}")
+    assert r.RegisterFile().values[r.ADAPT_FREEZE] == 0
+    assert taps_only[-1] <= -8, "c[5] did not cancel the first postcursor with the taps alone"
+    assert set(with_alpha) == {0}, "c[5] moved while alpha adapted"
+    assert alpha_frozen[-1] <= -8, "c[5] did not adapt with alpha frozen"
+
+
+def steady_tables(n, mlse, cycles=8000, settle=3000):
+    """Designed taps for alpha 20/64 at a fixed phase, levels and alpha adapting with the reset LEVEL_CTRL.
+
+    Returns the active levels and alpha of every cycle from settle on and the updates issued there.
+    """
+    cfg = ChannelConfig(n_lanes=n, shape=SHAPE, amplitude=5.5, snr_db=23.0, seed=3)
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, alpha=20 / 64, count=40000))
+
+    # the tap swap waits for the release load, which is in flight for OUT_LAT cycles
+    writes = {80 + k: (r.TAP_SHADOW + 4 * k, int(taps[k]) & 0x1FF, 0xF) for k in range(24)}
+    writes[105] = (r.SWAP, 1, 0xF)
+    writes[110] = (r.ADAPT_CTRL, 0b110 | (10 << 8) | (2 << 12), 0xF)
+    channel = Channel(cfg)
+    model = TopModel(n_lanes=n, mlse_en=mlse)
+    outputs = {"pi_code": 0}
+    levels, alphas = [], []
+    for cycle in range(cycles):
+        reset = 0 if cycle < 4 else 1
+        outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
+        if cycle == settle:
+            start_count = model.counters[r.LEVEL_UPD_CNT]
+        if cycle >= settle:
+            levels.append(model.thr_active.level)
+            alphas.append(model.thr_active.alpha)
+    return np.array(levels), np.array(alphas), model.counters[r.LEVEL_UPD_CNT] - start_count
+
+
+@pytest.mark.parametrize("mlse", [0, 1])
+def test_steady_eye_issues_no_update(mlse):
+    """At 144 lanes a steady eye leaves the tables still: no update from cycle 3,000 to 8,000 (G8)."""
+    levels, alphas, updates = steady_tables(144, mlse)
+    ranges = [(int(levels[:, a].min()), int(levels[:, a].max())) for a in range(4)]
+    print(f"144 lanes, MLSE_EN {mlse}: {updates} table updates in cycles 3,000 to 8,000; level ranges {ranges}, "
+          f"alpha {alphas.min()}..{alphas.max()}")
+    assert updates == 0, f"{updates} table updates on a steady eye"
