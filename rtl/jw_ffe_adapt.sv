@@ -14,6 +14,7 @@ module jw_ffe_adapt
     input  jw_adapt_t               cfg_i,
     input  logic                    cdr_enable_i,
     input  logic                    cdr_captured_i,
+    input  logic                    alpha_on_i,
     input  jw_x_t     [N_LANES-1:0] x_i,
     input  jw_e_t     [N_LANES-1:0] e_i,
     // Only the valid flag and the tap mark of the S10 word are used
@@ -115,14 +116,30 @@ module jw_ffe_adapt
       .mask_o  (lane_mask)
   );
 
+  // Keep the mark of the last lane for lane 0 of the next word
+  logic sat_last_q;
+  logic [N_LANES-1:0] sat_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_last_q <= 1'b0;
+    else sat_last_q <= sat_lane_i[N_LANES-1];
+  end
+
+  if (N_LANES > 1) begin : g_sat_before
+    assign sat_before = {sat_lane_i[N_LANES-2:0], sat_last_q};
+  end else begin : g_sat_before_one
+    assign sat_before = sat_last_q;
+  end
+
   // Sign products of the S10 word
+  // The error of a lane depends on the decision before it, so a marked neighbour leaves it out too.
   sign_t [N_LANES-1:0] e_sign;
   logic [N_LANES-1:0] lane_on;
   logic signed [N_TAPS-1:0][N_LANES-1:0][PRODUCT_W-1:0] tap_products;
 
   for (genvar i = 0; i < N_LANES; i++) begin : g_lane
     assign e_sign[i]  = sign_of(e_i[i]);
-    assign lane_on[i] = lane_mask[i] && !sat_lane_i[i];
+    assign lane_on[i] = lane_mask[i] && !sat_lane_i[i] && !sat_before[i];
 
     for (genvar k = 0; k < N_TAPS; k++) begin : g_tap
       assign tap_products[k][i] = product(e_sign[i], window[TAIL+N_PRE+i-k], lane_on[i]);
@@ -316,11 +333,13 @@ module jw_ffe_adapt
     end
 
     // Pin the main cursor, and the first precursor while the CDR loop is closed
+    // The first postcursor holds while alpha adapts, because alpha keeps it in the target.
     always_comb begin
       if (!done_s14) acc_d[k] = base;
       else if (k == MAIN_TAP) acc_d[k] = acc_of_tap(cfg_i.anchor);
       else if (k == MAIN_TAP - 1 && cdr_enable_i) acc_d[k] = acc_of_tap(cfg_i.pre_hold);
       else if (cfg_i.freeze[k]) acc_d[k] = base;
+      else if (k == MAIN_TAP + 1 && alpha_on_i) acc_d[k] = base;
       else acc_d[k] = adapted;
     end
 

@@ -10,6 +10,7 @@ module jw_level_adapt
     input  jw_level_cfg_t                   cfg_i,
     input  logic                            cdr_enable_i,
     input  logic                            captured_i,
+    input  logic                            thr_busy_i,
     input  jw_d_t         [    N_LANES-1:0] d_i,
     input  jw_e_t         [    N_LANES-1:0] e_i,
     input  jw_d_t                           d_prev_i,
@@ -42,8 +43,10 @@ module jw_level_adapt
   localparam int SHIFT_AMOUNT_W = LVL_SHIFT_W + 1;
   localparam int INC_W = LVL_STEP_W + SHIFT_TOP;
   localparam int WIDE_W = INC_W + 1;
-  localparam int LEVEL_SUM_W = LEVEL_W + 2;
   localparam int ROUND = 2 ** (LVL_FRAC - 1);
+  localparam int ACC_SUM_W = LVL_ACC_W + 2;
+  localparam int DIST_W = LVL_ACC_W + 1;
+  localparam int BAND = 3 * 2 ** (LVL_FRAC - 2);
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [GROUP_W-1:0] group_t;
@@ -54,7 +57,8 @@ module jw_level_adapt
   typedef logic signed [INC_W-1:0] inc_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [LVL_ACC_W-1:0] acc_t;
-  typedef logic signed [LEVEL_SUM_W-1:0] level_sum_t;
+  typedef logic signed [ACC_SUM_W-1:0] acc_sum_t;
+  typedef logic signed [DIST_W-1:0] dist_t;
 
   localparam wide_t LEVEL_LOW = wide_t'(-(2 ** (LEVEL_W - 1))) <<< LVL_FRAC;
   localparam wide_t LEVEL_HIGH = wide_t'(2 ** (LEVEL_W - 1) - 1) <<< LVL_FRAC;
@@ -96,6 +100,29 @@ module jw_level_adapt
     end
   end
 
+  // Votes of a zero error, the sign of the table value less the accumulator
+  // A lane whose y lies on the table value otherwise adds nothing, and the accumulator of a level
+  // between two integers would integrate the table error for ever.
+  acc_t  [N_SUMS-1:0] acc_q;
+  acc_t  [N_SUMS-1:0] acc_reload;
+  term_t [N_SUMS-1:0] zero_vote_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_vote_q <= '0;
+    end else begin
+      for (int s = 0; s < N_SUMS; s++) begin
+        if (acc_reload[s] > acc_q[s]) begin
+          zero_vote_q[s] <= term_t'(1);
+        end else if (acc_reload[s] < acc_q[s]) begin
+          zero_vote_q[s] <= -term_t'(1);
+        end else begin
+          zero_vote_q[s] <= '0;
+        end
+      end
+    end
+  end
+
   // Form the lane terms, S10
   term_t [N_LANES-1:0] lane_sign;
   jw_d_t [  N_LANES:0] d_before;
@@ -104,16 +131,17 @@ module jw_level_adapt
   assign d_before   = {d_i, d_prev_i};
   assign sat_before = {sat_lane_i, sat_last_q};
 
+  logic [N_LANES-1:0] lane_zero;
+
   always_comb begin
     jw_e_t error;
     for (int lane = 0; lane < N_LANES; lane++) begin
       error = e_i[lane];
+      lane_zero[lane] = error == '0;
       if (error[E_W-1]) begin
         lane_sign[lane] = -term_t'(1);
-      end else if (error != '0) begin
-        lane_sign[lane] = term_t'(1);
       end else begin
-        lane_sign[lane] = '0;
+        lane_sign[lane] = error != '0 ? term_t'(1) : '0;
       end
     end
   end
@@ -123,15 +151,19 @@ module jw_level_adapt
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
-      logic level_ok;
-      logic alpha_ok;
-      level_ok = lane_in_set[lane] && !sat_before[lane+1];
-      alpha_ok = level_ok && !sat_before[lane];
+      logic lane_ok;
+      lane_ok = lane_in_set[lane] && !sat_before[lane+1] && !sat_before[lane];
       for (int a = 0; a < N_LEVELS; a++) begin
-        lane_term[a][lane] = (level_ok && d_i[lane] == D_W'(a)) ? lane_sign[lane] : '0;
+        if (!lane_ok || d_i[lane] != D_W'(a)) begin
+          lane_term[a][lane] = '0;
+        end else begin
+          lane_term[a][lane] = lane_zero[lane] ? zero_vote_q[a] : lane_sign[lane];
+        end
       end
-      if (!alpha_ok) begin
+      if (!lane_ok) begin
         lane_term[ALPHA_SUM][lane] = '0;
+      end else if (lane_zero[lane]) begin
+        lane_term[ALPHA_SUM][lane] = zero_vote_q[ALPHA_SUM];
       end else if (d_before[lane][D_W-1]) begin
         lane_term[ALPHA_SUM][lane] = lane_sign[lane];
       end else begin
@@ -181,17 +213,20 @@ module jw_level_adapt
     group_sat_s11 <= group_sat;
   end
 
-  // Hold on invalid words, and alpha also while the CDR is closed but not captured
+  // Hold on invalid words and while the threshold bank is in flight, and alpha also while the CDR
+  // is closed but not captured
   // The levels run during the sweep, because the phase detector weighs its precursor estimate
-  // with them and default levels on another eye size bias it into a false capture.
+  // with them and default levels on another eye size bias it into a false capture. Words in
+  // flight are left out, because the accumulators would otherwise run on past tables that cannot
+  // change until the mark leaves the output unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_ok_s11 <= 1'b0;
       alpha_ok_s11 <= 1'b0;
       mark_s11     <= 1'b0;
     end else begin
-      level_ok_s11 <= flags_i.valid;
-      alpha_ok_s11 <= flags_i.valid && !(cdr_enable_i && !captured_i);
+      level_ok_s11 <= flags_i.valid && !thr_busy_i;
+      alpha_ok_s11 <= flags_i.valid && !thr_busy_i && !(cdr_enable_i && !captured_i);
       mark_s11     <= flags_i.thr_mark;
     end
   end
@@ -301,28 +336,27 @@ module jw_level_adapt
     end
   end
 
-  // Pull the table levels toward four times the programmed mean
-  // The pull is registered a cycle ahead of S13, so the table bank select and the level sum stay
-  // out of the step arithmetic.
-  level_sum_t table_sum;
-  level_sum_t mean_target;
-  step_t      pull_q;
+  // Pull the level accumulators toward four times the programmed mean
+  // The pull is registered a cycle ahead of S13, so the level sum stays out of the step arithmetic.
+  acc_sum_t acc_sum;
+  acc_sum_t mean_target;
+  step_t    pull_q;
 
-  assign mean_target = level_sum_t'(cfg_i.level_mean) <<< 2;
+  assign mean_target = acc_sum_t'(cfg_i.level_mean) <<< (LVL_FRAC + 2);
 
   always_comb begin
-    table_sum = '0;
+    acc_sum = '0;
     for (int a = 0; a < N_LEVELS; a++) begin
-      table_sum = table_sum + level_sum_t'(table_i.level[a]);
+      acc_sum = acc_sum + acc_sum_t'(acc_q[a]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pull_q <= '0;
-    end else if (mean_target > table_sum) begin
+    end else if (mean_target > acc_sum) begin
       pull_q <= step_t'(4);
-    end else if (mean_target < table_sum) begin
+    end else if (mean_target < acc_sum) begin
       pull_q <= -step_t'(4);
     end else begin
       pull_q <= '0;
@@ -375,10 +409,8 @@ module jw_level_adapt
   // A reload from the table bank comes first, so the marked word itself may step the new values.
   // Each accumulator keeps its own copy of the mark and step flops, because one copy would drive
   // every select of all five accumulators.
-  acc_t [N_SUMS-1:0] acc_q;
-  acc_t [N_SUMS-1:0] acc_reload;
   wide_t alpha_high;
-  logic acc_epoch_q;
+  logic  acc_epoch_q;
 
   assign alpha_high = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
 
@@ -449,7 +481,20 @@ module jw_level_adapt
     end
   end
 
-  // Round the candidate
+  // Round the candidate once an accumulator is three quarters of a unit from its table value
+  // The band keeps a value that wanders about a half unit from flipping on every update.
+  acc_t [N_SUMS-1:0] rounded;
+  logic [N_SUMS-1:0] moved;
+
+  always_comb begin
+    for (int s = 0; s < N_SUMS; s++) begin
+      dist_t distance;
+      distance   = dist_t'(acc_q[s]) - dist_t'(acc_reload[s]);
+      moved[s]   = distance >= dist_t'(BAND) || distance <= -dist_t'(BAND);
+      rounded[s] = (acc_q[s] + acc_t'(ROUND)) >>> LVL_FRAC;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_level_o <= THR_BANK_DEFAULT.level;
@@ -457,9 +502,9 @@ module jw_level_adapt
       cand_epoch_o <= 1'b0;
     end else begin
       for (int a = 0; a < N_LEVELS; a++) begin
-        cand_level_o[a] <= LEVEL_W'((acc_q[a] + acc_t'(ROUND)) >>> LVL_FRAC);
+        cand_level_o[a] <= moved[a] ? LEVEL_W'(rounded[a]) : table_i.level[a];
       end
-      cand_alpha_o <= ALPHA_W'((acc_q[ALPHA_SUM] + acc_t'(ROUND)) >>> LVL_FRAC);
+      cand_alpha_o <= moved[ALPHA_SUM] ? ALPHA_W'(rounded[ALPHA_SUM]) : table_i.alpha;
       cand_epoch_o <= acc_epoch_q;
     end
   end

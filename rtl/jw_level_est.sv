@@ -110,6 +110,7 @@ module jw_level_est
       .cfg_i       (cfg_i),
       .cdr_enable_i(cdr_enable_i),
       .captured_i  (captured_i),
+      .thr_busy_i  (thr_busy_i),
       .d_i         (d_i),
       .e_i         (e_i),
       .d_prev_i    (d_prev_i),

@@ -348,6 +348,10 @@ module jw_rxdsp
   assign regs_loop_sat_limit = (regs_dp_cfg.sat_lane_limit > SAT_LIMIT_W'(N_LANES)) ?
       LOOP_COUNT_W'(N_LANES) : LOOP_COUNT_W'(regs_dp_cfg.sat_lane_limit);
 
+  logic regs_adapt_alpha_on;
+
+  assign regs_adapt_alpha_on = regs_level_cfg.alpha_enable && !regs_level_cfg.alpha_freeze;
+
   jw_ffe_adapt #(
       .N_LANES(N_LANES)
   ) u_ffe_adapt (
@@ -356,6 +360,7 @@ module jw_rxdsp
       .cfg_i         (regs_adapt_cfg),
       .cdr_enable_i  (regs_dp_cfg.cdr_enable),
       .cdr_captured_i(cdr_regs_captured),
+      .alpha_on_i    (regs_adapt_alpha_on),
       .x_i           (agc_ffe_x_s3),
       .e_i           (dfe_dp_e_s10),
       .flags_i       (dfe_dp_flags_s10),

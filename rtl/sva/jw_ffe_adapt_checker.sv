@@ -11,12 +11,16 @@ module jw_ffe_adapt_checker
     input jw_adapt_t                 cfg_i,
     input logic                      cdr_enable_i,
     input logic                      cdr_captured_i,
+    input logic                      alpha_on_i,
     input jw_flags_t                 flags_i,
     input jw_taps_t                  tap_stage_i,
     input logic                      upd_valid_o,
     input jw_taps_t                  upd_taps_o,
     input logic                      upd_epoch_o,
     input logic        [N_LANES-1:0] lane_mask,
+    input logic        [N_LANES-1:0] lane_on,
+    input logic        [N_LANES-1:0] sat_lane_i,
+    input logic        [N_LANES-1:0] sat_before,
     input logic                      counted_s12,
     input logic                      period_end,
     input logic                      mark_s14,
@@ -116,6 +120,18 @@ module jw_ffe_adapt_checker
     end
   end
 
+  // The first postcursor holds while alpha adapts
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o && !mark_reached && $past(
+      alpha_on_i
+  ) |-> upd_taps_o[MAIN_TAP+1] == $past(
+      upd_taps_o[MAIN_TAP+1]
+  ));
+
+  // A marked lane and the lane after it add no product
+  a_neighbour :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_on & (sat_lane_i | sat_before)) == '0);
+
   // Lane set starts at the first lane, once the mask has been loaded after reset
   a_lane_first :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -154,12 +170,16 @@ bind jw_ffe_adapt jw_ffe_adapt_checker #(
     .cfg_i         (cfg_i),
     .cdr_enable_i  (cdr_enable_i),
     .cdr_captured_i(cdr_captured_i),
+    .alpha_on_i    (alpha_on_i),
     .flags_i       (flags_i),
     .tap_stage_i   (tap_stage_i),
     .upd_valid_o   (upd_valid_o),
     .upd_taps_o    (upd_taps_o),
     .upd_epoch_o   (upd_epoch_o),
     .lane_mask     (lane_mask),
+    .lane_on       (lane_on),
+    .sat_lane_i    (sat_lane_i),
+    .sat_before    (sat_before),
     .counted_s12   (counted_s12),
     .period_end    (period_end),
     .mark_s14      (mark_s14),

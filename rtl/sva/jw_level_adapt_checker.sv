@@ -7,6 +7,9 @@ module jw_level_adapt_checker
     input logic                                    rst_n,
     input logic                                    cdr_enable_i,
     input logic                                    captured_i,
+    input logic                                    thr_busy_i,
+    input logic                                    level_ok_s11,
+    input logic                                    alpha_ok_s11,
     input logic                                    unit_on,
     input logic                                    mark_s13,
     input logic signed [N_LEVELS:0][LVL_ACC_W-1:0] acc_q
@@ -46,6 +49,12 @@ module jw_level_adapt_checker
   ))
   else $error("alpha stepped while the CDR was not captured");
 
+  // Words at S10 while the threshold bank is in flight are left out
+  a_hold_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      thr_busy_i
+  ) |-> !level_ok_s11 && !alpha_ok_s11);
+
   // The levels keep adapting during the sweep
   c_level_sweep :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -61,6 +70,9 @@ bind jw_level_adapt jw_level_adapt_checker u_level_adapt_checker (
     .rst_n       (rst_n),
     .cdr_enable_i(cdr_enable_i),
     .captured_i  (captured_i),
+    .thr_busy_i  (thr_busy_i),
+    .level_ok_s11(level_ok_s11),
+    .alpha_ok_s11(alpha_ok_s11),
     .unit_on     (unit_on),
     .mark_s13    (mark_s13),
     .acc_q       (acc_q)
