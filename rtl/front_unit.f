@@ -1,5 +1,6 @@
 jw_rxdsp_pkg.sv
 jw_lane_sum.sv
+jw_lane_set.sv
 jw_front_acc.sv
 jw_front_skew.sv
 jw_adc_front.sv

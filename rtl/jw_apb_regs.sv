@@ -105,6 +105,7 @@ module jw_apb_regs
       .lane_array_q  (lane_array_q),
       .lane_index_q  (lane_index_q),
       .command_bits  (command_bits),
+      .thr_pending_o (thr_pending_o),
       .mon_req_o     (mon_req_o)
   );
 
@@ -147,7 +148,6 @@ module jw_apb_regs
       .clk            (clk),
       .rst_apb_n      (rst_apb_n),
       .rst_dp_n       (rst_dp_n),
-      .access         (access),
       .write_done     (write_done),
       .pwrite         (pwrite),
       .pwdata         (pwdata),
@@ -163,7 +163,6 @@ module jw_apb_regs
       .thr_swap_o     (thr_swap_o),
       .thr_update_i   (thr_update_i),
       .thr_busy_o     (thr_busy_o),
-      .thr_pending_o  (thr_pending_o),
       .tap_swap_done_i(tap_swap_done_i),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_active_i   (tap_active_i),

@@ -82,23 +82,18 @@ module jw_level_adapt
     end
   end
 
-  // Register the lane set, so the S10 stage sees no configuration decode
+  // Lane set, taken one cycle ahead of the S10 word
   logic [N_LANES-1:0] lane_in_set;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_in_set <= '1;
-    end else begin
-      for (int lane = 0; lane < N_LANES; lane++) begin
-        logic [LANE_FIRST_W-1:0] stride_mask;
-        logic [LANE_FIRST_W-1:0] lane_index;
-        stride_mask = LANE_FIRST_W'((1 << cfg_i.stride_shift) - 1);
-        lane_index  = LANE_FIRST_W'(lane);
-        lane_in_set[lane] <= lane_index >= cfg_i.first_lane
-            && ((lane_index ^ cfg_i.first_lane) & stride_mask) == '0;
-      end
-    end
-  end
+  jw_lane_set #(
+      .N_LANES(N_LANES)
+  ) u_lane_set (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .first_i (cfg_i.first_lane),
+      .stride_i(cfg_i.lane_stride),
+      .mask_o  (lane_in_set)
+  );
 
   // Votes of a zero error, the sign of the table value less the accumulator
   // A lane whose y lies on the table value otherwise adds nothing, and the accumulator of a level

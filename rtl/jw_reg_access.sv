@@ -37,6 +37,7 @@ module jw_reg_access
     output logic        [  LANE_SEL_W-1:0] lane_array_q,
     output logic        [LANE_INDEX_W-1:0] lane_index_q,
     output logic        [       IRQ_W-1:0] command_bits,
+    output logic                           thr_pending_o,
     output jw_mon_req_t                    mon_req_o
 );
 
@@ -139,6 +140,19 @@ module jw_reg_access
       lane_index_q <= addr_lane_index;
       error_q <= addr_error;
       mon_index_q <= addr_mon_index;
+    end
+  end
+
+  // Register a threshold swap request in its setup phase and keep it until the access completes
+  // The level update logic reads it and holds off its updates, so a waiting request waits for at
+  // most the one mark already in flight. The flop keeps the APB pins out of the update logic.
+  always_ff @(posedge clk or negedge rst_apb_n) begin
+    if (!rst_apb_n) begin
+      thr_pending_o <= 1'b0;
+    end else if (setup) begin
+      thr_pending_o <= addr_sel == SEL_SWAP && pwrite && pwdata[THR_SWAP_BIT] && pstrb[0];
+    end else if (!access || pready) begin
+      thr_pending_o <= 1'b0;
     end
   end
 

@@ -101,9 +101,9 @@ module jw_reg_config
   } level_ctrl_t;
 
   typedef struct packed {
-    logic [20:0]              unused_31_11;
-    logic [LANE_STRIDE_W-1:0] stride_shift;
-    logic [LANE_FIRST_W-1:0]  first_lane;
+    logic [15:0]             unused_31_16;
+    logic [LANE_FIELD_W-1:0] lane_stride;
+    logic [LANE_FIELD_W-1:0] first_lane;
   } level_lanes_t;
 
   typedef struct packed {
@@ -254,7 +254,7 @@ module jw_reg_config
     level_cfg_o.alpha_max = level_ctrl.alpha_max;
     level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
     level_cfg_o.first_lane = level_lanes.first_lane;
-    level_cfg_o.stride_shift = level_lanes.stride_shift;
+    level_cfg_o.lane_stride = level_lanes.lane_stride;
   end
 
   assign rdata_o = rw_read;

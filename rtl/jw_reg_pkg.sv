@@ -67,6 +67,7 @@ package jw_reg_pkg;
   localparam int MON_WINDOW_LSB = MON_INDEX_W + 2;
   localparam logic [APB_ADDR_W-MON_WINDOW_LSB-1:0] MON_WINDOW = (APB_ADDR_W - MON_WINDOW_LSB)'('h700 >> MON_WINDOW_LSB);
   localparam int SWAP_W = 2;
+  localparam int THR_SWAP_BIT = 1;
 
   // Plain read-write registers
   typedef enum int {
@@ -126,12 +127,12 @@ package jw_reg_pkg;
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
       RW_SAT_LANE_LIMIT:  return '{offset: 'h064, mask: 'h0000_01FF, reset: 'h0000_0024};
       RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_2A00};
-      RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0020};
+      RW_ADAPT_FREEZE:    return '{offset: 'h304, mask: 'h00FF_FFFF, reset: 'h0000_0000};
       RW_ADAPT_LANES:     return '{offset: 'h308, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_ADAPT_ANCHOR:    return '{offset: 'h30C, mask: 'h01FF_01FF, reset: 'h0000_0080};
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
       RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00A8};
-      RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_07FF, reset: 'h0000_0000};
+      RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h0000_1F1F, reset: 'h0000_0600};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};

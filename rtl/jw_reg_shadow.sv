@@ -7,7 +7,6 @@ module jw_reg_shadow
     input  logic                      clk,
     input  logic                      rst_apb_n,
     input  logic                      rst_dp_n,
-    input  logic                      access,
     input  logic                      write_done,
     input  logic                      pwrite,
     input  word_t                     pwdata,
@@ -23,7 +22,6 @@ module jw_reg_shadow
     output logic                      thr_swap_o,
     input  logic                      thr_update_i,
     output logic                      thr_busy_o,
-    output logic                      thr_pending_o,
     input  logic                      tap_swap_done_i,
     input  logic                      thr_swap_done_i,
     input  jw_taps_t                  tap_active_i,
@@ -107,13 +105,8 @@ module jw_reg_shadow
 
   assign thr_busy_o = thr_inflight;
 
-
-  // Hold off level updates while a threshold swap request is in its access phase, so a
-  // waiting request waits for at most the one mark already in flight.
-  assign thr_pending_o = rst_apb_n && access && sel_q == SEL_SWAP && pwrite && swap_request[1];
-
   // Hold PREADY while a requested bank is in flight
-  assign swap_wait = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
+  assign swap_wait  = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
 
   // Select the bank read data
   always_comb begin

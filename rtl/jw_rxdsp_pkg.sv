@@ -86,8 +86,6 @@ package jw_rxdsp_pkg;
   localparam int LVL_STEP_W = LVL_SUM_W + 2;
   localparam int LVL_SHIFT_W = 4;
   localparam int LVL_DEC_W = 3;
-  localparam int LANE_FIRST_W = 8;
-  localparam int LANE_STRIDE_W = 3;
 
   // Register interface
   localparam int APB_ADDR_W = 14;
@@ -211,8 +209,8 @@ package jw_rxdsp_pkg;
     logic [LVL_DEC_W-1:0] dec_shift;
     logic [ALPHA_W-1:0] alpha_max;
     logic signed [LEVEL_W-1:0] level_mean;
-    logic [LANE_FIRST_W-1:0] first_lane;
-    logic [LANE_STRIDE_W-1:0] stride_shift;
+    logic [LANE_FIELD_W-1:0] first_lane;
+    logic [LANE_FIELD_W-1:0] lane_stride;
   } jw_level_cfg_t;
 
   // Live status from the data path to the register block

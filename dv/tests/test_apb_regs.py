@@ -52,7 +52,7 @@ CONTROL_REGS = [
     ("TAU", 0x220, "RW", {}),
     ("THR_MODE", 0x224, "RW", {}),
     ("ADAPT_CTRL", 0x300, "RW", {"STEP_SHIFT": 10, "DECIM_SHIFT": 2}),
-    ("ADAPT_FREEZE", 0x304, "RW", {"TAPS": 0x20}),
+    ("ADAPT_FREEZE", 0x304, "RW", {}),
     ("ADAPT_LANES", 0x308, "RW", {}),
     ("ADAPT_ANCHOR", 0x30C, "RW", {"MAIN": 128}),
     ("LEVEL_MEAN", 0x310, "RW", {}),
@@ -129,7 +129,7 @@ FIELDS = {
     "LEVEL_MEAN": {"VALUE": (0, 8)},
     "LEVEL_CTRL": {"LEVEL_SHIFT": (0, 4), "ALPHA_SHIFT": (4, 4), "DEC_SHIFT": (8, 3),
                    "LEVEL_FREEZE": (16, 1), "ALPHA_FREEZE": (17, 1), "ALPHA_MAX": (24, 6)},
-    "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE_SHIFT": (8, 3)},
+    "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
     "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5)},
@@ -1459,6 +1459,57 @@ async def test_status_reads(dut):
     await task
     assert task.result().rdata == 0x000222
     dut._log.info("status reads checked")
+    tb.check_clean()
+
+
+@register_test
+async def test_swap_pending_registered(dut):
+    """A threshold swap request reaches the level update logic from a flop, not from the APB pins."""
+    tb = await start_tb(dut, 17)
+    await tb.wait_idle()
+    swap = HDR.reg("SWAP")
+
+    # setup phase of a threshold swap request, then its access phase
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = 1
+    dut.paddr.value = swap
+    dut.pwdata.value = 0b10
+    dut.pstrb.value = 0x1
+    await ReadWrite()
+    in_setup = int(dut.thr_pending_o.value)
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await ReadWrite()
+    in_access = int(dut.thr_pending_o.value)
+
+    # Drop the pins within the access cycle and restore them before the edge. The bound APB checker
+    # samples at the edge, so the transfer stays legal, and a registered request does not follow.
+    await FallingEdge(dut.clk)
+    dut.pwdata.value = 0
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await cocotb.triggers.Timer(1, unit="ns")
+    after_change = int(dut.thr_pending_o.value)
+    dut.psel.value = 1
+    dut.penable.value = 1
+    dut.pwdata.value = 0b10
+    await cocotb.triggers.Timer(1, unit="ns")
+    ready = int(dut.pready.value)
+    dut._log.info("thr_pending_o: %d in the setup phase, %d in the access phase, %d with the pins dropped "
+                  "within the cycle", in_setup, in_access, after_change)
+    assert in_setup == 0, "the request blocks updates in its setup phase"
+    assert in_access == 1, "the request does not block updates in its access phase"
+    assert after_change == 1, "thr_pending_o follows the APB pins within the cycle"
+    assert ready == 1, "the request to an idle bank waits"
+
+    # The access completes at this edge and the request no longer blocks updates
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await ReadWrite()
+    assert int(dut.thr_pending_o.value) == 0, "the completed request still blocks updates"
+    await tb.wait_idle()
     tb.check_clean()
 
 
