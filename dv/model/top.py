@@ -140,6 +140,7 @@ class TopModel:
         self.irq_pin = 0
         self.dp_was_reset = True
         self.thr_swap_access = False
+        self.level_trace = None
 
     # reset values
     def reset_datapath(self):
@@ -419,9 +420,13 @@ class TopModel:
                                           self.cdr.captured, self.stage_taps)
 
         # level adaptation: TB, the staged tables of this cycle and an update
+        swap_access = self.thr_swap_access and not self.in_reset()[1]
+        if self.level_trace is not None:
+            ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False)
+            self.level_trace.append((self.cycle, ready, self.in_flight[1] > 0, swap_access))
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
-            self.in_flight[1] > 0, self.thr_swap_access and not self.in_reset()[1])
+            self.in_flight[1] > 0, swap_access)
         if issued:
             self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
 

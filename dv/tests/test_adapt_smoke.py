@@ -65,9 +65,6 @@ async def adapt_moves_taps(dut):
     assert before == start, f"start set not active: {before}"
     dut._log.info("start set active, enabling adaptation with step shift %d", STEP_SHIFT)
 
-    # Free c[5], which is frozen after reset, because alpha does not adapt here
-    await env.write(ADAPT_FREEZE, 0)
-
     # Adapt with the CDR off, polling two taps that only an accepted update can change
     enabled = env.cycle
     await env.write(ADAPT_CTRL, 1 | (STEP_SHIFT << 8))
@@ -93,6 +90,8 @@ async def adapt_moves_taps(dut):
     assert changes > 0, "the FFE took no update"
     assert after[MAIN_TAP] == start[MAIN_TAP], f"main cursor left its anchor: {after[MAIN_TAP]}"
     assert len(moved) >= 3, f"only taps {moved} moved"
+    # c[5] adapts with the reset ADAPT_FREEZE, because alpha does not adapt here
+    assert (await env.read(ADAPT_FREEZE)).rdata == 0
     for k in (MAIN_TAP - 1, MAIN_TAP + 1):
         assert np.sign(after[k]) == np.sign(designed[k]), f"tap {k} is {after[k]}, designed {designed[k]}"
     assert early_bits > 0 and late_bits > 0, "no output words in a window"

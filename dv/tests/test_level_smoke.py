@@ -94,7 +94,7 @@ async def levels_follow_the_eye(dut):
     # Odd lanes only, blocks of four words, alpha frozen at a swapped value
     await env.write(ALPHA, 5)
     await env.write(SWAP, 0b10)
-    await env.write(LEVEL_LANES, 1 | (1 << 8))
+    await env.write(LEVEL_LANES, 1 | (2 << 8))
     await env.write(LEVEL_CTRL, 5 | (5 << 4) | (2 << 8) | (1 << 17) | (48 << 24))
     await env.write(ADAPT_CTRL, 0b110)
     await env.cycles(4000)

@@ -35,8 +35,8 @@ ALPHA_LONG_REACH = 0.3
 # registers
 SWAP, STATUS, BL_CTRL, BL_VALUE, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x400
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
-ADAPT_CTRL, ADAPT_FREEZE, ADAPT_ANCHOR = 0x300, 0x304, 0x30C
-LEVEL_MEAN, LEVEL_CTRL, LEVEL_UPD_CNT = 0x310, 0x314, 0x31C
+ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
+LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
@@ -399,9 +399,98 @@ async def swap_under_traffic(dut):
     assert len(env.out_words) > 1500
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def loop_rules_exact(dut):
+    """Lane sets, the neighbour rule, the c[5] hold and the level band, bit-exact at a fixed phase."""
+    seed = 39
+    cfg = channel_config(seed, snr_db=26.0, full_scale_rate=0.01)
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(cfg), model=True, seed=seed, log_every=1000)
+    await env.start()
+
+    # designed taps with c[5] at 0, anchored, and strided lane sets of both formats
+    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), count=40000))
+    taps[5] = 0
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+    await env.write(ADAPT_LANES, 2 | (5 << 8))
+    await env.write(LEVEL_LANES, 1 | (3 << 8))
+
+    # taps alone: c[5] adapts with the reset ADAPT_FREEZE
+    await env.write(ADAPT_CTRL, adapt_ctrl(levels=False, alpha=False, step=6, dec=0))
+    await env.cycles(1200)
+    c5_alone = signed((await env.read(TAP_ACTIVE + 4 * 5)).rdata, 32)
+
+    # taps, levels and alpha: c[5] holds
+    await env.write(LEVEL_CTRL, LEVEL_FAST)
+    await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=0))
+    await env.cycles(40)
+    c5_start = signed((await env.read(TAP_ACTIVE + 4 * 5)).rdata, 32)
+    await env.cycles(1500)
+    c5_end = signed((await env.read(TAP_ACTIVE + 4 * 5)).rdata, 32)
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+    marked = env.model.counters[0x058]
+    env.log.info("c[5] %d with the taps alone, %d to %d with alpha adapting; %d level updates, %d full-scale "
+                 "samples, %d tap updates", c5_alone, c5_start, c5_end, updates, marked, env.model.ffe_adapt.sent)
+    env.assert_clean()
+    assert marked > 100, "too few full-scale samples to mark lanes"
+    assert c5_alone != 0, "c[5] did not adapt with the taps alone"
+    assert c5_end == c5_start, "c[5] moved while alpha adapted"
+    assert updates > 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def swap_against_update_exact(dut):
+    """Threshold swap requests swept cycle by cycle across level updates, bit-exact; the two never start together."""
+    seed = 40
+    cfg = channel_config(seed, snr_db=26.0)
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(cfg), model=True, seed=seed, log_every=2000)
+    env.model.level_trace = []
+    await env.start()
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=40000))
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+
+    # fast levels, so that the levels reloaded by a swap issue an update soon after it
+    await env.write(LEVEL_CTRL, 4 | (8 << 4) | (48 << 24))
+    await env.write(ADAPT_CTRL, adapt_ctrl(ffe=False))
+    await env.cycles(600)
+    out_lat = OUT_LAT[bool(MLSE_EN)]
+
+    # a swap to perturbed levels, then a second request at delays around the first update after it
+    requests = []
+    for delay in range(out_lat - 12, out_lat + 24):
+        for step in (-2, 2):
+            for a, value in enumerate((-48, -16, 16, 48)):
+                await env.write(LEVEL + 4 * a, (value + step) & 0xFF)
+            await env.write(SWAP, 2)
+            await env.cycles(delay)
+            second = await env.write(SWAP, 2)
+            requests.append(second)
+            await env.cycles(out_lat + 8)
+
+    # Offsets of each request's setup cycle from the cycles in which an update was ready and the bank
+    # idle. Below 0 the access phase meets the update and blocks it, and from 0 on the request waits.
+    # An offset below -1 needs an update that is ready in the first idle cycle after a mark, which the
+    # in-flight hold of the level accumulators makes rare, so only -1, 0 and 1 are required.
+    trace = env.model.level_trace
+    ready = [cycle for cycle, is_ready, in_flight, access in trace if is_ready and not in_flight]
+    blocked = sum(1 for cycle, is_ready, in_flight, access in trace if is_ready and not in_flight and access)
+    issued = [cycle for cycle, is_ready, in_flight, access in trace if is_ready and not in_flight and not access]
+    offsets = set()
+    for request in requests:
+        offsets.update(request.start - cycle for cycle in ready if abs(request.start - cycle) <= 4)
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+    env.log.info("%d second requests, %d updates issued, %d cycles in which a request blocked a ready update; "
+                 "setup offsets from a ready update %s", len(requests), updates, blocked, sorted(offsets))
+    env.assert_clean()
+    assert len(issued) == updates
+    assert offsets >= {-1, 0, 1}, f"setup offsets {sorted(offsets)} miss a case next to the update"
+    assert blocked > 0
+
+
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
               "optical_eye", "long_run_loops"]
-EXACT_CASES = ["cold_start_exact", "swap_under_traffic"]
+EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact"]
 
 
 def run_case(case, lanes, mlse):
@@ -415,6 +504,10 @@ def run_case(case, lanes, mlse):
     ("cold_start_exact", 1),
     ("swap_under_traffic", 0),
     ("swap_under_traffic", 1),
+    ("loop_rules_exact", 0),
+    ("loop_rules_exact", 1),
+    ("swap_against_update_exact", 0),
+    ("swap_against_update_exact", 1),
 ])
 def test_top_adapt_exact_sim(case, mlse):
     run_case(case, 16, mlse)
