@@ -105,7 +105,7 @@ covering test does not exist yet or does not pass says so in the last column.
      - one in-flight state for swaps and updates until the marked word leaves
        the output unit; no update is issued while a swap request is in its
        access phase
-     - ``jw_swap_checker`` and ``jw_front_level_checker``; ``test_level_smoke.py`` (20 swaps under adaptation); ``test_top_adapt.py`` ``swap_under_traffic``
+     - ``jw_swap_checker`` and ``jw_front_level_checker``; ``test_level_smoke.py`` (20 swaps under adaptation); ``test_top_adapt.py`` ``swap_under_traffic`` and ``swap_against_update_exact``
    * - F2. A start-up gain that clips every word holds an AGC that holds on
        saturation
      - high
@@ -126,9 +126,11 @@ covering test does not exist yet or does not pass says so in the last column.
    * - F5. ``e[n]`` uses ``d[n-1]``, so a term of lane ``i`` is wrong when
        lane ``i-1`` holds a clipped symbol
      - medium
-     - adopted for the CDR detector, ``alpha`` and skew; the other terms
-       leave out only the marked lane itself
-     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); the rest is listed in the known issues
+     - adopted for the CDR detector, skew, the FFE adaptation and the level
+       and ``alpha`` sums (lane ``-1`` is the last lane of the previous S10
+       word); the baseline sum, ``NE`` and the offset and gain estimators
+       still leave out only the marked lane itself
+     - ``test_top_saturation.py`` ``lane_marks_stream`` (bit-exact at 16 lanes); ``test_adapt_model.py`` ``test_ffe_sums_leave_out_the_neighbour_of_a_marked_lane`` and ``test_level_sums_neighbour_rule_and_zero_votes``; ``test_top_adapt.py`` ``loop_rules_exact`` (scattered full-scale samples, both builds); ``jw_ffe_adapt_checker`` ``a_neighbour``; the rest is listed in the known issues
    * - F6. A software write of a lane value is lost to an estimator update
        computed before it
      - medium
@@ -153,16 +155,20 @@ covering test does not exist yet or does not pass says so in the last column.
    * - F10. The loops cannot start when the unequalized eye is closed
      - medium
      - the levels adapt during the CDR sweep, the taps and ``alpha`` wait for
-       capture, ``c[5]`` is frozen by default while ``alpha`` adapts, and the
+       capture, ``c[5]`` holds while ``alpha`` adapts, and the
        level step defaults to faster than the tap step; the CDR still
        captures falsely on the closed eye, see the known issues
      - ``jw_level_adapt_checker`` ``a_alpha_held``; ``test_top_adapt.py``
        ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
    * - F11. Lane-set limits (stride 0, an empty set, every lane marked)
      - low
-     - stride 0 acts as 1 in the FFE adaptation; a word with no contributing
-       lane adds nothing but still counts for decimation
-     - ``jw_ffe_adapt_checker`` lane-set properties; listed in the known issues
+     - stride 0 acts as 1 in both lane sets, which share one format and
+       ``jw_lane_set``; a word with no contributing lane adds nothing but
+       still counts for decimation
+     - ``jw_ffe_adapt_checker`` lane-set properties; ``test_adapt_model.py``
+       ``test_lane_sets_follow_one_rule``; ``test_top_adapt.py``
+       ``loop_rules_exact``; the front estimators' count is listed in the
+       known issues
    * - F12. The second slicer takes new thresholds on a different word from
        the DFE
      - low
@@ -225,19 +231,50 @@ covering test does not exist yet or does not pass says so in the last column.
        per 54 cycles, and ``level_shift`` 8 gives a loop gain of about 2.3
        per update period, so the tables swing by about 3 units
      - high
-     - not fixed in this revision; the proposed fix makes the level step
-       depend on the lanes in the set, or a default of 10 at 144 lanes
-     - ``test_top_adapt.py`` 144-lane cases (``MLSE_EN`` = 0 only); listed in
-       the known issues
+     - words at S10 while the threshold bank is in flight no longer step the
+       level and ``alpha`` accumulators, so an update moves a value by about
+       one unit and the accumulators wait for words decided with it; with
+       the zero votes and the update band below, a steady eye issues no
+       update
+     - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update``
+       (cycle-accurate model at 144 lanes, CDR off, designed taps, reset
+       ``LEVEL_CTRL``): with ``MLSE_EN`` = 1, 91 updates and levels over 3
+       values before, 0 updates after; with ``MLSE_EN`` = 0, 439 before and 0
+       after; ``jw_level_adapt_checker`` ``a_hold_in_flight``; the 144-lane
+       RTL did not run this case
    * - G9. ``ADAPT_FREEZE`` resets with ``c[5]`` frozen while ``alpha``
        adaptation resets off, so enabling the tap adaptation alone leaves
        the first postcursor uncancelled
      - medium
-     - not fixed in this revision; the cold-start procedure of the
-       specification sets both, and the proposed fix ties the freeze of
-       ``c[5]`` to the ``alpha`` enable
-     - ``test_adapt_smoke.py`` clears ``ADAPT_FREEZE``; listed in the known
-       issues
+     - ``c[5]`` holds at an update while ``alpha`` adapts (``ADAPT_CTRL``
+       bit 2 set and ``alpha_freeze`` clear) and adapts otherwise;
+       ``ADAPT_FREEZE`` resets to 0
+     - ``test_adapt_smoke.py`` (taps alone with the reset ``ADAPT_FREEZE``);
+       ``test_adapt_model.py`` ``test_c5_adapts_unless_alpha_adapts``;
+       ``test_top_adapt.py`` ``loop_rules_exact`` (both settings, both
+       builds); ``jw_ffe_adapt_checker`` ``a_post_hold``
+   * - A level or ``alpha`` whose accumulator sits near a half unit flips on
+       every update, and each flip holds the threshold bank for ``OUT_LAT``
+       cycles
+     - medium
+     - a lane with a zero error votes toward the table, so an accumulator
+       settles when its table value is within half a unit of the level; the
+       mean pull acts on the accumulators; a value changes only when its
+       accumulator is three quarters of a unit from the table
+     - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` and
+       ``test_level_sums_neighbour_rule_and_zero_votes``; ``test_top_adapt.py``
+       ``loop_rules_exact``
+   * - A threshold swap request reaches the update logic through a
+       combinational path from the APB inputs
+     - low
+     - the register block registers the request in its setup phase and keeps
+       it until the access completes; the cycle rule against an update is
+       stated in the specification
+     - ``test_top_adapt.py`` ``swap_against_update_exact`` (second requests
+       swept cycle by cycle across the updates after a swap, setup phases
+       from one cycle before to one cycle after a ready update and later,
+       bit-exact, both builds); ``test_apb_regs.py``
+       ``test_swap_pending_registered``; ``jw_front_level_checker``
    * - G10. On a main-cursor-only eye the detector has no zero crossing, so
        a capture test on the detector output can capture a slipping loop
        during a cold start

@@ -74,8 +74,8 @@ Targets not met or not measured
    * - Long-reach profile (``error_rate_long_reach``, expected failure)
      - no lock within two million UI; the adapted ``alpha`` stayed at 4/64,
        below the 0.3 the profile needs,
-       with ``c[5]`` free; ``c[5]`` is now frozen by default, and the
-       144-lane model at a fixed phase reaches 34/64 with it frozen and
+       with ``c[5]`` free; ``c[5]`` now holds while ``alpha`` adapts, and
+       the 144-lane model at a fixed phase reaches 34/64 with it held and
        22/64 with it free after 5,000 words; the case needs lock from the
        cold start and has not passed on the block
    * - Optical eye (``optical_eye``, expected failure)
@@ -228,25 +228,28 @@ Weaknesses found by review or by the tests
    * - Item
      - Reason
    * - Saturated neighbour of an error term
-     - ``e[n]`` uses ``d[n-1]``, but the baseline sum, ``NE``, the FFE
-       adaptation, the level updates and the offset and gain estimators leave
-       out lane ``i`` only when lane ``i`` itself is marked (review finding
-       F5, adopted for the CDR detector, ``alpha`` and skew only)
+     - ``e[n]`` uses ``d[n-1]``, but the baseline sum, ``NE`` and the offset
+       and gain estimators leave out lane ``i`` only when lane ``i`` itself
+       is marked (review finding F5, adopted for the CDR detector, skew, the
+       FFE adaptation and the level and ``alpha`` sums)
    * - Estimator decimation on a word without contributing lanes
      - a word whose every lane is marked still counts as one of the
        ``2**dec`` words of the front estimators (F11)
-   * - Lane sets
-     - the FFE adaptation takes a stride (0 acts as 1) and the level
-       adaptation a power-of-two stride shift, so the two lane-set registers
-       follow different rules
-   * - Table updates from a dithering level
-     - a level or ``alpha`` whose accumulator sits near a half unit flips
-       between two values, and every flip is a table update that holds the
-       threshold bank for ``OUT_LAT`` cycles
-   * - Swap request against a level update
-     - no update is issued while a threshold swap request is in its access
-       phase; this is a combinational path from the APB inputs into the
-       update logic
+   * - Steady tables at reduced lane counts and on the block at 144 lanes
+     - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` shows no
+       table update on a steady eye at 144 lanes on the cycle-accurate model
+       of both builds, with the CDR off and the designed taps; the 144-lane
+       RTL was not run on this case, and the same setup at 16 lanes
+       (``MLSE_EN`` = 0, a run outside the suite) issued 1 update in cycles
+       3,000 to 8,000, against 457 before the in-flight hold, the zero votes
+       and the update band
+   * - Swap requests before a ready level update
+     - ``test_top_adapt.py`` ``swap_against_update_exact`` sweeps the second
+       request cycle by cycle, but the level accumulators hold while a mark
+       is in flight, so an update is rarely ready in the first idle cycle;
+       the setup phases reached -4, -2 and -1 to +4 cycles from a ready update
+       with ``MLSE_EN`` = 0 and only -1 to +4 with ``MLSE_EN`` = 1, and the case
+       requires -1, 0 and +1
    * - Slip-blind error count
      - ``RxEnv.bit_errors``, which ``test_top_full.py`` uses, searches seven
        lags on every word, so a slip by whole UI costs no errors there; the

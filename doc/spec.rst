@@ -577,9 +577,8 @@ it or the lane before it is marked, because ``e[n]`` depends on ``d[n-1]``.
 the unit keeps in every cycle whether that word is valid or not, and
 ``rst_n`` clears it.
 
-``in_set`` is the lane set of ``ADAPT_LANES`` (see Adaptation lane sets). The lane
-set of word ``m`` is formed from ``ADAPT_LANES`` as it is in cycle
-``t_m + 9``. An empty set still counts the word, with every ``T[k]`` = 0.
+``in_set`` is the lane set of ``ADAPT_LANES`` (see Adaptation lane sets),
+formed from ``ADAPT_LANES`` as it is in cycle ``t_m + 9``. An empty set still counts the word, with every ``T[k]`` = 0.
 
 Adaptation lane sets
 ~~~~~~~~~~~~~~~~~~~~
@@ -657,8 +656,9 @@ cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
 cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
 ``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
 postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
-off or frozen ``c[5]`` adapts like any other tap. The step is subtracted because ``e = y - ref``, so a positive
-correlation of ``e`` with ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
+off or frozen ``c[5]`` adapts like any other tap. The step is subtracted
+because ``e = y - ref``, so a positive correlation of ``e`` with
+``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
 ``base`` and 0. ``c[4]`` takes the anchor value
 at every update, and ``c[3]`` takes ``pre`` at every update while the CDR
@@ -775,6 +775,7 @@ vote the accumulator integrates the distance from the level to the integer
 table value and never settles when the level lies between two integers.
 With it, a table value within half a unit of the level holds the accumulator
 near that value, so a steady eye issues no update.
+
 ``sat[-1]`` is the mark of the last lane of the previous S10 word, kept every
 cycle whether the word is valid or not. A lane is left out when it or the lane
 before it is marked, because ``e[i]`` depends on ``d[i-1]``. The word is
@@ -843,8 +844,8 @@ For a word at which the levels apply (``inc``) or ``alpha`` applies
    incA   = 4*DR * 2**(16 - alpha_shift)
 
 ``LEVEL_MEAN`` is signed. ``q`` uses the accumulators and ``LEVEL_MEAN`` as
-they were in cycle ``t_m + 12``, and the shifts and the step conditions are used as they
-are in cycle ``t_m + 13``. One sign on one level moves that level by
+they were in cycle ``t_m + 12``, and the shifts and the step conditions are
+used as they are in cycle ``t_m + 13``. One sign on one level moves that level by
 ``2**-level_shift`` before the common part is removed. The sum of ``g[a]``
 over the four levels is ``16*q``, so the update moves the level sum only
 through ``q``, which pulls the sum of the level accumulators to
@@ -890,9 +891,11 @@ of a unit away from the table, and after the change it stands a quarter of a
 unit inside the new value. An accumulator that wanders about a half unit
 issues no update, where plain rounding would flip the value on every crossing
 and hold the threshold bank for ``OUT_LAT`` cycles each time. A band of a
-whole unit was tried and rejected, because on the 16-lane model at 26 dB
-(``test_adapt_model.py``) it left the cold start on a closed eye with every
-level a unit short after 22,000 words. The table epoch ``tb_epoch`` toggles
+whole unit was rejected, because with it the 16-lane cold start of
+``test_adapt_model.py`` (run with that band outside the suite) stayed on a
+closed eye after 22,000 words.
+
+The table epoch ``tb_epoch`` toggles
 at the end of every cycle in which the register block marks a word for the
 threshold bank. The adaptation issues an update in cycle ``u`` when, in that
 cycle:
@@ -1069,6 +1072,12 @@ the ADC saturation counter.
    * - CDR lock error count ``NE``
      - lane ``i`` when ``sat_lane[i]``
      - ``cdr_hold_sat`` and ``sat_over``
+   * - FFE adaptation
+     - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
+     - ``sat_over``
+   * - Levels and ``alpha``
+     - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
+     - ``sat_over``
 
 The default limit is 36 lanes, a quarter of a 144-lane word. On the testbench
 channel a word of ordinary data has at most 7 full-scale samples and 18 marked
