@@ -103,10 +103,8 @@ module jw_reg_shadow
       .thr_inflight_o (thr_inflight)
   );
 
-  assign thr_busy_o = thr_inflight;
-
   // Hold PREADY while a requested bank is in flight
-  assign swap_wait  = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
+  assign swap_wait = sel_q == SEL_SWAP && pwrite && |(swap_request &{thr_inflight, tap_inflight});
 
   // Select the bank read data
   always_comb begin
@@ -122,5 +120,8 @@ module jw_reg_shadow
   end
 
   assign rdata_o = read_value;
+
+  // Threshold bank state for the level update logic
+  assign thr_busy_o = thr_inflight;
 
 endmodule
