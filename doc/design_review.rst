@@ -240,8 +240,11 @@ covering test does not exist yet or does not pass says so in the last column.
        (cycle-accurate model at 144 lanes, CDR off, designed taps, reset
        ``LEVEL_CTRL``): with ``MLSE_EN`` = 1, 91 updates and levels over 3
        values before, 0 updates after; with ``MLSE_EN`` = 0, 439 before and 0
-       after; ``jw_level_adapt_checker`` ``a_hold_in_flight``; the 144-lane
-       RTL did not run this case
+       after; ``test_top_adapt.py`` ``steady_tables`` on the 144-lane
+       ``MLSE_EN`` = 1 block with ``JW_FULL_MLSE=1``: 0 updates in cycles
+       3,000 to 8,000, levels -47, -16, 16, 47 and ``alpha`` 20 throughout,
+       and the same on the ``MLSE_EN`` = 0 block;
+       ``jw_level_adapt_checker`` ``a_hold_in_flight``
    * - G9. ``ADAPT_FREEZE`` resets with ``c[5]`` frozen while ``alpha``
        adaptation resets off, so enabling the tap adaptation alone leaves
        the first postcursor uncancelled

@@ -235,14 +235,13 @@ Weaknesses found by review or by the tests
    * - Estimator decimation on a word without contributing lanes
      - a word whose every lane is marked still counts as one of the
        ``2**dec`` words of the front estimators (F11)
-   * - Steady tables at reduced lane counts and on the block at 144 lanes
-     - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` shows no
-       table update on a steady eye at 144 lanes on the cycle-accurate model
-       of both builds, with the CDR off and the designed taps; the 144-lane
-       RTL was not run on this case, and the same setup at 16 lanes
-       (``MLSE_EN`` = 0, a run outside the suite) issued 1 update in cycles
-       3,000 to 8,000, against 457 before the in-flight hold, the zero votes
-       and the update band
+   * - Steady tables at reduced lane counts
+     - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` and
+       ``test_top_adapt.py`` ``steady_tables`` show no table update on a
+       steady eye at 144 lanes, with the CDR off and the designed taps; the
+       same setup at 16 lanes (``MLSE_EN`` = 0, a model run outside the
+       suite) issued 1 update in cycles 3,000 to 8,000, against 457 before
+       the in-flight hold, the zero votes and the update band
    * - Swap requests before a ready level update
      - ``test_top_adapt.py`` ``swap_against_update_exact`` sweeps the second
        request cycle by cycle, but the level accumulators hold while a mark

@@ -342,6 +342,35 @@ async def long_run_loops(dut):
         f"baseline did not settle at 3: {baseline[-6:]}"
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def steady_tables(dut):
+    """With designed taps at a fixed phase the level tables stop moving: no update from cycle 3,000 to 8,000."""
+    seed = 3
+    cfg = channel_config(seed)
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(cfg), model=False, seed=seed, log_every=2000)
+    await env.start()
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, alpha=20 / 64, count=40000))
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+    await env.write(ADAPT_CTRL, adapt_ctrl(ffe=False, step=10, dec=2))
+
+    # levels and alpha with the reset LEVEL_CTRL, then the active bank every 50 cycles
+    await env.cycles(3000 - env.cycle)
+    start = (await env.read(LEVEL_UPD_CNT)).rdata
+    banks = []
+    while env.cycle < 8000:
+        await env.cycles(50)
+        banks.append((await read_coefficients(env))["bank"])
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata - start
+    levels = np.array([bank.level for bank in banks])
+    alphas = [bank.alpha for bank in banks]
+    ranges = [(int(levels[:, a].min()), int(levels[:, a].max())) for a in range(4)]
+    env.log.info("%d lanes, MLSE_EN %d: %d table updates in cycles 3,000 to 8,000; level ranges %s, alpha %d..%d",
+                 N_LANES, MLSE_EN, updates, ranges, min(alphas), max(alphas))
+    env.assert_clean()
+    assert updates == 0, f"{updates} table updates on a steady eye"
+
+
 # --- tests: bit-exact windows at a reduced lane count, model on
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -489,7 +518,7 @@ async def swap_against_update_exact(dut):
 
 
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
-              "optical_eye", "long_run_loops"]
+              "optical_eye", "long_run_loops", "steady_tables"]
 EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact"]
 
 

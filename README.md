@@ -81,7 +81,7 @@ testbench channel, except where a row names another command or build.
 | FFE, MLSE and adaptation bit exactness | bit-exact against the model | `test_ffe.py` at 32 lanes, `test_mlse.py` at 32 lanes, top level at 16 lanes with both builds, including the cold start and swaps under traffic with both adaptations running (`test_top_adapt.py`) |
 | Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at alpha 48/64 and 32/64 with W = 10 (`test_mlse_windows.py`) |
 | Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | not met: `test_top_adapt.py` `adaptation_target` passes at 144 lanes, `MLSE_EN` = 0, but in that run no tap moved in 4.3 million UI (`c[3]` 0, `c[4]` 128, `c[5]` 0, `alpha` 0 and no lock at every snapshot) and the MSE stayed near 18.7 dB, so the case does not check the target (see `doc/known_issues.rst`) |
-| Level tables on a steady eye | no table update (design review) | 0 updates in cycles 3,000 to 8,000 at 144 lanes on both builds, against 439 (`MLSE_EN` = 0) and 91 (`MLSE_EN` = 1) before the in-flight hold, zero votes and update band, on the cycle-accurate model with the CDR off (`test_adapt_model.py` `test_steady_eye_issues_no_update`) |
+| Level tables on a steady eye | no table update (design review) | 0 updates in cycles 3,000 to 8,000 at 144 lanes on both builds, against 439 (`MLSE_EN` = 0) and 91 (`MLSE_EN` = 1) before the in-flight hold, zero votes and update band, on the cycle-accurate model with the CDR off (`test_adapt_model.py` `test_steady_eye_issues_no_update`); 0 updates on the 144-lane `MLSE_EN` = 1 block with `JW_FULL_MLSE=1` (`test_top_adapt.py` `steady_tables`) |
 | Lock from eight phases over one UI | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | -200 ppm 8 of 8; +200 ppm 6 of 8, the other two are expected failures (`test_top_saturation.py`) |
 | Lock at -200 ppm with precoding and gaps | within 2,000,000 UI, no error after refill | passes (`test_top_full.py` `lock_minus_200_precoded`) |
 | Lock at -100, 0 and +100 ppm from random phases | within 2,000,000 UI | passes (`test_top_full.py` `lock_other_offsets`) |
