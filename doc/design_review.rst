@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -303,3 +303,61 @@ covering test does not exist yet or does not pass says so in the last column.
        total failed timing), and the signed capture test stays, and a later capture test
        must judge the net movement of ``freq`` instead
      - does not apply to this revision
+   * - L1. With ``dec_shift`` 6 or 7 the level step per block grows with
+       ``2**dec_shift`` and votes decided before an update are applied after
+       it, so on a steady eye at 144 lanes the levels swing over up to 18
+       values (``dec_shift`` 7, both builds)
+     - high
+     - not fixed in this revision; the proposed fix divides the block sums by
+       the block length and clears the sums on an update mark
+     - model runs of the reviewer, not in the suite; listed in the known
+       issues
+   * - L2. At ``level_shift`` 6, which the cold-start procedure allows, a
+       steady eye at 144 lanes still issues 146 (``MLSE_EN`` = 0) and 64
+       (``MLSE_EN`` = 1) table updates in 5,000 cycles
+     - medium
+     - not fixed; a level step scaled with the lanes in the set, or a stated
+       minimum ``level_shift`` of 7 at 144 lanes, is proposed
+     - model runs of the reviewer; listed in the known issues
+   * - L3. Enabling ``alpha`` after the taps have adapted leaves ``c[5]``
+       holding the first postcursor, so ``alpha`` stays at 0
+     - medium
+     - not fixed; the proposal pulls ``c[5]`` toward 0 while ``alpha``
+       adapts, or states that enabling ``alpha`` needs a tap swap with
+       ``c[5]`` = 0
+     - model runs of the reviewer; listed in the known issues
+   * - L4. A skew window of ``dec`` 13 or more holds the exported estimate
+       so long that the trim loop gain per window exceeds 1 and the trim
+       limit-cycles by up to 0.28 UI
+     - medium
+     - not fixed; the proposal limits ``dec`` to 11
+     - mean-loop runs of the reviewer; listed in the known issues
+   * - L5. A threshold swap access held across ``presetn`` while an update
+       is in flight meets three rules that cannot all hold (completion after
+       reset, wait while in flight, request taken from a register that the
+       reset clears)
+     - medium
+     - not fixed; the proposal decodes a held access again after the reset,
+       or ends it with PSLVERR and no swap
+     - not covered; listed in the known issues
+   * - L6. After its first window the AGC holds on a lasting overload with
+       no exit and no status, and every adaptive loop holds with it
+     - medium
+     - not fixed; a slow clip-run exit and a sticky status bit are proposed
+     - listed in the known issues (AGC after an overload)
+   * - L7. The saturation-rules table and the burst-recovery text still
+       gave the old baseline lane rule and AGC clip-run steps
+     - low
+     - the text follows the baseline and AGC rules of the specification
+     - reading of the specification
+   * - L8. The two change sets contradicted each other in the review table
+       and the known issues
+     - low
+     - merged as one statement per row
+     - reading of this table
+   * - L9. "The marked word itself can step the reloaded values" no longer
+       holds, because the marked word is never considered while its own
+       mark is in flight
+     - low
+     - the sentence is removed
+     - reading of the specification

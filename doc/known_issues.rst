@@ -208,7 +208,9 @@ Weaknesses found by review or by the tests
    * - AGC after an overload
      - once an AGC window has closed, clipped words only hold the AGC, so an
        input that later clips every word holds it until software writes
-       ``AGC_CODE`` or clears ``agc_enable`` (the fix of review finding G5)
+       ``AGC_CODE`` or clears ``agc_enable`` (the fix of review finding G5);
+       nothing in ``STATUS`` reports it, and every loop that holds on
+       ``sat_over`` holds with it (review finding L6)
    * - Steady tables at reduced lane counts
      - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` and
        ``test_top_adapt.py`` ``steady_tables`` show no table update on a
@@ -243,6 +245,27 @@ Weaknesses found by review or by the tests
      - ``test_adapt_smoke.py``, ``test_level_smoke.py``,
        ``test_monitor_smoke.py`` and ``test_front_est_top.py`` are smoke
        runs; the model-based tests above are the reference
+   * - Level decimation (review finding L1)
+     - with ``dec_shift`` 6 or 7 the level step of a block grows with
+       ``2**dec_shift`` and votes decided before an update are applied after
+       it, so on a steady eye at 144 lanes the levels swing over up to 18
+       values (model runs of the review, not in the suite); keep
+       ``dec_shift`` at 4 or less
+   * - Level step at 144 lanes (L2)
+     - at ``level_shift`` 6 a steady eye at 144 lanes issues 146
+       (``MLSE_EN`` = 0) and 64 (``MLSE_EN`` = 1) table updates in 5,000
+       cycles; ``level_shift`` 7 and more issue none
+   * - ``alpha`` enabled after the taps (L3)
+     - ``c[5]`` holds whatever first postcursor it had cancelled when
+       ``alpha`` starts to adapt, so ``alpha`` stays at 0; swap in taps with
+       ``c[5]`` = 0 before you enable ``alpha``
+   * - Long skew windows (L4)
+     - with the skew ``dec`` at 13 or more the loop gain of the trim per
+       window exceeds 1 and the trim limit-cycles by up to 0.28 UI (mean-loop
+       runs of the review); keep ``dec`` at 11 or less
+   * - Threshold swap held across ``presetn`` during an update (L5)
+     - the specification gives three rules for this access that cannot all
+       hold; not covered by a test
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can

@@ -911,8 +911,9 @@ cycle:
        AA = clamp(AA + incA, 0, alpha_max * 2**18)
    }
 
-The reload from ``TB`` comes before the step, so the marked word itself can
-step the reloaded values. A clamp acts only on a step, so a reloaded ``alpha``
+The reload from ``TB`` comes before the step. The marked word itself never
+steps the reloaded values, because its own mark is in flight when it reaches
+S10. A clamp acts only on a step, so a reloaded ``alpha``
 above ``alpha_max`` stands until ``alpha`` steps. The accumulator epoch
 ``acc_epoch`` toggles at the end of cycle ``t_m + 14`` when word ``m`` carries
 ``thr_mark``.
@@ -1102,12 +1103,13 @@ the ADC saturation counter.
      - Terms left out
      - Whole word held when
    * - Baseline
-     - ``e[i]`` of every lane with ``sat_lane[i]``
+     - ``e[i]`` of every lane with ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``bl_hold_sat`` and ``sat_over``
    * - AGC
      - none
-     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``, and a run of
-       ``2**agc_window`` such words steps the gain down
+     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``; until the first
+       complete AGC window, a run of ``2**agc_window`` such words steps the
+       gain down
    * - CDR detector term and transition
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``cdr_hold_sat`` and ``sat_over``
@@ -1120,6 +1122,13 @@ the ADC saturation counter.
    * - Levels and ``alpha``
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``sat_over``
+   * - Offset and gain estimators
+     - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
+     - ``NSAT > sat_limit``, or fewer than two contributing lanes
+   * - Skew estimator
+     - lane ``i`` when ``sat_lane[i-1]``, ``sat_lane[i]`` or
+       ``sat_lane[i+1]``
+     - ``NSAT > sat_limit``, or fewer than two contributing lanes
 
 The default limit is 36 lanes, a quarter of a 144-lane word. On the testbench
 channel a word of ordinary data has at most 7 full-scale samples and 18 marked
@@ -1144,8 +1153,9 @@ and with the other registers at their defaults:
   reaches further in words (``m_b + 3`` at 16 lanes with ``MLSE_EN`` = 0).
 * With the hold bits set, a word over the limit leaves ``B``, the AGC window,
   ``freq``, the sweep and the lock windows exactly where an invalid word would,
-  and ``pi_code`` moves on at ``freq``. The AGC ``code`` steps down once for
-  every ``2**agc_window`` such words in a row (see AGC). With ``cdr_hold_sat`` clear, a burst at
+  and ``pi_code`` moves on at ``freq``. Until the first complete AGC window
+  the AGC ``code`` steps down once for every ``2**agc_window`` such words in a
+  row, and after it the burst only holds the AGC (see AGC). With ``cdr_hold_sat`` clear, a burst at
   four times the gain leaves 8 unmarked lanes in a word on average (channel
   model), so most burst words fall below ``cdr_tr_min`` and are held by the
   transition rule.
