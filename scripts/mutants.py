@@ -142,7 +142,7 @@ def apply_mutant(row, rtl_copy):
 
 
 def run_one(row):
-    """Run one mutant; return its outcome: killed, survived, unbuilt or gone."""
+    """Run one mutant; return its outcome: killed, proved, survived, unproved, unbuilt or gone."""
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -150,6 +150,8 @@ def run_one(row):
     if not apply_mutant(row, work / "rtl"):
         print(f"mutant {row['id']}: line gone ({row['file']})", flush=True)
         return "gone"
+    if row["test"].endswith(".eqy"):
+        return prove(row, work)
     env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
           flush=True)
@@ -172,30 +174,52 @@ def run_one(row):
     return outcome
 
 
+def prove(row, work):
+    """Prove the mutant equivalent with its eqy config; return proved, or unproved when eqy fails."""
+    print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', proving with {row['test']}",
+          flush=True)
+    if shutil.which("eqy") is None:
+        print(f"mutant {row['id']}: eqy not found", flush=True)
+        return "unproved"
+    result = subprocess.run(
+        ["eqy", "-f", "-j", "1", "-d", str(work / "eqy"), row["test"]],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    outcome = "proved" if result.returncode == 0 and "DONE (PASS" in result.stdout else "unproved"
+    print(f"mutant {row['id']}: {outcome}", flush=True)
+    return outcome
+
+
 def run(args):
     rows = read_table()
     joined = set(args.units.split(",")) if args.units else None
-    selected = [row for row in rows if joined is None or row["unit"] in joined]
+    chosen = set(args.ids.split(",")) if args.ids else None
+    selected = [row for row in rows if (joined is None or row["unit"] in joined)
+                and (chosen is None or row["id"] in chosen)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(run_one, selected))
-    tally = {name: [] for name in ("killed", "survived", "unbuilt", "gone")}
+    tally = {name: [] for name in ("killed", "proved", "survived", "unproved", "unbuilt", "gone")}
     for row, outcome in zip(selected, outcomes):
         tally[outcome].append(row["id"])
     print(
-        f"mutants: {len(tally['killed'])} killed, {len(tally['survived'])} survived "
-        f"{tally['survived']}, {len(tally['unbuilt'])} do not build {tally['unbuilt']}, "
+        f"mutants: {len(tally['killed'])} killed, {len(tally['proved'])} proved equivalent, "
+        f"{len(tally['survived'])} survived {tally['survived']}, {len(tally['unproved'])} not proved "
+        f"{tally['unproved']}, {len(tally['unbuilt'])} do not build {tally['unbuilt']}, "
         f"{len(tally['gone'])} lines gone {tally['gone']}"
     )
     known = read_known(args.known)
-    unexpected = [ident for ident in tally["survived"] + tally["unbuilt"] + tally["gone"]
+    unexpected = [ident for ident in tally["survived"] + tally["unproved"] + tally["unbuilt"] + tally["gone"]
                   if ident not in known]
     for ident in sorted(known, key=int):
-        if ident in tally["killed"]:
-            print(f"mutant {ident}: listed as a known survivor but now killed; remove it from the list")
+        if ident in tally["killed"] + tally["proved"]:
+            print(f"mutant {ident}: listed as a known survivor but now killed or proved; remove it from the list")
     if unexpected:
-        print(f"mutants: FAILED, not killed and not listed as known: {unexpected}")
+        print(f"mutants: FAILED, not killed, not proved and not listed as known: {unexpected}")
         return 1
-    print("mutants: every mutant is killed or listed as a known survivor")
+    print("mutants: every mutant is killed, proved equivalent or listed as a known survivor")
     return 0
 
 
@@ -224,6 +248,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="", help="comma-separated mutant ids, all when empty")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--known", default="", help="list of known survivors with reasons")
     args = parser.parse_args()
