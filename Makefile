@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test synth mutants clean
+.PHONY: all lint elab test synth mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -25,6 +25,10 @@ synth:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --known dv/mutants_known.tsv
+
+# Prove the equivalent mutants with eqy (not run in CI)
+mutant-proofs:
+	$(PYTHON) scripts/mutants.py run --prove --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf build

@@ -141,8 +141,8 @@ def apply_mutant(row, rtl_copy):
     return True
 
 
-def run_one(row):
-    """Run one mutant; return its outcome: killed, proved, survived, unproved, unbuilt or gone."""
+def run_one(row, prove_now=False):
+    """Run one mutant; return its outcome: killed, proved, listed, survived, unproved, unbuilt or gone."""
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -150,8 +150,18 @@ def run_one(row):
     if not apply_mutant(row, work / "rtl"):
         print(f"mutant {row['id']}: line gone ({row['file']})", flush=True)
         return "gone"
+    # Refuse a mutant that slang does not elaborate, as lint and synthesis would
+    errors = slang_errors(work / "rtl")
+    if errors:
+        print(f"mutant {row['id']}: does not build: {errors}", flush=True)
+        return "unbuilt"
+
+    # Equivalence proofs take minutes each, so they run only when asked for
     if row["test"].endswith(".eqy"):
-        return prove(row, work)
+        if prove_now:
+            return prove(row, work)
+        print(f"mutant {row['id']}: line found, proof {row['test']} runs with --prove", flush=True)
+        return "listed"
     env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
 
     # Compile through ccache where the machine has it, because most model files are the same in every copy
@@ -178,6 +188,24 @@ def run_one(row):
     return outcome
 
 
+def slang_errors(rtl_copy):
+    """Elaborate the full build of a copy with slang; return its first error, empty when it elaborates."""
+    if shutil.which("slang") is None:
+        return "slang not found"
+    sources = [line.strip() for line in (rtl_copy / "jw_rxdsp.f").read_text().splitlines()
+               if line.strip() and not line.strip().startswith("//")]
+    result = subprocess.run(
+        ["slang", "--quiet", "--top", "jw_rxdsp", "-G", "MLSE_EN=1", "-G", "MON_EN=1", *sources],
+        cwd=rtl_copy,
+        capture_output=True,
+        text=True,
+    )
+    if result.returncode == 0:
+        return ""
+    lines = [line for line in (result.stdout + result.stderr).splitlines() if "error" in line]
+    return lines[0] if lines else f"slang exit code {result.returncode}"
+
+
 def prove(row, work):
     """Prove the mutant equivalent with its eqy config; return proved, or unproved when eqy fails."""
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', proving with {row['test']}",
@@ -202,14 +230,16 @@ def run(args):
     joined = set(args.units.split(",")) if args.units else None
     chosen = set(args.ids.split(",")) if args.ids else None
     selected = [row for row in rows if (joined is None or row["unit"] in joined)
-                and (chosen is None or row["id"] in chosen)]
+                and (chosen is None or row["id"] in chosen)
+                and (not args.prove or row["test"].endswith(".eqy"))]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(run_one, selected))
-    tally = {name: [] for name in ("killed", "proved", "survived", "unproved", "unbuilt", "gone")}
+        outcomes = list(pool.map(lambda row: run_one(row, args.prove), selected))
+    tally = {name: [] for name in ("killed", "proved", "listed", "survived", "unproved", "unbuilt", "gone")}
     for row, outcome in zip(selected, outcomes):
         tally[outcome].append(row["id"])
     print(
         f"mutants: {len(tally['killed'])} killed, {len(tally['proved'])} proved equivalent, "
+        f"{len(tally['listed'])} with a proof not run here {tally['listed']}, "
         f"{len(tally['survived'])} survived {tally['survived']}, {len(tally['unproved'])} not proved "
         f"{tally['unproved']}, {len(tally['unbuilt'])} do not build {tally['unbuilt']}, "
         f"{len(tally['gone'])} lines gone {tally['gone']}"
@@ -253,6 +283,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="", help="comma-separated mutant ids, all when empty")
+    run_parser.add_argument("--prove", action="store_true", help="run the eqy proofs and nothing else")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--known", default="", help="list of known survivors with reasons")
     args = parser.parse_args()
