@@ -232,6 +232,9 @@ def run(args):
     selected = [row for row in rows if (joined is None or row["unit"] in joined)
                 and (chosen is None or row["id"] in chosen)
                 and (not args.prove or row["test"].endswith(".eqy"))]
+
+    # Start the top-level tests first, because their model builds take longest
+    selected.sort(key=lambda row: "test_top_" not in row["test"])
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args.prove), selected))
     tally = {name: [] for name in ("killed", "proved", "listed", "survived", "unproved", "unbuilt", "gone")}
