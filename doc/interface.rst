@@ -217,7 +217,8 @@ Where requests meet
    * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
      - the clear wins and that update is not counted
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
-     - the write wins
+     - the write wins, and the AGC takes clip runs again until its next
+       complete window
    * - Counter write in a cycle where the counter increments
      - the clear wins and that increment is lost
    * - Per-lane write in a cycle where S2 uses the lane
@@ -227,7 +228,8 @@ Where requests meet
      - the write wins, and the accumulator restarts from the written value
        with a zero fraction, while other lanes and values update as usual
    * - ``SKEW`` write in the cycle in which a skew window closes
-     - the write wins over that window's estimate and the window sum clears;
+     - the write wins over that window's estimate and the window sum keeps
+       only the rounding remainder;
        ``adc_skew_est`` shows the written value from the next cycle if the
        estimator took the word of that cycle, and 0 otherwise
    * - ``GAIN`` write with one strobe while the gain estimator runs
@@ -385,7 +387,8 @@ writes.
    * - 0x070
      - ``EST_SKEW_CFG``
      - RW
-     - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words
+     - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words,
+       and ``SKEW`` is the window mean
 
 .. list-table:: Banks
    :header-rows: 1
@@ -591,7 +594,7 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x2000 + 4i
      - ``OFFSET[i]``, i < N_LANES
      - RW
-     - 6:0 offset (0), sign-extended on read
+     - 6:0 offset (0) in eighths of an LSB, sign-extended on read
    * - 0x2800 + 4i
      - ``GAIN[i]``
      - RW

@@ -4,15 +4,18 @@ import numpy as np
 
 from .fixed import BL_ACC_W, BL_FRAC, X_W, sat
 
+# offsets are in eighths of an ADC LSB, xc in halves
+OFFSET_FRAC = 3
+
 ADC_MIN = -32
 ADC_MAX = 31
 AGC_CODE_MAX = 63
 
 
 def correct(samples, offset, gain):
-    """Return xc = ((2*s + off) * g + 128) >>> 8 per lane."""
-    value = 2 * np.asarray(samples, dtype=np.int64) + np.asarray(offset, dtype=np.int64)
-    return (value * np.asarray(gain, dtype=np.int64) + 128) >> 8
+    """Return xc = ((8*s + off) * g + 512) >>> 10 per lane."""
+    value = (np.asarray(samples, dtype=np.int64) << OFFSET_FRAC) + np.asarray(offset, dtype=np.int64)
+    return (value * np.asarray(gain, dtype=np.int64) + 512) >> 10
 
 
 def full_scale(samples):
@@ -49,26 +52,35 @@ def baseline_update(accumulator, error_sum, enable, considered, shift):
 
 
 class Agc:
-    """AGC accumulator, word count, run of clipped words and gain code."""
+    """AGC accumulator, word count, run of clipped words, settled flag and gain code."""
 
     def __init__(self, code=32):
         self.acc = 0
         self.cnt = 0
         self.run = 0
+        self.settled = False
         self.code = code
+
+    def write_code(self, code):
+        """APB write of AGC_CODE, after the update of its cycle."""
+        self.code = code
+        self.settled = False
 
     def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes, clipped=False):
         """Apply one word at the end of its AGC cycle.
 
-        clipped marks a valid word held only by the full-scale rule; 2**window of them in a row
-        step the gain down.
+        clipped marks a valid word held only by the full-scale rule; until the first window has
+        closed, 2**window of them in a row step the gain down.
         """
         if not enable:
             self.acc = 0
             self.cnt = 0
             self.run = 0
+            self.settled = False
             return
         if clipped and not considered:
+            if self.settled:
+                return
             run = self.run + 1
             if run >= (1 << window):
                 self.code = max(self.code - step, 0)
@@ -91,6 +103,7 @@ class Agc:
                 self.code = min(self.code + step, AGC_CODE_MAX)
             self.acc = 0
             self.cnt = 0
+            self.settled = True
         else:
             self.acc = acc1
             self.cnt = cnt1

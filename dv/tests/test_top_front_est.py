@@ -91,15 +91,14 @@ async def read_lanes(env, name):
 
 def residuals(channel, offset, gain):
     """Per-lane offset (LSB) and relative gain left after the corrections, common parts removed."""
-    left_offset = offset / 2.0 + channel.lane_offset
+    left_offset = offset / 8.0 + channel.lane_offset
     left_offset -= left_offset.mean()
     product = gain * channel.lane_gain
     left_gain = product / product.mean() - 1.0
     return left_offset, left_gain
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
-async def mismatch_convergence(dut):
+async def mismatch_case(dut, label, after_lock):
     """Random offsets, gains and skews with the trim closed: corrections converge, BER within 1.5x."""
     snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
     reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000)
@@ -107,10 +106,15 @@ async def mismatch_convergence(dut):
     offset, gain, skew = random_mismatch(N_LANES, 101, OFFSET_LSB, GAIN_REL, SKEW_UI)
 
     # The skew is corrected only by the ADC's own trim, so the trim follows adc_skew_est here.
+    mismatch = {} if after_lock else dict(lane_offset=offset, lane_gain=gain, lane_skew_ui=skew)
     env = await bring_up(dut, 101, False, est_ctrl=0x7, snr_db=snr, phase0_ui=0.35, ppm=100.0,
-                         lane_offset=offset, lane_gain=gain, lane_skew_ui=skew,
-                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
-    await wait_lock(env, "mismatch")
+                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY, **mismatch)
+    await wait_lock(env, label)
+    if after_lock:
+        env.channel.lane_offset = offset
+        env.channel.lane_gain = gain
+        env.channel.lane_skew = skew
+        env.log.info("%s: mismatch switched on at cycle %d", label, env.cycle)
 
     # let the corrections settle, then read them
     await env.cycles(12000)
@@ -118,10 +122,10 @@ async def mismatch_convergence(dut):
     left_offset, left_gain = residuals(env.channel, corrections["offset"], corrections["gain"])
     left_skew = env.channel.residual_skew()
     left_skew = left_skew - left_skew.mean()
-    env.log.info("converged: offset residual max %.2f LSB (rms %.2f, injected max %.2f), gain residual max "
+    env.log.info("%s: offset residual max %.2f LSB (rms %.2f, injected max %.2f), gain residual max "
                  "%.2f%% (rms %.2f%%, injected max %.2f%%), skew residual max %.4f UI (rms %.4f, injected max "
-                 "%.4f)", np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)), np.max(np.abs(offset)),
-                 100 * np.max(np.abs(left_gain)), 100 * np.sqrt(np.mean(left_gain ** 2)),
+                 "%.4f)", label, np.max(np.abs(left_offset)), np.sqrt(np.mean(left_offset ** 2)),
+                 np.max(np.abs(offset)), 100 * np.max(np.abs(left_gain)), 100 * np.sqrt(np.mean(left_gain ** 2)),
                  100 * np.max(np.abs(gain - 1)), np.max(np.abs(left_skew)), np.sqrt(np.mean(left_skew ** 2)),
                  np.max(np.abs(skew - skew.mean())))
 
@@ -130,19 +134,32 @@ async def mismatch_convergence(dut):
     await env.cycles(2_000_000 // N_LANES + 20)
     errors, bits = env.bit_errors(start, env.cycle)
     ber = errors / bits
-    env.log.info("BER with mismatch and estimators %.3g (%d errors in %d bits), ratio %.2f", ber, errors, bits,
-                 ber / reference.ber)
+    env.log.info("%s: BER with mismatch and estimators %.3g (%d errors in %d bits), ratio %.2f", label, ber,
+                 errors, bits, ber / reference.ber)
     assert np.max(np.abs(left_offset)) <= OFFSET_BOUND_LSB
     assert np.max(np.abs(left_gain)) <= GAIN_BOUND_REL
     assert np.max(np.abs(left_skew)) <= SKEW_BOUND_UI
     assert bits >= 4_000_000 and ber <= BER_RATIO * reference.ber
 
 
-async def trim_case(dut, label, seed, common_ui):
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def mismatch_convergence(dut):
+    """Mismatch present from the start: lock, convergence and BER within 1.5x."""
+    await mismatch_case(dut, "mismatch", False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def mismatch_after_lock(dut):
+    """Mismatch switched on after lock: convergence and BER within 1.5x."""
+    await mismatch_case(dut, "mismatch after lock", True)
+
+
+async def trim_case(dut, label, seed, common_ui, skew_dec=None):
     """Close the testbench trim on adc_skew_est and measure what is left."""
     _, _, skew = random_mismatch(N_LANES, seed, OFFSET_LSB, GAIN_REL, SKEW_UI)
+    fields = {} if skew_dec is None else dict(steps=(0, 0, 0), decs=(0, 0, skew_dec))
     env = await bring_up(dut, seed, False, est_ctrl=0x4, phase0_ui=0.5, ppm=-150.0, lane_skew_ui=skew + common_ui,
-                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY)
+                         skew_trim_ui_per_lsb=TRIM_UI_PER_LSB, skew_trim_delay=TRIM_DELAY, **fields)
 
     # record the lane mean of adc_skew_est on every cycle
     channel = env.channel
@@ -191,6 +208,15 @@ async def skew_trim_closed(dut):
 async def skew_trim_common(dut):
     """A common skew on every lane stays with the CDR: estimates centred, lock held."""
     spread, means, slope, rms, held = await trim_case(dut, "common skew 0.2 UI", 112, 0.2)
+    assert spread <= SKEW_BOUND_UI
+    assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
+    assert abs(slope) <= 1.0 and held and rms <= 2.0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def skew_trim_long_window(dut):
+    """A window of 1,024 words keeps the trim loop gain of the default window."""
+    spread, means, slope, rms, held = await trim_case(dut, "window of 1,024 words", 113, 0.0, skew_dec=10)
     assert spread <= SKEW_BOUND_UI
     assert np.max(np.abs(means)) <= EXPORT_MEAN_BOUND_LSB, "exported estimates are not centred"
     assert abs(slope) <= 1.0 and held and rms <= 2.0
@@ -260,7 +286,10 @@ async def lane_writes_stream(dut):
 async def freeze_and_restart(dut):
     """Frozen estimators hold exactly, and an unfrozen one restarts from the value software wrote."""
     offset, gain, skew = random_mismatch(N_LANES, 131, OFFSET_LSB, GAIN_REL, SKEW_UI)
-    env = await bring_up(dut, 131, True, est_ctrl=0x7, steps=(6, 6, 6), amplitude=4.5, snr_db=24.0,
+
+    # The lane updates grow with the lane count, so 144 lanes take a step three lower than 16 lanes.
+    step = 6 - int(round(np.log2(N_LANES / 16)))
+    env = await bring_up(dut, 131, True, est_ctrl=0x7, steps=(step, step, step), amplitude=4.5, snr_db=24.0,
                          phase0_ui=0.1, acquire=False, lane_offset=offset, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
     await env.cycles(800)
@@ -281,12 +310,14 @@ async def freeze_and_restart(dut):
         await env.write(LANE_BASE[name] + 4 * 3, value & lane_mask(name))
     await env.cycles(5)
     before = {name: (await read_lanes(env, name))[3] for name in NAMES}
+    status = (await env.read(0x018)).rdata
     await env.write(EST_CTRL, 0x7)
     await env.cycles(400)
     after = {name: (await read_lanes(env, name))[3] for name in NAMES}
     env.log.info("frozen: lanes moved %s, adc_skew_est lanes moved %d; lane 3 written %s, read %s before and "
                  "%s 400 cycles after the unfreeze", moved, port_moved, written,
                  {k: int(v) for k, v in before.items()}, {k: int(v) for k, v in after.items()})
+    assert status & 0x2, f"the CDR was not captured at the unfreeze (STATUS {status:#x})"
     assert not any(moved.values()) and port_moved == 0, "a frozen estimator moved"
     assert all(int(before[name]) == signed(written[name] & lane_mask(name), LANE_WIDTH[name])
                if name != "gain" else int(before[name]) == written[name] for name in NAMES)
@@ -316,20 +347,33 @@ async def accumulator_limits(dut):
         await env.cycles(50)
         trace.append(np.asarray(env.skew_est).copy())
 
-    # lengthen the window so that its sum reaches the limit too
+    # lengthen the window, then lengthen it so far that its sum reaches the 20-bit limit
     await env.write(EST_CFG["skew"], 7 | (10 << 8))
     for _ in range(30):
         await env.cycles(100)
         trace.append(np.asarray(env.skew_est).copy())
+    means = await read_lanes(env, "skew")
+    gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
+
+    # restart the skew estimator, so that its first window is a whole one of 8,192 words
+    await env.write(EST_CFG["skew"], 7 | (13 << 8))
+    await env.write(EST_CTRL, 0x2)
+    await env.write(EST_CTRL, 0x6)
+    for _ in range(30):
+        await env.cycles(300)
+        trace.append(np.asarray(env.skew_est).copy())
     trace = np.asarray(trace)
     sums = await read_lanes(env, "skew")
-    gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
     status = await env.read(0x018)
-    env.log.info("limits: adc_skew_est range %d..%d, SKEW of the late lanes %s, of the early lanes %s, GAIN[5] "
-                 "%d, STATUS %#x", trace.min(), trace.max(), sums[2::4], sums[0::4], gain_read.rdata, status.rdata)
+    env.log.info("limits: adc_skew_est range %d..%d, SKEW after windows of 1,024 words %s, after windows of 8,192 "
+                 "words %s, GAIN[5] %d, STATUS %#x", trace.min(), trace.max(), means, sums, gain_read.rdata,
+                 status.rdata)
     env.assert_clean()
     assert trace.max() == 127 and trace.min() == -128, "no lane reached the estimate limit"
-    assert np.all(np.isin(sums[0::2], (-128, 127))), "a long window did not stop at a limit"
+
+    # the sum of a window of 8,192 words stops at its 20-bit limit, which bounds the mean by 64
+    rails = (((1 << 19) - 1) >> 13, -(1 << 19) >> 13)
+    assert np.max(np.abs(sums)) <= 64 and np.any(np.isin(sums, rails)), "a long window did not stop at a limit"
     assert gain_read.rdata == 511, "the gain did not stop at its limit"
 
 
@@ -361,18 +405,17 @@ def run_case(case, lanes):
 
 
 MISMATCH = ("the CDR does not lock within two million UI with the mismatch present from the start (+100 ppm from "
-            "0.35 UI), so the estimators, which wait for capture, never start; with the mismatch switched on after "
-            "lock (run outside the suite) the residuals meet their bounds but the BER ratio is 1.69 against 1.5")
-RESTART = ("at 144 lanes no lane-3 value moves within 400 cycles after the unfreeze (offset 9, gain 300 and skew -50 "
-           "read back unchanged), while the 16-lane case passes; the frozen part of the case holds exactly")
-
+            "0.35 UI), so the estimators, which wait for capture, never start; mismatch_after_lock, which switches "
+            "the mismatch on after lock, meets the bounds and the BER ratio")
 
 @pytest.mark.parametrize("case", [
     pytest.param("mismatch_convergence", marks=simrun.known_failure(MISMATCH)),
+    "mismatch_after_lock",
     "skew_trim_closed",
     "skew_trim_common",
+    "skew_trim_long_window",
     "lane_writes_stream",
-    pytest.param("freeze_and_restart", marks=simrun.known_failure(RESTART)),
+    "freeze_and_restart",
 ])
 def test_front_est_full(case):
     run_case(case, 144)
@@ -399,6 +442,8 @@ def test_model_update_sums_to_zero():
             assert not np.any(update[~lanes[name]])
         assert not np.any(lanes["skew"] & np.concatenate([[False], marks[:-1]]))
         assert not np.any(lanes["skew"] & np.concatenate([marks[1:], [False]]))
+        assert not np.any(lanes["offset"] & np.concatenate([[False], marks[:-1]]))
+        assert np.array_equal(lanes["offset"], lanes["gain"])
 
 
 def test_model_accumulators_clamp_and_writes_restart():
@@ -426,7 +471,7 @@ def test_model_accumulators_clamp_and_writes_restart():
     off = {name: EstimatorSettings(False, False, 0, 0) for name in NAMES}
     est.update(small, off, est.decimate(off))
     assert est.acc["offset"][3] == -5 << EST_FRAC_W
-    assert not np.any(est.skew_est) and not np.any(est.skew_sum) and np.all(est.value("skew") == 0)
+    assert not np.any(est.skew_est) and not np.any(est.skew_sum) and np.all(est.value("skew") == 1)
     assert all(count == 0 for count in est.count.values())
 
 
@@ -436,22 +481,26 @@ def test_model_skew_window():
     window = {name: EstimatorSettings(True, True, 0, 2) for name in NAMES}
     held = {name: EstimatorSettings(True, False, 0, 2) for name in NAMES}
     push = {name: np.arange(16, dtype=np.int64) * 16 - 120 for name in NAMES}
+    last = {name: push[name] + 1 for name in NAMES}
 
-    # four eligible words close a window and set SKEW
+    # four eligible words close a window and set SKEW to the window mean rounded down
     closes = []
-    for _ in range(4):
+    for index in range(4):
         closes.append(est.decimate(window)["skew"])
-        est.update(push, window, {"offset": False, "gain": False, "skew": closes[-1]})
+        est.update(last if index == 3 else push, window, {"offset": False, "gain": False, "skew": closes[-1]})
     assert closes == [False, False, False, True]
-    expected = (4 * push["skew"] + 32 - (push["skew"] < 0)) >> 6
+    expected = push["skew"]
     assert np.array_equal(est.skew, expected) and np.array_equal(est.skew_est, expected)
+
+    # the remainder of the division starts the next window
+    assert np.all(est.skew_sum == 1)
 
     # an ineligible word zeroes the export and keeps SKEW and the window sum
     est.update(push, held, {"offset": False, "gain": False, "skew": est.decimate(held)["skew"]})
-    assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and not np.any(est.skew_sum)
+    assert np.array_equal(est.skew, expected) and not np.any(est.skew_est) and np.all(est.skew_sum == 1)
 
     # a write of SKEW is exported after the next word the estimator takes
     est.write("skew", 2, 40)
     assert est.skew[2] == 40 and not np.any(est.skew_est)
     est.update(push, window, {"offset": False, "gain": False, "skew": est.decimate(window)["skew"]})
-    assert est.skew_est[2] == 40 and np.array_equal(est.skew_sum, push["skew"])
+    assert est.skew_est[2] == 40 and np.array_equal(est.skew_sum, push["skew"] + 1)
