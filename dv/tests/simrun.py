@@ -161,6 +161,8 @@ BUILDS = [
     ("output_unit", "jw_output", "dfeout_unit.f", {"N_LANES": 16}, ("sva/jw_output_checker.sv",)),
     ("front/front_est_16", "jw_front_est_tb", "front_est_unit.f", {"N_LANES": 16},
      (ROOT / "dv" / "tb" / "jw_front_est_tb.sv",)),
+    ("front/front_est_48", "jw_front_est_tb", "front_est_unit.f", {"N_LANES": 48},
+     (ROOT / "dv" / "tb" / "jw_front_est_tb.sv",)),
     ("front/adc_front_16", "jw_adc_front", "front_unit.f", {"N_LANES": 16}, ()),
     ("front/adc_front_32", "jw_adc_front", "front_unit.f", {"N_LANES": 32}, ()),
     ("front/agc_baseline_16", "jw_agc_baseline", "front_unit.f", {"N_LANES": 16}, ()),

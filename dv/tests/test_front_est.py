@@ -279,3 +279,9 @@ async def est_skew_common_drift(dut):
 def test_front_est_sim():
     simrun.run(f"front/front_est_{N_LANES}", "jw_front_est_tb", simrun.read_filelist("front_est_unit.f") + [BENCH_TOP],
                "test_front_est", parameters={"N_LANES": N_LANES})
+
+
+# Three lane groups, so that the group sums of the word pass through an adder tree
+def test_front_est_wide_sim():
+    simrun.run("front/front_est_48", "jw_front_est_tb", simrun.read_filelist("front_est_unit.f") + [BENCH_TOP],
+               "test_front_est", parameters={"N_LANES": 48}, testcase="est_random")
