@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -169,6 +170,7 @@ def run_one(row, prove_now=False):
         env.setdefault("OBJCACHE", "ccache")
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
           flush=True)
+    started = time.monotonic()
     result = subprocess.run(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
         cwd=ROOT,
@@ -184,7 +186,7 @@ def run_one(row, prove_now=False):
         outcome = "killed"
     else:
         outcome = "survived"
-    print(f"mutant {row['id']}: {outcome}", flush=True)
+    print(f"mutant {row['id']}: {outcome} in {time.monotonic() - started:.0f} s", flush=True)
     return outcome
 
 
@@ -213,6 +215,7 @@ def prove(row, work):
     if shutil.which("eqy") is None:
         print(f"mutant {row['id']}: eqy not found", flush=True)
         return "unproved"
+    started = time.monotonic()
     result = subprocess.run(
         ["eqy", "-f", "-j", "1", "-d", str(work / "eqy"), row["test"]],
         cwd=ROOT,
@@ -221,7 +224,7 @@ def prove(row, work):
     )
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     outcome = "proved" if result.returncode == 0 and "DONE (PASS" in result.stdout else "unproved"
-    print(f"mutant {row['id']}: {outcome}", flush=True)
+    print(f"mutant {row['id']}: {outcome} in {time.monotonic() - started:.0f} s", flush=True)
     return outcome
 
 
