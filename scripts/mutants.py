@@ -165,9 +165,6 @@ def run_one(row, prove_now=False):
         return "listed"
     env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
 
-    # Compile through ccache where the machine has it, because most model files are the same in every copy
-    if shutil.which("ccache"):
-        env.setdefault("OBJCACHE", "ccache")
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
           flush=True)
     started = time.monotonic()
