@@ -391,6 +391,19 @@ async def cold_start_exact(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def step_clamp_exact(dut):
+    """Period sums past the update range at step shift 0 clamp the tap update, bit-exact against the model."""
+    env = await cold_start(dut, 39, model=True, phase0_ui=0.2, ppm=0.0,
+                           ctrl=adapt_ctrl(levels=False, alpha=False, step=0, dec=8))
+    await env.cycles(3000)
+    found = await snapshots(env, env.cycle + 1000, every=500, label="clamp")
+    env.log.info("model: %d tap periods, %d tap updates sent; taps %s", env.model.ffe_adapt.periods,
+                 env.model.ffe_adapt.sent, found[-1]["taps"])
+    assert env.model.ffe_adapt.sent > 5, "too few tap updates to reach the clamp"
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def swap_under_traffic(dut):
     """Tap and threshold swaps with every loop adapting stay bit-exact, and stale updates are dropped (R4)."""
     env = await cold_start(dut, 38, model=True, phase0_ui=0.5, ppm=-60.0, ctrl=adapt_ctrl(step=6, dec=0),
@@ -519,7 +532,8 @@ async def swap_against_update_exact(dut):
 
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
               "optical_eye", "long_run_loops", "steady_tables"]
-EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact"]
+EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact",
+               "step_clamp_exact"]
 
 
 def run_case(case, lanes, mlse):
@@ -537,6 +551,7 @@ def run_case(case, lanes, mlse):
     ("loop_rules_exact", 1),
     ("swap_against_update_exact", 0),
     ("swap_against_update_exact", 1),
+    ("step_clamp_exact", 0),
 ])
 def test_top_adapt_exact_sim(case, mlse):
     run_case(case, 16, mlse)
