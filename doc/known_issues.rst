@@ -180,16 +180,28 @@ Targets not met or not measured
        of :doc:`mlse` were the two reductions tried
    * - CI run time
      - the whole ``.ci/run`` has not been timed on two cores since the model
-       builds were changed. From its steps it comes to about 65 to 70
+       builds were changed. From its steps it comes to about 80 to 85
        minutes on two cores (the table in the README), within the 100-minute
        aim but not shown by a run. An earlier clean clone pinned to two cores
        was stopped at 100 minutes with 37 of the 145 tests done. On 8 cores
        ``.ci/run`` took 26 minutes before the change, 169 CPU minutes in all
    * - Mutants
-     - the new units (FFE adaptation, level adaptation, front estimators,
-       monitors) have no drawn mutants; 10 of the 29 drawn mutants survive
-       or are listed (``dv/mutants_known.tsv``), and none has been proved
-       equivalent with eqy yet
+     - ``dv/mutants.tsv`` holds 46 mutants over every unit, and
+       ``dv/mutants_known.tsv`` lists the five that are neither killed nor
+       proved. Mutants 49, 50 and 52 in ``jw_level_adapt.sv`` survive the
+       cold-start case and have no sharper test or proof yet. Mutants 49
+       and 52 change the count of saturated lanes, which only matters on
+       words with saturated lanes, and the case has none. Mutant 50 negates
+       the sum of the level accumulators that holds the level mean and was
+       not analysed. Mutant 29 is waived, because its extra loop iteration
+       reads one element past an array, which Verilator reads as 0 and
+       synthesis leaves undefined, so no simulation can catch it and eqy
+       finds it not equivalent. Mutant 10 is equivalent by the argument in
+       the list, but its eqy proof (``dv/eqy/mutant_10.eqy``) did not
+       finish. Eight mutants are proved equivalent by the eqy configs in
+       ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
+       ``make mutants`` has not been timed as a whole on 8 cores, so its
+       6-minute aim is not shown (see the CI run time row)
 
 Weaknesses found by review or by the tests
 ------------------------------------------
