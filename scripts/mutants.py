@@ -164,7 +164,6 @@ def run_one(row, prove_now=False):
         print(f"mutant {row['id']}: line found, proof {row['test']} runs with --prove", flush=True)
         return "listed"
     env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
-
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
           flush=True)
     started = time.monotonic()
