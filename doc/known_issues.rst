@@ -197,8 +197,10 @@ Targets not met or not measured
        reads one element past an array, which Verilator reads as 0 and
        synthesis leaves undefined, so no simulation can catch it and eqy
        finds it not equivalent. Mutant 10 is equivalent by the argument in
-       the list, but its eqy proof (``dv/eqy/mutant_10.eqy``) did not
-       finish. Eight mutants are proved equivalent by the eqy configs in
+       the list but not proved: its eqy run (``dv/eqy/mutant_10.eqy``) was
+       stopped unfinished, and a variant with more registers matched
+       reported a difference that the argument excludes and that was not
+       examined further. Eight mutants are proved equivalent by the eqy configs in
        ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
        ``make mutants`` has not been timed as a whole on 8 cores, so its
        6-minute aim is not shown (see the CI run time row)
