@@ -184,7 +184,9 @@ Targets not met or not measured
        minutes on two cores (the table in the README), within the 100-minute
        aim but not shown by a run. An earlier clean clone pinned to two cores
        was stopped at 100 minutes with 37 of the 145 tests done. On 8 cores
-       ``.ci/run`` took 26 minutes before the change, 169 CPU minutes in all
+       ``.ci/run`` of this revision took 28 minutes in a clean clone with an
+       empty HOME (160 CPU minutes), on a machine that also ran one mutant
+       job of two cores for part of the time
    * - Mutants
      - ``dv/mutants.tsv`` holds 46 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the five that are neither killed nor
@@ -202,8 +204,9 @@ Targets not met or not measured
        reported a difference that the argument excludes and that was not
        examined further. Eight mutants are proved equivalent by the eqy configs in
        ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
-       ``make mutants`` has not been timed as a whole on 8 cores, so its
-       6-minute aim is not shown (see the CI run time row)
+       ``make mutants`` took 6.3 minutes on 8 cores in that run, above its
+       6-minute aim. ``dv/tests/test_top_adapt.py`` ``loop_rules_exact`` did
+       not kill 49, 50 or 52 either (a run of the three against it)
 
 Weaknesses found by review or by the tests
 ------------------------------------------

@@ -76,8 +76,11 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-In a clean clone on 8 cores `.ci/run` took 26 minutes before these build
-changes (169 CPU minutes). The whole run has not yet been timed on two cores.
+In a clean clone on 8 cores with an empty HOME, `.ci/run` of this revision
+took 28 minutes (`make lint` 2.4, `make elab` 3.0, `make mutants` 6.3 and
+`make test` 15.8, of which the model builds took 7.4; 148 passed and 16
+expected failures; 160 CPU minutes in all). The whole run has not yet been
+timed on two cores.
 The table gives each step on two cores. The earlier figures are wall times of
 a clean clone pinned with `taskset -c 0,1`. The later ones were measured in CPU
 seconds, pinned to the same two cores of a shared machine whose load made wall
