@@ -111,8 +111,8 @@ module jw_ffe_adapt
   ) u_lane_set (
       .clk     (clk),
       .rst_n   (rst_n),
-      .first_i (cfg_i.lane_first),
-      .stride_i(cfg_i.lane_stride),
+      .first_i (cfg_i.lanes.first),
+      .stride_i(cfg_i.lanes.stride),
       .mask_o  (lane_mask)
   );
 

@@ -90,8 +90,8 @@ module jw_level_adapt
   ) u_lane_set (
       .clk     (clk),
       .rst_n   (rst_n),
-      .first_i (cfg_i.first_lane),
-      .stride_i(cfg_i.lane_stride),
+      .first_i (cfg_i.lanes.first),
+      .stride_i(cfg_i.lanes.stride),
       .mask_o  (lane_in_set)
   );
 

@@ -101,12 +101,6 @@ module jw_reg_config
   } level_ctrl_t;
 
   typedef struct packed {
-    logic [15:0]             unused_31_16;
-    logic [LANE_FIELD_W-1:0] lane_stride;
-    logic [LANE_FIELD_W-1:0] first_lane;
-  } level_lanes_t;
-
-  typedef struct packed {
     logic [28:0] unused_31_3;
     logic        prbs_chk_enable;
     logic        prbs_gen_enable;
@@ -131,7 +125,6 @@ module jw_reg_config
   out_ctrl_t                out_ctrl;
   adapt_ctrl_t              adapt_ctrl;
   level_ctrl_t              level_ctrl;
-  level_lanes_t             level_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Plain read-write registers
@@ -168,7 +161,6 @@ module jw_reg_config
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
   assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
   assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
-  assign level_lanes = level_lanes_t'(rw_q[RW_LEVEL_LANES]);
 
   always_comb begin
     cfg = '0;
@@ -218,8 +210,7 @@ module jw_reg_config
     adapt_cfg_o.decim_shift = rw_q[RW_ADAPT_CTRL][12+:ADAPT_SHIFT_W];
     adapt_cfg_o.leak_shift  = rw_q[RW_ADAPT_CTRL][16+:ADAPT_LEAK_W];
     adapt_cfg_o.freeze      = rw_q[RW_ADAPT_FREEZE][N_TAPS-1:0];
-    adapt_cfg_o.lane_first  = rw_q[RW_ADAPT_LANES][0+:LANE_FIELD_W];
-    adapt_cfg_o.lane_stride = rw_q[RW_ADAPT_LANES][8+:LANE_FIELD_W];
+    adapt_cfg_o.lanes       = jw_lane_set_t'(rw_q[RW_ADAPT_LANES][0+:$bits(jw_lane_set_t)]);
     adapt_cfg_o.anchor      = rw_q[RW_ADAPT_ANCHOR][0+:TAP_W];
     adapt_cfg_o.pre_hold    = rw_q[RW_ADAPT_ANCHOR][16+:TAP_W];
   end
@@ -253,8 +244,7 @@ module jw_reg_config
     level_cfg_o.dec_shift = level_ctrl.dec_shift;
     level_cfg_o.alpha_max = level_ctrl.alpha_max;
     level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
-    level_cfg_o.first_lane = level_lanes.first_lane;
-    level_cfg_o.lane_stride = level_lanes.lane_stride;
+    level_cfg_o.lanes = jw_lane_set_t'(rw_q[RW_LEVEL_LANES][0+:$bits(jw_lane_set_t)]);
   end
 
   assign rdata_o = rw_read;

@@ -186,6 +186,12 @@ package jw_rxdsp_pkg;
     logic [8:0] prbs_los_thr;
   } jw_cfg_t;
 
+  // Lane set of an adaptation, laid out as its LANES register (stride 0 acts as 1)
+  typedef struct packed {
+    logic [LANE_FIELD_W-1:0] stride;
+    logic [LANE_FIELD_W-1:0] first;
+  } jw_lane_set_t;
+
   // FFE adaptation configuration
   typedef struct packed {
     logic ffe_adapt;
@@ -193,8 +199,7 @@ package jw_rxdsp_pkg;
     logic [ADAPT_SHIFT_W-1:0] decim_shift;
     logic [ADAPT_LEAK_W-1:0] leak_shift;
     logic [N_TAPS-1:0] freeze;
-    logic [LANE_FIELD_W-1:0] lane_first;
-    logic [LANE_FIELD_W-1:0] lane_stride;
+    jw_lane_set_t lanes;
     jw_tap_t anchor;
     jw_tap_t pre_hold;
   } jw_adapt_t;
@@ -210,8 +215,7 @@ package jw_rxdsp_pkg;
     logic [LVL_DEC_W-1:0] dec_shift;
     logic [ALPHA_W-1:0] alpha_max;
     logic signed [LEVEL_W-1:0] level_mean;
-    logic [LANE_FIELD_W-1:0] first_lane;
-    logic [LANE_FIELD_W-1:0] lane_stride;
+    jw_lane_set_t lanes;
   } jw_level_cfg_t;
 
   // Live status from the data path to the register block

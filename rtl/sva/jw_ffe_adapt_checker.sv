@@ -137,14 +137,14 @@ module jw_ffe_adapt_checker
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && $past(
-      cfg_i.lane_first
+      cfg_i.lanes.first
   ) < LANE_FIELD_W'(N_LANES) |-> ((lane_mask >> $past(
-      cfg_i.lane_first
+      cfg_i.lanes.first
   )) & N_LANES'(1)) != '0);
 
   a_lane_below_first :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_mask & ((N_LANES'(1) << $past(
-      cfg_i.lane_first
+      cfg_i.lanes.first
   )) - 1'b1)) == '0);
 
   // Cover updates, reloads and an update on the marked word
