@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test synth mutants mutant-proofs clean
+.PHONY: all lint elab formal test synth mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -14,6 +14,10 @@ lint:
 
 elab:
 	scripts/elab.sh
+
+# Prove the properties of dv/formal with SymbiYosys, two tasks at a time
+formal:
+	$(PYTHON) dv/formal/run.py
 
 # Build every simulated configuration first, then hand out the tests longest first, one at a time
 test:
