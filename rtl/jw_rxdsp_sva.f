@@ -21,3 +21,4 @@ sva/jw_mlse_window_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_output_checker.sv
 sva/jw_monitor_checker.sv
+sva/jw_rxdsp_checker.sv

@@ -64,3 +64,4 @@ sva/jw_ffe_sat_checker.sv
 sva/jw_dfe_sat_checker.sv
 sva/jw_cdr_sat_checker.sv
 sva/jw_cdr_capture_checker.sv
+sva/jw_rxdsp_checker.sv

@@ -11,21 +11,25 @@ module jw_cdr_checker
     input logic        [  PI_W-1:0] pi_code_i,
     input logic signed [FREQ_W-1:0] freq_i,
     input logic signed [  PH_W-1:0] inc_i,
+    input logic        [  PH_W-1:0] phase_i,
     input logic                     lock_i,
     input logic                     captured_i,
     input logic                     lock_lost_i
 );
 
-  // Keep the previous code, limit and lock
+  // Keep the previous code, phase, limit and lock
   logic [PI_W-1:0] code_q;
+  logic [PH_W-1:0] phase_q;
   logic [FREQ_W-2:0] freq_limit_q;
   logic lock_q;
 
   always_ff @(posedge clk or negedge rst_phase_n) begin
     if (!rst_phase_n) begin
-      code_q <= '0;
+      code_q  <= '0;
+      phase_q <= '0;
     end else begin
-      code_q <= pi_code_i;
+      code_q  <= pi_code_i;
+      phase_q <= phase_i;
     end
   end
 
@@ -52,6 +56,17 @@ module jw_cdr_checker
   a_code_step :
   assert property (@(posedge clk) disable iff (!rst_phase_n)
     (code_step <= PI_W'(PI_STEP_MAX)) && (code_step >= -PI_W'(PI_STEP_MAX)));
+
+  // Measure the phase step modulo 2^23
+  localparam logic signed [PH_W-1:0] PHASE_STEP_MAX = PH_W'(PI_STEP_MAX * (2 ** PH_FRAC));
+
+  logic signed [PH_W-1:0] phase_step;
+
+  assign phase_step = phase_i - phase_q;
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_phase_n)
+    (phase_step <= PHASE_STEP_MAX) && (phase_step >= -PHASE_STEP_MAX));
 
   a_freq_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,6 +97,7 @@ bind jw_cdr jw_cdr_checker u_checker (
     .pi_code_i   (pi_code_o),
     .freq_i      (freq_o),
     .inc_i       (loop_phase_inc_s14),
+    .phase_i     (phase_o),
     .lock_i      (lock_o),
     .captured_i  (captured_o),
     .lock_lost_i (lock_lost_o)

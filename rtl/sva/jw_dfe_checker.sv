@@ -5,19 +5,21 @@ module jw_dfe_checker
 #(
     parameter int N_LANES = N_LANES_DEFAULT
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input jw_y_t          [N_LANES-1:0] y_i,
-    input jw_flags_t                    y_flags_i,
-    input jw_thr_tables_t               tables_i,
-    input jw_d_t          [N_LANES-1:0] d_o,
-    input jw_e_t          [N_LANES-1:0] e_o,
-    input jw_y_t          [N_LANES-1:0] y_o,
-    input logic           [    D_W-1:0] d_prev_o,
-    input jw_flags_t                    flags_o,
-    input logic                         clear_sat_i,
-    input logic           [  CNT_W-1:0] err_sat_count_o,
-    input jw_d_t                        carry_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input jw_y_t          [ N_LANES-1:0]               y_i,
+    input jw_flags_t                                   y_flags_i,
+    input jw_thr_tables_t                              tables_i,
+    input jw_d_t          [ N_LANES-1:0]               d_o,
+    input jw_e_t          [ N_LANES-1:0]               e_o,
+    input jw_y_t          [ N_LANES-1:0]               y_o,
+    input logic           [     D_W-1:0]               d_prev_o,
+    input jw_flags_t                                   flags_o,
+    input logic                                        clear_sat_i,
+    input logic           [   CNT_W-1:0]               err_sat_count_o,
+    input jw_d_t                                       carry_q,
+    input jw_ref_t        [   N_THR-1:0][N_LEVELS-1:0] compare_spec_thr,
+    input jw_ref_t        [N_LEVELS-1:0][N_LEVELS-1:0] ref_s9
 );
 
   localparam int DFE_LAT = STAGE_DFE - STAGE_Y;
@@ -127,6 +129,48 @@ module jw_dfe_checker
     else $error("DFE error of lane %0d differs from its reference", lane);
   end
 
+  // Serial DFE over the whole word
+  // The model runs its own carry from reset, so the word is compared with a serial DFE that
+  // never reads the design's decisions.
+  jw_d_t               model_carry;
+  jw_d_t [N_LANES-1:0] model_d;
+
+  always_comb begin
+    jw_d_t previous;
+    previous = model_carry;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      model_d[lane] = slice(y_i[lane], model_in_effect.spec_thr, previous);
+      previous = model_d[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_carry <= '0;
+    end else begin
+      model_carry <= model_d[N_LANES-1];
+    end
+  end
+
+  a_serial_word :
+  assert property (@(posedge clk) disable iff (!rst_n) (settle_q >= 3'(DFE_LAT)) |-> (d_o == $past(
+      model_d, DFE_LAT
+  )) && (d_prev_o == $past(
+      model_carry, DFE_LAT
+  )))
+  else $error("DFE word differs from a serial DFE run from reset");
+
+  // Tables of the comparators and of the error stage
+  a_compare_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) compare_spec_thr == model_in_effect.spec_thr)
+  else $error("DFE comparators use other thresholds than the word's");
+
+  a_error_tables :
+  assert property (@(posedge clk) disable iff (!rst_n) (settle_q >= 3'd2) |-> (ref_s9 == $past(
+      model_in_effect.ref_val, 2
+  )))
+  else $error("DFE error stage holds other references than the S9 word's");
+
   // Tables hold from a mark at S7 until the error stage reloads them and the word reaches S10
   a_tables_still_s8 :
   assert property (@(posedge clk) disable iff (!rst_n) table_mark |=> $stable(tables_i))
@@ -164,17 +208,19 @@ endmodule
 bind jw_dfe jw_dfe_checker #(
     .N_LANES(N_LANES)
 ) u_dfe_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .y_i            (y_i),
-    .y_flags_i      (y_flags_i),
-    .tables_i       (tables_i),
-    .d_o            (d_o),
-    .e_o            (e_o),
-    .y_o            (y_o),
-    .d_prev_o       (d_prev_o),
-    .flags_o        (flags_o),
-    .clear_sat_i    (clear_sat_i),
-    .err_sat_count_o(err_sat_count_o),
-    .carry_q        (carry_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .y_i             (y_i),
+    .y_flags_i       (y_flags_i),
+    .tables_i        (tables_i),
+    .d_o             (d_o),
+    .e_o             (e_o),
+    .y_o             (y_o),
+    .d_prev_o        (d_prev_o),
+    .flags_o         (flags_o),
+    .clear_sat_i     (clear_sat_i),
+    .err_sat_count_o (err_sat_count_o),
+    .carry_q         (carry_q),
+    .compare_spec_thr(compare_spec_thr),
+    .ref_s9          (ref_s9)
 );

@@ -1,0 +1,121 @@
+// Top-level flag path checker
+
+module jw_rxdsp_checker
+  import jw_rxdsp_pkg::*;
+#(
+    parameter int N_LANES = N_LANES_DEFAULT,
+    parameter bit MLSE_EN = 1'b1
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          presetn,
+    input logic          rst_dp_n,
+    input logic          adc_valid,
+    input logic          out_valid,
+    input logic          tap_swap,
+    input logic          thr_swap,
+    input logic          thr_update,
+    input logic          tap_done,
+    input logic          thr_done,
+    input logic          thr_busy,
+    input logic          thr_pending,
+    input logic          dp_running,
+    input jw_level_cfg_t level_cfg
+);
+
+  localparam int OUT_LAT = MLSE_EN ? OUT_LAT_MLSE : OUT_LAT_DFE;
+  localparam int FFE_BEFORE = (N_TAPS - 1 - N_PRE + N_LANES - 1) / N_LANES;
+  localparam int FFE_AFTER = (N_PRE + N_LANES - 1) / N_LANES;
+  localparam int BEFORE = FFE_BEFORE + (MLSE_EN ? 1 : 0);
+  localparam int AFTER = FFE_AFTER + (MLSE_EN ? 1 : 0);
+  localparam int DEPTH = OUT_LAT + BEFORE;
+
+  // Sampling the resets in disable iff is intended, because they are asynchronous in the design.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Synchronize the data-path reset as the reset rules state
+  logic       both_low;
+  logic [1:0] dp_pin_q;
+
+  assign both_low = !rst_n && !presetn;
+
+  always_ff @(posedge clk or posedge both_low) begin
+    if (both_low) begin
+      dp_pin_q <= '0;
+    end else begin
+      dp_pin_q <= {dp_pin_q[0], rst_n};
+    end
+  end
+
+  ast_dp_reset_as_stated :
+  assert property (@(posedge clk) disable iff (both_low) rst_dp_n == dp_pin_q[1]);
+
+  // Carry each accepted word, swap mark and update past the output latency
+  logic [  DEPTH-1:0] word_q;
+  logic [OUT_LAT-1:0] tap_mark_q;
+  logic [OUT_LAT-1:0] thr_mark_q;
+  logic [OUT_LAT-1:0] update_q;
+
+  always_ff @(posedge clk or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      word_q     <= '0;
+      tap_mark_q <= '0;
+      thr_mark_q <= '0;
+      update_q   <= '0;
+    end else begin
+      word_q     <= {word_q[DEPTH-2:0], adc_valid};
+      tap_mark_q <= {tap_mark_q[OUT_LAT-2:0], tap_swap};
+      thr_mark_q <= {thr_mark_q[OUT_LAT-2:0], thr_swap};
+      update_q   <= {update_q[OUT_LAT-2:0], thr_update};
+    end
+  end
+
+  // Output word of every word whose neighbours were accepted
+  logic [BEFORE+AFTER:0] needed;
+
+  assign needed = word_q[OUT_LAT-1+BEFORE:OUT_LAT-1-AFTER];
+
+  ast_out_valid_as_stated :
+  assert property (@(posedge clk) disable iff (!rst_dp_n) out_valid == (&needed))
+  else $error("out_valid differs from the accepted words OUT_LAT cycles before");
+
+  // Banks idle again when their marked word reaches the output register
+  ast_tap_done_as_stated :
+  assert property (@(posedge clk) disable iff (!rst_dp_n) tap_done == tap_mark_q[OUT_LAT-1])
+  else $error("tap swap done is not OUT_LAT cycles after its mark");
+
+  ast_thr_done_as_stated :
+  assert property (@(posedge clk) disable iff (!rst_dp_n)
+      thr_done == (thr_mark_q[OUT_LAT-1] || update_q[OUT_LAT-5]))
+  else $error("threshold done is not OUT_LAT cycles after its mark or update");
+
+  // Level updates wait for an idle bank, no pending request and an enable
+  ast_update_handshake :
+  assert property (@(posedge clk) disable iff (!rst_dp_n) thr_update |-> dp_running && !thr_busy
+      && !thr_pending && (level_cfg.level_enable || level_cfg.alpha_enable))
+  else $error("level update issued against the threshold bank handshake");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind jw_rxdsp jw_rxdsp_checker #(
+    .N_LANES(N_LANES),
+    .MLSE_EN(MLSE_EN)
+) u_rxdsp_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .presetn    (presetn),
+    .rst_dp_n   (rst_dp_n),
+    .adc_valid  (adc_valid),
+    .out_valid  (out_valid),
+    .tap_swap   (u_apb_regs.tap_swap_o),
+    .thr_swap   (u_apb_regs.thr_swap_o),
+    .thr_update (level_regs_update),
+    .tap_done   (u_apb_regs.tap_swap_done_i),
+    .thr_done   (u_apb_regs.thr_swap_done_i),
+    .thr_busy   (regs_level_thr_busy),
+    .thr_pending(regs_level_thr_pending),
+    .dp_running (u_apb_regs.u_shadow.u_banks.dp_running_q),
+    .level_cfg  (regs_level_cfg)
+);
