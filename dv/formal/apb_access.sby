@@ -1,8 +1,8 @@
 # APB completion cycles, PSLVERR and resets of the register block, N_LANES = 16
 #
 # The registered decode, the lane step counter and the in-flight flags are tied to the model
-# by lemmas, so every access phase is covered however long it waits. Induction closes at
-# depth 2; depth 6 leaves a margin past the three-cycle lane read.
+# by lemmas, so every access phase is covered however long it waits. The induction closes
+# after four steps, one past the three-cycle lane read; depth 6 leaves a margin.
 
 [tasks]
 prove_mon0 prove mon0

@@ -1,8 +1,8 @@
 # Speculative DFE against a serial 1-tap DFE, N_LANES = 16
 #
 # A word crosses the three DFE stages S8 to S10, and the carry from one word to the next
-# closes the loop at S9. Induction needs the three-stage window plus the carry and the
-# reset history, which depth 6 covers.
+# closes the loop at S9. The induction closes after five steps, the three-stage window plus
+# the carry and the reset history, within depth 6.
 
 [tasks]
 prove

@@ -7,41 +7,41 @@ module jw_apb_formal
     parameter int N_LANES = 16,
     parameter bit MON_EN  = 1'b0
 ) (
-    input logic                          clk,
-    input logic                          rst_apb_n,
-    input logic                          rst_dp_n,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic         [APB_ADDR_W-1:0] paddr,
-    input logic         [APB_DATA_W-1:0] pwdata,
-    input logic       [APB_DATA_W/8-1:0] pstrb,
-    input logic                    [2:0] pprot,
-    input jw_status_t                    status_i,
-    input logic                          thr_update_i,
-    input logic                          tap_swap_done_i,
-    input logic                          thr_swap_done_i,
-    input jw_taps_t                      tap_active_i,
-    input jw_thr_bank_t                  thr_active_i,
-    input logic                    [8:0] lane_rdata_i,
-    input logic         [APB_DATA_W-1:0] mon_rdata_i
+    input logic                            clk,
+    input logic                            rst_apb_n,
+    input logic                            rst_dp_n,
+    input logic                            psel,
+    input logic                            penable,
+    input logic                            pwrite,
+    input logic         [  APB_ADDR_W-1:0] paddr,
+    input logic         [  APB_DATA_W-1:0] pwdata,
+    input logic         [APB_DATA_W/8-1:0] pstrb,
+    input logic         [             2:0] pprot,
+    input jw_status_t                      status_i,
+    input logic                            thr_update_i,
+    input logic                            tap_swap_done_i,
+    input logic                            thr_swap_done_i,
+    input jw_taps_t                        tap_active_i,
+    input jw_thr_bank_t                    thr_active_i,
+    input logic         [             8:0] lane_rdata_i,
+    input logic         [  APB_DATA_W-1:0] mon_rdata_i
 );
 
-  logic                  apb_formal_pready;
-  logic [APB_DATA_W-1:0] apb_formal_prdata;
-  logic                  apb_formal_pslverr;
-  jw_cfg_t               apb_formal_cfg;
-  jw_adapt_t             apb_formal_adapt_cfg;
-  jw_est_cfg_t           apb_formal_est_cfg;
-  jw_level_cfg_t         apb_formal_level_cfg;
-  jw_cmd_t               apb_formal_cmd;
-  logic                  apb_formal_tap_swap;
-  logic                  apb_formal_thr_swap;
-  logic                  apb_formal_thr_busy;
-  logic                  apb_formal_thr_pending;
-  logic                  apb_formal_lane_wr;
-  logic                  apb_formal_lane_rd;
-  jw_mon_req_t           apb_formal_mon_req;
+  logic                           apb_formal_pready;
+  logic          [APB_DATA_W-1:0] apb_formal_prdata;
+  logic                           apb_formal_pslverr;
+  jw_cfg_t                        apb_formal_cfg;
+  jw_adapt_t                      apb_formal_adapt_cfg;
+  jw_est_cfg_t                    apb_formal_est_cfg;
+  jw_level_cfg_t                  apb_formal_level_cfg;
+  jw_cmd_t                        apb_formal_cmd;
+  logic                           apb_formal_tap_swap;
+  logic                           apb_formal_thr_swap;
+  logic                           apb_formal_thr_busy;
+  logic                           apb_formal_thr_pending;
+  logic                           apb_formal_lane_wr;
+  logic                           apb_formal_lane_rd;
+  jw_mon_req_t                    apb_formal_mon_req;
 
   jw_apb_regs #(
       .N_LANES(N_LANES),
@@ -115,28 +115,28 @@ module jw_apb_formal
 
   // Map the address as the register tables list it: {mapped, read-only}
   function automatic logic [1:0] map_kind(input logic [APB_ADDR_W-1:0] address);
-    logic [APB_ADDR_W-1:0] word;
-    word = {address[APB_ADDR_W-1:2], 2'b00};
-    if (word >= 14'h2000) begin
+    int word;
+    word = int'({address[APB_ADDR_W-1:2], 2'b00});
+    if (word >= 'h2000) begin
       return {word[12:11] != 2'd3 && int'(word[10:2]) < N_LANES, 1'b0};
     end
-    if (word == 14'h000 || word == 14'h004 || word == 14'h008 || word == 14'h018) return 2'b11;
-    if (word == 14'h00C || word == 14'h010 || word == 14'h014 || word == 14'h020) return 2'b10;
-    if (word == 14'h054) return 2'b11;
-    if (word >= 14'h040 && word <= 14'h070) return 2'b10;
-    if (word >= 14'h100 && word < 14'h100 + 4 * N_TAPS) return 2'b10;
-    if (word >= 14'h180 && word < 14'h180 + 4 * N_TAPS) return 2'b11;
-    if (word >= 14'h200 && word <= 14'h224) return 2'b10;
-    if (word >= 14'h280 && word <= 14'h2A4) return 2'b11;
-    if (word >= 14'h300 && word <= 14'h31C) return 2'b10;
-    if (word == 14'h430 || word == 14'h434) return 2'b11;
-    if (word >= 14'h400 && word <= 14'h438) return 2'b10;
-    if (word >= 14'h500 && word <= 14'h50C) return 2'b10;
+    if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
+    if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
+    if (word == 'h054) return 2'b11;
+    if (word >= 'h040 && word <= 'h070) return 2'b10;
+    if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
+    if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
+    if (word >= 'h200 && word <= 'h224) return 2'b10;
+    if (word >= 'h280 && word <= 'h2A4) return 2'b11;
+    if (word >= 'h300 && word <= 'h31C) return 2'b10;
+    if (word == 'h430 || word == 'h434) return 2'b11;
+    if (word >= 'h400 && word <= 'h438) return 2'b10;
+    if (word >= 'h500 && word <= 'h50C) return 2'b10;
     if (MON_EN) begin
-      if (word >= 14'h700 && word <= 14'h714) return 2'b10;
-      if (word == 14'h718) return 2'b11;
-      if (word >= 14'h720 && word <= 14'h748) return 2'b11;
-      if (word == 14'h760 || word == 14'h764) return 2'b10;
+      if (word >= 'h700 && word <= 'h714) return 2'b10;
+      if (word == 'h718) return 2'b11;
+      if (word >= 'h720 && word <= 'h748) return 2'b11;
+      if (word == 'h760 || word == 'h764) return 2'b10;
     end
     return 2'b00;
   endfunction
@@ -188,7 +188,7 @@ module jw_apb_formal
     ready_expected = 1'b1;
     if (lane_wait) begin
       ready_expected = wait_q == 7'd2;
-    end else if (|(swap_request & {thr_inflight_q, tap_inflight_q})) begin
+    end else if (|(swap_request &{thr_inflight_q, tap_inflight_q})) begin
       ready_expected = 1'b0;
     end
   end

@@ -61,8 +61,8 @@ module jw_cdr_formal
   end
 
   // Keep the previous code, phase and limit
-  logic [PI_W-1:0] code_q;
-  logic [PH_W-1:0] phase_q;
+  logic [  PI_W-1:0] code_q;
+  logic [  PH_W-1:0] phase_q;
   logic [FREQ_W-2:0] freq_limit_q;
 
   always_ff @(posedge clk) begin
@@ -72,8 +72,8 @@ module jw_cdr_formal
   end
 
   // Measure the steps modulo the code and phase ranges
-  logic signed [PI_W-1:0] code_step;
-  logic signed [PH_W-1:0] phase_step;
+  logic signed [  PI_W-1:0] code_step;
+  logic signed [  PH_W-1:0] phase_step;
   logic signed [FREQ_W-1:0] freq_bound;
 
   assign code_step  = cdr_formal_pi_code - code_q;

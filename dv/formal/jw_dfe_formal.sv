@@ -160,8 +160,8 @@ module jw_dfe_formal
   // Form the errors of the S10 word from its decision pairs
   // The references are read from a copy of the design's error-stage table, which the second
   // lemma below ties to the model, for the same reason as the slicers.
-  ref_table_t          ref_stage_q;
-  jw_e_t [N_LANES-1:0] serial_e;
+  ref_table_t               ref_stage_q;
+  jw_e_t      [N_LANES-1:0] serial_e;
 
   always_ff @(posedge clk) begin
     ref_stage_q <= u_dfe.ref_s9;

@@ -6,18 +6,18 @@ module jw_rxdsp_formal
     parameter int N_LANES = 16,
     parameter bit MLSE_EN = 1'b0
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      presetn,
-    input logic                      psel,
-    input logic                      penable,
-    input logic                      pwrite,
-    input logic [    APB_ADDR_W-1:0] paddr,
-    input logic [    APB_DATA_W-1:0] pwdata,
-    input logic [  APB_DATA_W/8-1:0] pstrb,
-    input logic [               2:0] pprot,
-    input logic                      adc_valid,
-    input logic [ N_LANES*ADC_W-1:0] adc_data
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     presetn,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pwrite,
+    input logic [   APB_ADDR_W-1:0] paddr,
+    input logic [   APB_DATA_W-1:0] pwdata,
+    input logic [ APB_DATA_W/8-1:0] pstrb,
+    input logic [              2:0] pprot,
+    input logic                     adc_valid,
+    input logic [N_LANES*ADC_W-1:0] adc_data
 );
 
   localparam int OUT_LAT = MLSE_EN ? OUT_LAT_MLSE : OUT_LAT_DFE;
@@ -103,6 +103,13 @@ module jw_rxdsp_formal
       word_q <= '0;
     end else begin
       word_q <= {word_q[DEPTH-2:0], adc_valid};
+    end
+  end
+
+  // Expect the synchronized reset of the model
+  always_comb begin
+    if (started_q) begin
+      assert (u_rxdsp.rst_dp_n == dp_running);
     end
   end
 

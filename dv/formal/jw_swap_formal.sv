@@ -7,43 +7,43 @@ module jw_swap_formal
     parameter int N_LANES = 16,
     parameter bit MON_EN  = 1'b0
 ) (
-    input logic                          clk,
-    input logic                          rst_apb_n,
-    input logic                          rst_dp_n,
-    input logic                          psel,
-    input logic                          penable,
-    input logic                          pwrite,
-    input logic         [APB_ADDR_W-1:0] paddr,
-    input logic         [APB_DATA_W-1:0] pwdata,
-    input logic       [APB_DATA_W/8-1:0] pstrb,
-    input logic                    [2:0] pprot,
-    input jw_status_t                    status_i,
-    input logic                          thr_update_i,
-    input logic                          tap_swap_done_i,
-    input logic                          thr_swap_done_i,
-    input jw_taps_t                      tap_active_i,
-    input jw_thr_bank_t                  thr_active_i,
-    input logic                    [8:0] lane_rdata_i,
-    input logic         [APB_DATA_W-1:0] mon_rdata_i
+    input logic                            clk,
+    input logic                            rst_apb_n,
+    input logic                            rst_dp_n,
+    input logic                            psel,
+    input logic                            penable,
+    input logic                            pwrite,
+    input logic         [  APB_ADDR_W-1:0] paddr,
+    input logic         [  APB_DATA_W-1:0] pwdata,
+    input logic         [APB_DATA_W/8-1:0] pstrb,
+    input logic         [             2:0] pprot,
+    input jw_status_t                      status_i,
+    input logic                            thr_update_i,
+    input logic                            tap_swap_done_i,
+    input logic                            thr_swap_done_i,
+    input jw_taps_t                        tap_active_i,
+    input jw_thr_bank_t                    thr_active_i,
+    input logic         [             8:0] lane_rdata_i,
+    input logic         [  APB_DATA_W-1:0] mon_rdata_i
 );
 
-  logic                  swap_formal_pready;
-  logic [APB_DATA_W-1:0] swap_formal_prdata;
-  logic                  swap_formal_pslverr;
-  jw_cfg_t               swap_formal_cfg;
-  jw_adapt_t             swap_formal_adapt_cfg;
-  jw_est_cfg_t           swap_formal_est_cfg;
-  jw_level_cfg_t         swap_formal_level_cfg;
-  jw_cmd_t               swap_formal_cmd;
-  logic                  swap_formal_tap_swap;
-  logic                  swap_formal_thr_swap;
-  logic                  swap_formal_thr_busy;
-  logic                  swap_formal_thr_pending;
-  logic                  swap_formal_lane_wr;
-  logic                  swap_formal_lane_rd;
-  jw_mon_req_t           swap_formal_mon_req;
-  jw_taps_t              swap_formal_tap_stage;
-  jw_thr_bank_t          swap_formal_thr_stage;
+  logic                           swap_formal_pready;
+  logic          [APB_DATA_W-1:0] swap_formal_prdata;
+  logic                           swap_formal_pslverr;
+  jw_cfg_t                        swap_formal_cfg;
+  jw_adapt_t                      swap_formal_adapt_cfg;
+  jw_est_cfg_t                    swap_formal_est_cfg;
+  jw_level_cfg_t                  swap_formal_level_cfg;
+  jw_cmd_t                        swap_formal_cmd;
+  logic                           swap_formal_tap_swap;
+  logic                           swap_formal_thr_swap;
+  logic                           swap_formal_thr_busy;
+  logic                           swap_formal_thr_pending;
+  logic                           swap_formal_lane_wr;
+  logic                           swap_formal_lane_rd;
+  jw_mon_req_t                    swap_formal_mon_req;
+  jw_taps_t                       swap_formal_tap_stage;
+  jw_thr_bank_t                   swap_formal_thr_stage;
 
   jw_apb_regs #(
       .N_LANES(N_LANES),
