@@ -15,7 +15,7 @@ Features not built
 
    * - Item
      - Reason
-   * - ``make coverage``, ``make formal``, ``make pnr``
+   * - ``make coverage``, ``make pnr``
      - not written; no layout has been run, and no gate-level test exists
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the 144-lane cases of ``test_top_adapt.py`` and ``test_top_full.py``
@@ -282,7 +282,14 @@ Weaknesses found by review or by the tests
        runs of the review); keep ``dec`` at 11 or less
    * - Threshold swap held across ``presetn`` during an update (L5)
      - the specification gives three rules for this access that cannot all
-       hold; not covered by a test
+       hold; not covered by a test. The proofs of ``make formal`` show what
+       the RTL does: the access completes in the first cycle after the reset
+       in which the bank is idle, and its mark is sent once
+       (:doc:`formal`)
+   * - Formal proofs at reduced sizes
+     - ``make formal`` proves the DFE at 16 lanes and its prefix network at
+       32; the prefix proof did not finish within 15 minutes at 48 or 144
+       lanes, so the 144-lane network is checked by simulation only
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can

@@ -1,0 +1,218 @@
+Formal proofs
+=============
+
+``make formal`` proves the properties that simulation reaches least easily:
+the limits of the CDR loop, the equality of the parallel DFE with a serial one,
+the completion cycle and the error response of every APB access, the swap
+marks of the shadow banks, and the valid words of the data path. Each proof
+runs SymbiYosys on a small build with a harness module from ``dv/formal``,
+which drives the unit with free inputs, models what the specification states
+and asserts the two are equal. Every proved property is also written as a
+concurrent assertion in a bound checker of ``rtl/sva``, so that the Verilator
+tests check it on the full-size builds.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``dv/formal/run.py``, which starts every task of every
+``.sby`` file in ``dv/formal``, two at a time, and reports each task's outcome
+and wall time. The target fails when a task fails, ends undecided, runs past
+``FORMAL_TIMEOUT`` seconds (600 by default) or cannot start, and it names the
+task. ``FORMAL_JOBS`` sets the number of tasks at a time. The work folders
+and a log of each task are kept in ``build/formal``, and a failing task leaves
+its counterexample there as a VCD trace.
+
+Every proof uses the ``smtbmc`` engine with Yices and proves its properties by
+k-induction (``mode prove``), so no proof is bounded. The depth of a proof is
+the length of its induction. Each proof task has a cover task next to it,
+which must reach every ``cover`` statement of the harness. The covers show
+that the cases the proof is about (a wrap of ``pi_code``, a swap that waits, a
+request carried by the release load, an output word) can happen, so that no
+assumption rules them out.
+
+Proofs
+------
+
+The sizes are the smallest that keep the structure of each unit. The
+16-lane DFE prefix network has all three parts of the 144-lane network, and
+the 32-lane one has four Kogge-Stone levels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 40 12 12
+
+   * - Task
+     - Build
+     - Properties
+     - Depth
+     - Time, s
+   * - ``cdr_loop_prove``
+     - ``jw_cdr``, 16 lanes
+     - every ``pi_code`` step ``((c' - c + 64) mod 128) - 64`` lies within
+       -6 to +6, and every phase accumulator step within -6 * 2^16 to
+       +6 * 2^16 modulo 2^23, except in the cycle that the phase reset acts;
+       ``freq`` lies within ``-freq_limit`` to ``+freq_limit`` of the cycle
+       before
+     - 4 (2)
+     - 1
+   * - ``dfe_serial_prove``
+     - ``jw_dfe``, 16 lanes
+     - ``d`` and ``d_prev`` of every word equal a serial 1-tap DFE that runs
+       its own carry from reset with the tables of each word; ``e`` equals
+       ``sat_8(y - ref[d][d_prev])``; ``y`` and the flags are those of the
+       word three cycles before
+     - 6 (5)
+     - 32
+   * - ``dfe_prefix``
+     - ``jw_dfe_prefix``, 32 lanes
+     - every lane map of the prefix network equals the serial composition of
+       the lane maps up to it
+     - 1 (0)
+     - 16
+   * - ``apb_access_prove_mon0``, ``apb_access_prove_mon1``
+     - ``jw_apb_regs``, 16 lanes, ``MON_EN`` = 0 and 1
+     - PREADY rises in the first access cycle, in the third for a per-lane
+       read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
+       the first cycle in which no requested bank is in flight; PREADY stays
+       low while ``presetn`` acts; PSLVERR is asserted with PREADY exactly for
+       an unmapped address and a write to a read-only register; PRDATA is 0
+       except in a completing read that is not an error; an errored access
+       and ``presetn`` send no lane, monitor or command pulse and leave the
+       configuration unchanged; no swap mark leaves while ``rst_n`` acts
+     - 6 (4)
+     - 4
+   * - ``shadow_swap_prove``
+     - ``jw_apb_regs``, 16 lanes
+     - a bank's mark is sent exactly in the completion cycle of a ``SWAP``
+       write with its bit and ``PSTRB[0]`` while the data path runs, and in
+       the cycle of the release load, and never while the bank is in flight;
+       the staging copies hold the shadow of the last request, or the
+       committed bank after a release load, and ``presetn`` resets the
+       committed banks only; a threshold mark never meets a level update, and
+       no update is issued while a threshold swap request waits
+     - 6 (1)
+     - 8
+   * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
+     - ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0 and 1
+     - ``out_valid`` is high exactly ``OUT_LAT`` cycles after a word whose
+       neighbours were also accepted (words ``m-2`` to ``m+1``, and ``m-3``
+       to ``m+2`` with the MLSE), where a word is accepted when ``adc_valid``
+       is high and the synchronized ``rst_n`` has ended, and none survives a
+       data-path reset; a tap swap is done exactly ``OUT_LAT`` cycles after
+       its mark, a threshold swap too, and an update ``OUT_LAT - 4`` cycles
+       after it is issued; the internal ``rst_n`` follows the pin two edges
+       later, or at once when both pins are low
+     - 16 (14) and 64 (60)
+     - 10 and 19
+
+The times are the wall times of the tasks in one run of
+``time taskset -c 0,1 make formal``, which took 70 seconds on two cores for
+all thirteen tasks, cover tasks included. The depth column gives the depth of
+each proof and, in parentheses, the number of steps after which its induction
+closed in that run. The depth covers the longest pipeline that a property
+crosses with a margin: the increment and phase registers of the CDR, the three
+DFE stages with the carry, the three-cycle lane read, and for the data path
+``OUT_LAT`` plus the neighbouring words that the FFE and the MLSE combine (15
+cycles with ``MLSE_EN`` = 0 and 62 with ``MLSE_EN`` = 1).
+
+How each proof is built
+-----------------------
+
+The CDR harness cuts every submodule of ``jw_cdr`` except ``jw_cdr_loop``, so
+the detector sums, the transition count and the capture state are free in
+every cycle, and so is the whole configuration. The proof therefore depends
+only on the increment clamp, the frequency integrator and the phase
+accumulator, and it holds for any detector and lock logic.
+
+The DFE harness checks its serial model through two lemmas on internal
+signals of ``jw_dfe``: the thresholds that the comparators use
+(``compare_spec_thr``) equal those in effect for the word, and the error-stage
+table (``ref_s9``) equals the references of the word at S9. The model's
+slicers read the compared thresholds and its error formula reads the
+error-stage table, so that the solver compares identical comparators, and the
+lemmas tie both to the model. The harness assumes, as the level estimator guarantees, that the
+tables do not change in the cycle after a marked word.
+
+The APB and swap harnesses assume the APB4 master rules (module
+``jw_apb_master_formal``): an access phase follows a setup or wait cycle, and
+the address, direction, data and strobes hold until the access completes. The
+master has no reset, so the rules hold across ``presetn``. The map of mapped
+and read-only addresses is written out from the register tables of
+:doc:`interface`. Lemmas tie the decode registered in the setup phase, the
+lane-read step counter, the committed copies, the pending threshold request
+and the in-flight flags to the model, because an access phase can wait for
+any number of cycles. The swap harness assumes the level estimator's side of
+the handshake: an update is issued only while the data path runs and is past
+its release cycle, with ``SWAP`` bit 1 reading 0, no threshold request pending
+and the level or ``alpha`` adaptation enabled.
+
+An access phase held across ``presetn`` is counted from the first cycle after
+the reset ends. A per-lane read held across the reset therefore completes in
+the third cycle after it, and a ``SWAP`` write waits as long as its bank is in
+flight. This is the reading of the access rules under which the proofs pass;
+:doc:`interface` does not state it for these two accesses.
+
+The data-path harness reads the whole block. Its script cuts the update
+decision of the level estimator (``u_level_est.issue``), so updates are issued
+at any time, and deletes every cell outside the cone of the properties, which
+leaves the flags of the words, the reset synchronizers and the register
+block. The APB pins are free, so any register writes and swap requests are
+covered.
+
+Assertions in simulation
+------------------------
+
+The checkers below carry the proved properties as concurrent assertions.
+They are compiled into every build of ``rtl/top_tb.f`` and of the unit
+benches named in ``dv/tests/simrun.py``. In simulation an assertion on a model
+register is disabled while its own reset acts, where the formal harness starts
+from reset and checks every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Checker assertions
+   * - ``cdr_loop``
+     - ``jw_cdr_checker``: ``a_code_step``, ``a_phase_step``,
+       ``a_freq_within_limit``
+   * - ``dfe_serial``, ``dfe_prefix``
+     - ``jw_dfe_checker``: ``a_serial_word``, ``a_serial_decision``,
+       ``a_serial_error``, ``a_y_delay``, ``a_flags_delay``, and the lemmas
+       ``a_compare_tables`` and ``a_error_tables``; the assumption is
+       ``a_tables_still_s8``
+   * - ``apb_access``
+     - ``jw_apb_checker``: ``ast_ready_as_stated``,
+       ``ast_no_pready_in_reset``, ``ast_pslverr_exact``,
+       ``ast_prdata_zero_on_error``, ``ast_quiet_no_effect``,
+       ``ast_quiet_config_held``, and the lemmas ``ast_decode_held``,
+       ``ast_lane_step_counts`` and ``ast_bank_state_as_stated``;
+       ``jw_swap_checker``: ``ast_quiet_in_reset``; the master rules are the
+       ``ast_`` protocol assertions of ``jw_apb_checker``, with
+       ``ast_access_after_setup``
+   * - ``shadow_swap``
+     - ``jw_apb_checker``: ``ast_mark_on_request``,
+       ``ast_no_update_while_request_waits``, ``ast_stage_as_stated``, and the
+       lemmas ``ast_commit_as_stated``, ``ast_pending_is_request`` and
+       ``ast_unpending_request_after_presetn``; ``jw_swap_checker``:
+       ``ast_tap_swap_idle``, ``ast_thr_swap_idle``, ``ast_thr_update_idle``;
+       the assumption is ``ast_update_handshake`` of ``jw_rxdsp_checker``
+   * - ``datapath_valid``
+     - ``jw_rxdsp_checker``: ``ast_out_valid_as_stated``,
+       ``ast_tap_done_as_stated``, ``ast_thr_done_as_stated``,
+       ``ast_dp_reset_as_stated``
+
+Limits
+------
+
+The proofs cover the sizes in the table. The prefix proof did not finish within
+15 minutes at 48 lanes or at 144 lanes (``dfe_prefix.sby`` with ``N_LANES``
+changed, outside the suite), so the 144-lane network is checked by simulation
+only. The data
+values of the FFE and the MLSE are not part of any proof. The register block
+proof shows that no mark enters the data path while it is in reset, but it
+does not cover the other half of that rule: that a lane, ``AGC_CODE`` or
+counter write during the data-path reset is lost is left to the data-path
+units' own reset. The assumptions of the DFE and swap proofs are checked in
+simulation only, by the assertions named above.
