@@ -24,7 +24,7 @@ its counterexample there as a VCD trace.
 
 Every proof uses the ``smtbmc`` engine with Yices and proves its properties by
 k-induction (``mode prove``), so no proof is bounded. The depth of a proof is
-the length of its induction. Each proof task has a cover task next to it,
+the number of steps that its induction may use. Each proof task has a cover task next to it,
 which must reach every ``cover`` statement of the harness. The covers show
 that the cases the proof is about (a wrap of ``pi_code``, a swap that waits, a
 request carried by the release load, an output word) can happen, so that no
@@ -48,72 +48,110 @@ the 32-lane one has four Kogge-Stone levels.
      - Time, s
    * - ``cdr_loop_prove``
      - ``jw_cdr``, 16 lanes
-     - every ``pi_code`` step ``((c' - c + 64) mod 128) - 64`` lies within
+     - Every ``pi_code`` step ``((c' - c + 64) mod 128) - 64`` lies within
        -6 to +6, and every phase accumulator step within -6 * 2^16 to
-       +6 * 2^16 modulo 2^23, except in the cycle that the phase reset acts;
-       ``freq`` lies within ``-freq_limit`` to ``+freq_limit`` of the cycle
-       before
+       +6 * 2^16 modulo 2^23, except while the phase reset acts. ``freq``
+       lies within ``-freq_limit`` to ``+freq_limit`` of the cycle before.
      - 4 (2)
      - 1
    * - ``dfe_serial_prove``
      - ``jw_dfe``, 16 lanes
      - ``d`` and ``d_prev`` of every word equal a serial 1-tap DFE that runs
-       its own carry from reset with the tables of each word; ``e`` equals
-       ``sat_8(y - ref[d][d_prev])``; ``y`` and the flags are those of the
-       word three cycles before
+       its own carry from reset with the tables of each word. ``e`` equals
+       ``sat_8(y - ref[d][d_prev])``, and ``y`` and the flags are those of the
+       word three cycles before.
      - 6 (5)
-     - 32
+     - 46
    * - ``dfe_prefix``
      - ``jw_dfe_prefix``, 32 lanes
-     - every lane map of the prefix network equals the serial composition of
-       the lane maps up to it
+     - Every lane map of the prefix network equals the serial composition of
+       the lane maps up to it.
      - 1 (0)
-     - 16
+     - 28
    * - ``apb_access_prove_mon0``, ``apb_access_prove_mon1``
      - ``jw_apb_regs``, 16 lanes, ``MON_EN`` = 0 and 1
      - PREADY rises in the first access cycle, in the third for a per-lane
        read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
-       the first cycle in which no requested bank is in flight; PREADY stays
-       low while ``presetn`` acts; PSLVERR is asserted with PREADY exactly for
-       an unmapped address and a write to a read-only register; PRDATA is 0
-       except in a completing read that is not an error; an errored access
+       the first cycle in which no requested bank is in flight. It stays low
+       while ``presetn`` acts. PSLVERR is asserted with PREADY exactly for an
+       unmapped address and a write to a read-only register, and PRDATA is 0
+       except in a completing read that is not an error. An errored access
        and ``presetn`` send no lane, monitor or command pulse and leave the
-       configuration unchanged; no swap mark leaves while ``rst_n`` acts
+       configuration unchanged. No swap mark leaves while ``rst_n`` acts.
      - 6 (4)
-     - 4
+     - 6 and 8
    * - ``shadow_swap_prove``
      - ``jw_apb_regs``, 16 lanes
-     - a bank's mark is sent exactly in the completion cycle of a ``SWAP``
+     - A bank's mark is sent exactly in the completion cycle of a ``SWAP``
        write with its bit and ``PSTRB[0]`` while the data path runs, and in
-       the cycle of the release load, and never while the bank is in flight;
-       the staging copies hold the shadow of the last request, or the
+       the cycle of the release load, and never while the bank is in flight.
+       The staging copies hold the shadow of the last request, or the
        committed bank after a release load, and ``presetn`` resets the
-       committed banks only; a threshold mark never meets a level update, and
-       no update is issued while a threshold swap request waits
+       committed banks only. A threshold mark never meets a level update, and
+       no update is issued while a threshold swap request waits.
      - 6 (1)
-     - 8
+     - 11
    * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
      - ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0 and 1
      - ``out_valid`` is high exactly ``OUT_LAT`` cycles after a word whose
        neighbours were also accepted (words ``m-2`` to ``m+1``, and ``m-3``
-       to ``m+2`` with the MLSE), where a word is accepted when ``adc_valid``
-       is high and the synchronized ``rst_n`` has ended, and none survives a
-       data-path reset; a tap swap is done exactly ``OUT_LAT`` cycles after
-       its mark, a threshold swap too, and an update ``OUT_LAT - 4`` cycles
-       after it is issued; the internal ``rst_n`` follows the pin two edges
-       later, or at once when both pins are low
+       to ``m+2`` with the MLSE). A word is accepted when ``adc_valid`` is
+       high and the synchronized ``rst_n`` has ended, and none survives a
+       data-path reset. A swap of either bank is done exactly ``OUT_LAT``
+       cycles after its mark, and an update ``OUT_LAT - 4`` cycles after it
+       is issued. The internal ``rst_n`` follows the pin at the second rising
+       edge, or at once when both pins are low.
      - 16 (14) and 64 (60)
-     - 10 and 19
+     - 17 and 24
 
 The times are the wall times of the tasks in one run of
-``time taskset -c 0,1 make formal``, which took 70 seconds on two cores for
-all thirteen tasks, cover tasks included. The depth column gives the depth of
+``time taskset -c 0,1 make formal``, which took 95 seconds on two cores for
+all thirteen tasks, cover tasks included, on a shared machine with a load
+average of about 16 on its 8 cores. The depth column gives the depth of
 each proof and, in parentheses, the number of steps after which its induction
 closed in that run. The depth covers the longest pipeline that a property
 crosses with a margin: the increment and phase registers of the CDR, the three
 DFE stages with the carry, the three-cycle lane read, and for the data path
 ``OUT_LAT`` plus the neighbouring words that the FFE and the MLSE combine (15
 cycles with ``MLSE_EN`` = 0 and 62 with ``MLSE_EN`` = 1).
+
+The cover tasks run the same harnesses as bounded searches and must reach
+every cover statement within their depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 10 10
+
+   * - Task
+     - Reaches
+     - Depth
+     - Time, s
+   * - ``cdr_loop_cover``
+     - a +6 and a -6 step of ``pi_code`` across its wrap, and ``freq`` at
+       both limits
+     - 8
+     - 1
+   * - ``dfe_serial_cover``
+     - a word with a threshold mark, a carry of 3 and decisions of 0 and 2
+       at its ends
+     - 10
+     - 3
+   * - ``apb_access_cover_mon0``
+     - a per-lane read, a one-strobe ``GAIN`` write, a ``SWAP`` write that
+       waited, an errored write, and an access held across ``presetn``, each
+       completing
+     - 12
+     - 3
+   * - ``shadow_swap_cover``
+     - a request made during the data-path reset and carried by the release
+       load, a request in the release cycle, a threshold request waiting on a
+       bank in flight, and a level update
+     - 12
+     - 2
+   * - ``datapath_valid_cover_dfe``
+     - an output word, a tap swap done and an update done
+     - 24
+     - 22
 
 How each proof is built
 -----------------------
@@ -130,8 +168,8 @@ signals of ``jw_dfe``: the thresholds that the comparators use
 table (``ref_s9``) equals the references of the word at S9. The model's
 slicers read the compared thresholds and its error formula reads the
 error-stage table, so that the solver compares identical comparators, and the
-lemmas tie both to the model. The harness assumes, as the level estimator guarantees, that the
-tables do not change in the cycle after a marked word.
+lemmas tie both to the model. The harness assumes, as the level estimator
+guarantees, that the tables do not change in the cycle after a marked word.
 
 The APB and swap harnesses assume the APB4 master rules (module
 ``jw_apb_master_formal``): an access phase follows a setup or wait cycle, and
@@ -163,8 +201,8 @@ Assertions in simulation
 ------------------------
 
 The checkers below carry the proved properties as concurrent assertions.
-They are compiled into every build of ``rtl/top_tb.f`` and of the unit
-benches named in ``dv/tests/simrun.py``. In simulation an assertion on a model
+They are compiled into every top-level build (``rtl/top_tb.f``) and into the
+unit benches whose file lists name them. In simulation an assertion on a model
 register is disabled while its own reset acts, where the formal harness starts
 from reset and checks every cycle.
 
@@ -175,33 +213,34 @@ from reset and checks every cycle.
    * - Proof
      - Checker assertions
    * - ``cdr_loop``
-     - ``jw_cdr_checker``: ``a_code_step``, ``a_phase_step``,
-       ``a_freq_within_limit``
+     - ``a_code_step``, ``a_phase_step`` and ``a_freq_within_limit`` of
+       ``jw_cdr_checker``.
    * - ``dfe_serial``, ``dfe_prefix``
-     - ``jw_dfe_checker``: ``a_serial_word``, ``a_serial_decision``,
-       ``a_serial_error``, ``a_y_delay``, ``a_flags_delay``, and the lemmas
-       ``a_compare_tables`` and ``a_error_tables``; the assumption is
-       ``a_tables_still_s8``
+     - ``a_serial_word``, ``a_serial_decision``, ``a_serial_error``,
+       ``a_y_delay`` and ``a_flags_delay`` of ``jw_dfe_checker``, with the
+       lemmas ``a_compare_tables`` and ``a_error_tables``. The assumption is
+       ``a_tables_still_s8``.
    * - ``apb_access``
-     - ``jw_apb_checker``: ``ast_ready_as_stated``,
-       ``ast_no_pready_in_reset``, ``ast_pslverr_exact``,
-       ``ast_prdata_zero_on_error``, ``ast_quiet_no_effect``,
-       ``ast_quiet_config_held``, and the lemmas ``ast_decode_held``,
-       ``ast_lane_step_counts`` and ``ast_bank_state_as_stated``;
-       ``jw_swap_checker``: ``ast_quiet_in_reset``; the master rules are the
-       ``ast_`` protocol assertions of ``jw_apb_checker``, with
-       ``ast_access_after_setup``
+     - ``ast_ready_as_stated``, ``ast_no_pready_in_reset``,
+       ``ast_pslverr_exact``, ``ast_prdata_zero_on_error``,
+       ``ast_quiet_no_effect`` and ``ast_quiet_config_held`` of
+       ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
+       ``ast_lane_step_counts`` and ``ast_bank_state_as_stated``, and
+       ``ast_quiet_in_reset`` of ``jw_swap_checker``. The master rules are the
+       protocol assertions of ``jw_apb_checker`` and
+       ``ast_access_after_setup``.
    * - ``shadow_swap``
-     - ``jw_apb_checker``: ``ast_mark_on_request``,
-       ``ast_no_update_while_request_waits``, ``ast_stage_as_stated``, and the
-       lemmas ``ast_commit_as_stated``, ``ast_pending_is_request`` and
-       ``ast_unpending_request_after_presetn``; ``jw_swap_checker``:
-       ``ast_tap_swap_idle``, ``ast_thr_swap_idle``, ``ast_thr_update_idle``;
-       the assumption is ``ast_update_handshake`` of ``jw_rxdsp_checker``
+     - ``ast_mark_on_request``, ``ast_no_update_while_request_waits`` and
+       ``ast_stage_as_stated`` of ``jw_apb_checker``, with the lemmas
+       ``ast_commit_as_stated``, ``ast_pending_is_request`` and
+       ``ast_unpending_request_after_presetn``, and ``ast_tap_swap_idle``,
+       ``ast_thr_swap_idle`` and ``ast_thr_update_idle`` of
+       ``jw_swap_checker``. The assumption is ``ast_update_handshake`` of
+       ``jw_rxdsp_checker``.
    * - ``datapath_valid``
-     - ``jw_rxdsp_checker``: ``ast_out_valid_as_stated``,
-       ``ast_tap_done_as_stated``, ``ast_thr_done_as_stated``,
-       ``ast_dp_reset_as_stated``
+     - ``ast_out_valid_as_stated``, ``ast_tap_done_as_stated``,
+       ``ast_thr_done_as_stated`` and ``ast_dp_reset_as_stated`` of
+       ``jw_rxdsp_checker``.
 
 Limits
 ------
@@ -209,8 +248,7 @@ Limits
 The proofs cover the sizes in the table. The prefix proof did not finish within
 15 minutes at 48 lanes or at 144 lanes (``dfe_prefix.sby`` with ``N_LANES``
 changed, outside the suite), so the 144-lane network is checked by simulation
-only. The data
-values of the FFE and the MLSE are not part of any proof. The register block
+only. The data values of the FFE and the MLSE are not part of any proof. The register block
 proof shows that no mark enters the data path while it is in reset, but it
 does not cover the other half of that rule: that a lane, ``AGC_CODE`` or
 counter write during the data-path reset is lost is left to the data-path
