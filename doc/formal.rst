@@ -61,13 +61,13 @@ the 32-lane one has four Kogge-Stone levels.
        ``sat_8(y - ref[d][d_prev])``, and ``y`` and the flags are those of the
        word three cycles before.
      - 6 (5)
-     - 46
+     - 37
    * - ``dfe_prefix``
      - ``jw_dfe_prefix``, 32 lanes
      - Every lane map of the prefix network equals the serial composition of
        the lane maps up to it.
      - 1 (0)
-     - 28
+     - 25
    * - ``apb_access_prove_mon0``, ``apb_access_prove_mon1``
      - ``jw_apb_regs``, 16 lanes, ``MON_EN`` = 0 and 1
      - PREADY rises in the first access cycle, in the third for a per-lane
@@ -79,7 +79,7 @@ the 32-lane one has four Kogge-Stone levels.
        and ``presetn`` send no lane, monitor or command pulse and leave the
        configuration unchanged. No swap mark leaves while ``rst_n`` acts.
      - 6 (4)
-     - 6 and 8
+     - 5 and 6
    * - ``shadow_swap_prove``
      - ``jw_apb_regs``, 16 lanes
      - A bank's mark is sent exactly in the completion cycle of a ``SWAP``
@@ -90,7 +90,7 @@ the 32-lane one has four Kogge-Stone levels.
        committed banks only. A threshold mark never meets a level update, and
        no update is issued while a threshold swap request waits.
      - 6 (1)
-     - 11
+     - 9
    * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
      - ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0 and 1
      - ``out_valid`` is high exactly ``OUT_LAT`` cycles after a word whose
@@ -102,12 +102,12 @@ the 32-lane one has four Kogge-Stone levels.
        is issued. The internal ``rst_n`` follows the pin at the second rising
        edge, or at once when both pins are low.
      - 16 (14) and 64 (60)
-     - 17 and 24
+     - 13 and 21
 
 The times are the wall times of the tasks in one run of
-``time taskset -c 0,1 make formal``, which took 95 seconds on two cores for
+``time taskset -c 0,1 make formal``, which took 74 seconds on two cores for
 all thirteen tasks, cover tasks included, on a shared machine with a load
-average of about 16 on its 8 cores. The depth column gives the depth of
+average of about 10 on its 8 cores. The depth column gives the depth of
 each proof and, in parentheses, the number of steps after which its induction
 closed in that run. The depth covers the longest pipeline that a property
 crosses with a margin: the increment and phase registers of the CDR, the three
@@ -135,13 +135,13 @@ every cover statement within their depth.
      - a word with a threshold mark, a carry of 3 and decisions of 0 and 2
        at its ends
      - 10
-     - 3
+     - 1
    * - ``apb_access_cover_mon0``
      - a per-lane read, a one-strobe ``GAIN`` write, a ``SWAP`` write that
        waited, an errored write, and an access held across ``presetn``, each
        completing
      - 12
-     - 3
+     - 2
    * - ``shadow_swap_cover``
      - a request made during the data-path reset and carried by the release
        load, a request in the release cycle, a threshold request waiting on a
@@ -151,7 +151,7 @@ every cover statement within their depth.
    * - ``datapath_valid_cover_dfe``
      - an output word, a tap swap done and an update done
      - 24
-     - 22
+     - 15
 
 How each proof is built
 -----------------------

@@ -3,6 +3,7 @@
 
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -33,15 +34,18 @@ def run_one(config, task):
         command.append(task)
     print(f"formal: {name} started", flush=True)
     started = time.monotonic()
+    # Start each task in its own process group, so that a time-out also stops its solvers
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
-        log = result.stdout + result.stderr
-        passed = result.returncode == 0 and (work / "PASS").is_file()
+        log, _ = process.communicate(timeout=TIMEOUT)
+        passed = process.returncode == 0 and (work / "PASS").is_file()
         outcome = "passed" if passed else next(
             (word for word in ("FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (work / word).is_file()),
-            f"ERROR (sby exit {result.returncode})")
-    except subprocess.TimeoutExpired as stop:
-        log = (stop.stdout or b"").decode() + (stop.stderr or b"").decode()
+            f"ERROR (sby exit {process.returncode})")
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        log, _ = process.communicate()
         outcome = f"TIMEOUT after {TIMEOUT} s"
     seconds = time.monotonic() - started
     BUILD.mkdir(parents=True, exist_ok=True)
