@@ -1173,28 +1173,46 @@ transitions do not steer the phase.
 CDR (jw_cdr)
 ------------
 
+The CDR starts from a closed eye. It sweeps its frequency integrator with an
+acquisition form of the phase detector that needs only the outer-level
+decisions, captures when its integral term cancels the sweep, keeps the
+acquisition form while the FFE, the levels and ``alpha`` adapt, and changes
+to the tracking form once the error count shows an open eye. Lock is then
+declared from the frequency movement and the error count.
+
 Phase detector
 ~~~~~~~~~~~~~~
 
 For lane ``i`` of the S10 word, with lane ``i-1`` of lane 0 taken as the
-previous word (``d_prev`` from the DFE, and the error and ``sat_lane`` bit of
-its last lane, which the CDR keeps every cycle):
+previous word (``d_prev`` from the DFE, and the ``y``, error and ``sat_lane``
+bit of its last lane, which the CDR keeps every cycle):
 
 .. code-block:: text
 
    q[i]  = !sat_lane[i] && !sat_lane[i-1]
    tr[i] = q[i] && (d[i] != d[i-1])
-   p[i]  = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
-   P     = sum of p[i]           NTR = sum of tr[i]
+   o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
+   pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
+   pa[i] = o[i]  ? -(y[i] + y[i-1]) * level[d[i]] : 0
+   P     = tracking ? sum of pt[i] : sum of pa[i]
+   NTR   = sum of tr[i]
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
 
-A term uses the symbols ``n`` and ``n-1``, so it is left out when either lane
-is marked (see Saturated lanes).
+``tracking`` is the detector form flag of the lock detector as it is in cycle
+``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
+``n-1``, so it is left out when either lane is marked (see Saturated lanes).
+``NTR`` counts every transition in both forms.
 
-``e[i-1]`` estimates ``h(-1) * level[d[i]]``, so ``P`` is zero on average
-where the first precursor of the equalized pulse equals ``tau/64`` of the main
-cursor and negative when the sampling point is late. ``P``, ``NTR`` and ``NE``
-of word ``m`` are available in cycle ``t_m + 13``.
+The tracking form ``pt`` is zero on average where the first precursor of the
+equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
+``pa`` is Mueller-Muller on ``y`` over transitions between the outer levels,
+where the mean of ``y[i] + y[i-1]`` is ``level[d[i]]`` times
+``h(-1) - h(1)``, so it is zero on average where the equalized pulse has
+``h(1) = h(-1)``. It depends on the decisions only through the outer levels,
+which are right on most such transitions even when the eye is closed, and on
+neither ``alpha`` nor the inner levels. Both forms are negative when the
+sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
+in cycle ``t_m + 13``.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1202,28 +1220,40 @@ Loop filter
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
 ``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
-limit is then a held word. With ``pd = ok ? P : 0``, at the end of cycle
-``t_m + 13``:
+limit is then a held word. The top of the sweep is
+``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
+of cycle ``t_m + 13``:
 
 .. code-block:: text
 
+   if (first)  freq = acq ? top : 0,  dir = acq
    inc   = clamp((pd >>> kp_shift) + freq, -6*2**16, +6*2**16)
-   sweep = (cdr_acq_enable && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   f1    = freq + (ok ? (pd >>> ki_shift) + sweep : 0)
+   sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
+   iterm = ok ? pd >>> ki_shift : 0
+   f1    = freq + iterm + (ok ? sweep : 0)
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
-   if (sweep != 0 && f1 >=  sweep_limit) dir = 1
-   if (sweep != 0 && f1 <= -sweep_limit) dir = 0
+   if (sweep != 0 && f1 >= top)  dir = 1
+   if (sweep != 0 && f1 <= -top) dir = 0
 
-``inc`` uses ``freq`` before this update. When ``cdr_enable`` is clear,
-``inc``, ``freq``, ``dir`` and ``at_limit`` are 0. The CDR keeps the error and the ``sat_lane`` bit of
-the last lane of every S10 word, valid or not, and ``rst_n`` clears them. At the end of cycle ``t_m + 14`` the
-phase accumulator adds ``inc`` modulo 2^23, and ``pi_code`` is its top 7 bits,
-so ``pi_code`` reflects word ``m`` in cycle ``t_m + 15``. This is 5 cycles
-from the detector input and 15 cycles from ``adc_data``. The clamp keeps every
-change of ``pi_code`` within 6 steps, and ``freq`` never wraps. The sticky
-status bit and interrupt ``FREQ_LIMIT`` are set whenever ``at_limit`` is
-true.
+``acq`` is ``cdr_acq_enable``. ``first`` is true in the first cycle with
+``cdr_enable`` set after a cycle with it clear, and in the first cycle after
+the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
+``dir`` are replaced by the preset before anything else is formed, so
+acquisition always starts at the top of the sweep and moves down, and one
+pass covers every offset in the range. ``inc`` uses ``freq`` after the preset
+and before this update. When ``cdr_enable`` is clear, ``inc``, ``freq``,
+``dir`` and ``at_limit`` are 0. The sweep turns at ``top``, so it also turns
+where ``freq_limit`` is below ``sweep_limit``.
+
+The CDR keeps the ``y``, the error and the ``sat_lane`` bit of the last lane
+of every S10 word, valid or not, and ``rst_n`` clears them. At the end of
+cycle ``t_m + 14`` the phase accumulator adds ``inc`` modulo 2^23, and
+``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in cycle
+``t_m + 15``. This is 5 cycles from the detector input and 15 cycles from
+``adc_data``. The clamp keeps every change of ``pi_code`` within 6 steps, and
+``freq`` never wraps. The sticky status bit and interrupt ``FREQ_LIMIT`` are
+set whenever ``at_limit`` is true.
 
 A word that is invalid or has too few transitions therefore leaves the
 integrator and the sweep where they are, while the phase keeps moving at
@@ -1233,72 +1263,103 @@ so a data-path reset alone holds ``pi_code`` (see :doc:`interface`).
 Capture and lock
 ~~~~~~~~~~~~~~~~
 
+The lock detector works one cycle behind the loop. The loop registers, at the
+end of cycle ``t_m + 13``, the terms of word ``m`` that the lock detector
+needs: ``ok``, ``NE``, ``at_limit``, the new ``freq``, whether ``dir``
+changed, whether ``sweep`` was nonzero, and the pull
+
+.. code-block:: text
+
+   pull = (sweep != 0) ? (dir ? iterm : -iterm) - need : 0
+   need = (sweep_step * capture_frac) >> 4
+
+with ``dir`` before the update. The lock detector adds them to the window
+totals at the end of cycle ``t_m + 14``.
+
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
-the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A cycle
-whose count is ``2**lock_window - 1`` or more is the last of its window, so a
-smaller ``lock_window`` ends the current window at once.
-During a window the CDR counts ``nw``, the informative words, and adds
-``sabs``, the sum of ``|P|`` over them, and ``ne``, the sum of ``NE`` over
-them (both saturating at 2^32-1), and ``spd``, the signed sum of ``P`` over
-them (saturating at -(2^32-1) and 2^32-1). ``lim`` records whether ``at_limit`` was
-true in any cycle of the window. In the last cycle of a window, after that
-cycle's update, the window is judged and the counts restart:
+the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A
+cycle whose count is ``2**lock_window - 1`` or more is the last of its
+window, so a smaller ``lock_window`` ends the current window at once. Over
+the window, the terms registered in its cycles give ``nw``, the informative
+words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
+``res``, the sum of ``pull`` over them (saturating at -(2^31) and
+2^31-1). ``lim`` records whether ``at_limit`` was true, ``turn`` whether
+``dir`` changed. In the last cycle of a window, with that cycle's terms included,
+the window is judged and the totals restart:
 
 .. code-block:: text
 
    counted = nw >= lock_min_words
-   pd_ok   = (sabs >> lock_window) <= lock_pd_thr
-   f_ok    = |freq - f_start| <= lock_freq_thr && !lim
+   f_ok    = |freq - f_start| <= lock_freq_thr
    e_ok    = ne <= lock_e_max
-   good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
-   sweeping = cdr_acq_enable && !captured && sweep_step != 0
-   pull     = dir ? spd : -spd
-   cap_ok   = sweeping ? (pull >= capture_thr * 2**lock_window) : pd_ok
+   cap_ok  = acq ? (!turn && !lim && res >= 0) : f_ok
+   good    = captured && tracking && f_ok && e_ok
 
-``f_start`` is ``freq`` at the end of the previous window. An uncounted
-window changes nothing. For a counted window, capture and lock each keep a
-run counter:
+``freq`` is the last registered value and ``f_start`` its value at the
+previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
+tests are their values before the judging cycle. ``res >= 0`` means that the
+integral term cancelled at least ``capture_frac/16`` of the sweep on average
+over the window. A loop that tracks cancels all of it, while the integral
+term of a slipping loop averages toward zero over every beat. A window that
+holds a sweep turn or a cycle at the limit never passes, because the
+integrator stood still there for another reason.
 
-* Not captured: the run counts windows with ``cap_ok`` and clears on any other;
-  at ``lock_count`` windows ``captured`` sets. Captured: the run counts windows
-  without ``pd_ok``; at ``loss_count`` windows ``captured`` clears.
-* Not locked: the run counts ``good`` windows; at ``lock_count`` windows
-  ``cdr_lock`` sets. Locked: the run counts windows that are not ``good``; at
-  ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
-  interrupt ``LOCK_LOST`` are set.
+Every judging cycle, counted or not, advances the two timeouts below. An
+uncounted window changes nothing else. For a counted window:
 
-``sweeping``, ``dir`` and ``captured`` in these tests are their values before
-the judging cycle's update, and ``spd`` includes that cycle's word.
+* Not captured: the capture run counts windows with ``cap_ok`` and clears on
+  any other. At ``lock_count`` windows ``captured`` sets, and the capture
+  timer starts at 0.
+* Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
+  run counts windows with ``e_ok`` and clears on any other. At
+  ``form_count`` windows ``tracking`` sets.
+* Not locked: the lock run counts ``good`` windows and clears on any other.
+  At ``lock_count`` windows ``cdr_lock`` sets.
+* Locked: the loss run counts windows that are not ``good`` and clears on a
+  ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
+  status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
+  ``captured`` and ``tracking`` clear, so the sweep resumes from the present
+  ``freq`` in the present direction, and the relock timer starts at 0.
 
-While the loop tracks the sweep, its integrator must cancel ``sweep_step`` on
-every informative word, so the mean of ``P`` stands at about
-``sweep_step * 2**ki_shift`` against the sweep (4,608 at the defaults). A
-slipping loop averages ``P`` toward zero over every beat. Capture during the
-sweep is therefore judged from the signed mean, because noise lifts the mean
-``|P|`` of a slipping loop to the tracking level. On the integer loop model of
-the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
-(21.2 dB) with 0.04 UI of sinusoidal jitter at 0.25 MHz, the signed mean is
-4,000 to 5,200 while tracking and below 2,600 while slipping. A test on the
-mean ``|P|`` alone declares capture there while the loop still slips, after
-895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
-locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
-level, so you must scale it with ``sweep_step * 2**ki_shift`` when you change
-either.
+When ``acq`` is clear, ``tracking`` reads 1, and loss of lock leaves
+``captured`` set. The timeouts act only with ``acq`` set, and a timeout of 0
+never expires:
 
-A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
-the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
-which ``cdr_lock`` clears. ``NE`` uses ``lock_e_thr`` as it is in cycle
-``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. A cycle
-with ``cdr_enable`` clear writes 0 to every loop and lock register
-(``captured``, ``cdr_lock``, both run counters, the window totals, ``lim`` and
-``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
-from the last enabled judging cycle still sets the status bit. Capture uses the detector alone, so the sweep stops
-as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
-The error count takes part only in ``cdr_lock``. The FFE adaptation and
-``alpha`` are held while ``captured`` is clear, so that the taps never adapt on
-slipping data. The levels keep adapting (see Level adaptation and table
-updates).
+* Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
+  capture timer counts judging cycles. When it reaches ``capture_timeout``,
+  ``captured`` and ``tracking`` clear and a bank restore is requested.
+* Relock timeout: from a loss of lock until ``cdr_lock`` sets again, the
+  relock timer counts judging cycles. When it reaches ``relock_timeout``, a
+  bank restore is requested and the timer stops until the next loss of lock.
+
+A count of 0 acts as 1 for ``lock_count``, ``loss_count`` and
+``form_count``. ``captured``, ``tracking`` and ``cdr_lock`` change at the
+end of the judging cycle, and the sweep, the detector form and the
+adaptation hold see the new values from the next cycle. ``LOCK_LOST`` is set
+in the cycle after the judging cycle in which ``cdr_lock`` clears, and the
+restore request is a one-cycle pulse in the cycle after the judging cycle
+that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
+the loop fields are used in cycle ``t_m + 13``, and the window fields in the
+cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
+loop and lock register (``captured``, ``tracking``, ``cdr_lock``, the run
+counters, the timers, the window totals, ``lim``, ``turn`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+already on its way from the last enabled judging cycle still takes effect.
+
+The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
+that tracks, and a loop at its limit with jitter is clamped for part of every
+jitter period while it still tracks, so neither the mean ``|P|`` nor the
+limit blocks capture or lock once the loop tracks. A loop that slips at its
+limit fails the error count instead.
+
+The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
+that the taps never adapt on slipping data. The levels keep adapting (see
+Level adaptation and table updates).
+
+A bank restore returns the taps, the levels and ``alpha`` to their committed
+banks, because they adapted on a slipping phase. The register block takes it
+as described in Banks and swaps.
 
 Windowed MLSE (jw_mlse)
 -----------------------
@@ -1438,6 +1499,19 @@ threshold swap request waits in PREADY while either is in flight. The level
 adaptation issues no update in a cycle in which a threshold swap request is
 in its access phase, so the request waits for at most the one swap or update
 already in flight and completes in the first cycle the bank is idle.
+
+A bank restore requested by the CDR (see Capture and lock) in cycle ``c``
+sets a restore-pending bit of each bank at the end of cycle ``c``. In a cycle
+in which a bank's restore is pending and the bank is not in flight, the
+register block copies that bank's committed copy into its staging copy and
+marks the word on ``adc_data`` in that cycle for that bank, as at the end of
+a data-path reset below, and clears the pending bit. A swap request of the
+bank completing in that cycle takes precedence, copies the shadow and clears
+the pending bit as well. A restore puts the bank in flight like a swap, so
+``SWAP`` reads it and a swap request meanwhile waits in PREADY. The level
+adaptation issues no update while a threshold restore is pending, so a
+pending restore waits for at most the one swap or update already in flight.
+``rst_n`` clears the pending bits, and ``presetn`` leaves them.
 
 In the first cycle ``r`` after the data-path reset ends, the register block
 copies both committed banks into the staging copies and marks the word on
