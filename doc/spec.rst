@@ -1195,13 +1195,16 @@ bit of its last lane, which the CDR keeps every cycle):
    pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
    pa[i] = o[i]  ? -(y[i] + y[i-1]) * level[d[i]] : 0
    P     = tracking ? sum of pt[i] : sum of pa[i]
-   NTR   = sum of tr[i]
+   NTR   = tracking ? sum of tr[i] : sum of o[i]
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
 ``n-1``, so it is left out when either lane is marked (see Saturated lanes).
-``NTR`` counts every transition in both forms.
+``NTR`` counts the transitions that the form uses, so a word without outer
+transitions, for example on a pattern without them or with the outer levels
+clipped, holds the loop in the acquisition form instead of driving it
+blind.
 
 The tracking form ``pt`` is zero on average where the first precursor of the
 equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
@@ -1218,7 +1221,8 @@ Loop filter
 ~~~~~~~~~~~
 
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
-``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and ``sat_over`` are set
+``NTR`` reaches its minimum (``cdr_tr_min`` in the tracking form,
+``cdr_tr_min >> 2`` in the acquisition form), and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
 limit is then a held word. The top of the sweep is
 ``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
@@ -1270,11 +1274,14 @@ changed, whether ``sweep`` was nonzero, and the pull
 
 .. code-block:: text
 
-   pull = (sweep != 0) ? (dir ? iterm : -iterm) - need : 0
+   pull = (ok && sweep != 0) ? (dir ? iterm : -iterm) - need : 0
    need = (sweep_step * capture_frac) >> 4
 
 with ``dir`` before the update. The lock detector adds them to the window
-totals at the end of cycle ``t_m + 14``.
+totals at the end of cycle ``t_m + 14``. A slipping loop beyond the lock-in
+edge pulls against the sweep for part of every beat, so ``need`` must stay
+well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
+at the loop delay to keep the bias small (see Start-up budget).
 
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
@@ -1293,24 +1300,33 @@ the window is judged and the totals restart:
    counted = nw >= lock_min_words
    f_ok    = |freq - f_start| <= lock_freq_thr
    e_ok    = ne <= lock_e_max
-   cap_ok  = acq ? (!turn && !lim && res >= 0) : f_ok
+   cap_ok  = acq ? !turn : f_ok
    good    = captured && tracking && f_ok && e_ok
 
 ``freq`` is the last registered value and ``f_start`` its value at the
 previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
-tests are their values before the judging cycle. ``res >= 0`` means that the
-integral term cancelled at least ``capture_frac/16`` of the sweep on average
-over the window. A loop that tracks cancels all of it, while the integral
-term of a slipping loop averages toward zero over every beat. A window that
-holds a sweep turn or a cycle at the limit never passes, because the
-integrator stood still there for another reason.
+tests are their values before the judging cycle. A window that holds a sweep
+turn never counts toward capture, because the integrator stood still there
+for another reason. A window with a cycle at the limit does count, because
+``pull`` is formed before the clamp, and a loop at its limit with jitter
+still tracks.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
 
 * Not captured: the capture run counts windows with ``cap_ok`` and clears on
-  any other. At ``lock_count`` windows ``captured`` sets, and the capture
-  timer starts at 0.
+  any other, and with ``acq`` set it adds the window's ``res`` to a run sum
+  (saturating like ``res``), which clears with the run. At ``lock_count``
+  windows the run ends: with ``acq`` clear, ``captured`` sets; with ``acq``
+  set, ``captured`` sets if the run sum is greater than 0, and otherwise the
+  run and its sum clear. When ``captured`` sets, the capture timer starts at
+  0. A run sum greater than 0 means that over ``lock_count`` windows the
+  integral term cancelled more than ``capture_frac/16`` of the sweep on
+  average. A loop that tracks cancels all of it, while the integral term of
+  a slipping loop averages toward zero over every beat, and the sum over
+  several windows spans several beats even at the lock-in edge, where one
+  window is shorter than a beat. Jitter that moves the input frequency makes
+  single windows fail on a loop that tracks, but not the sum.
 * Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
   run counts windows with ``e_ok`` and clears on any other. At
   ``form_count`` windows ``tracking`` sets.
@@ -1320,18 +1336,23 @@ uncounted window changes nothing else. For a counted window:
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
   status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
   ``captured`` and ``tracking`` clear, so the sweep resumes from the present
-  ``freq`` in the present direction, and the relock timer starts at 0.
+  ``freq`` in the present direction, and the relock timer starts at 0. A
+  loss of lock takes precedence over the form run in the same judging cycle.
 
-When ``acq`` is clear, ``tracking`` reads 1, and loss of lock leaves
-``captured`` set. The timeouts act only with ``acq`` set, and a timeout of 0
+When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, and loss
+of lock leaves ``captured`` set. Change ``cdr_acq_enable`` only while
+``cdr_enable`` is clear, because setting it on a locked loop returns the
+detector to the acquisition form. With ``acq`` set, ``sweep_step`` must not
+be 0, because a run sum of 0 never captures. The timeouts act only with ``acq`` set, and a timeout of 0
 never expires:
 
 * Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
   capture timer counts judging cycles. When it reaches ``capture_timeout``,
   ``captured`` and ``tracking`` clear and a bank restore is requested.
-* Relock timeout: from a loss of lock until ``cdr_lock`` sets again, the
+* Relock timeout: from a loss of lock until ``captured`` sets again, the
   relock timer counts judging cycles. When it reaches ``relock_timeout``, a
   bank restore is requested and the timer stops until the next loss of lock.
+  After a recapture the capture timeout takes over.
 
 A count of 0 acts as 1 for ``lock_count``, ``loss_count`` and
 ``form_count``. ``captured``, ``tracking`` and ``cdr_lock`` change at the
@@ -1511,7 +1532,10 @@ the pending bit as well. A restore puts the bank in flight like a swap, so
 ``SWAP`` reads it and a swap request meanwhile waits in PREADY. The level
 adaptation issues no update while a threshold restore is pending, so a
 pending restore waits for at most the one swap or update already in flight.
-``rst_n`` clears the pending bits, and ``presetn`` leaves them.
+``rst_n`` clears the pending bits, and ``presetn`` leaves them and the
+in-flight state, so a pending restore still takes place during or after a
+register-block reset. It then copies the committed banks as that reset left
+them, which are the defaults.
 
 In the first cycle ``r`` after the data-path reset ends, the register block
 copies both committed banks into the staging copies and marks the word on
