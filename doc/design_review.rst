@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) and once from its specification and register changes (rows K1 to K10). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -361,3 +361,92 @@ covering test does not exist yet or does not pass says so in the last column.
      - low
      - the sentence is removed
      - reading of the specification
+   * - C1. The tracking form takes over at capture, before the equalizer
+       has adapted, so it has no zero and the loop ramps off
+     - high
+     - the acquisition form stays in use after capture, and ``tracking``
+       sets only after ``form_count`` windows pass the error count
+     - ``test_top_cdr.py`` ``cold_start_lock`` (form change logged),
+       ``form_change_jitter``, ``form_change_single_level``
+   * - C2. A sweep turn in the middle of a window passes a net-movement
+       capture test
+     - high
+     - capture is judged from the integral term before the clamp, as a
+       share of the sweep that it cancels; windows with a turn never count
+     - ``test_top_cdr.py`` ``turn_mid_window``; ``test_cdr_unit.py``
+   * - C3. The lock budget has no room for a missed pass or a false capture
+     - high
+     - the integrator is preset to the top of the sweep, so one downward
+       pass covers every offset; the start-up budget is in the
+       specification
+     - ``test_top_cdr.py`` ``cold_start_lock`` (lock time against the budget)
+   * - C4. Loss of lock never returns to the sweep
+     - high
+     - loss of lock clears ``captured`` and ``tracking`` and resumes the
+       sweep from the present frequency; a dropped capture or a relock
+       timeout restores the committed banks
+     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout``
+   * - C5. The integrator limit with jitter blocks lock
+     - medium
+     - the limit is a sticky status and no criterion of capture or lock
+     - ``test_top_cdr.py`` ``limit_with_jitter``, ``limit_below_offset``;
+       ``test_top_full.py`` ``integrator_limits``
+   * - K1. A slipping loop beyond the lock-in edge pulls against the sweep
+       for part of every beat, and one 128-cycle window is shorter than the
+       beat at the lock-in edge, so a per-window test captures falsely
+     - high
+     - capture needs the summed ``res`` of ``lock_count`` windows above 0,
+       ``capture_frac`` resets to 12 sixteenths, and the gain difference
+       is bounded in the start-up budget
+     - ``test_top_cdr.py`` ``cold_start_lock``; ``test_cdr_unit.py``
+   * - K2. Jitter makes single windows of a tracking loop fail, and
+       windows at the limit never count, so the loop never captures and no
+       timer runs
+     - high
+     - the run sum replaces the per-window test, and the limit is no
+       capture criterion
+     - ``test_top_cdr.py`` ``limit_with_jitter``; ``test_top_full.py``
+       ``jitter_transfer``
+   * - K3. The lock budget does not close at -200 ppm with the default
+       registers
+     - high
+     - start-up budget measured on the model and written in the
+       specification
+     - ``test_top_cdr.py`` ``cold_start_lock``
+   * - K4. Setting ``cdr_acq_enable`` on a locked loop flips the detector
+       form, and loss of lock and the form run meet in one judging cycle
+     - medium
+     - ``tracking`` is written to 1 while ``cdr_acq_enable`` is clear, loss
+       of lock takes precedence, and the interface asks software to change
+       ``cdr_acq_enable`` only with ``cdr_enable`` clear
+     - ``test_cdr_unit.py``
+   * - K5. ``presetn`` during a pending restore leaves the outcome open
+     - medium
+     - ``presetn`` leaves the pending bits and the in-flight state, and the
+       restore copies the committed banks as that reset left them
+     - ``test_cdr_unit.py`` and the register model; no top-level test
+   * - K6. The acquisition form is blind on words without outer transitions
+       that still count as informative, so the sweep runs on
+     - medium
+     - in the acquisition form ``NTR`` counts outer transitions against
+       ``cdr_tr_min >> 2``
+     - ``test_cdr_unit.py``
+   * - K7. The relock timeout is shorter than the worst resumed sweep, and
+       runs on after a recapture
+     - low
+     - the relock timer stops when ``captured`` sets, and
+       ``relock_timeout`` resets to 96 windows
+     - ``test_top_cdr.py`` ``offset_step``
+   * - K8. With ``sweep_step`` 0 a zero run sum captures any loop
+     - low
+     - capture needs a run sum above 0, and the interface states that the
+       sweep step must not be 0 with acquisition on
+     - reading of the specification
+   * - K9. The pull of a held word is ambiguous
+     - low
+     - ``pull`` is 0 on a word that is not informative
+     - ``test_cdr_unit.py``
+   * - K10. At -200 ppm the integrator passes the turn point before capture
+     - low
+     - counted in the start-up budget
+     - ``test_top_cdr.py`` ``cold_start_lock`` at -200 ppm
