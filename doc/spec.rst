@@ -1184,8 +1184,8 @@ Phase detector
 ~~~~~~~~~~~~~~
 
 For lane ``i`` of the S10 word, with lane ``i-1`` of lane 0 taken as the
-previous word (``d_prev`` from the DFE, and the ``y``, error and ``sat_lane``
-bit of its last lane, which the CDR keeps every cycle):
+previous word (``d_prev`` from the DFE, and the error and ``sat_lane`` bit of
+its last lane, which the CDR keeps every cycle):
 
 .. code-block:: text
 
@@ -1193,7 +1193,7 @@ bit of its last lane, which the CDR keeps every cycle):
    tr[i] = q[i] && (d[i] != d[i-1])
    o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
    pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
-   pa[i] = o[i]  ? -(y[i] + y[i-1]) * level[d[i]] : 0
+   pa[i] = o[i]  ? -(e[i] + e[i-1] + level[0] + level[3]) * level[d[i]] : 0
    P     = tracking ? sum of pt[i] : sum of pa[i]
    NTR   = tracking ? sum of tr[i] : sum of o[i]
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
@@ -1208,13 +1208,16 @@ blind.
 
 The tracking form ``pt`` is zero on average where the first precursor of the
 equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
-``pa`` is Mueller-Muller on ``y`` over transitions between the outer levels,
-where the mean of ``y[i] + y[i-1]`` is ``level[d[i]]`` times
-``h(-1) - h(1)``, so it is zero on average where the equalized pulse has
-``h(1) = h(-1)``. It depends on the decisions only through the outer levels,
-which are right on most such transitions even when the eye is closed, and on
-neither ``alpha`` nor the inner levels. Both forms are negative when the
-sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
+``pa`` is Mueller-Muller over transitions between the outer levels on ``y``
+less the postcursor part of the reference, ``e[i] + level[d[i]] = y[i] -
+alpha*level[d[i-1]]``. For such a transition ``level[d[i]] +
+level[d[i-1]]`` is ``level[0] + level[3]``, and the mean of the sum is
+``level[d[i]]`` times ``h(-1) - (h(1) - alpha)``. The form is therefore zero
+on average where ``h(1) - alpha = h(-1)``, which is ``h(1) = h(-1)`` at the
+cold start and moves toward the tracking zero ``h(-1) = 0`` as ``alpha``
+takes up the first postcursor. It depends on the decisions only through the
+outer levels, which are right on most such transitions even when the eye is
+closed. Both forms are negative when the sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
 in cycle ``t_m + 13``.
 
 Loop filter
@@ -1222,7 +1225,8 @@ Loop filter
 
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
 ``NTR`` reaches its minimum (``cdr_tr_min`` in the tracking form,
-``cdr_tr_min >> 2`` in the acquisition form), and not both ``cdr_hold_sat`` and ``sat_over`` are set
+``cdr_tr_min >> 4`` in the acquisition form, because a closed eye gives few
+outer decisions), and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
 limit is then a held word. The top of the sweep is
 ``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
@@ -1233,14 +1237,19 @@ of cycle ``t_m + 13``:
    if (first)  freq = acq ? top : 0,  dir = acq
    inc   = clamp((pd >>> kp_shift) + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   iterm = ok ? pd >>> ki_shift : 0
+   iterm = ok ? pd >>> (form ? ki_shift : acq_ki_shift) : 0
    f1    = freq + iterm + (ok ? sweep : 0)
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
    if (sweep != 0 && f1 >= top)  dir = 1
    if (sweep != 0 && f1 <= -top) dir = 0
 
-``acq`` is ``cdr_acq_enable``. ``first`` is true in the first cycle with
+``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
+detector used for word ``m``. The acquisition form has its own integral
+shift, because at the cold start the largest mean of ``pa`` over the phase
+is about 2,000 to 4,000 on the channel profiles (see :doc:`cdr`), below the
+drive ``sweep_step * 2**ki_shift`` that the integrator needs to follow the
+sweep at the tracking gain. ``first`` is true in the first cycle with
 ``cdr_enable`` set after a cycle with it clear, and in the first cycle after
 the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
 ``dir`` are replaced by the preset before anything else is formed, so
@@ -1250,8 +1259,8 @@ and before this update. When ``cdr_enable`` is clear, ``inc``, ``freq``,
 ``dir`` and ``at_limit`` are 0. The sweep turns at ``top``, so it also turns
 where ``freq_limit`` is below ``sweep_limit``.
 
-The CDR keeps the ``y``, the error and the ``sat_lane`` bit of the last lane
-of every S10 word, valid or not, and ``rst_n`` clears them. At the end of
+The CDR keeps the error and the ``sat_lane`` bit of the last lane of every
+S10 word, valid or not, and ``rst_n`` clears them. At the end of
 cycle ``t_m + 14`` the phase accumulator adds ``inc`` modulo 2^23, and
 ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in cycle
 ``t_m + 15``. This is 5 cycles from the detector input and 15 cycles from
