@@ -140,6 +140,44 @@ On release of ``rst_n`` the data path loads its active banks from the
 committed banks, as a swap of both banks does (see :doc:`spec`, Banks and
 swaps).
 
+An APB access that meets a reset ends as the table below gives. A cycle "of"
+a reset is a cycle in which its internal synchronized reset is asserted. The
+register that holds level updates off for a waiting threshold swap request is
+loaded in the setup phase and cleared by ``presetn``, and the shadows return
+to their reset values, so a ``SWAP`` write that meets ``presetn`` is ended
+with an error instead of being carried out.
+
+.. list-table:: Accesses across a reset
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Access phase held across ``presetn``, other than a ``SWAP`` write
+     - completes as if its access phase started in the first cycle after the
+       reset ends (a per-lane read in the third cycle), and a write lands on
+       the reset values
+   * - ``SWAP`` write with its setup phase or any cycle of its access phase
+       in a cycle of ``presetn``, whatever the bits written, the banks in
+       flight, a level update in flight and ``rst_n``
+     - completes with PSLVERR in the first cycle after the ``presetn`` reset
+       ends; no committed or staging copy changes, no word is marked, and
+       the request never holds off a level update
+   * - Access whose setup phase is in the first cycle after ``presetn`` ends
+     - completes normally
+   * - Swap request of either bank or both waiting in PREADY when ``rst_n``
+       asserts, with ``presetn`` not asserted
+     - completes in the first cycle of the data-path reset; it copies the
+       shadow into the committed copy, marks no word, and the release load
+       carries it to the data path
+   * - ``SWAP`` write while ``rst_n`` is asserted and ``presetn`` is not
+     - completes at once with no mark; it updates the committed copy, and the
+       release load carries it to the data path
+   * - Swap request in the first cycle after ``rst_n`` ends
+     - takes precedence over the release load and copies the shadow
+   * - Swap request within ``OUT_LAT`` cycles after ``rst_n`` ends
+     - waits, because the release load is in flight for both banks and
+       ``SWAP`` reads 0b11 until it ends
+
 APB
 ---
 
@@ -149,8 +187,9 @@ in flight, which waits until that swap ends. A read of a control or status
 register completes in the first cycle of its access phase. A read of a
 per-lane array (``OFFSET``, ``GAIN``, ``SKEW``) completes in the third cycle
 of its access phase. PSLVERR is asserted with PREADY for an address that maps
-to no register (including a lane index of ``N_LANES`` or more) and for a write
-to a read-only register. An errored access changes no state and reads 0.
+to no register (including a lane index of ``N_LANES`` or more), for a write
+to a read-only register, and for a ``SWAP`` write that meets ``presetn`` (see
+Resets). An errored access changes no state and reads 0.
 Writes honour PSTRB byte by byte. For a command register (``SWAP``,
 ``IRQ_STATUS``) the command bits come from byte 0, and a byte without its
 strobe counts as zeros. A counter clears on any write, even with no strobe.
@@ -219,8 +258,12 @@ Where requests meet
    * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
      - the clear wins and that update is not counted
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
-     - the write wins, and the AGC takes clip runs again until its next
-       complete window
+     - the write wins and the clip run restarts; the AGC steps once every
+       ``2**agc_window`` clipped words again until its next complete window,
+       and a step that ends an overload run still sets ``AGC_OVERLOAD``
+   * - Write of ``AGC_OVERLOAD`` during a clip run
+     - the run is compared with the new value from the next cycle, so a run
+       that already exceeds it steps the gain on its next clipped word
    * - Counter write in a cycle where the counter increments
      - the clear wins and that increment is lost
    * - Per-lane write in a cycle where S2 uses the lane
@@ -244,23 +287,8 @@ Where requests meet
    * - Read of a live value (``TAP_ACTIVE``, ``CDR_FREQ``, counters)
      - the value as it was in the cycle the access completes, or in its
        first cycle for per-lane arrays
-   * - Access in the first cycle after ``presetn`` ends
-     - completes normally
-   * - Swap request in the first cycle after ``rst_n`` ends
-     - takes precedence over the release load and copies the shadow
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
-   * - ``SWAP`` write while ``rst_n`` is asserted
-     - completes at once with no mark; it updates the committed copy, and the
-       release load carries it to the data path
-   * - Swap request waiting in PREADY when ``rst_n`` asserts
-     - completes in the first cycle of the data-path reset
-   * - Access phase held across ``presetn``
-     - completes in the first cycle after the reset ends, and a write lands
-       on the reset values
-   * - Swap request within ``OUT_LAT`` cycles after ``rst_n`` ends
-     - waits, because the release load is in flight for both banks and
-       ``SWAP`` reads 0b11 until it ends
    * - ``MON_CMD`` start in the cycle in which a word is accumulated
      - the start wins and that word is not in the new window
    * - ``MON_CMD`` stop in the cycle in which a word is accumulated
@@ -312,11 +340,11 @@ writes.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - 0 LOCK_LOST, 1 FREQ_LIMIT, 2 PRBS_LOS (0)
+     - 0 LOCK_LOST, 1 FREQ_LIMIT, 2 PRBS_LOS, 3 AGC_OVERLOAD (0)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
-     - 2:0 (0)
+     - 3:0 (0), one enable per ``IRQ_STATUS`` bit
    * - 0x018
      - ``STATUS``
      - RO
@@ -391,6 +419,11 @@ writes.
      - RW
      - 2:0 step (0), 11:8 dec (6), the window is ``2**dec`` eligible words,
        and ``SKEW`` is the window mean
+   * - 0x074
+     - ``AGC_OVERLOAD``
+     - RW
+     - 15:0 overload_run (2048), clipped words in a row that the AGC holds
+       on after its first complete window before it steps the gain down
 
 .. list-table:: Banks
    :header-rows: 1

@@ -493,33 +493,55 @@ AGC has an accumulator ``acc`` and a word count ``cnt``. At the end of cycle
      } else { acc = acc1; cnt = cnt1 }
    }
 
-Until the AGC has closed its first window, a word that is held only by the
-full-scale rule still steps the gain down when enough of them come in a row.
-Such a word is clipped: it is valid, ``agc_enable`` and ``agc_hold_sat`` are
-set, ``agc_freeze`` is clear, and ``NFS_m > sat_lane_limit``. The AGC counts
-clipped words in ``run`` and keeps a flag ``settled``, also at the end of
-cycle ``t_m + 5``:
+A word that the full-scale rule alone holds is clipped: it is valid,
+``agc_enable`` and ``agc_hold_sat`` are set, ``agc_freeze`` is clear, and
+``NFS_m > sat_lane_limit``. Clipped words in a row step the gain down, so that
+neither a start-up gain nor a lasting overload that clips every word can hold
+the AGC for ever. The AGC counts them in ``run`` (16 bits) and keeps a flag
+``settled``, which the first complete window sets. Until then a run of
+``2**agc_window`` clipped words steps the gain. After it only a run longer than
+``overload_run`` (register ``AGC_OVERLOAD``) does, so a burst shorter than
+that leaves ``code`` alone. At the end of cycle ``t_m + 5``, with
+``overload_run`` as it is in that cycle:
 
 .. code-block:: text
 
    if (!agc_enable)      { run = 0; settled = 0 }
    else if (considered)  { run = 0; if (cnt1 >= 2**agc_window) settled = 1 }
-   else if (clipped && !settled) {
-     run1 = run + 1
-     if (run1 >= 2**agc_window) { code = max(code - agc_step, 0); run = 0 }
-     else run = run1
+   else if (clipped) {
+     run1  = run + 1
+     limit = settled ? overload_run + 1 : 2**agc_window
+     if (run1 >= limit) {
+       code = max(code - agc_step, 0); run = 0
+       if (settled) overload = 1
+     } else run = run1
    }
 
-An APB write of ``AGC_CODE`` clears ``settled`` at the end of its cycle, and
-this wins over a window that closes in the same cycle. An invalid or frozen
-word leaves ``run`` and ``settled`` where they are. A start-up gain, or a
-written code, that clips every word therefore steps down once every
-``2**agc_window`` words until the words fall within the limit. Once a window
-has closed, clipped words only hold the AGC, so a saturation burst of any
-length leaves ``code`` alone and the gain is not pulled down by an overload
-that the window rule would take as long to undo. A later input that clips
-every word holds the AGC until software writes ``AGC_CODE`` or clears
-``agc_enable``.
+An invalid or frozen word leaves ``run`` and ``settled`` where they are, so
+only a word within the limit breaks a run. With ``agc_hold_sat`` clear no
+word is clipped, and the window itself pulls the gain down. An APB write of
+``AGC_CODE`` clears ``run`` and ``settled`` at the end of its cycle, and this
+wins over a window that closes and a run that ends in the same cycle. After a
+write the AGC therefore steps once every ``2**agc_window`` clipped words again
+until its next complete window.
+
+``overload`` marks the step that ends an overload run. It is 0 after every
+other cycle, so it is a pulse in cycle ``t_m + 6``. The pulse sets
+``IRQ_STATUS`` bit 3 (``AGC_OVERLOAD``) at the end of that cycle, so the bit
+reads 1 and ``irq`` is high (with ``IRQ_ENABLE`` bit 3 set) from cycle
+``t_m + 7``. The pulse also comes when ``code`` is already 0
+and when a write of ``AGC_CODE`` overrides the step, so the bit tells software
+that the input stayed over the lane limit. A step of the start-up rule sets no
+status.
+
+While every valid word clips after the first window, ``code`` steps down by
+``agc_step`` exactly once every ``overload_run + 1`` valid words, until the
+words fall within the lane limit. The first word within the limit is
+considered, the run restarts, and the window rule takes the gain the rest of
+the way. After the first window a burst of ``k`` clipped words that starts
+with ``run`` at 0 steps the gain ``floor(k / (overload_run + 1))`` times.
+At the reset value of 2,048 a burst of 160 words leaves ``code`` alone, and
+any ``overload_run`` of 80 or more keeps it to one step.
 
 ``code`` drives ``afe_gain_code`` and resets to 32. A higher code asks the
 analog front end for more gain. An APB write of ``AGC_CODE`` completing in a
@@ -1107,9 +1129,9 @@ the ADC saturation counter.
      - ``bl_hold_sat`` and ``sat_over``
    * - AGC
      - none
-     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``; until the first
-       complete AGC window, a run of ``2**agc_window`` such words steps the
-       gain down
+     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``; a run of
+       ``2**agc_window`` such words before the first complete AGC window,
+       and of ``overload_run + 1`` after it, steps the gain down
    * - CDR detector term and transition
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``cdr_hold_sat`` and ``sat_over``
@@ -1155,7 +1177,7 @@ and with the other registers at their defaults:
   ``freq``, the sweep and the lock windows exactly where an invalid word would,
   and ``pi_code`` moves on at ``freq``. Until the first complete AGC window
   the AGC ``code`` steps down once for every ``2**agc_window`` such words in a
-  row, and after it the burst only holds the AGC (see AGC). With ``cdr_hold_sat`` clear, a burst at
+  row, and after it once for every ``overload_run + 1`` (see AGC). With ``cdr_hold_sat`` clear, a burst at
   four times the gain leaves 8 unmarked lanes in a word on average (channel
   model), so most burst words fall below ``cdr_tr_min`` and are held by the
   transition rule.
@@ -1445,6 +1467,15 @@ copies both committed banks into the staging copies and marks the word on
 Software's last committed sets therefore survive a data-path reset, and a
 half-written shadow never reaches the data path. A swap request completing in
 cycle ``r`` itself takes precedence and copies the shadow.
+
+A reset of the register block clears the flop that holds level updates off
+for a waiting threshold swap request, and it returns the shadows to their
+reset values. A ``SWAP`` write that meets that reset therefore swaps nothing.
+It completes with PSLVERR in the first cycle after the reset ends, whatever
+the state of the banks, and never holds off a level update. A swap request
+waiting when ``rst_n`` asserts completes in the first cycle of the data-path
+reset, and the release load carries the set it committed. The cycle rules
+for both banks are in :doc:`interface`, Resets.
 
 Latency summary
 ---------------
