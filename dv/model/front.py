@@ -10,6 +10,7 @@ OFFSET_FRAC = 3
 ADC_MIN = -32
 ADC_MAX = 31
 AGC_CODE_MAX = 63
+OVERLOAD_RUN_RESET = 2048
 
 
 def correct(samples, offset, gain):
@@ -52,7 +53,7 @@ def baseline_update(accumulator, error_sum, enable, considered, shift):
 
 
 class Agc:
-    """AGC accumulator, word count, run of clipped words, settled flag and gain code."""
+    """AGC accumulator, word count, run of clipped words, settled flag, gain code and overload pulse."""
 
     def __init__(self, code=32):
         self.acc = 0
@@ -60,36 +61,45 @@ class Agc:
         self.run = 0
         self.settled = False
         self.code = code
+        self.overload = False
 
     def write_code(self, code):
-        """APB write of AGC_CODE, after the update of its cycle."""
+        """APB write of AGC_CODE, after the update of its cycle; the overload pulse stays."""
         self.code = code
+        self.run = 0
         self.settled = False
 
-    def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes, clipped=False):
+    def update(self, abs_sum, enable, considered, window, target, tolerance, step, n_lanes, clipped=False,
+               overload_run=OVERLOAD_RUN_RESET):
         """Apply one word at the end of its AGC cycle.
 
-        clipped marks a valid word held only by the full-scale rule; until the first window has
-        closed, 2**window of them in a row step the gain down.
+        clipped marks a valid word held only by the full-scale rule. Before the first complete
+        window 2**window of them in a row step the gain down, after it overload_run + 1, and such
+        a step raises the overload pulse of the next cycle.
         """
+        self.overload = False
         if not enable:
             self.acc = 0
             self.cnt = 0
             self.run = 0
             self.settled = False
             return
+
+        # clip run
         if clipped and not considered:
-            if self.settled:
-                return
             run = self.run + 1
-            if run >= (1 << window):
+            limit = overload_run + 1 if self.settled else 1 << window
+            if run >= limit:
                 self.code = max(self.code - step, 0)
                 self.run = 0
+                self.overload = self.settled
             else:
                 self.run = run
             return
         if not considered:
             return
+
+        # window
         self.run = 0
         acc1 = self.acc + int(abs_sum)
         cnt1 = self.cnt + 1

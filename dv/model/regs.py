@@ -29,6 +29,7 @@ SAT_LANE_LIMIT = 0x064
 EST_OFFSET_CFG = 0x068
 EST_GAIN_CFG = 0x06C
 EST_SKEW_CFG = 0x070
+AGC_OVERLOAD = 0x074
 
 # banks
 TAP_SHADOW = 0x100
@@ -104,16 +105,19 @@ LANE_FIELD = {OFFSET: ("offset", 7, True), GAIN: ("gain", 9, False), SKEW: ("ske
 IRQ_LOCK_LOST = 0
 IRQ_FREQ_LIMIT = 1
 IRQ_PRBS_LOS = 2
+IRQ_AGC_OVERLOAD = 3
+IRQ_MASK = 0xF
 
 # plain read-write registers: (field mask, reset value)
 RW_REGS = {
     SCRATCH: (0xFFFFFFFF, 0),
-    IRQ_ENABLE: (0x7, 0),
+    IRQ_ENABLE: (IRQ_MASK, 0),
     EST_CTRL: (0x77, 0),
     SAT_LANE_LIMIT: (0x1FF, 36),
     EST_OFFSET_CFG: (0xF07, 0),
     EST_GAIN_CFG: (0xF07, 0),
     EST_SKEW_CFG: (0xF07, 0x600),
+    AGC_OVERLOAD: (0xFFFF, 2048),
     AGC_CTRL: (0x7F7, 0x144),
     AGC_TARGET: (0x3F3F, 0x220),
     BL_CTRL: (0xF7, 0x44),
@@ -226,9 +230,15 @@ class RegisterFile:
             return "lane"
         return None
 
-    def error(self, addr, write, n_lanes):
-        """True when an access answers PSLVERR."""
+    def error(self, addr, write, n_lanes, met_reset=False):
+        """True when an access answers PSLVERR.
+
+        met_reset tells that the setup phase or a cycle of the access phase was in a cycle of the
+        register-block reset, which ends a SWAP write with an error.
+        """
         kind = self.kind(addr, n_lanes)
+        if write and met_reset and addr & 0x3FFC == SWAP:
+            return True
         return kind is None or (write and kind == "ro")
 
     def write_rw(self, addr, data, strb):
@@ -260,6 +270,7 @@ class RegisterFile:
             "agc_step": field(v[AGC_CTRL], 8, 3),
             "agc_target": field(v[AGC_TARGET], 0, 6),
             "agc_tolerance": field(v[AGC_TARGET], 8, 6),
+            "overload_run": field(v[AGC_OVERLOAD], 0, 16),
             "bl_enable": field(v[BL_CTRL], 0, 1),
             "bl_freeze": field(v[BL_CTRL], 1, 1),
             "bl_hold_sat": field(v[BL_CTRL], 2, 1),

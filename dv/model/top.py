@@ -104,7 +104,8 @@ class TopModel:
     Where the specification leaves a cycle open, the model takes these choices. An event
     sets its IRQ_STATUS bit at the end of the cycle in which the unit raises it, and the irq
     pin is a flop loaded with the OR of the enabled sticky bits, so it rises in the cycle
-    after the event. FREQ_LIMIT is raised in the cycle of the loop update whose at_limit is
+    after the event. AGC_OVERLOAD is raised by the overload flop, in the cycle after the AGC
+    step that ends an overload run. FREQ_LIMIT is raised in the cycle of the loop update whose at_limit is
     true, which is also the cycle in which STATUS bit 2 reads it. LOCK_LOST is raised in the
     cycle after the judging cycle, and PRBS_LOS in Sdet + 3. The update of a cycle in which
     cdr_enable is clear writes 0 to every CDR loop and lock register and raises no event, so
@@ -304,7 +305,9 @@ class TopModel:
         """Return the outputs during this cycle, then advance to the end of it.
 
         apb_write is (addr, data, strb) of a write whose access completes in this cycle, and
-        apb_read the address of a read that completes in it without an error.
+        apb_read the address of a read that completes in it without an error. A write that
+        completes with PSLVERR, such as a SWAP write that met presetn, is not passed, because it
+        changes no state.
         """
         por = not rst_n and not presetn
         if por:
@@ -347,7 +350,7 @@ class TopModel:
                             swap_request[bank] = True
 
         # data path, then its reset
-        events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False, "agc_overload": False}
         if not dp_reset_now:
             events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release, write)
             if write is not None:
@@ -385,6 +388,8 @@ class TopModel:
             set_bits |= 1 << r.IRQ_FREQ_LIMIT
         if events["prbs_los"]:
             set_bits |= 1 << r.IRQ_PRBS_LOS
+        if events["agc_overload"]:
+            set_bits |= 1 << r.IRQ_AGC_OVERLOAD
 
         # write effects
         status = reg.irq_status
@@ -394,7 +399,7 @@ class TopModel:
             if kind == "rw":
                 reg.write_rw(addr, data, strb)
             elif kind == "w1c":
-                status &= ~(data & r.strobe_mask(strb) & 0x7)
+                status &= ~(data & r.strobe_mask(strb) & r.IRQ_MASK)
             if addr == r.SWAP:
                 if swap_request[0]:
                     reg.committed_taps = reg.shadow_taps()
@@ -409,7 +414,8 @@ class TopModel:
         """Advance the data path by one cycle; returns the events for the status register."""
         n = self.n_lanes
         pipe = self.pipe
-        events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False,
+                  "agc_overload": self.agc.overload}
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
         captured_now = self.cdr.captured
@@ -544,7 +550,8 @@ class TopModel:
         running = word.x_valid and cfg["agc_enable"] and not cfg["agc_freeze"]
         self.agc.update(int(np.abs(word.x).sum()), cfg["agc_enable"], running and not clipping,
                         cfg["agc_window"], cfg["agc_target"], cfg["agc_tolerance"],
-                        cfg["agc_step"], n, clipped=running and clipping)
+                        cfg["agc_step"], n, clipped=running and clipping,
+                        overload_run=cfg["overload_run"])
 
         # FFE: y of word m in cycle t_m + 4 with the taps of that cycle
         word = pipe[FFE_CYCLE]
