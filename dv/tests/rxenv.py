@@ -144,6 +144,7 @@ class Access:
     error: bool = None
     expected: int = None
     resumed: int = None
+    met_reset: bool = False
     event: Event = field(default_factory=Event)
 
 
@@ -257,6 +258,8 @@ class RxEnv:
 
     def expected_error(self, access):
         addr = access.addr & 0x3FFC
+        if access.write and access.met_reset and addr == 0x020:
+            return True
         name, lane = self._lane_address(addr)
         if name is not None:
             return lane >= self.n_lanes
@@ -422,6 +425,8 @@ class RxEnv:
             prdata = dut.prdata.value.to_unsigned()
             pslverr = int(dut.pslverr.value)
             access = self.current
+            if access is not None and self.internal_reset("presetn"):
+                access.met_reset = True
             if self.model is not None and access is not None and not access.write and self.phase == "access":
                 name, _ = self._lane_address(access.addr & 0x3FFC)
                 if name is None or access.first == self.cycle:
@@ -431,7 +436,7 @@ class RxEnv:
             if self.model is not None:
                 self.model.thr_swap_access = (self.phase == "access" and access is not None and access.write
                                               and access.addr & 0x3FFC == 0x020 and access.data & 2 != 0
-                                              and access.strb & 1 != 0)
+                                              and access.strb & 1 != 0 and not access.met_reset)
             write = self._apb_cycle(pready, prdata, pslverr)
 
             # step the model and compare
