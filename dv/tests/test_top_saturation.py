@@ -27,11 +27,20 @@ WATCHDOG_US = 40_000
 KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
 
 CDR_CTRL, SAT_LANE_LIMIT, AGC_CTRL, AGC_TARGET, BL_CTRL = 0x400, 0x064, 0x044, 0x048, 0x050
+IRQ_STATUS, IRQ_ENABLE, BL_VALUE, AGC_OVERLOAD, TAP_ACTIVE, ADAPT_CTRL = 0x010, 0x014, 0x054, 0x074, 0x180, 0x300
+IRQ_AGC_OVERLOAD_BIT = 3
 BURST_GAIN = 4.0
 BURST_CYCLES = 30
 RECOVERY_WORDS = 512
 JITTER_UI = 0.04
 JITTER_LOW_HZ = 0.25e6
+
+# +6 dB overload, and the port delay of an AGC step after its word reaches adc_data
+OVERLOAD_GAIN = 2.0
+OVERLOAD_RUN = 63
+OVERLOAD_CYCLES = 1100
+RESUME_CYCLES = 1200
+AGC_STEP_DELAY = 6
 
 
 async def bring_up(dut, seed, hold_sat, model, **channel_args):
@@ -311,6 +320,106 @@ async def agc_long_burst(dut):
     assert after.min() >= before.min() - 1 and after.max() <= before.max() + 1
 
 
+def overload_steps(full_scale_words, first, last, limit, overload_run):
+    """Words m in first..last whose clip run reaches overload_run + 1, with the AGC settled and run 0 at first."""
+    steps = []
+    run = 0
+    for word in range(first, last + 1):
+        if full_scale_words[word] > limit:
+            run += 1
+            if run >= overload_run + 1:
+                steps.append(word)
+                run = 0
+        else:
+            run = 0
+    return steps
+
+
+async def loop_snapshot(env):
+    """Read the baseline and the taps around the main cursor."""
+    baseline = (await env.read(BL_VALUE)).rdata
+    taps = [(await env.read(TAP_ACTIVE + 4 * k)).rdata for k in range(2, 8)]
+    return baseline, taps
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_overload_step(dut):
+    """A lasting +6 dB step after the AGC has settled steps the gain down once per overload run."""
+    env = await bring_up(dut, 94, False, True, phase0_ui=0.1)
+    limit = 1
+    agc_step = 2
+    await env.write(CDR_CTRL, 0)
+    await env.write(SAT_LANE_LIMIT, limit)
+    await env.write(AGC_TARGET, 24 | (2 << 8))
+    await env.write(AGC_OVERLOAD, OVERLOAD_RUN)
+    await env.write(IRQ_ENABLE, 1 << IRQ_AGC_OVERLOAD_BIT)
+    await env.write(BL_CTRL, 1 | (1 << 2) | (5 << 4))
+    await env.write(ADAPT_CTRL, 1 | (4 << 8))
+    await env.write(AGC_CTRL, 0x45 | (agc_step << 8))
+    enabled = env.cycle
+    await env.cycles(1500)
+
+    # settle with few clipped words, and no overload status yet
+    before_status = (await env.read(IRQ_STATUS)).rdata
+    settled_snapshot = await loop_snapshot(env)
+    words = np.asarray(env.full_scale_words)
+    considered = int(np.count_nonzero(words[enabled:env.cycle] <= limit))
+    env.log.info("AGC settled at afe_gain_code %d, %d of %d words within the lane limit, IRQ_STATUS %#x",
+                 env.last_outputs["afe_gain_code"], considered, env.cycle - enabled, before_status)
+    assert considered >= 16, "no AGC window could close before the step"
+    assert not before_status & (1 << IRQ_AGC_OVERLOAD_BIT), "AGC_OVERLOAD set before the overload"
+    assert env.last_outputs["irq"] == 0
+
+    # raise the amplitude by 6 dB for good
+    onset = env.cycle + 20
+    env.channel.cfg.saturation_bursts = ((onset, 10 ** 9, OVERLOAD_GAIN),)
+    await env.cycles(20 + OVERLOAD_CYCLES)
+    recovered_snapshot = await loop_snapshot(env)
+    await env.cycles(RESUME_CYCLES)
+    late_snapshot = await loop_snapshot(env)
+    status = (await env.read(IRQ_STATUS)).rdata
+    irq = env.last_outputs["irq"]
+
+    # every rule step lands in the cycle after its word leaves the AGC
+    words = np.asarray(env.full_scale_words)
+    codes = np.asarray(env.trace_gain)
+    start = onset
+    while words[start - 1] > limit:
+        start -= 1
+    steps = overload_steps(words, start, onset + OVERLOAD_CYCLES, limit, OVERLOAD_RUN)
+    missed = [m for m in steps if codes[m + AGC_STEP_DELAY] != max(codes[m + AGC_STEP_DELAY - 1] - agc_step, 0)]
+    before = codes[onset - 200:onset]
+    clipped_onset = float(np.mean(words[onset:onset + 200] > limit))
+    clipped_late = float(np.mean(words[onset + OVERLOAD_CYCLES:env.cycle - 100] > limit))
+    env.log.info("overload from word %d: %.0f%% of the first 200 words over the lane limit, rule steps at words %s "
+                 "(first %d words after the onset), afe_gain_code %d to %d before, %d at the end, %.0f%% of words over "
+                 "the limit after %d words", onset, 100 * clipped_onset, steps,
+                 (steps[0] - onset) if steps else -1, before.min(), before.max(), codes[-1], 100 * clipped_late,
+                 OVERLOAD_CYCLES)
+    env.log.info("IRQ_STATUS %#x, irq %d; BL_VALUE %#x settled, %#x and %#x after the overload; taps %s, %s, %s",
+                 status, irq, settled_snapshot[0], recovered_snapshot[0], late_snapshot[0], settled_snapshot[1],
+                 recovered_snapshot[1], late_snapshot[1])
+    env.assert_clean()
+    assert clipped_onset >= 0.9, "the step did not clip"
+    assert steps, f"no clip run of {OVERLOAD_RUN + 1} words came in {OVERLOAD_CYCLES} words"
+    assert not missed, f"afe_gain_code did not step by {agc_step} in the cycle after words {missed}"
+    assert codes[-1] <= before.min() - 12, "the gain did not come down by 3 dB or more"
+    assert clipped_late <= 0.2, "the words still clip after the overload"
+    assert status & (1 << IRQ_AGC_OVERLOAD_BIT) and irq == 1, "AGC_OVERLOAD or irq not set"
+
+    # the baseline and the taps move again
+    assert recovered_snapshot[0] != late_snapshot[0], "the baseline still holds"
+    assert recovered_snapshot[1] != late_snapshot[1], "the FFE adaptation still holds"
+
+    # clear the status bit
+    await env.write(IRQ_STATUS, 1 << IRQ_AGC_OVERLOAD_BIT)
+    await env.cycles(4)
+    status = (await env.read(IRQ_STATUS)).rdata
+    env.log.info("after the clear: IRQ_STATUS %#x, irq %d", status, env.last_outputs["irq"])
+    assert not status & (1 << IRQ_AGC_OVERLOAD_BIT) and env.last_outputs["irq"] == 0
+    env.assert_clean()
+
+
 def run_case(case, lanes, mlse):
     build = f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}"
     simrun.run(build, "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
@@ -405,6 +514,7 @@ def test_saturation_full_mlse(case):
     "lane_marks_stream",
     "agc_clipping_start",
     "agc_long_burst",
+    "agc_overload_step",
 ])
 def test_saturation_reduced(case):
     run_case(case, 16, 0)
