@@ -1,18 +1,22 @@
 """Top-level register tests"""
 
+import os
+
 import numpy as np
 import pytest
 
 import cocotb
 
 import simrun
-from rxenv import LANE_ARRAYS, RxEnv, parse_header
+from rxenv import LANE_ARRAYS, OUT_LAT, RxEnv, parse_header
 
 N_LANES = 16
-MLSE_EN = 0
+MLSE_EN = int(os.environ.get("JW_REGS_MLSE", "0"))
 WATCHDOG_US = 200
+SWAP, TAP_SHADOW, TAP_ACTIVE, LEVEL, THR_ACTIVE = 0x020, 0x100, 0x180, 0x200, 0x280
+ADAPT_CTRL, LEVEL_UPD_CNT = 0x300, 0x31C
 
-UNMAPPED = (0x01C, 0x024, 0x03C, 0x074, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x320, 0x3FC,
+UNMAPPED = (0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x320, 0x3FC,
             0x43C, 0x4FC, 0x510, 0x600, 0x700, 0x77C, 0x7FC, 0x1000, 0x1FFC, 0x3800, 0x3FFC)
 
 
@@ -170,6 +174,167 @@ async def back_to_back_and_waits(dut):
     env.assert_clean()
 
 
+async def reset_pulse(env, pin, low_cycles=3, lead=0):
+    """Hold a reset pin low; return the first cycle after its internal reset, lead cycles ahead of it."""
+    setattr(env, pin, 0)
+    await env.cycles(low_cycles)
+    setattr(env, pin, 1)
+    await env.cycles(2 - lead)
+    assert env.internal_reset(pin) == (lead > 0)
+    return env.cycle + lead
+
+
+def signed_word(value, width):
+    """A field of width bits as a read returns it, sign-extended to 32 bits."""
+    value &= (1 << width) - 1
+    return (value - (1 << width)) & 0xFFFFFFFF if value >> (width - 1) else value
+
+
+async def write_shadow(env, bank, rng):
+    """Write random values into the tap or threshold shadow; return them as a read of the active copy gives them."""
+    if bank == 0:
+        values = [int(v) for v in rng.integers(-60, 60, 24)]
+        values[4] = 128
+        base, width = TAP_SHADOW, 9
+    else:
+        values = [int(v) for v in sorted(rng.choice(np.arange(-60, 60), 4, replace=False))]
+        base, width = LEVEL, 8
+    for index, value in enumerate(values):
+        await env.write(base + 4 * index, value & ((1 << width) - 1))
+    return [signed_word(value, width) for value in values]
+
+
+async def bank_readback(env, bank):
+    """Read the active copy of a bank: TAP_ACTIVE, or the levels of THR_ACTIVE."""
+    base, count = (TAP_ACTIVE, 24) if bank == 0 else (THR_ACTIVE, 4)
+    return [(await env.read(base + 4 * index)).rdata for index in range(count)]
+
+
+def reset_bank(bank):
+    """The active copy that a swap of a shadow at its reset values would give."""
+    if bank == 0:
+        return [128 if index == 4 else 0 for index in range(24)]
+    return [signed_word(level, 8) for level in (-48, -16, 16, 48)]
+
+
+async def idle_banks(env):
+    while env.model.swap_in_flight(0) or env.model.swap_in_flight(1):
+        await env.cycles(1)
+
+
+async def held_swap_meets_presetn(env, bank, rng, behind):
+    """Hold a swap request in PREADY behind a swap or a level update, then pulse presetn over it."""
+    name = ("tap", "threshold")[bank]
+    await idle_banks(env)
+    if behind == "swap":
+        await write_shadow(env, bank, rng)
+        await env.write(SWAP, 1 << bank)
+    else:
+        await env.write(ADAPT_CTRL, 0x2A02)
+        while not env.model.swap_in_flight(1):
+            await env.cycles(1)
+
+    # post the request and pull presetn in the same cycle, so that it waits into the reset
+    held = env.post(True, SWAP, 1 << bank)
+    first = await reset_pulse(env, "presetn")
+    await held.event.wait()
+    env.log.info("%s swap held behind a %s: setup in cycle %d, presetn asserted in cycles %d to %d, completed in "
+                 "cycle %d with PSLVERR %d", name, behind, held.start, first - 3, first - 1, held.done,
+                 int(held.error))
+    assert held.met_reset and held.first < first - 3, f"the {name} swap request did not wait into presetn"
+    assert held.error and held.done == first, f"the held {name} swap ended in cycle {held.done} " \
+        f"with PSLVERR {int(held.error)}, expected PSLVERR in cycle {first}"
+
+    # nothing swapped: no new mark, and the active copy is not the shadow that presetn restored
+    await env.cycles(OUT_LAT[env.mlse_en] + 4)
+    swap_bits = (await env.read(SWAP)).rdata
+    active = await bank_readback(env, bank)
+    env.log.info("after presetn: SWAP %#x, active %s copy %s", swap_bits, name, [hex(v) for v in active])
+    assert swap_bits == 0, f"SWAP reads {swap_bits:#x} after the errored request"
+    assert active != reset_bank(bank), f"the errored request swapped the reset {name} shadow in"
+
+
+async def access_after_presetn(env, bank):
+    """A SWAP write whose setup phase is in the first cycle after presetn completes normally."""
+    await idle_banks(env)
+    first = await reset_pulse(env, "presetn")
+    access = env.post(True, SWAP, 1 << bank)
+    await access.event.wait()
+    env.log.info("SWAP %#x posted for the first cycle after presetn (%d): setup %d, done %d, PSLVERR %d",
+                 1 << bank, first, access.start, access.done, int(access.error))
+    assert access.start == first and access.done == first + 1 and not access.error and not access.met_reset
+    await env.cycles(OUT_LAT[env.mlse_en] + 4)
+    assert await bank_readback(env, bank) == reset_bank(bank), "the swap after presetn did not take the shadow"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def swap_held_across_presetn(dut):
+    """A threshold swap held in PREADY across presetn ends with PSLVERR, and the next access completes normally."""
+    env = await setup(dut, seed=5)
+    rng = np.random.default_rng(5)
+    env.log.info("MLSE_EN %d: threshold swap held behind a swap", MLSE_EN)
+    await held_swap_meets_presetn(env, 1, rng, "swap")
+    await access_after_presetn(env, 1)
+
+    env.log.info("threshold swap held behind a level update")
+    await held_swap_meets_presetn(env, 1, rng, "update")
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+    env.log.info("LEVEL_UPD_CNT %d after the reset", updates)
+    assert updates >= 1
+    await access_after_presetn(env, 1)
+    await env.cycles(80)
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_swap_held_across_resets(dut):
+    """A tap swap held across presetn ends with PSLVERR; held across rst_n it completes and the release load carries it."""
+    env = await setup(dut, seed=6)
+    rng = np.random.default_rng(6)
+    env.log.info("MLSE_EN %d: tap swap held across presetn", MLSE_EN)
+    await held_swap_meets_presetn(env, 0, rng, "swap")
+    await access_after_presetn(env, 0)
+
+    # change one tap of the shadow between the swap in flight and the request held behind it
+    env.log.info("tap swap held across rst_n")
+    taps = await write_shadow(env, 0, rng)
+    await env.write(SWAP, 1)
+    taps[3] = signed_word(-77, 9)
+    await env.write(TAP_SHADOW + 12, -77 & 0x1FF)
+    held = env.post(True, SWAP, 1)
+    first = await reset_pulse(env, "rst_n", low_cycles=4)
+    await held.event.wait()
+    reset_start = first - 4
+    env.log.info("held tap swap: access from cycle %d, data-path reset in cycles %d to %d, completed in cycle %d "
+                 "with PSLVERR %d", held.first, reset_start, first - 1, held.done, int(held.error))
+    assert held.first < reset_start, "the tap swap request did not wait into rst_n"
+    assert not held.error and held.done == reset_start, "the held swap did not complete in the first reset cycle"
+    await env.cycles(OUT_LAT[env.mlse_en] + 4)
+    assert await bank_readback(env, 0) == taps, "the release load did not carry the held swap"
+
+    # a request set up in the first cycle after rst_n waits for the release load
+    await write_shadow(env, 0, rng)
+    first = await reset_pulse(env, "rst_n")
+    access = env.post(True, SWAP, 1)
+    await access.event.wait()
+    env.log.info("SWAP set up in the first cycle after rst_n (%d): done %d", first, access.done)
+    assert access.start == first and not access.error
+    assert access.done == first + OUT_LAT[env.mlse_en] + 1, "the swap did not wait for the release load"
+
+    # a request whose access phase is the first cycle after rst_n wins over the release load
+    await env.cycles(OUT_LAT[env.mlse_en] + 4)
+    winner = await write_shadow(env, 0, rng)
+    first = await reset_pulse(env, "rst_n", lead=1)
+    access = env.post(True, SWAP, 1)
+    await access.event.wait()
+    env.log.info("SWAP with its access phase in the first cycle after rst_n (%d): done %d", first, access.done)
+    assert access.done == first and not access.error
+    await env.cycles(OUT_LAT[env.mlse_en] + 4)
+    assert await bank_readback(env, 0) == winner, "the release load won over the swap"
+    await env.cycles(20)
+    env.assert_clean()
+
+
 @pytest.mark.parametrize("case", [
     "reset_values",
     "read_write_strobes",
@@ -179,3 +344,14 @@ async def back_to_back_and_waits(dut):
 def test_top_regs_sim(case):
     simrun.run("vtop/n16_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_regs",
                parameters={"N_LANES": N_LANES, "MLSE_EN": MLSE_EN}, testcase=case)
+
+
+@pytest.mark.parametrize("mlse", [0, 1])
+@pytest.mark.parametrize("case", [
+    "swap_held_across_presetn",
+    "tap_swap_held_across_resets",
+])
+def test_top_regs_resets(case, mlse):
+    simrun.run(f"vtop/n16_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
+               "test_top_regs", parameters={"N_LANES": N_LANES, "MLSE_EN": mlse}, testcase=case,
+               extra_env={"JW_REGS_MLSE": str(mlse)})
