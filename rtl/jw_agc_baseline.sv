@@ -26,6 +26,7 @@ module jw_agc_baseline
     input  logic        [   N_LANES-1:0] sat_lane_i,
     input  logic                         sat_over_i,
     output logic        [AGC_CODE_W-1:0] agc_code_o,
+    output logic                         agc_overload_o,
     output logic signed [  BL_ACC_W-1:0] bl_value_o
 );
 
@@ -183,28 +184,41 @@ module jw_agc_baseline
   end
 
   // Count the run of clipped words
-  // A held word never reaches the window, so without this run a start-up gain that clips
-  // every word would never be left. A run of 2**agc_window such words steps the gain down, but
-  // only until the first window closes, so that a later burst cannot pull the gain down.
+  // A held word never reaches the window, so a gain that clips every word would hold the AGC
+  // for ever. Before the first window closes a run of 2**agc_window such words steps the gain
+  // down; after it only a run longer than agc_overload_run does, so that a burst leaves it alone.
   logic                 agc_clipped;
-  logic                 agc_clip_counted;
-  logic [AGC_CNT_W-1:0] agc_clip_run_q;
-  logic [AGC_CNT_W-1:0] agc_clip_run_next;
+  logic [AGC_RUN_W-1:0] agc_clip_run_q;
+  logic [  AGC_RUN_W:0] agc_clip_run_next;
+  logic                 agc_clip_full;
   logic                 agc_clip_end;
+  logic                 agc_overload;
 
   assign agc_clipped = amplitude_valid_s5 && cfg_i.agc_enable && !cfg_i.agc_freeze
       && cfg_i.agc_hold_sat && full_scale_over_s5;
-  assign agc_clip_counted = agc_clipped && !agc_settled_q;
-  assign agc_clip_run_next = agc_clip_run_q + 1'b1;
-  assign agc_clip_end = agc_clip_counted && ((agc_clip_run_next >> cfg_i.agc_window) != '0);
+  assign agc_clip_run_next = (AGC_RUN_W + 1)'(agc_clip_run_q) + 1'b1;
+  assign agc_clip_full = agc_settled_q
+      ? agc_clip_run_next > (AGC_RUN_W + 1)'(cfg_i.agc_overload_run)
+      : (agc_clip_run_next >> cfg_i.agc_window) != '0;
+  assign agc_clip_end = agc_clipped && agc_clip_full;
+  assign agc_overload = agc_clip_end && agc_settled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_clip_run_q <= '0;
-    end else if (!cfg_i.agc_enable || agc_considered || agc_clip_end) begin
+    end else if (!cfg_i.agc_enable || cmd_i.agc_code_write || agc_considered || agc_clip_end) begin
       agc_clip_run_q <= '0;
-    end else if (agc_clip_counted) begin
-      agc_clip_run_q <= agc_clip_run_next;
+    end else if (agc_clipped) begin
+      agc_clip_run_q <= agc_clip_run_next[AGC_RUN_W-1:0];
+    end
+  end
+
+  // Flag the overload step for the interrupt status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_overload_o <= 1'b0;
+    end else begin
+      agc_overload_o <= agc_overload;
     end
   end
 

@@ -61,6 +61,9 @@ module jw_reg_access
 
   logic                           error_q;
   logic        [ MON_INDEX_W-1:0] mon_index_q;
+  logic                           reset_met_q;
+  logic                           swap_dropped;
+  logic                           access_error;
 
   // Decode the address
   assign addr_aligned = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -156,12 +159,26 @@ module jw_reg_access
     end
   end
 
+  // Flag a transfer that met the register-block reset
+  // The reset clears thr_pending_o and the shadows, so a swap write that met it is ended with
+  // PSLVERR instead of waiting for its bank without holding off the level updates.
+  always_ff @(posedge clk or negedge rst_apb_n) begin
+    if (!rst_apb_n) begin
+      reset_met_q <= 1'b1;
+    end else if (!access || pready) begin
+      reset_met_q <= 1'b0;
+    end
+  end
+
+  assign swap_dropped = reset_met_q && sel_q == SEL_SWAP && pwrite;
+  assign access_error = error_q || swap_dropped;
+
   // Hold PREADY for per-lane reads and for swaps of a bank in flight
   assign access = psel && penable;
-  assign pready = rst_apb_n && access && (error_q || !(lane_wait || swap_wait));
-  assign pslverr = pready && error_q;
-  assign write_done = pready && pwrite && !error_q;
-  assign read_done = pready && !pwrite && !error_q;
+  assign pready = rst_apb_n && access && (access_error || !(lane_wait || swap_wait));
+  assign pslverr = pready && access_error;
+  assign write_done = pready && pwrite && !access_error;
+  assign read_done = pready && !pwrite && !access_error;
 
   // Select the read data
   always_comb begin

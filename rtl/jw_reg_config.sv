@@ -171,6 +171,7 @@ module jw_reg_config
     cfg.agc_step = agc_ctrl.step;
     cfg.agc_target = agc_target.target;
     cfg.agc_tolerance = agc_target.tolerance;
+    cfg.agc_overload_run = rw_q[RW_AGC_OVERLOAD][AGC_RUN_W-1:0];
     cfg.bl_enable = bl_ctrl.enable;
     cfg.bl_freeze = bl_ctrl.freeze;
     cfg.bl_hold_sat = bl_ctrl.hold_sat;

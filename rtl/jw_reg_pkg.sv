@@ -61,7 +61,7 @@ package jw_reg_pkg;
   localparam int LANE_STEP_W = 2;
   localparam logic [LANE_STEP_W-1:0] LANE_STEP_LAST = 2'd2;
 
-  localparam int IRQ_W = 3;
+  localparam int IRQ_W = 4;
 
   // Monitor window at 0x700
   localparam int MON_WINDOW_LSB = MON_INDEX_W + 2;
@@ -79,6 +79,7 @@ package jw_reg_pkg;
     RW_EST_SKEW_CFG,
     RW_AGC_CTRL,
     RW_AGC_TARGET,
+    RW_AGC_OVERLOAD,
     RW_BL_CTRL,
     RW_SAT_LANE_LIMIT,
     RW_ADAPT_CTRL,
@@ -117,13 +118,14 @@ package jw_reg_pkg;
   function automatic rw_reg_t rw_reg(input int index);
     case (index)
       RW_SCRATCH:         return '{offset: 'h00C, mask: 'hFFFF_FFFF, reset: 'h0000_0000};
-      RW_IRQ_ENABLE:      return '{offset: 'h014, mask: 'h0000_0007, reset: 'h0000_0000};
+      RW_IRQ_ENABLE:      return '{offset: 'h014, mask: 'h0000_000F, reset: 'h0000_0000};
       RW_EST_CTRL:        return '{offset: 'h040, mask: 'h0000_0077, reset: 'h0000_0000};
       RW_EST_OFFSET_CFG:  return '{offset: 'h068, mask: 'h0000_0F07, reset: 'h0000_0000};
       RW_EST_GAIN_CFG:    return '{offset: 'h06C, mask: 'h0000_0F07, reset: 'h0000_0000};
       RW_EST_SKEW_CFG:    return '{offset: 'h070, mask: 'h0000_0F07, reset: 'h0000_0600};
       RW_AGC_CTRL:        return '{offset: 'h044, mask: 'h0000_07F7, reset: 'h0000_0144};
       RW_AGC_TARGET:      return '{offset: 'h048, mask: 'h0000_3F3F, reset: 'h0000_0220};
+      RW_AGC_OVERLOAD:    return '{offset: 'h074, mask: 'h0000_FFFF, reset: 'h0000_0800};
       RW_BL_CTRL:         return '{offset: 'h050, mask: 'h0000_00F7, reset: 'h0000_0044};
       RW_SAT_LANE_LIMIT:  return '{offset: 'h064, mask: 'h0000_01FF, reset: 'h0000_0024};
       RW_ADAPT_CTRL:      return '{offset: 'h300, mask: 'h00FF_FF07, reset: 'h0000_2A00};

@@ -27,7 +27,12 @@ module jw_reg_status
   word_t               read_value;
 
   // Sticky interrupt status, the event winning over a clear
-  assign irq_event = {status_i.prbs_sync_lost, status_i.cdr_freq_at_limit, status_i.cdr_lock_lost};
+  assign irq_event = {
+    status_i.agc_overload,
+    status_i.prbs_sync_lost,
+    status_i.cdr_freq_at_limit,
+    status_i.cdr_lock_lost
+  };
   assign irq_clear = (write_done && sel_q == SEL_IRQ_STATUS) ? command_bits : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
 

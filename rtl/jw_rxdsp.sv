@@ -191,26 +191,28 @@ module jw_rxdsp
   logic        [ N_LANES-1:0] dfe_dp_sat_lane_s10;
   logic                       dfe_dp_sat_over_s10;
   logic signed [BL_ACC_W-1:0] agc_regs_bl_value;
+  logic                       agc_regs_overload;
 
   jw_agc_baseline #(
       .N_LANES(N_LANES)
   ) u_agc_baseline (
-      .clk       (clk),
-      .rst_n     (rst_dp_n),
-      .cfg_i     (regs_dp_cfg),
-      .cmd_i     (regs_dp_cmd),
-      .xc_i      (front_agc_xc_s2),
-      .xc_flags_i(front_agc_flags_s2),
-      .xc_fs_i   (front_agc_fs_s2),
-      .x_o       (agc_ffe_x_s3),
-      .x_flags_o (agc_ffe_flags_s3),
-      .x_fs_o    (agc_ffe_fs_s3),
-      .e_i       (dfe_dp_e_s10),
-      .e_flags_i (dfe_dp_flags_s10),
-      .sat_lane_i(dfe_dp_sat_lane_s10),
-      .sat_over_i(dfe_dp_sat_over_s10),
-      .agc_code_o(afe_gain_code),
-      .bl_value_o(agc_regs_bl_value)
+      .clk           (clk),
+      .rst_n         (rst_dp_n),
+      .cfg_i         (regs_dp_cfg),
+      .cmd_i         (regs_dp_cmd),
+      .xc_i          (front_agc_xc_s2),
+      .xc_flags_i    (front_agc_flags_s2),
+      .xc_fs_i       (front_agc_fs_s2),
+      .x_o           (agc_ffe_x_s3),
+      .x_flags_o     (agc_ffe_flags_s3),
+      .x_fs_o        (agc_ffe_fs_s3),
+      .e_i           (dfe_dp_e_s10),
+      .e_flags_i     (dfe_dp_flags_s10),
+      .sat_lane_i    (dfe_dp_sat_lane_s10),
+      .sat_over_i    (dfe_dp_sat_over_s10),
+      .agc_code_o    (afe_gain_code),
+      .agc_overload_o(agc_regs_overload),
+      .bl_value_o    (agc_regs_bl_value)
   );
 
   // FFE, S7
@@ -472,6 +474,7 @@ module jw_rxdsp
     dp_regs_status.cdr_phase         = cdr_regs_phase;
     dp_regs_status.bl_value          = agc_regs_bl_value;
     dp_regs_status.agc_code          = afe_gain_code;
+    dp_regs_status.agc_overload      = agc_regs_overload;
     dp_regs_status.prbs_sync         = out_regs_prbs_sync;
     dp_regs_status.prbs_sync_lost    = out_regs_prbs_sync_lost;
     dp_regs_status.adc_sat_count     = front_regs_sat_count;

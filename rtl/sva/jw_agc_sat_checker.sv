@@ -16,7 +16,13 @@ module jw_agc_sat_checker
     input logic          [            N_LANES-1:0] x_fs_o,
     input logic                                    amplitude_valid_s5,
     input logic                                    agc_considered,
+    input logic                                    agc_clipped,
     input logic                                    agc_clip_end,
+    input logic                                    agc_settled,
+    input logic          [          AGC_RUN_W-1:0] agc_overload_run,
+    input logic          [          AGC_RUN_W-1:0] agc_clip_run,
+    input logic                                    agc_overload,
+    input logic                                    agc_overload_o,
     input logic                                    agc_code_write,
     input logic          [         AGC_CODE_W-1:0] agc_code_down,
     input logic          [         AGC_CODE_W-1:0] agc_code,
@@ -84,6 +90,34 @@ module jw_agc_sat_checker
   ))
   else $error("AGC ended a run of clipped words without a gain-down step");
 
+  // After the first window a clipped word holds the code until the run passes overload_run
+  a_agc_settled_clip_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agc_clipped && agc_settled && (agc_clip_run < agc_overload_run) && !agc_code_write
+      |=> agc_code == $past(
+      agc_code
+  ))
+  else $error("AGC stepped within an overload run");
+
+  a_agc_overload_long_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agc_overload |-> agc_settled && (agc_clip_run >= agc_overload_run))
+  else $error("AGC overload step before the run passed overload_run");
+
+  a_agc_overload_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) agc_overload |=> agc_overload_o)
+  else $error("AGC overload step not flagged");
+
+  a_agc_overload_flag_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !agc_overload |=> !agc_overload_o)
+  else $error("AGC overload flag without a step");
+
+  // A considered word, a code write or a disable restarts the run
+  a_agc_run_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agc_considered || agc_code_write || !agc_enable |=> agc_clip_run == '0)
+  else $error("AGC clip run kept over a considered word, a code write or a disable");
+
   // The baseline sum leaves out marked lanes and holds on words over the limit
   a_bl_sum_marked :
   assert property (@(posedge clk) disable iff (!rst_n) all_marked_s12 |-> (e_sum_s12 == '0))
@@ -110,7 +144,13 @@ bind jw_agc_baseline jw_agc_sat_checker #(
     .x_fs_o            (x_fs_o),
     .amplitude_valid_s5(amplitude_valid_s5),
     .agc_considered    (agc_considered),
+    .agc_clipped       (agc_clipped),
     .agc_clip_end      (agc_clip_end),
+    .agc_settled       (agc_settled_q),
+    .agc_overload_run  (cfg_i.agc_overload_run),
+    .agc_clip_run      (agc_clip_run_q),
+    .agc_overload      (agc_overload),
+    .agc_overload_o    (agc_overload_o),
     .agc_code_write    (cmd_i.agc_code_write),
     .agc_code_down     (agc_code_down),
     .agc_code          (agc_code_o),

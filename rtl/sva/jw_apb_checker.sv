@@ -2,6 +2,7 @@
 
 module jw_apb_checker
   import jw_rxdsp_pkg::*;
+  import jw_reg_pkg::*;
 #(
     parameter int WAIT_MAX = OUT_LAT_MLSE + 8
 ) (
@@ -16,9 +17,13 @@ module jw_apb_checker
     input logic                    pready,
     input logic [  APB_DATA_W-1:0] prdata,
     input logic                    pslverr,
-    input logic [             2:0] irq_status,
-    input logic [             2:0] irq_enable,
-    input logic                    irq_o
+    input logic [       IRQ_W-1:0] irq_status,
+    input logic [       IRQ_W-1:0] irq_enable,
+    input logic                    irq_o,
+    input logic                    reset_met,
+    input logic                    swap_write,
+    input logic                    write_done,
+    input logic                    thr_pending
 );
 
   logic [7:0] wait_count_q;
@@ -87,6 +92,17 @@ module jw_apb_checker
   ast_no_pready_in_reset :
   assert property (@(posedge clk) !rst_apb_n |-> !pready);
 
+  // A swap write that met presetn ends with PSLVERR and never holds off an update
+  ast_swap_dropped_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_apb_n)
+      psel && penable && reset_met && swap_write |-> pready && pslverr);
+
+  ast_no_pending_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_apb_n) reset_met |-> !thr_pending);
+
+  ast_error_writes_nothing :
+  assert property (@(posedge clk) pslverr |-> !write_done);
+
   ast_bounded_wait :
   assert property (@(posedge clk) disable iff (!rst_apb_n) wait_count_q < 8'(WAIT_MAX));
 
@@ -97,18 +113,22 @@ module jw_apb_checker
 endmodule
 
 bind jw_apb_regs jw_apb_checker u_apb_checker (
-    .clk       (clk),
-    .rst_apb_n (rst_apb_n),
-    .psel      (psel),
-    .penable   (penable),
-    .pwrite    (pwrite),
-    .paddr     (paddr),
-    .pwdata    (pwdata),
-    .pstrb     (pstrb),
-    .pready    (pready),
-    .prdata    (prdata),
-    .pslverr   (pslverr),
-    .irq_status(u_status.irq_status_q),
-    .irq_enable(u_config.rw_q[jw_reg_pkg::RW_IRQ_ENABLE][2:0]),
-    .irq_o     (irq_o)
+    .clk        (clk),
+    .rst_apb_n  (rst_apb_n),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .pready     (pready),
+    .prdata     (prdata),
+    .pslverr    (pslverr),
+    .irq_status (u_status.irq_status_q),
+    .irq_enable (u_config.rw_q[jw_reg_pkg::RW_IRQ_ENABLE][IRQ_W-1:0]),
+    .irq_o      (irq_o),
+    .reset_met  (u_access.reset_met_q),
+    .swap_write (u_access.sel_q == jw_reg_pkg::SEL_SWAP && pwrite),
+    .write_done (u_access.write_done),
+    .thr_pending(thr_pending_o)
 );
