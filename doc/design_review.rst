@@ -216,8 +216,9 @@ covering test does not exist yet or does not pass says so in the last column.
        gain down 10 times, and the window rule takes at least as long to
        raise it again
      - medium
-     - clip runs step the gain only until the first complete AGC window
-       after ``agc_enable`` is set or ``AGC_CODE`` is written
+     - clip runs of ``2**agc_window`` words step the gain only until the
+       first complete AGC window after ``agc_enable`` is set or ``AGC_CODE``
+       is written, and after it only runs longer than ``overload_run`` (L6)
      - ``test_front_unit.py`` ``agc_baseline_settled_burst``;
        ``test_top_saturation.py`` ``agc_long_burst`` (16 lanes, bit-exact)
    * - G6. The skew window sum is not divided by the window length, so the
@@ -337,14 +338,28 @@ covering test does not exist yet or does not pass says so in the last column.
        reset, wait while in flight, request taken from a register that the
        reset clears)
      - medium
-     - not fixed; the proposal decodes a held access again after the reset,
-       or ends it with PSLVERR and no swap
-     - not covered; listed in the known issues
+     - a ``SWAP`` write whose setup or access phase meets ``presetn``
+       completes with PSLVERR in the first cycle after the reset and swaps
+       nothing, whatever the banks and updates in flight; a swap request of
+       either bank waiting when ``rst_n`` asserts completes in the first
+       cycle of the data-path reset, and the release load carries it
+     - ``jw_apb_checker`` ``ast_swap_dropped_after_reset`` and
+       ``ast_no_pending_after_reset``; the cases ``swap_held_across_presetn``
+       and ``tap_swap_held_across_resets`` of ``test_top_regs.py`` are not in
+       the suite yet
    * - L6. After its first window the AGC holds on a lasting overload with
        no exit and no status, and every adaptive loop holds with it
      - medium
-     - not fixed; a slow clip-run exit and a sticky status bit are proposed
-     - listed in the known issues (AGC after an overload)
+     - after the first window a run of more than ``overload_run`` clipped
+       words (``AGC_OVERLOAD``, 2,048 at reset) steps the gain down by
+       ``agc_step`` and sets ``IRQ_STATUS`` bit 3, so a lasting overload is
+       left at one step per ``overload_run + 1`` words, while at the reset
+       value a burst of 160 words still leaves the code alone; a write of
+       ``AGC_CODE`` restarts the run
+     - ``jw_agc_sat_checker`` ``a_agc_settled_clip_holds``,
+       ``a_agc_overload_long_run`` and ``a_agc_overload_flagged``; the case
+       ``agc_overload_step`` of ``test_top_saturation.py`` is not in the
+       suite yet
    * - L7. The saturation-rules table and the burst-recovery text still
        gave the old baseline lane rule and AGC clip-run steps
      - low

@@ -217,17 +217,17 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Saturated neighbour of an error term
-     - ``e[n]`` uses ``d[n-1]``, but ``NE`` leaves out lane ``i`` only when
-       lane ``i`` itself is marked (review finding F5, adopted for the CDR
-       detector, the baseline sum, the front estimators, the FFE adaptation
-       and the level and ``alpha`` sums)
-   * - AGC after an overload
-     - once an AGC window has closed, clipped words only hold the AGC, so an
-       input that later clips every word holds it until software writes
-       ``AGC_CODE`` or clears ``agc_enable`` (the fix of review finding G5);
-       nothing in ``STATUS`` reports it, and every loop that holds on
-       ``sat_over`` holds with it (review finding L6)
+   * - Lock error count beside a saturated lane
+     - ``e[i]`` is formed with ``d[i-1]``, but the CDR lock error count
+       ``NE`` leaves out lane ``i`` only when lane ``i`` itself is marked
+       (``jw_cdr_detector``), so the error of the lane after a clipped symbol
+       can count as large. Such an error only counts against lock. Every
+       other loop leaves out a lane whose own or previous mark is set (review
+       finding F5): the CDR detector term and transition
+       (``jw_cdr_detector``), the baseline sum (``jw_agc_baseline``), the
+       offset, gain and skew estimators, the skew also for a mark on the next
+       lane (``jw_front_est``), the FFE adaptation (``jw_ffe_adapt``) and the
+       level and ``alpha`` sums (``jw_level_adapt``)
    * - Steady tables at reduced lane counts
      - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` and
        ``test_top_adapt.py`` ``steady_tables`` show no table update on a
@@ -280,9 +280,6 @@ Weaknesses found by review or by the tests
      - with the skew ``dec`` at 13 or more the loop gain of the trim per
        window exceeds 1 and the trim limit-cycles by up to 0.28 UI (mean-loop
        runs of the review); keep ``dec`` at 11 or less
-   * - Threshold swap held across ``presetn`` during an update (L5)
-     - the specification gives three rules for this access that cannot all
-       hold; not covered by a test
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
