@@ -48,6 +48,7 @@ CONTROL_REGS = [
     ("EST_OFFSET_CFG", 0x068, "RW", {}),
     ("EST_GAIN_CFG", 0x06C, "RW", {}),
     ("EST_SKEW_CFG", 0x070, "RW", {"DEC": 6}),
+    ("AGC_OVERLOAD", 0x074, "RW", {"RUN": 2048}),
     ("ALPHA", 0x21C, "RW", {}),
     ("TAU", 0x220, "RW", {}),
     ("THR_MODE", 0x224, "RW", {}),
@@ -96,8 +97,8 @@ FIELDS = {
     "BUILD": {"MLSE_EN": (0, 1), "MON_EN": (1, 1), "MLSE_WARM": (8, 8), "MLSE_LOOK": (16, 8)},
     "LANES": {"COUNT": (0, 16)},
     "SCRATCH": {"VALUE": (0, 32)},
-    "IRQ_STATUS": {"LOCK_LOST": (0, 1), "FREQ_LIMIT": (1, 1), "PRBS_LOS": (2, 1)},
-    "IRQ_ENABLE": {"LOCK_LOST": (0, 1), "FREQ_LIMIT": (1, 1), "PRBS_LOS": (2, 1)},
+    "IRQ_STATUS": {"LOCK_LOST": (0, 1), "FREQ_LIMIT": (1, 1), "PRBS_LOS": (2, 1), "AGC_OVERLOAD": (3, 1)},
+    "IRQ_ENABLE": {"LOCK_LOST": (0, 1), "FREQ_LIMIT": (1, 1), "PRBS_LOS": (2, 1), "AGC_OVERLOAD": (3, 1)},
     "STATUS": {"CDR_LOCK": (0, 1), "CAPTURED": (1, 1), "FREQ_LIMIT": (2, 1), "PRBS_SYNC": (3, 1)},
     "SWAP": {"TAP": (0, 1), "THR": (1, 1)},
     "EST_CTRL": {"OFFSET_EN": (0, 1), "GAIN_EN": (1, 1), "SKEW_EN": (2, 1),
@@ -109,6 +110,7 @@ FIELDS = {
                  "STEP": (8, 3)},
     "AGC_TARGET": {"TARGET": (0, 6), "TOLERANCE": (8, 6)},
     "AGC_CODE": {"CODE": (0, 6)},
+    "AGC_OVERLOAD": {"RUN": (0, 16)},
     "BL_CTRL": {"ENABLE": (0, 1), "FREEZE": (1, 1), "HOLD_SAT": (2, 1), "SHIFT": (4, 4)},
     "BL_VALUE": {"VALUE": (0, 20)},
     "ADC_SAT_CNT": {"VALUE": (0, 32)},
@@ -163,6 +165,7 @@ CFG_MAP = {
     ("AGC_CTRL", "STEP"): "agc_step",
     ("AGC_TARGET", "TARGET"): "agc_target",
     ("AGC_TARGET", "TOLERANCE"): "agc_tolerance",
+    ("AGC_OVERLOAD", "RUN"): "agc_overload_run",
     ("BL_CTRL", "ENABLE"): "bl_enable",
     ("BL_CTRL", "FREEZE"): "bl_freeze",
     ("BL_CTRL", "HOLD_SAT"): "bl_hold_sat",
@@ -899,7 +902,7 @@ async def test_errors(dut):
     await tb.write_taps(random_taps(tb.rng))
     before = await snapshot(tb)
 
-    unmapped = [0x01C, 0x024, 0x03C, 0x074, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
+    unmapped = [0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
                 0x320, 0x3FC, 0x43C, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
@@ -1336,7 +1339,7 @@ async def test_interrupts(dut):
     tb = await start_tb(dut, 14)
     await tb.wait_idle()
     irq_status, irq_enable = HDR.reg("IRQ_STATUS"), HDR.reg("IRQ_ENABLE")
-    sources = ["cdr_lock_lost", "cdr_freq_at_limit", "prbs_sync_lost"]
+    sources = ["cdr_lock_lost", "cdr_freq_at_limit", "prbs_sync_lost", "agc_overload"]
 
     for bit, source in enumerate(sources):
         await tb.write(irq_enable, 0)
@@ -1351,11 +1354,11 @@ async def test_interrupts(dut):
         await FallingEdge(dut.clk)
         assert tb.log[result.done]["irq"] == 0 and int(dut.irq_o.value) == 1
         await RisingEdge(dut.clk)
-        result = await tb.write(irq_enable, 0b111 ^ (1 << bit))
+        result = await tb.write(irq_enable, 0b1111 ^ (1 << bit))
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == 0
         await RisingEdge(dut.clk)
-        await tb.write(irq_enable, 0b111)
+        await tb.write(irq_enable, 0b1111)
         result = await tb.write(irq_status, 1 << bit)
         assert tb.log[result.done]["irq"] == 1
         await FallingEdge(dut.clk)
@@ -1365,40 +1368,40 @@ async def test_interrupts(dut):
     dut._log.info("each interrupt source sets, raises irq_o and clears")
 
     # An event in the cycle of the clear keeps the bit set
-    await tb.write(irq_enable, 0b111)
+    await tb.write(irq_enable, 0b1111)
     tb.set_status(cdr_freq_at_limit=1)
     await RisingEdge(dut.clk)
     tb.set_status(cdr_freq_at_limit=0)
     await tb.cycles(1)
-    task = cocotb.start_soon(tb.write(irq_status, 0b111))
+    task = cocotb.start_soon(tb.write(irq_status, 0b1111))
     await RisingEdge(dut.clk)
     tb.set_status(cdr_freq_at_limit=1)
     await task
     assert task.result().done == tb.cycle() - 1
     tb.set_status(cdr_freq_at_limit=0)
-    assert await tb.read_value(irq_status) == 0b010
+    assert await tb.read_value(irq_status) == 0b0010
     assert int(dut.irq_o.value) == 1
 
     # irq_o follows the enabled sticky bits every cycle
     model_status = 0b010
-    enable = 0b111
+    enable = 0b1111
     for step in range(60):
-        events = tb.rng.getrandbits(3) if tb.rng.random() < 0.3 else 0
+        events = tb.rng.getrandbits(4) if tb.rng.random() < 0.3 else 0
         tb.set_status(cdr_lock_lost=events & 1, cdr_freq_at_limit=(events >> 1) & 1,
-                      prbs_sync_lost=(events >> 2) & 1)
+                      prbs_sync_lost=(events >> 2) & 1, agc_overload=(events >> 3) & 1)
         if step % 7 == 3:
-            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0)
-            clear = tb.rng.getrandbits(3)
+            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0, agc_overload=0)
+            clear = tb.rng.getrandbits(4)
             result = await tb.write(irq_status, clear)
             model_status &= ~clear
         elif step % 11 == 5:
-            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0)
-            enable = tb.rng.getrandbits(3)
+            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0, agc_overload=0)
+            enable = tb.rng.getrandbits(4)
             await tb.write(irq_enable, enable)
         else:
             await RisingEdge(dut.clk)
             model_status |= events
-            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0)
+            tb.set_status(cdr_lock_lost=0, cdr_freq_at_limit=0, prbs_sync_lost=0, agc_overload=0)
         await FallingEdge(dut.clk)
         assert int(dut.irq_o.value) == int(bool(model_status & enable)), f"irq_o at step {step}"
         await RisingEdge(dut.clk)
@@ -1459,6 +1462,67 @@ async def test_status_reads(dut):
     await task
     assert task.result().rdata == 0x000222
     dut._log.info("status reads checked")
+    tb.check_clean()
+
+
+@register_test
+async def test_swap_meets_presetn(dut):
+    """A SWAP write that meets rst_apb_n ends with PSLVERR in the first cycle after it and swaps nothing."""
+    tb = await start_tb(dut, 18)
+    await tb.wait_idle()
+    swap = HDR.reg("SWAP")
+
+    # a request held behind a swap of the same bank, for each bank and both
+    for bits in (0b01, 0b10, 0b11):
+        await tb.write_taps(random_taps(tb.rng))
+        await tb.write_bank(random_bank(tb.rng))
+        first_swap = await tb.write(swap, bits)
+        task = cocotb.start_soon(tb.transfer(swap, True, bits))
+        await tb.cycles(3)
+        assert not task.done(), "the second request did not wait"
+        start = tb.cycle()
+        dut.rst_apb_n.value = 0
+        await tb.cycles(3)
+        dut.rst_apb_n.value = 1
+        end = tb.cycle()
+        await ReadWrite()
+        pending = int(dut.thr_pending_o.value)
+        await task
+        result = task.result()
+        dut._log.info("SWAP %#x held from cycle %d across rst_apb_n (%d to %d): done %d, PSLVERR %d, "
+                      "thr_pending_o %d in the first cycle after", bits, result.first, start, end - 1,
+                      result.done, result.error, pending)
+        assert result.done == end and result.error == 1, "the held request did not end with PSLVERR"
+        assert pending == 0, "the errored request holds level updates off"
+        assert not tb.events("tap_swap", first_swap.done + 1, end + 2)
+        assert not tb.events("thr_swap", first_swap.done + 1, end + 2)
+        await tb.wait_idle()
+
+    # setup phase in the last cycle of the reset, access phase in the first cycle after it
+    await tb.write_bank(random_bank(tb.rng))
+    dut.rst_apb_n.value = 0
+    await tb.cycles(3)
+    task = cocotb.start_soon(tb.transfer(swap, True, 0b10))
+    await RisingEdge(dut.clk)
+    dut.rst_apb_n.value = 1
+    first = tb.cycle()
+    await task
+    result = task.result()
+    dut._log.info("SWAP set up in the last reset cycle: first %d, done %d, PSLVERR %d", result.first,
+                  result.done, result.error)
+    assert result.first == first and result.done == first and result.error == 1
+    assert not tb.events("thr_swap", first - 1, first + 2)
+
+    # setup phase in the first cycle after the reset completes normally
+    dut.rst_apb_n.value = 0
+    await tb.cycles(3)
+    dut.rst_apb_n.value = 1
+    first = tb.cycle()
+    result = await tb.write(swap, 0b10)
+    dut._log.info("SWAP set up in the first cycle after the reset (%d): done %d", first, result.done)
+    assert result.done == first + 1 and tb.events("thr_swap", first, first + 3) == [result.done]
+    await tb.wait_idle()
+    assert (await tb.thr_stage()) == DEFAULT_BANK, "the swap after the reset did not take the reset shadow"
     tb.check_clean()
 
 

@@ -277,7 +277,7 @@ async def swap_held_across_presetn(dut):
     await access_after_presetn(env, 1)
 
     env.log.info("threshold swap held behind a level update")
-    await held_swap_meets_presetn(env, 1, rng, "update")
+    await held_swap_meets_presetn(env, 1, rng, "level update")
     updates = (await env.read(LEVEL_UPD_CNT)).rdata
     env.log.info("LEVEL_UPD_CNT %d after the reset", updates)
     assert updates >= 1
