@@ -42,7 +42,7 @@ TABLE_SETTLE = 3
 # jw_cfg_t fields from the most significant end
 CFG_FIELDS = [
     ("agc_enable", 1), ("agc_freeze", 1), ("agc_hold_sat", 1), ("agc_window", 4), ("agc_step", 3),
-    ("agc_target", 6), ("agc_tolerance", 6), ("bl_enable", 1), ("bl_freeze", 1),
+    ("agc_target", 6), ("agc_tolerance", 6), ("agc_overload_run", 16), ("bl_enable", 1), ("bl_freeze", 1),
     ("bl_hold_sat", 1), ("bl_shift", 4), ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
     ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_tr_min", 8), ("cdr_freq_limit", 23),
     ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("cdr_capture_thr", 24), ("lock_window", 5), ("lock_count", 8),
@@ -51,7 +51,7 @@ CFG_FIELDS = [
     ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
 ]
 CFG_RESET = {"agc_hold_sat": 1, "agc_window": 4, "agc_step": 1, "agc_target": 32,
-             "agc_tolerance": 2, "bl_hold_sat": 1, "bl_shift": 4}
+             "agc_tolerance": 2, "agc_overload_run": 2048, "bl_hold_sat": 1, "bl_shift": 4}
 
 
 def pack_fields(fields, values):
@@ -411,7 +411,8 @@ class AgcBench:
         code = self.agc.code
         self.agc.update(amplitude, cfg.get("agc_enable", 0), running and not clipping, cfg.get("agc_window", 0),
                         cfg.get("agc_target", 0), cfg.get("agc_tolerance", 0),
-                        cfg.get("agc_step", 0), self.n, clipped=bool(running and clipping))
+                        cfg.get("agc_step", 0), self.n, clipped=bool(running and clipping),
+                        overload_run=cfg.get("agc_overload_run", 0))
         if self.agc.code > code:
             self.steps["up"] += 1
         elif self.agc.code < code:
@@ -466,6 +467,9 @@ class AgcBench:
                    bl_enable=int(rng.random() < 0.9), bl_freeze=int(rng.random() < 0.1),
                    bl_hold_sat=int(rng.random() < 0.5), bl_shift=int(rng.integers(0, 16)),
                    cdr_enable=1, lock_e_max=0xABCDEF, prbs_los_thr=0x1FF)
+
+        # short overload runs, so that settled clip runs also step the gain
+        cfg.update(agc_overload_run=int(rng.choice([0, 3, 20, 2048])))
         return cfg
 
     def random_word(self, amplitude, error_bias, error_spread):

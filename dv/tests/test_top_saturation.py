@@ -37,7 +37,7 @@ JITTER_LOW_HZ = 0.25e6
 
 # +6 dB overload, and the port delay of an AGC step after its word reaches adc_data
 OVERLOAD_GAIN = 2.0
-OVERLOAD_RUN = 63
+OVERLOAD_RUN = 31
 OVERLOAD_CYCLES = 1100
 RESUME_CYCLES = 1200
 AGC_STEP_DELAY = 6
@@ -347,7 +347,7 @@ async def agc_overload_step(dut):
     """A lasting +6 dB step after the AGC has settled steps the gain down once per overload run."""
     env = await bring_up(dut, 94, False, True, phase0_ui=0.1)
     limit = 1
-    agc_step = 2
+    agc_step = 1
     await env.write(CDR_CTRL, 0)
     await env.write(SAT_LANE_LIMIT, limit)
     await env.write(AGC_TARGET, 24 | (2 << 8))
@@ -401,7 +401,7 @@ async def agc_overload_step(dut):
                  recovered_snapshot[1], late_snapshot[1])
     env.assert_clean()
     assert clipped_onset >= 0.9, "the step did not clip"
-    assert steps, f"no clip run of {OVERLOAD_RUN + 1} words came in {OVERLOAD_CYCLES} words"
+    assert len(steps) >= 3, f"fewer than three clip runs of {OVERLOAD_RUN + 1} words came in {OVERLOAD_CYCLES} words"
     assert not missed, f"afe_gain_code did not step by {agc_step} in the cycle after words {missed}"
     assert codes[-1] <= before.min() - 12, "the gain did not come down by 3 dB or more"
     assert clipped_late <= 0.2, "the words still clip after the overload"
