@@ -344,9 +344,9 @@ covering test does not exist yet or does not pass says so in the last column.
        either bank waiting when ``rst_n`` asserts completes in the first
        cycle of the data-path reset, and the release load carries it
      - ``jw_apb_checker`` ``ast_swap_dropped_after_reset`` and
-       ``ast_no_pending_after_reset``; the cases ``swap_held_across_presetn``
-       and ``tap_swap_held_across_resets`` of ``test_top_regs.py`` are not in
-       the suite yet
+       ``ast_no_pending_after_reset``; ``test_top_regs.py``
+       ``swap_held_across_presetn`` and ``tap_swap_held_across_resets`` on
+       both builds, and ``test_apb_regs.py`` ``test_swap_meets_presetn``
    * - L6. After its first window the AGC holds on a lasting overload with
        no exit and no status, and every adaptive loop holds with it
      - medium
@@ -357,9 +357,9 @@ covering test does not exist yet or does not pass says so in the last column.
        value a burst of 160 words still leaves the code alone; a write of
        ``AGC_CODE`` restarts the run
      - ``jw_agc_sat_checker`` ``a_agc_settled_clip_holds``,
-       ``a_agc_overload_long_run`` and ``a_agc_overload_flagged``; the case
-       ``agc_overload_step`` of ``test_top_saturation.py`` is not in the
-       suite yet
+       ``a_agc_overload_long_run`` and ``a_agc_overload_flagged``;
+       ``test_top_saturation.py`` ``agc_overload_step`` and
+       ``agc_long_burst``, and the interrupt case of ``test_apb_regs.py``
    * - L7. The saturation-rules table and the burst-recovery text still
        gave the old baseline lane rule and AGC clip-run steps
      - low
