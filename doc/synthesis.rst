@@ -176,20 +176,20 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +2,045
    * - ``jw_agc_baseline``
      - N_LANES = 144
-     - 29,312
-     - 1,538
-     - 3,550
-     - +1,219
-     - +778
-     - +1,960
+     - 28,210
+     - 1,557
+     - 3,511
+     - +1,120
+     - +737
+     - +1,986
    * - ``jw_apb_regs``
      - N_LANES = 144
-     - 8,200
-     - 1,386
-     - 1,162
-     - +2,088
-     - +1,614
-     - +1,603
+     - 8,637
+     - 1,412
+     - 1,198
+     - +2,087
+     - +1,587
+     - +1,604
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
