@@ -1,9 +1,10 @@
 """Closed-loop PAM4 channel"""
 
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
+from scipy.optimize import brentq
 
 BAUD_HZ = 53.125e9
 GRAY_TO_LEVEL = {0b00: 0, 0b01: 1, 0b11: 2, 0b10: 3}
@@ -26,9 +27,20 @@ class PulseShape:
     oversample: int = 256
     pre_ui: int = 8
     post_ui: int = 32
+    ctle_peaking_db: float = None
+    ctle_pole1_baud: float = 0.4
+    ctle_pole2_baud: float = 1.0
 
     def sampled(self):
         """Return the grid in UI and the pulse on it, normalized to a peak of 1."""
+        grid, pulse = self.channel_only()
+        if self.ctle_peaking_db:
+            pulse = apply_ctle(pulse, self.oversample, self.ctle_peaking_db, self.ctle_pole1_baud,
+                               self.ctle_pole2_baud)
+        return centre(grid, pulse)
+
+    def channel_only(self):
+        """Return the grid in UI and the pulse before the CTLE, not yet centred."""
         over = self.oversample
         grid = np.arange(-(self.pre_ui + 8) * over, (self.post_ui + 8) * over + 1) / over
 
@@ -47,11 +59,75 @@ class PulseShape:
         if self.reflection:
             shift = int(round(self.reflection_ui * over))
             pulse = pulse + self.reflection * np.concatenate([np.zeros(shift), pulse[:-shift]])
+        return grid, pulse
 
-        # centre the peak and normalize
-        peak = int(np.argmax(pulse))
-        pulse = pulse / pulse[peak]
-        return grid - grid[peak], pulse
+
+def centre(grid, pulse):
+    """Move the peak to t = 0 and normalize it to 1."""
+    peak = int(np.argmax(pulse))
+    return grid - grid[peak], pulse / pulse[peak]
+
+
+def ctle_peaking(zero, pole1, pole2):
+    """Return the peak of |H(f)| / H(0) in dB of a CTLE with one zero and two poles (in units of the baud)."""
+    a, b, c = zero ** -2.0, pole1 ** -2.0, pole2 ** -2.0
+    if a <= b + c:
+        return 0.0
+
+    # |H|^2 = (1 + a u) / ((1 + b u)(1 + c u)) with u = f^2 peaks at the root of a b c u^2 + 2 b c u = a - b - c
+    u = (-b * c + np.sqrt((b * c) ** 2 + a * b * c * (a - b - c))) / (a * b * c)
+    return 10.0 * np.log10((1.0 + a * u) / ((1.0 + b * u) * (1.0 + c * u)))
+
+
+def ctle_zero(peaking_db, pole1, pole2):
+    """Return the zero frequency in units of the baud that gives the CTLE the stated peaking."""
+    flat = 1.0 / np.sqrt(pole1 ** -2.0 + pole2 ** -2.0)
+    return brentq(lambda zero: ctle_peaking(zero, pole1, pole2) - peaking_db, flat * 1e-4, flat * (1 - 1e-12),
+                  xtol=1e-14)
+
+
+def apply_ctle(pulse, over, peaking_db, pole1=0.4, pole2=1.0):
+    """Filter a pulse sampled at over points per UI by the CTLE with unit DC gain."""
+    zero = ctle_zero(peaking_db, pole1, pole2)
+    size = 1 << int(np.ceil(np.log2(2 * len(pulse))))
+    freq = np.fft.rfftfreq(size, d=1.0 / over)
+    response = (1.0 + 1j * freq / zero) / ((1.0 + 1j * freq / pole1) * (1.0 + 1j * freq / pole2))
+    return np.fft.irfft(np.fft.rfft(pulse, size) * response, size)[: len(pulse)]
+
+
+def residual_distortion(grid, pulse, over, pre=8, post=32):
+    """Return the least peak distortion outside cursors 0 and +1 over the sampling phase.
+
+    The result is the sum of |h(k)| over k = -pre .. post-1 without k = 0 and +1, over h(0),
+    with its phase in UI from the pulse peak and the cursors h(-2) .. h(+4) over h(0) there.
+    """
+    peak = int(np.argmax(pulse))
+    offsets = np.arange(-over // 2, over // 2)
+    index = peak + offsets[:, None] + over * np.arange(-pre, post)[None, :]
+    cursors = pulse[index]
+    main = cursors[:, pre]
+    ratio = (np.abs(cursors).sum(axis=1) - np.abs(main) - np.abs(cursors[:, pre + 1])) / main
+    best = int(np.argmin(ratio))
+    return float(ratio[best]), offsets[best] / over, cursors[best, pre - 2: pre + 5] / main[best]
+
+
+def rule_peaking(shape, step_db=0.1, top_db=20.0):
+    """Return the CTLE peaking on a grid of step_db that gives the least residual distortion, and that distortion."""
+    grid, raw = replace(shape, ctle_peaking_db=None).channel_only()
+    best = (np.inf, 0.0)
+    for peaking in np.arange(0.0, top_db + step_db / 2, step_db):
+        pulse = apply_ctle(raw, shape.oversample, peaking, shape.ctle_pole1_baud, shape.ctle_pole2_baud) \
+            if peaking else raw
+        distortion = residual_distortion(grid, pulse, shape.oversample, shape.pre_ui, shape.post_ui)[0]
+        if distortion < best[0]:
+            best = (distortion, round(float(peaking), 6))
+    return best[1], best[0]
+
+
+def matched_amplitude(raw_shape, raw_amplitude, shape):
+    """Return the amplitude that gives shape the received power of raw_shape at raw_amplitude."""
+    power = [float(np.sum(Pulse(s).cursors() ** 2)) for s in (raw_shape, shape)]
+    return raw_amplitude * np.sqrt(power[0] / power[1])
 
 
 class Pulse:
@@ -346,3 +422,18 @@ LONG_REACH_AMPLITUDE = 4.5
 
 # Optical eye: both outer eyes 20% smaller than the inner eye, peaks at -3 and +3
 OPTICAL_LEVELS = (-3.0, -15.0 / 13.0, 15.0 / 13.0, 3.0)
+
+# Testbench profile of the top-level tests
+TESTBENCH_SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
+TESTBENCH_AMPLITUDE = 5.5
+
+# Profiles behind a CTLE
+# The peaking is rule_peaking() of the raw profile and the amplitude is matched_amplitude() to 0.1,
+# so the ADC sees the power of the raw profile. The optical profile is the testbench pulse with
+# OPTICAL_LEVELS, so it takes the testbench CTLE.
+TESTBENCH_CTLE_SHAPE = replace(TESTBENCH_SHAPE, ctle_peaking_db=5.8)
+TESTBENCH_CTLE_AMPLITUDE = 6.0
+LONG_REACH_CTLE_SHAPE = replace(LONG_REACH_SHAPE, ctle_peaking_db=9.5)
+LONG_REACH_CTLE_AMPLITUDE = 5.5
+OPTICAL_CTLE_SHAPE = TESTBENCH_CTLE_SHAPE
+OPTICAL_CTLE_AMPLITUDE = TESTBENCH_CTLE_AMPLITUDE
