@@ -124,6 +124,13 @@ Targets not met or not measured
        at +200 ppm (``freq`` near -241,600) it reaches the offset only after
        about 10,300 informative words and passes it once within two million
        UI
+   * - Acquisition detector on the testbench profile with its CTLE
+       (``test_cdr_sweep.py`` ``test_acquisition_sweep[testbench]``,
+       expected failure)
+     - at 20.1 dB the cold-start sweep of the acquisition form has a second
+       stable zero near step +45 (slope -77 against -310 at the main zero
+       near step +8), so the acceptance rule of one stable zero fails; 2 dB
+       below, the second zero is gone (see :doc:`cdr`)
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
