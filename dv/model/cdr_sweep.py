@@ -17,10 +17,16 @@ N_LANES = 144
 TABLE_STEP = STEPS_PER_UI // 16
 TABLE_STEPS = tuple(range(-STEPS_PER_UI // 2, STEPS_PER_UI // 2 + 1, TABLE_STEP))
 SWEEP_DRIVE = 72 * 2 ** 6
+# The acquisition form integrates with acq_ki_shift (reset 5)
+ACQ_DRIVE = 72 * 2 ** 5
+# cdr_tr_min >> 4 at the reset value of cdr_tr_min
+ACQ_TR_MIN = 16 >> 4
 DEFAULT_LEVELS = floatrx.LEVEL_UNIT * np.asarray(UNIFORM_LEVELS)
 # The AGC holds the mean |x| at 32 half-LSB, so 16 ADC LSB
 ADC_MEAN = 16.0
-FORMS = ("acquisition", "symmetric", "tracking")
+FORMS = ("acquisition y", "acquisition e", "symmetric", "tracking")
+# Alpha of each state after capture, as a share of its least-squares value
+ALPHA_SHARES = (0.0, 0.5, 1.0)
 GUARD = 64
 
 
@@ -90,7 +96,8 @@ class Stimulus:
 
     def equalized(self, step, receiver):
         """Return y, with x in half-LSB as the FFE sees it."""
-        return floatrx.regressor(2.0 * self.adc(step)) @ receiver.taps
+        x = 2.0 * self.adc(step)
+        return np.convolve(x, receiver.taps)[floatrx.MAIN_TAP: floatrx.MAIN_TAP + len(x)]
 
 
 def decide(y, levels, alpha):
@@ -98,17 +105,24 @@ def decide(y, levels, alpha):
     thresholds = floatrx.thresholds_of(levels)
     if alpha == 0.0:
         return np.searchsorted(thresholds, y, side="left").astype(np.int64)
-    options = np.stack([np.searchsorted(thresholds, y - alpha * level, side="left") for level in levels], axis=1)
-    decisions = np.empty(len(y), dtype=np.int64)
-    previous = 0
-    for n, row in enumerate(options.tolist()):
-        previous = row[previous]
-        decisions[n] = previous
-    return decisions
+
+    # compose the maps from the previous decision to this one by doubling
+    # Row n holds the composition of the last span maps, and once every row is constant the
+    # older decisions no longer matter, so the loop stops long before it covers the record.
+    maps = np.stack([np.searchsorted(thresholds, y - alpha * level, side="left") for level in levels], axis=1)
+    span = 1
+    while span < len(y):
+        tail = maps[span - 1:]
+        if all(np.array_equal(tail[:, 0], tail[:, k]) for k in range(1, len(levels))):
+            break
+        maps[span:] = np.take_along_axis(maps[span:], maps[:-span], axis=1)
+        span *= 2
+    return maps[:, 0].astype(np.int64)
 
 
 def detector(y, receiver):
-    """Return each form's mean P and contributing lanes per word, and the tracking form's level power."""
+    """Return each form's mean P and contributing lanes per word, the tracking form's level power,
+    and the share of words with enough outer transitions and the e form's mean P over those words."""
     levels = receiver.levels
     d = decide(y, levels, receiver.alpha)
     level = levels[d]
@@ -122,9 +136,11 @@ def detector(y, receiver):
     a_now, a_then = level[1:], level[:-1]
     transition = d_now != d_then
     outer = ((d_now == 3) & (d_then == 0)) | ((d_now == 0) & (d_then == 3))
+    outer_sum = levels[0] + levels[3]
 
     terms = {
-        "acquisition": (np.where(outer, -(y_now + y_then) * a_now, 0.0), outer),
+        "acquisition y": (np.where(outer, -(y_now + y_then) * a_now, 0.0), outer),
+        "acquisition e": (np.where(outer, -(e_now + e_then + outer_sum) * a_now, 0.0), outer),
         "symmetric": (np.where(transition, e_now * a_then - e_then * a_now, 0.0), transition),
         "tracking": (np.where(transition, (receiver.tau / 64.0 * a_now - e_then) * a_now, 0.0), transition),
     }
@@ -132,6 +148,15 @@ def detector(y, receiver):
     result = {form: (N_LANES * float(np.mean(p[keep])), N_LANES * float(np.mean(used[keep])))
               for form, (p, used) in terms.items()}
     result["level power"] = N_LANES * float(np.mean(np.where(transition, a_now ** 2, 0.0)[keep]))
+
+    # count whole words for the outer-transition minimum
+    words = (len(y) - 1 - 2 * GUARD) // N_LANES
+    span = slice(GUARD, GUARD + words * N_LANES)
+    counts = outer[span].reshape(words, N_LANES).sum(axis=1)
+    sums = terms["acquisition e"][0][span].reshape(words, N_LANES).sum(axis=1)
+    ok = counts >= ACQ_TR_MIN
+    result["outer ok"] = float(np.mean(ok))
+    result["acquisition e per ok word"] = float(np.sum(sums[ok]) / max(int(np.sum(ok)), 1))
     return result
 
 
@@ -211,30 +236,63 @@ def stable(zeros):
     return [z for z in zeros if z[1] < 0]
 
 
-def adapted_receiver(stimulus, step, tau=0.0, fit_symbols=1 << 18):
+def adapted_receiver(stimulus, step, tau=0.0, alpha_share=None, fit_symbols=1 << 18):
     """Return the least-squares taps, levels and alpha at a phase, with c[4] at 128 and c[3], c[5] at 0.
 
     The levels are a common gain times the transmitted levels, which is where the level estimator
-    settles on this linear channel, and the fit uses the transmitted symbols.
+    settles on this linear channel, and the fit uses the transmitted symbols. With alpha_share
+    given, alpha is held at that share of its least-squares value and the taps and the gain are
+    fitted again around it.
     """
     x = 2.0 * stimulus.adc(step)[:fit_symbols]
-    rows = floatrx.regressor(x)
     symbol = stimulus.values[:fit_symbols]
     before = np.concatenate([[symbol[0]], symbol[:-1]])
     held = {floatrx.MAIN_TAP: 1.0, floatrx.MAIN_TAP - 1: 0.0, floatrx.MAIN_TAP + 1: 0.0}
     free = [k for k in range(floatrx.N_TAPS) if k not in held]
+    count = len(free)
 
     # solve y = gain * (a[n] + alpha * a[n-1]) for the free taps, gain and gain * alpha
-    fixed = sum(value * rows[:, k] for k, value in held.items())
-    matrix = np.hstack([rows[:, free], -symbol[:, None], -before[:, None]])[GUARD:-GUARD]
-    solution, *_ = np.linalg.lstsq(matrix, -fixed[GUARD:-GUARD], rcond=None)
+    rows = slice(GUARD, len(x) - GUARD)
+    matrix = np.empty((rows.stop - rows.start, count + 2), order="F")
+    for column, k in enumerate(free):
+        matrix[:, column] = x[rows.start + floatrx.MAIN_TAP - k: rows.stop + floatrx.MAIN_TAP - k]
+    matrix[:, count] = -symbol[rows]
+    matrix[:, count + 1] = -before[rows]
+    fixed = sum(value * x[rows.start + floatrx.MAIN_TAP - k: rows.stop + floatrx.MAIN_TAP - k]
+                for k, value in held.items())
+    gram = matrix.T @ matrix
+    right = matrix.T @ -fixed
+    solution = np.linalg.solve(gram, right)
+    alpha = solution[count + 1] / solution[count]
+
+    # hold alpha at its share and solve for the taps and the gain alone
+    if alpha_share is not None:
+        alpha *= alpha_share
+        blend = np.zeros((count + 2, count + 1))
+        blend[:count + 1, :count + 1] = np.eye(count + 1)
+        blend[count + 1, count] = alpha
+        solution = blend @ np.linalg.solve(blend.T @ gram @ blend, blend.T @ right)
+
     taps = np.zeros(floatrx.N_TAPS)
     for k, value in held.items():
         taps[k] = value
-    taps[free] = solution[:len(free)]
-    gain = solution[len(free)]
-    levels = gain * np.asarray(stimulus.profile.tx_levels)
-    return Receiver(taps, levels, solution[len(free) + 1] / gain, tau)
+    taps[free] = solution[:count]
+    levels = solution[count] * np.asarray(stimulus.profile.tx_levels)
+    return Receiver(taps, levels, alpha, tau)
+
+
+class Fits:
+    """Receiver states fitted at each phase with alpha at one share, kept per step."""
+
+    def __init__(self, stimulus, alpha_share):
+        self.stimulus = stimulus
+        self.alpha_share = alpha_share
+        self.states = {}
+
+    def __call__(self, step):
+        if step not in self.states:
+            self.states[step] = adapted_receiver(self.stimulus, step, alpha_share=self.alpha_share)
+        return self.states[step]
 
 
 def error_rate(profile, snr_db, symbols, seed=5):
@@ -253,9 +311,21 @@ def summarize(sweep, form):
                 high=max(sweep.value(s, form) for s in TABLE_STEPS))
 
 
-def accepts(summary):
-    """Return whether a form has exactly one stable zero and a slip mean below a third of the sweep drive."""
-    return len(summary["stable"]) == 1 and abs(summary["slip"]) < SWEEP_DRIVE / 3
+def nearest(zeros, step):
+    """Return the zero nearest a phase in steps, or None."""
+    return min(zeros, key=lambda z: abs(wrap_step(z[0] - step)), default=None)
+
+
+def accepts(summary, drive=SWEEP_DRIVE):
+    """Return whether a form has exactly one stable zero and a slip mean below a third of its drive."""
+    return len(summary["stable"]) == 1 and abs(summary["slip"]) < drive / 3
+
+
+def accepts_e(sweep):
+    """Return whether the e form passes the rule above against its own drive and reaches that drive
+    both ways over informative words, as a sweep running both ways needs."""
+    low, high = ok_word_range(sweep)
+    return accepts(summarize(sweep, "acquisition e"), ACQ_DRIVE) and high >= ACQ_DRIVE and low <= -ACQ_DRIVE
 
 
 def cold_sweep(profile, snr_db, symbols, seed=1):
@@ -264,47 +334,103 @@ def cold_sweep(profile, snr_db, symbols, seed=1):
     return Sweep(Stimulus(profile, snr_db, symbols, seed), lambda step: receiver)
 
 
-def change_sweeps(stimulus, acquisition_zero):
-    """Return the sweeps at the state of the form change reached at the acquisition zero.
+def outer_words(sweep):
+    """Return the mean share of words with enough outer transitions over one UI of uniform phase."""
+    return float(np.mean([sweep.at(step)["outer ok"] for step in TABLE_STEPS[:-1]]))
 
-    "fixed" keeps the taps, levels and alpha of that state at every phase and "refit" fits them
-    again at every phase, both with tau 0. The "aligned" sweeps take the whole tau that puts the
-    tracking zero nearest the acquisition zero.
+
+def ok_word_range(sweep):
+    """Return the least and largest mean P of the e form over informative words on the table."""
+    values = [sweep.at(step)["acquisition e per ok word"] for step in TABLE_STEPS]
+    return min(values), max(values)
+
+
+def change_sweeps(stimulus, acquisition_zero, refit):
+    """Return the sweeps of the y form's first round at the state reached at its zero.
+
+    "fixed" keeps the taps, levels and alpha fitted at that zero at every phase, and "refit" is
+    the sweep refitted at every phase with alpha free, both with tau 0. The "aligned" sweeps take
+    the whole tau that puts the tracking zero nearest the acquisition zero.
     """
     step = int(round(acquisition_zero))
     receiver = adapted_receiver(stimulus, step)
-    fits = {}
-
-    def refit(at):
-        if at not in fits:
-            fits[at] = adapted_receiver(stimulus, at)
-        return fits[at]
-
-    sweeps = {"fixed": Sweep(stimulus, lambda _: receiver), "refit": Sweep(stimulus, refit)}
+    sweeps = {"fixed": Sweep(stimulus, lambda _: receiver), "refit": refit}
     for name in ("fixed", "refit"):
         tau = float(np.round(sweeps[name].zero_tau(step)))
         sweeps[name + " aligned"] = sweeps[name].with_tau(tau)
     return sweeps
 
 
+@dataclass
+class State:
+    """The e form after capture with alpha at one share, refitted per phase and held at its zero."""
+
+    alpha_share: float
+    refit: Sweep
+    zero: float = None
+    held: Sweep = None
+
+
+def state_sweeps(stimulus, start, shares=ALPHA_SHARES):
+    """Follow the e form's zero from a phase through the states after capture.
+
+    The refit sweep of a state fits the taps, levels and alpha again at every phase, as they
+    follow a slow phase change, and its stable zero nearest the zero of the state before is where
+    the loop settles. The held sweep keeps the state fitted at that zero at every phase, as the
+    loop sees it over a slip or a step of the phase.
+    """
+    states = []
+    place = start
+    for share in shares:
+        fits = Fits(stimulus, share)
+        state = State(share, Sweep(stimulus, fits))
+        found = nearest(stable(state.refit.zeros("acquisition e")), place)
+        if found is not None:
+            place = found[0]
+            receiver = fits(int(round(place)))
+            state.zero = place
+            state.held = Sweep(stimulus, lambda _, held=receiver: held)
+        states.append(state)
+    return states
+
+
+def tracking_distance(state):
+    """Return the stable tracking zeros (tau 0) of a state, held and refitted, as steps from its e zero."""
+    result = {}
+    for name, sweep in (("held", state.held), ("refit", state.refit)):
+        result[name] = [(wrap_step(z - state.zero), k) for z, k in stable(sweep.zeros("tracking"))]
+    return result
+
+
 def cold_case(profile, snr_db, symbols):
-    """Sweep one profile at one SNR from the cold start and at the form change, and return the report."""
+    """Sweep one profile at one SNR from the cold start and through the states after capture."""
     lines = [f"{profile.name} at {snr_db:.1f} dB, cold start"]
     sweep = cold_sweep(profile, snr_db, symbols)
-    lines += format_table(sweep)
+    lines += format_table(sweep, with_outer=True)
     results = {form: summarize(sweep, form) for form in FORMS}
     lines += [describe(form, results[form]) for form in FORMS]
-    acquisition = results["acquisition"]
-    lines.append(f"    acceptance of the acquisition form: {'pass' if accepts(acquisition) else 'FAIL'}")
+    spread = max(abs(point["acquisition e"][0] - point["acquisition y"][0]) for _, point in sweep.table())
+    low, high = ok_word_range(sweep)
+    lines.append(f"    e form against y form: largest difference of P {spread:.2e}")
+    lines.append(f"    words with at least {ACQ_TR_MIN} outer transition: {outer_words(sweep):.3f} over one UI; "
+                 f"e form P per such word from {low:.0f} to {high:.0f} against {ACQ_DRIVE}")
+    acquisition = results["acquisition y"]
+    lines.append(f"    acceptance of the y form against {SWEEP_DRIVE}: {'pass' if accepts(acquisition) else 'FAIL'}")
+    lines.append(f"    acceptance of the e form against {ACQ_DRIVE}: {'pass' if accepts_e(sweep) else 'FAIL'}")
     if not acquisition["stable"]:
         return lines
 
-    # sweep at the state of the form change, from the first stable acquisition zero
+    # follow the e form's zero through the states after capture
     zero = acquisition["stable"][0][0]
-    sweeps = change_sweeps(sweep.stimulus, zero)
+    states = state_sweeps(sweep.stimulus, zero)
+    for state in states:
+        lines += describe_state(state)
+
+    # sweep the y form's first-round state, fitted at its cold zero
+    sweeps = change_sweeps(sweep.stimulus, zero, states[-1].refit)
     receiver = sweeps["fixed"].receiver_at(0)
     taps = np.round(128 * receiver.taps).astype(int).tolist()
-    lines.append(f"  adapted at step {zero:+.1f}: taps {taps}, levels {np.round(receiver.levels, 1).tolist()}, "
+    lines.append(f"  y form, adapted at step {zero:+.1f}: taps {taps}, levels {np.round(receiver.levels, 1).tolist()}, "
                  f"alpha {receiver.alpha * 64:.1f}/64")
     lines += format_table(sweeps["fixed"])
     fixed = {form: summarize(sweeps["fixed"], form) for form in FORMS}
@@ -319,11 +445,40 @@ def cold_case(profile, snr_db, symbols):
     return lines
 
 
-def format_table(sweep):
-    lines = [f"    {'phase/UI':>8} {'step':>5} " + " ".join(f"{form + ' P':>14} {'lanes':>6}" for form in FORMS)]
+def describe_state(state):
+    """Return the report lines of one state after capture."""
+    lines = [f"  e form, alpha at {state.alpha_share:.1f} of its fit, refitted at every phase"]
+    lines.append(describe("acquisition e, refit", summarize(state.refit, "acquisition e")))
+    if state.zero is None:
+        lines.append("    no stable zero to settle at")
+        return lines
+    receiver = state.held.receiver_at(0)
+    taps = np.round(128 * receiver.taps).astype(int).tolist()
+    lines.append(f"    settles at step {state.zero:+.1f}: taps {taps}, levels {np.round(receiver.levels, 1).tolist()}, "
+                 f"alpha {receiver.alpha * 64:.1f}/64")
+    lines += format_table(state.held)
+    held = summarize(state.held, "acquisition e")
+    lines.append(describe("acquisition e, held", held))
+    kd = nearest(stable(held["zeros"]), state.zero)
+    low, high = ok_word_range(state.held)
+    lines.append(f"    held: Kd at the settled zero {'none' if kd is None else f'{kd[1]:.1f}'}, words with at least "
+                 f"{ACQ_TR_MIN} outer transition {outer_words(state.held):.3f}, P per such word from {low:.0f} "
+                 f"to {high:.0f}, acceptance against {ACQ_DRIVE}: {'pass' if accepts_e(state.held) else 'FAIL'}")
+    lines.append(describe("tracking, held, tau 0", summarize(state.held, "tracking")))
+    lines.append(describe("tracking, refit, tau 0", summarize(state.refit, "tracking")))
+    for name, found in tracking_distance(state).items():
+        text = ", ".join(f"{place:+.1f} (Kd {kd:.1f})" for place, kd in found) or "none"
+        lines.append(f"    stable tracking zeros, {name}, in steps from the e zero: {text}")
+    return lines
+
+
+def format_table(sweep, with_outer=False):
+    lines = [f"    {'phase/UI':>8} {'step':>5} " + " ".join(f"{form + ' P':>15} {'lanes':>6}" for form in FORMS)
+             + (f" {'ok words':>8}" if with_outer else "")]
     for step, point in sweep.table():
         lines.append(f"    {step / STEPS_PER_UI:8.4f} {step:5d} " +
-                     " ".join(f"{point[form][0]:14.0f} {point[form][1]:6.1f}" for form in FORMS))
+                     " ".join(f"{point[form][0]:15.0f} {point[form][1]:6.1f}" for form in FORMS)
+                     + (f" {point['outer ok']:8.3f}" if with_outer else ""))
     return lines
 
 
@@ -331,7 +486,8 @@ def describe(name, summary):
     zeros = ", ".join(f"{z:+.1f} ({'stable' if k < 0 else 'unstable'}, {k:+.1f})" for z, k in summary["zeros"])
     kd = "none" if summary["kd"] is None else f"{summary['kd']:.1f}"
     return (f"    {name:<30} zeros at step {zeros or 'none'}; Kd {kd} P/step/word; slip mean "
-            f"{summary['slip']:.0f} ({summary['slip'] / SWEEP_DRIVE:+.3f} of {SWEEP_DRIVE}); "
+            f"{summary['slip']:.0f} ({summary['slip'] / ACQ_DRIVE:+.3f} of {ACQ_DRIVE}, "
+            f"{summary['slip'] / SWEEP_DRIVE:+.3f} of {SWEEP_DRIVE}); "
             f"P from {summary['low']:.0f} to {summary['high']:.0f}")
 
 
