@@ -1,4 +1,4 @@
-"""Checks of the channel CTLE and the acquisition detector sweep"""
+"""Checks of the channel CTLE and the acquisition detector sweeps"""
 
 import sys
 from dataclasses import replace
@@ -26,6 +26,17 @@ CTLE_PROFILES = [
 
 # The testbench profile at its error-rate SNR has a second, weak stable zero of the acquisition form
 KNOWN = {"testbench": "two stable zeros of the acquisition form at 20.1 dB, near steps +8 and +45"}
+KNOWN_E_COLD = {
+    "testbench": "two stable zeros of the e form at 20.1 dB, as for the y form, which it equals at the cold start",
+    "long reach": "the mean P per informative word reaches -1,955 at most, short of the drive -2,304",
+}
+KNOWN_E_ADAPTED = {
+    "testbench": "slip mean -2,848 with the adapted state held, beyond a third of 2,304",
+    "long reach": "no stable zero of the e form with alpha adapted at every phase, P stays below zero",
+    "optical": "a second stable zero near step +61 with the adapted state held",
+}
+# The form change may move the phase by as much as pi_code moves in one cycle
+FORM_STEP_LIMIT = 6
 
 
 def check(condition, message):
@@ -90,11 +101,71 @@ def test_error_rate_snr(profile):
                          ids=[p.name for p in cdr_sweep.PROFILES])
 def test_acquisition_sweep(profile):
     sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
-    summary = cdr_sweep.summarize(sweep, "acquisition")
+    summary = cdr_sweep.summarize(sweep, "acquisition y")
     for step, point in sweep.table():
-        print(f"  {step:4d} P {point['acquisition'][0]:8.0f} over {point['acquisition'][1]:5.1f} lanes")
+        print(f"  {step:4d} P {point['acquisition y'][0]:8.0f} over {point['acquisition y'][1]:5.1f} lanes")
     zeros = ", ".join(f"{z:+.1f} (slope {k:+.1f})" for z, k in summary["zeros"])
     print(f"{profile.name} at {profile.snr_db} dB: zeros at step {zeros}; slip mean {summary['slip']:.0f} "
           f"against {cdr_sweep.SWEEP_DRIVE}")
     check(len(summary["stable"]) == 1, f"{len(summary['stable'])} stable zeros")
     check(abs(summary["slip"]) < cdr_sweep.SWEEP_DRIVE / 3, f"slip mean {summary['slip']:.0f}")
+
+
+def marked(known):
+    return [pytest.param(p, marks=simrun.known_failure(known[p.name])) if p.name in known else p
+            for p in cdr_sweep.PROFILES]
+
+
+def describe_zeros(summary):
+    return ", ".join(f"{z:+.1f} (slope {k:+.1f})" for z, k in summary["zeros"]) or "none"
+
+
+@pytest.mark.parametrize("profile", marked(KNOWN_E_COLD), ids=[p.name for p in cdr_sweep.PROFILES])
+def test_e_form_cold_start(profile):
+    sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
+    drive = cdr_sweep.ACQ_DRIVE
+    for step, point in sweep.table():
+        print(f"  {step:4d} P {point['acquisition e'][0]:8.0f} over {point['acquisition e'][1]:5.1f} lanes, "
+              f"{point['outer ok']:.3f} of words informative, {point['acquisition e per ok word']:8.0f} per such word")
+
+    # compare with the y form, which the e form equals at alpha 0 and the default levels
+    spread = max(abs(point["acquisition e"][0] - point["acquisition y"][0]) for _, point in sweep.table())
+    print(f"{profile.name}: largest difference from the y form {spread:.2e}")
+    assert spread < 1e-6
+
+    # judge the zeros, the slip mean and the reach against the drive
+    summary = cdr_sweep.summarize(sweep, "acquisition e")
+    low, high = cdr_sweep.ok_word_range(sweep)
+    print(f"{profile.name} at {profile.snr_db} dB: zeros at step {describe_zeros(summary)}; slip mean "
+          f"{summary['slip']:.0f} against {drive}; P per informative word from {low:.0f} to {high:.0f}; "
+          f"informative words {cdr_sweep.outer_words(sweep):.3f} over one UI")
+    check(len(summary["stable"]) == 1, f"{len(summary['stable'])} stable zeros")
+    check(abs(summary["slip"]) < drive / 3, f"slip mean {summary['slip']:.0f}")
+    check(high >= drive and low <= -drive, f"P per informative word from {low:.0f} to {high:.0f}")
+
+
+@pytest.mark.parametrize("profile", marked(KNOWN_E_ADAPTED), ids=[p.name for p in cdr_sweep.PROFILES])
+def test_e_form_adapted(profile):
+    sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
+    cold = cdr_sweep.stable(sweep.zeros("acquisition e"))
+    print(f"{profile.name} at {profile.snr_db} dB: stable cold-start zeros {cold}")
+    assert cold
+
+    # settle at the refitted zero with alpha adapted, then hold that state over the phase
+    state, = cdr_sweep.state_sweeps(sweep.stimulus, cold[0][0], shares=(1.0,))
+    check(state.zero is not None, "no stable zero of the refitted e form")
+    held = cdr_sweep.summarize(state.held, "acquisition e")
+    receiver = state.held.receiver_at(0)
+    print(f"  settled at step {state.zero:+.1f}, alpha {receiver.alpha * 64:.1f}/64; held zeros at step "
+          f"{describe_zeros(held)}; slip mean {held['slip']:.0f} against {cdr_sweep.ACQ_DRIVE}")
+
+    # compare with the tracking form at tau 0 on the held state
+    tracking = [(cdr_sweep.wrap_step(z - state.zero), k) for z, k in cdr_sweep.stable(state.held.zeros("tracking"))]
+    print(f"  stable tracking zeros (tau 0) in steps from the e zero: {tracking}")
+    step = cdr_sweep.nearest(tracking, 0.0)
+    check(step is not None and abs(step[0]) <= FORM_STEP_LIMIT, f"tracking zero {step} from the e zero")
+    check(len(held["stable"]) == 1, f"{len(held['stable'])} stable zeros with the state held")
+    check(abs(held["slip"]) < cdr_sweep.ACQ_DRIVE / 3, f"slip mean {held['slip']:.0f}")
+    low, high = cdr_sweep.ok_word_range(state.held)
+    check(high >= cdr_sweep.ACQ_DRIVE and low <= -cdr_sweep.ACQ_DRIVE,
+          f"P per informative word from {low:.0f} to {high:.0f}")
