@@ -127,10 +127,31 @@ Targets not met or not measured
    * - Acquisition detector on the testbench profile with its CTLE
        (``test_cdr_sweep.py`` ``test_acquisition_sweep[testbench]``,
        expected failure)
-     - at 20.1 dB the cold-start sweep of the acquisition form has a second
+     - at 20.1 dB the cold-start sweep of the y form has a second
        stable zero near step +45 (slope -77 against -310 at the main zero
        near step +8), so the acceptance rule of one stable zero fails; 2 dB
        below, the second zero is gone (see :doc:`cdr`)
+   * - e form of the acquisition detector at the cold start
+       (``test_cdr_sweep.py`` ``test_e_form_cold_start``, testbench and
+       long-reach profiles expected to fail)
+     - the e form equals the y form at the cold start, so the testbench
+       profile at 20.1 dB keeps its second stable zero near step +45; on the
+       long-reach profile at 18.8 dB the mean ``P`` per informative word
+       stays between -1,955 and 2,520 (2^17 symbols per phase), so it never
+       reaches the drive of -2,304 that an upward pass of the sweep needs at
+       ``acq_ki_shift`` 5
+   * - e form of the acquisition detector on the adapted state
+       (``test_cdr_sweep.py`` ``test_e_form_adapted``, all three profiles
+       expected to fail)
+     - with ``alpha`` adapted the held tracking zero lies 2.2 steps (testbench)
+       and 2.1 steps (optical) after the settled e zero, within the 6-step
+       limit, but the held e form fails the acceptance rule: its slip mean is
+       -2,848 against a limit of 768 on the testbench profile, and the optical
+       profile has a second stable zero near step +61. On the long-reach
+       profile the refitted e form has no stable zero at 2^17 symbols per
+       phase (the sweep at 2^20 finds one at step -40.2 with a largest ``P``
+       of 14 per word), so the phase keeps moving early while ``alpha``
+       adapts (see :doc:`cdr`)
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
