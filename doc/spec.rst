@@ -1246,9 +1246,10 @@ Loop filter
 ~~~~~~~~~~~
 
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
-``NTR`` reaches its minimum (``cdr_tr_min`` in the tracking form,
-``cdr_tr_min >> 4`` in the acquisition form, because a closed eye gives few
-outer decisions), and not both ``cdr_hold_sat`` and ``sat_over`` are set
+``NTR`` reaches the minimum of the form that the detector used for the word
+(``cdr_tr_min`` in the tracking form, the larger of 1 and ``cdr_tr_min >> 4``
+in the acquisition form, because a closed eye gives few outer decisions),
+and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
 limit is then a held word. The top of the sweep is
 ``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
@@ -1257,7 +1258,8 @@ of cycle ``t_m + 13``:
 .. code-block:: text
 
    if (first)  freq = acq ? top : 0,  dir = acq
-   inc   = clamp((pd >>> kp_shift) + freq, -6*2**16, +6*2**16)
+   prop  = form ? pd >>> kp_shift : pd <<< acq_kp_gain
+   inc   = clamp(prop + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
    iterm = ok ? pd >>> (form ? ki_shift : acq_ki_shift) : 0
    f1    = freq + iterm + (ok ? sweep : 0)
@@ -1271,7 +1273,12 @@ detector used for word ``m``. The acquisition form has its own integral
 shift, because at the cold start the largest mean of ``pa`` over the phase
 is about 2,000 to 4,000 on the channel profiles (see :doc:`cdr`), below the
 drive ``sweep_step * 2**ki_shift`` that the integrator needs to follow the
-sweep at the tracking gain. ``first`` is true in the first cycle with
+sweep at the tracking gain. The doubled integral gain alone would leave the
+loop with a phase margin of about 10 degrees at the whole loop delay, so the
+proportional term of an acquisition-form word is scaled up by
+``2**acq_kp_gain`` (4 at reset), which gives about 50 degrees on the
+linearized loop for a detector gain of 250 to 350 per step per word.
+``first`` is true in the first cycle with
 ``cdr_enable`` set after a cycle with it clear, and in the first cycle after
 the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
 ``dir`` are replaced by the preset before anything else is formed, so
