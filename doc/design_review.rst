@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) and once from its specification and register changes (rows K1 to K10). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -465,3 +465,46 @@ covering test does not exist yet or does not pass says so in the last column.
      - low
      - counted in the start-up budget
      - ``test_top_cdr.py`` ``cold_start_lock`` at -200 ppm
+   * - M1. After a loss of lock on the adapted state, the slip bias of the
+       acquisition form exceeds the pull margin, so a sweep that turns at
+       the bottom of the range captures a slipping loop
+     - high
+     - not fixed; the proposal restores the banks at the loss of lock and
+       counts no capture window while a restore is pending
+     - listed in the known issues
+   * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
+       acquisition loop has a phase margin of about 10 degrees at the loop
+       delay
+     - high
+     - the proportional term of an acquisition-form word is scaled up by
+       ``2**acq_kp_gain`` (4 at reset), about 50 degrees on the linearized
+       loop
+     - ``test_top_cdr.py`` cold starts; linearized loop margins in the
+       specification
+   * - M3. Outer levels whose sum is not 0 bias the acquisition form by
+       about ``-s**2/2`` per outer transition
+     - medium
+     - not fixed; the level mean is 0 at reset, and a symmetric multiplier
+       is proposed
+     - listed in the known issues
+   * - M4. The floor of the integral shift moves the balance point of the
+       loop by half an integral unit per word, which removes the marginal
+       zero of the long-reach profile
+     - medium
+     - not fixed
+     - listed in the known issues
+   * - M5. The start-up budget that the specification refers to was missing
+     - medium
+     - written in the specification from the model runs
+     - reading of the specification
+   * - M6. A ``cdr_tr_min`` below 16 gives an acquisition minimum of 0, so
+       words without outer transitions drive the sweep blind
+     - low
+     - the acquisition minimum is at least 1
+     - ``test_cdr_unit.py``
+   * - M7. The minimum of the three words in flight at a form change was
+       undefined
+     - low
+     - the minimum and both shifts follow the form that the detector used
+       for the word
+     - reading of the specification
