@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -216,8 +216,9 @@ covering test does not exist yet or does not pass says so in the last column.
        gain down 10 times, and the window rule takes at least as long to
        raise it again
      - medium
-     - clip runs step the gain only until the first complete AGC window
-       after ``agc_enable`` is set or ``AGC_CODE`` is written
+     - clip runs of ``2**agc_window`` words step the gain only until the
+       first complete AGC window after ``agc_enable`` is set or ``AGC_CODE``
+       is written, and after it only runs longer than ``overload_run`` (L6)
      - ``test_front_unit.py`` ``agc_baseline_settled_burst``;
        ``test_top_saturation.py`` ``agc_long_burst`` (16 lanes, bit-exact)
    * - G6. The skew window sum is not divided by the window length, so the
@@ -337,14 +338,28 @@ covering test does not exist yet or does not pass says so in the last column.
        reset, wait while in flight, request taken from a register that the
        reset clears)
      - medium
-     - not fixed; the proposal decodes a held access again after the reset,
-       or ends it with PSLVERR and no swap
-     - not covered; listed in the known issues
+     - a ``SWAP`` write whose setup or access phase meets ``presetn``
+       completes with PSLVERR in the first cycle after the reset and swaps
+       nothing, whatever the banks and updates in flight; a swap request of
+       either bank waiting when ``rst_n`` asserts completes in the first
+       cycle of the data-path reset, and the release load carries it
+     - ``jw_apb_checker`` ``ast_swap_dropped_after_reset`` and
+       ``ast_no_pending_after_reset``; ``test_top_regs.py``
+       ``swap_held_across_presetn`` and ``tap_swap_held_across_resets`` on
+       both builds, and ``test_apb_regs.py`` ``test_swap_meets_presetn``
    * - L6. After its first window the AGC holds on a lasting overload with
        no exit and no status, and every adaptive loop holds with it
      - medium
-     - not fixed; a slow clip-run exit and a sticky status bit are proposed
-     - listed in the known issues (AGC after an overload)
+     - after the first window a run of more than ``overload_run`` clipped
+       words (``AGC_OVERLOAD``, 2,048 at reset) steps the gain down by
+       ``agc_step`` and sets ``IRQ_STATUS`` bit 3, so a lasting overload is
+       left at one step per ``overload_run + 1`` words, while at the reset
+       value a burst of 160 words still leaves the code alone; a write of
+       ``AGC_CODE`` restarts the run
+     - ``jw_agc_sat_checker`` ``a_agc_settled_clip_holds``,
+       ``a_agc_overload_long_run`` and ``a_agc_overload_flagged``;
+       ``test_top_saturation.py`` ``agc_overload_step`` and
+       ``agc_long_burst``, and the interrupt case of ``test_apb_regs.py``
    * - L7. The saturation-rules table and the burst-recovery text still
        gave the old baseline lane rule and AGC clip-run steps
      - low
@@ -360,4 +375,136 @@ covering test does not exist yet or does not pass says so in the last column.
        mark is in flight
      - low
      - the sentence is removed
+     - reading of the specification
+   * - C1. The tracking form takes over at capture, before the equalizer
+       has adapted, so it has no zero and the loop ramps off
+     - high
+     - the acquisition form stays in use after capture, and ``tracking``
+       sets only after ``form_count`` windows pass the error count
+     - ``test_top_cdr.py`` ``cold_start_lock`` (form change logged),
+       ``form_change_jitter``, ``form_change_single_level``
+   * - C2. A sweep turn in the middle of a window passes a net-movement
+       capture test
+     - high
+     - capture is judged from the integral term before the clamp, as a
+       share of the sweep that it cancels; windows with a turn never count
+     - ``test_top_cdr.py`` ``turn_mid_window``; ``test_cdr_unit.py``
+   * - C3. The lock budget has no room for a missed pass or a false capture
+     - high
+     - the integrator is preset to the top of the sweep, so one downward
+       pass covers every offset; the start-up budget is in the
+       specification
+     - ``test_top_cdr.py`` ``cold_start_lock`` (lock time against the budget)
+   * - C4. Loss of lock never returns to the sweep
+     - high
+     - loss of lock clears ``captured`` and ``tracking`` and resumes the
+       sweep from the present frequency; a dropped capture or a relock
+       timeout restores the committed banks
+     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout``
+   * - C5. The integrator limit with jitter blocks lock
+     - medium
+     - the limit is a sticky status and no criterion of capture or lock
+     - ``test_top_cdr.py`` ``limit_with_jitter``, ``limit_below_offset``;
+       ``test_top_full.py`` ``integrator_limits``
+   * - K1. A slipping loop beyond the lock-in edge pulls against the sweep
+       for part of every beat, and one 128-cycle window is shorter than the
+       beat at the lock-in edge, so a per-window test captures falsely
+     - high
+     - capture needs the summed ``res`` of ``lock_count`` windows above 0,
+       ``capture_frac`` resets to 12 sixteenths, and the gain difference
+       is bounded in the start-up budget
+     - ``test_top_cdr.py`` ``cold_start_lock``; ``test_cdr_unit.py``
+   * - K2. Jitter makes single windows of a tracking loop fail, and
+       windows at the limit never count, so the loop never captures and no
+       timer runs
+     - high
+     - the run sum replaces the per-window test, and the limit is no
+       capture criterion
+     - ``test_top_cdr.py`` ``limit_with_jitter``; ``test_top_full.py``
+       ``jitter_transfer``
+   * - K3. The lock budget does not close at -200 ppm with the default
+       registers
+     - high
+     - start-up budget measured on the model and written in the
+       specification
+     - ``test_top_cdr.py`` ``cold_start_lock``
+   * - K4. Setting ``cdr_acq_enable`` on a locked loop flips the detector
+       form, and loss of lock and the form run meet in one judging cycle
+     - medium
+     - ``tracking`` is written to 1 while ``cdr_acq_enable`` is clear, loss
+       of lock takes precedence, and the interface asks software to change
+       ``cdr_acq_enable`` only with ``cdr_enable`` clear
+     - ``test_cdr_unit.py``
+   * - K5. ``presetn`` during a pending restore leaves the outcome open
+     - medium
+     - ``presetn`` leaves the pending bits and the in-flight state, and the
+       restore copies the committed banks as that reset left them
+     - ``test_cdr_unit.py`` and the register model; no top-level test
+   * - K6. The acquisition form is blind on words without outer transitions
+       that still count as informative, so the sweep runs on
+     - medium
+     - in the acquisition form ``NTR`` counts outer transitions against
+       ``cdr_tr_min >> 2``
+     - ``test_cdr_unit.py``
+   * - K7. The relock timeout is shorter than the worst resumed sweep, and
+       runs on after a recapture
+     - low
+     - the relock timer stops when ``captured`` sets, and
+       ``relock_timeout`` resets to 96 windows
+     - ``test_top_cdr.py`` ``offset_step``
+   * - K8. With ``sweep_step`` 0 a zero run sum captures any loop
+     - low
+     - capture needs a run sum above 0, and the interface states that the
+       sweep step must not be 0 with acquisition on
+     - reading of the specification
+   * - K9. The pull of a held word is ambiguous
+     - low
+     - ``pull`` is 0 on a word that is not informative
+     - ``test_cdr_unit.py``
+   * - K10. At -200 ppm the integrator passes the turn point before capture
+     - low
+     - counted in the start-up budget
+     - ``test_top_cdr.py`` ``cold_start_lock`` at -200 ppm
+   * - M1. After a loss of lock on the adapted state, the slip bias of the
+       acquisition form exceeds the pull margin, so a sweep that turns at
+       the bottom of the range captures a slipping loop
+     - high
+     - not fixed; the proposal restores the banks at the loss of lock and
+       counts no capture window while a restore is pending
+     - listed in the known issues
+   * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
+       acquisition loop has a phase margin of about 10 degrees at the loop
+       delay
+     - high
+     - the proportional term of an acquisition-form word is scaled up by
+       ``2**acq_kp_gain`` (4 at reset), about 50 degrees on the linearized
+       loop
+     - ``test_top_cdr.py`` cold starts; linearized loop margins in the
+       specification
+   * - M3. Outer levels whose sum is not 0 bias the acquisition form by
+       about ``-s**2/2`` per outer transition
+     - medium
+     - not fixed; the level mean is 0 at reset, and a symmetric multiplier
+       is proposed
+     - listed in the known issues
+   * - M4. The floor of the integral shift moves the balance point of the
+       loop by half an integral unit per word, which removes the marginal
+       zero of the long-reach profile
+     - medium
+     - not fixed
+     - listed in the known issues
+   * - M5. The start-up budget that the specification refers to was missing
+     - medium
+     - written in the specification from the model runs
+     - reading of the specification
+   * - M6. A ``cdr_tr_min`` below 16 gives an acquisition minimum of 0, so
+       words without outer transitions drive the sweep blind
+     - low
+     - the acquisition minimum is at least 1
+     - ``test_cdr_unit.py``
+   * - M7. The minimum of the three words in flight at a form change was
+       undefined
+     - low
+     - the minimum and both shifts follow the form that the detector used
+       for the word
      - reading of the specification

@@ -74,8 +74,9 @@ the 32-lane one has four Kogge-Stone levels.
        read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
        the first cycle in which no requested bank is in flight. It stays low
        while ``presetn`` acts. PSLVERR is asserted with PREADY exactly for an
-       unmapped address and a write to a read-only register, and PRDATA is 0
-       except in a completing read that is not an error. An errored access
+       unmapped address, a write to a read-only register and a ``SWAP`` write
+       that met ``presetn``, and PRDATA is 0 except in a completing read that
+       is not an error. An errored access
        and ``presetn`` send no lane, monitor or command pulse and leave the
        configuration unchanged. No swap mark leaves while ``rst_n`` acts.
      - 6 (4)
@@ -87,8 +88,10 @@ the 32-lane one has four Kogge-Stone levels.
        the cycle of the release load, and never while the bank is in flight.
        The staging copies hold the shadow of the last request, or the
        committed bank after a release load, and ``presetn`` resets the
-       committed banks only. A threshold mark never meets a level update, and
-       no update is issued while a threshold swap request waits.
+       committed banks only. A ``SWAP`` write that met ``presetn`` changes no
+       copy, sends no mark and holds off no update. A threshold mark never
+       meets a level update, and no update is issued while a threshold swap
+       request waits.
      - 6 (1)
      - 9
    * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
@@ -138,14 +141,15 @@ every cover statement within their depth.
      - 1
    * - ``apb_access_cover_mon0``
      - a per-lane read, a one-strobe ``GAIN`` write, a ``SWAP`` write that
-       waited, an errored write, and an access held across ``presetn``, each
-       completing
+       waited, an errored write, a per-lane read held across ``presetn``, and
+       a ``SWAP`` write that met ``presetn``, each completing
      - 12
      - 2
    * - ``shadow_swap_cover``
      - a request made during the data-path reset and carried by the release
        load, a request in the release cycle, a threshold request waiting on a
-       bank in flight, and a level update
+       bank in flight, a level update, and a request of both banks that met
+       ``presetn``
      - 12
      - 2
    * - ``datapath_valid_cover_dfe``
@@ -185,10 +189,10 @@ its release cycle, with ``SWAP`` bit 1 reading 0, no threshold request pending
 and the level or ``alpha`` adaptation enabled.
 
 An access phase held across ``presetn`` is counted from the first cycle after
-the reset ends. A per-lane read held across the reset therefore completes in
-the third cycle after it, and a ``SWAP`` write waits as long as its bank is in
-flight. This is the reading of the access rules under which the proofs pass;
-:doc:`interface` does not state it for these two accesses.
+the reset ends, as the reset rules of :doc:`interface` state, so a per-lane
+read held across the reset completes in the third cycle after it. A ``SWAP``
+write whose setup phase or any access cycle fell in a ``presetn`` cycle is an
+error and completes in the first cycle after the reset.
 
 The data-path harness reads the whole block. Its script cuts the update
 decision of the level estimator (``u_level_est.issue``), so updates are issued
@@ -225,13 +229,15 @@ from reset and checks every cycle.
        ``ast_pslverr_exact``, ``ast_prdata_zero_on_error``,
        ``ast_quiet_no_effect`` and ``ast_quiet_config_held`` of
        ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
-       ``ast_lane_step_counts`` and ``ast_bank_state_as_stated``, and
+       ``ast_reset_met_as_stated``, ``ast_lane_step_counts`` and
+       ``ast_bank_state_as_stated``, and
        ``ast_quiet_in_reset`` of ``jw_swap_checker``. The master rules are the
        protocol assertions of ``jw_apb_checker`` and
        ``ast_access_after_setup``.
    * - ``shadow_swap``
-     - ``ast_mark_on_request``, ``ast_no_update_while_request_waits`` and
-       ``ast_stage_as_stated`` of ``jw_apb_checker``, with the lemmas
+     - ``ast_mark_on_request``, ``ast_no_update_while_request_waits``,
+       ``ast_no_pending_after_reset`` and ``ast_stage_as_stated`` of
+       ``jw_apb_checker``, with the lemmas
        ``ast_commit_as_stated``, ``ast_pending_is_request`` and
        ``ast_unpending_request_after_presetn``, and ``ast_tap_swap_idle``,
        ``ast_thr_swap_idle`` and ``ast_thr_update_idle`` of

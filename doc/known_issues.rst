@@ -124,6 +124,34 @@ Targets not met or not measured
        at +200 ppm (``freq`` near -241,600) it reaches the offset only after
        about 10,300 informative words and passes it once within two million
        UI
+   * - Acquisition detector on the testbench profile with its CTLE
+       (``test_cdr_sweep.py`` ``test_acquisition_sweep[testbench]``,
+       expected failure)
+     - at 20.1 dB the cold-start sweep of the y form has a second
+       stable zero near step +45 (slope -77 against -310 at the main zero
+       near step +8), so the acceptance rule of one stable zero fails; 2 dB
+       below, the second zero is gone (see :doc:`cdr`)
+   * - e form of the acquisition detector at the cold start
+       (``test_cdr_sweep.py`` ``test_e_form_cold_start``, testbench and
+       long-reach profiles expected to fail)
+     - the e form equals the y form at the cold start, so the testbench
+       profile at 20.1 dB keeps its second stable zero near step +45; on the
+       long-reach profile at 18.8 dB the mean ``P`` per informative word
+       stays between -1,955 and 2,520 (2^17 symbols per phase), so it never
+       reaches the drive of -2,304 that an upward pass of the sweep needs at
+       ``acq_ki_shift`` 5
+   * - e form of the acquisition detector on the adapted state
+       (``test_cdr_sweep.py`` ``test_e_form_adapted``, all three profiles
+       expected to fail)
+     - with ``alpha`` adapted the held tracking zero lies 2.2 steps (testbench)
+       and 2.1 steps (optical) after the settled e zero, within the 6-step
+       limit, but the held e form fails the acceptance rule: its slip mean is
+       -2,848 against a limit of 768 on the testbench profile, and the optical
+       profile has a second stable zero near step +61. On the long-reach
+       profile the refitted e form has no stable zero at 2^17 symbols per
+       phase (the sweep at 2^20 finds one at step -40.2 with a largest ``P``
+       of 14 per word), so the phase keeps moving early while ``alpha``
+       adapts (see :doc:`cdr`)
    * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
        ``capture_margin``, expected failure)
      - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
@@ -217,17 +245,17 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Saturated neighbour of an error term
-     - ``e[n]`` uses ``d[n-1]``, but ``NE`` leaves out lane ``i`` only when
-       lane ``i`` itself is marked (review finding F5, adopted for the CDR
-       detector, the baseline sum, the front estimators, the FFE adaptation
-       and the level and ``alpha`` sums)
-   * - AGC after an overload
-     - once an AGC window has closed, clipped words only hold the AGC, so an
-       input that later clips every word holds it until software writes
-       ``AGC_CODE`` or clears ``agc_enable`` (the fix of review finding G5);
-       nothing in ``STATUS`` reports it, and every loop that holds on
-       ``sat_over`` holds with it (review finding L6)
+   * - Lock error count beside a saturated lane
+     - ``e[i]`` is formed with ``d[i-1]``, but the CDR lock error count
+       ``NE`` leaves out lane ``i`` only when lane ``i`` itself is marked
+       (``jw_cdr_detector``), so the error of the lane after a clipped symbol
+       can count as large. Such an error only counts against lock. Every
+       other loop leaves out a lane whose own or previous mark is set (review
+       finding F5): the CDR detector term and transition
+       (``jw_cdr_detector``), the baseline sum (``jw_agc_baseline``), the
+       offset, gain and skew estimators, the skew also for a mark on the next
+       lane (``jw_front_est``), the FFE adaptation (``jw_ffe_adapt``) and the
+       level and ``alpha`` sums (``jw_level_adapt``)
    * - Steady tables at reduced lane counts
      - ``test_adapt_model.py`` ``test_steady_eye_issues_no_update`` and
        ``test_top_adapt.py`` ``steady_tables`` show no table update on a
@@ -280,12 +308,6 @@ Weaknesses found by review or by the tests
      - with the skew ``dec`` at 13 or more the loop gain of the trim per
        window exceeds 1 and the trim limit-cycles by up to 0.28 UI (mean-loop
        runs of the review); keep ``dec`` at 11 or less
-   * - Threshold swap held across ``presetn`` during an update (L5)
-     - the specification gives three rules for this access that cannot all
-       hold; not covered by a test. The proofs of ``make formal`` show what
-       the RTL does: the access completes in the first cycle after the reset
-       in which the bank is idle, and its mark is sent once
-       (:doc:`formal`)
    * - Formal proofs at reduced sizes
      - ``make formal`` proves the DFE at 16 lanes and its prefix network at
        32; the prefix proof did not finish within 15 minutes at 48 or 144

@@ -493,33 +493,55 @@ AGC has an accumulator ``acc`` and a word count ``cnt``. At the end of cycle
      } else { acc = acc1; cnt = cnt1 }
    }
 
-Until the AGC has closed its first window, a word that is held only by the
-full-scale rule still steps the gain down when enough of them come in a row.
-Such a word is clipped: it is valid, ``agc_enable`` and ``agc_hold_sat`` are
-set, ``agc_freeze`` is clear, and ``NFS_m > sat_lane_limit``. The AGC counts
-clipped words in ``run`` and keeps a flag ``settled``, also at the end of
-cycle ``t_m + 5``:
+A word that the full-scale rule alone holds is clipped: it is valid,
+``agc_enable`` and ``agc_hold_sat`` are set, ``agc_freeze`` is clear, and
+``NFS_m > sat_lane_limit``. Clipped words in a row step the gain down, so that
+neither a start-up gain nor a lasting overload that clips every word can hold
+the AGC for ever. The AGC counts them in ``run`` (16 bits) and keeps a flag
+``settled``, which the first complete window sets. Until then a run of
+``2**agc_window`` clipped words steps the gain. After it only a run longer than
+``overload_run`` (register ``AGC_OVERLOAD``) does, so a burst shorter than
+that leaves ``code`` alone. At the end of cycle ``t_m + 5``, with
+``overload_run`` as it is in that cycle:
 
 .. code-block:: text
 
    if (!agc_enable)      { run = 0; settled = 0 }
    else if (considered)  { run = 0; if (cnt1 >= 2**agc_window) settled = 1 }
-   else if (clipped && !settled) {
-     run1 = run + 1
-     if (run1 >= 2**agc_window) { code = max(code - agc_step, 0); run = 0 }
-     else run = run1
+   else if (clipped) {
+     run1  = run + 1
+     limit = settled ? overload_run + 1 : 2**agc_window
+     if (run1 >= limit) {
+       code = max(code - agc_step, 0); run = 0
+       if (settled) overload = 1
+     } else run = run1
    }
 
-An APB write of ``AGC_CODE`` clears ``settled`` at the end of its cycle, and
-this wins over a window that closes in the same cycle. An invalid or frozen
-word leaves ``run`` and ``settled`` where they are. A start-up gain, or a
-written code, that clips every word therefore steps down once every
-``2**agc_window`` words until the words fall within the limit. Once a window
-has closed, clipped words only hold the AGC, so a saturation burst of any
-length leaves ``code`` alone and the gain is not pulled down by an overload
-that the window rule would take as long to undo. A later input that clips
-every word holds the AGC until software writes ``AGC_CODE`` or clears
-``agc_enable``.
+An invalid or frozen word leaves ``run`` and ``settled`` where they are, so
+only a word within the limit breaks a run. With ``agc_hold_sat`` clear no
+word is clipped, and the window itself pulls the gain down. An APB write of
+``AGC_CODE`` clears ``run`` and ``settled`` at the end of its cycle, and this
+wins over a window that closes and a run that ends in the same cycle. After a
+write the AGC therefore steps once every ``2**agc_window`` clipped words again
+until its next complete window.
+
+``overload`` marks the step that ends an overload run. It is 0 after every
+other cycle, so it is a pulse in cycle ``t_m + 6``. The pulse sets
+``IRQ_STATUS`` bit 3 (``AGC_OVERLOAD``) at the end of that cycle, so the bit
+reads 1 and ``irq`` is high (with ``IRQ_ENABLE`` bit 3 set) from cycle
+``t_m + 7``. The pulse also comes when ``code`` is already 0
+and when a write of ``AGC_CODE`` overrides the step, so the bit tells software
+that the input stayed over the lane limit. A step of the start-up rule sets no
+status.
+
+While every valid word clips after the first window, ``code`` steps down by
+``agc_step`` exactly once every ``overload_run + 1`` valid words, until the
+words fall within the lane limit. The first word within the limit is
+considered, the run restarts, and the window rule takes the gain the rest of
+the way. After the first window a burst of ``k`` clipped words that starts
+with ``run`` at 0 steps the gain ``floor(k / (overload_run + 1))`` times.
+At the reset value of 2,048 a burst of 160 words leaves ``code`` alone, and
+any ``overload_run`` of 80 or more keeps it to one step.
 
 ``code`` drives ``afe_gain_code`` and resets to 32. A higher code asks the
 analog front end for more gain. An APB write of ``AGC_CODE`` completing in a
@@ -1107,9 +1129,9 @@ the ADC saturation counter.
      - ``bl_hold_sat`` and ``sat_over``
    * - AGC
      - none
-     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``; until the first
-       complete AGC window, a run of ``2**agc_window`` such words steps the
-       gain down
+     - ``agc_hold_sat`` and ``NFS_m > sat_lane_limit``; a run of
+       ``2**agc_window`` such words before the first complete AGC window,
+       and of ``overload_run + 1`` after it, steps the gain down
    * - CDR detector term and transition
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``cdr_hold_sat`` and ``sat_over``
@@ -1155,7 +1177,7 @@ and with the other registers at their defaults:
   ``freq``, the sweep and the lock windows exactly where an invalid word would,
   and ``pi_code`` moves on at ``freq``. Until the first complete AGC window
   the AGC ``code`` steps down once for every ``2**agc_window`` such words in a
-  row, and after it the burst only holds the AGC (see AGC). With ``cdr_hold_sat`` clear, a burst at
+  row, and after it once for every ``overload_run + 1`` (see AGC). With ``cdr_hold_sat`` clear, a burst at
   four times the gain leaves 8 unmarked lanes in a word on average (channel
   model), so most burst words fall below ``cdr_tr_min`` and are held by the
   transition rule.
@@ -1173,6 +1195,13 @@ transitions do not steer the phase.
 CDR (jw_cdr)
 ------------
 
+The CDR starts from a closed eye. It sweeps its frequency integrator with an
+acquisition form of the phase detector that needs only the outer-level
+decisions, captures when its integral term cancels the sweep, keeps the
+acquisition form while the FFE, the levels and ``alpha`` adapt, and changes
+to the tracking form once the error count shows an open eye. Lock is then
+declared from the frequency movement and the error count.
+
 Phase detector
 ~~~~~~~~~~~~~~
 
@@ -1184,46 +1213,89 @@ its last lane, which the CDR keeps every cycle):
 
    q[i]  = !sat_lane[i] && !sat_lane[i-1]
    tr[i] = q[i] && (d[i] != d[i-1])
-   p[i]  = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
-   P     = sum of p[i]           NTR = sum of tr[i]
+   o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
+   pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
+   pa[i] = o[i]  ? -(e[i] + e[i-1] + level[0] + level[3]) * level[d[i]] : 0
+   P     = tracking ? sum of pt[i] : sum of pa[i]
+   NTR   = tracking ? sum of tr[i] : sum of o[i]
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
 
-A term uses the symbols ``n`` and ``n-1``, so it is left out when either lane
-is marked (see Saturated lanes).
+``tracking`` is the detector form flag of the lock detector as it is in cycle
+``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
+``n-1``, so it is left out when either lane is marked (see Saturated lanes).
+``NTR`` counts the transitions that the form uses, so a word without outer
+transitions, for example on a pattern without them or with the outer levels
+clipped, holds the loop in the acquisition form instead of driving it
+blind.
 
-``e[i-1]`` estimates ``h(-1) * level[d[i]]``, so ``P`` is zero on average
-where the first precursor of the equalized pulse equals ``tau/64`` of the main
-cursor and negative when the sampling point is late. ``P``, ``NTR`` and ``NE``
-of word ``m`` are available in cycle ``t_m + 13``.
+The tracking form ``pt`` is zero on average where the first precursor of the
+equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
+``pa`` is Mueller-Muller over transitions between the outer levels on ``y``
+less the postcursor part of the reference, ``e[i] + level[d[i]] = y[i] -
+alpha*level[d[i-1]]``. For such a transition ``level[d[i]] +
+level[d[i-1]]`` is ``level[0] + level[3]``, and the mean of the sum is
+``level[d[i]]`` times ``h(-1) - (h(1) - alpha)``. The form is therefore zero
+on average where ``h(1) - alpha = h(-1)``, which is ``h(1) = h(-1)`` at the
+cold start and moves toward the tracking zero ``h(-1) = 0`` as ``alpha``
+takes up the first postcursor. It depends on the decisions only through the
+outer levels, which are right on most such transitions even when the eye is
+closed. Both forms are negative when the sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
+in cycle ``t_m + 13``.
 
 Loop filter
 ~~~~~~~~~~~
 
 The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
-``NTR >= cdr_tr_min``, and not both ``cdr_hold_sat`` and ``sat_over`` are set
+``NTR`` reaches the minimum of the form that the detector used for the word
+(``cdr_tr_min`` in the tracking form, the larger of 1 and ``cdr_tr_min >> 4``
+in the acquisition form, because a closed eye gives few outer decisions),
+and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
-limit is then a held word. With ``pd = ok ? P : 0``, at the end of cycle
-``t_m + 13``:
+limit is then a held word. The top of the sweep is
+``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
+of cycle ``t_m + 13``:
 
 .. code-block:: text
 
-   inc   = clamp((pd >>> kp_shift) + freq, -6*2**16, +6*2**16)
-   sweep = (cdr_acq_enable && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   f1    = freq + (ok ? (pd >>> ki_shift) + sweep : 0)
+   if (first)  freq = acq ? top : 0,  dir = acq
+   prop  = form ? pd >>> kp_shift : pd <<< acq_kp_gain
+   inc   = clamp(prop + freq, -6*2**16, +6*2**16)
+   sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
+   iterm = ok ? pd >>> (form ? ki_shift : acq_ki_shift) : 0
+   f1    = freq + iterm + (ok ? sweep : 0)
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
-   if (sweep != 0 && f1 >=  sweep_limit) dir = 1
-   if (sweep != 0 && f1 <= -sweep_limit) dir = 0
+   if (sweep != 0 && f1 >= top)  dir = 1
+   if (sweep != 0 && f1 <= -top) dir = 0
 
-``inc`` uses ``freq`` before this update. When ``cdr_enable`` is clear,
-``inc``, ``freq``, ``dir`` and ``at_limit`` are 0. The CDR keeps the error and the ``sat_lane`` bit of
-the last lane of every S10 word, valid or not, and ``rst_n`` clears them. At the end of cycle ``t_m + 14`` the
-phase accumulator adds ``inc`` modulo 2^23, and ``pi_code`` is its top 7 bits,
-so ``pi_code`` reflects word ``m`` in cycle ``t_m + 15``. This is 5 cycles
-from the detector input and 15 cycles from ``adc_data``. The clamp keeps every
-change of ``pi_code`` within 6 steps, and ``freq`` never wraps. The sticky
-status bit and interrupt ``FREQ_LIMIT`` are set whenever ``at_limit`` is
-true.
+``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
+detector used for word ``m``. The acquisition form has its own integral
+shift, because at the cold start the largest mean of ``pa`` over the phase
+is about 2,000 to 4,000 on the channel profiles (see :doc:`cdr`), below the
+drive ``sweep_step * 2**ki_shift`` that the integrator needs to follow the
+sweep at the tracking gain. The doubled integral gain alone would leave the
+loop with a phase margin of about 10 degrees at the whole loop delay, so the
+proportional term of an acquisition-form word is scaled up by
+``2**acq_kp_gain`` (4 at reset), which gives about 50 degrees on the
+linearized loop for a detector gain of 250 to 350 per step per word.
+``first`` is true in the first cycle with
+``cdr_enable`` set after a cycle with it clear, and in the first cycle after
+the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
+``dir`` are replaced by the preset before anything else is formed, so
+acquisition always starts at the top of the sweep and moves down, and one
+pass covers every offset in the range. ``inc`` uses ``freq`` after the preset
+and before this update. When ``cdr_enable`` is clear, ``inc``, ``freq``,
+``dir`` and ``at_limit`` are 0. The sweep turns at ``top``, so it also turns
+where ``freq_limit`` is below ``sweep_limit``.
+
+The CDR keeps the error and the ``sat_lane`` bit of the last lane of every
+S10 word, valid or not, and ``rst_n`` clears them. At the end of
+cycle ``t_m + 14`` the phase accumulator adds ``inc`` modulo 2^23, and
+``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in cycle
+``t_m + 15``. This is 5 cycles from the detector input and 15 cycles from
+``adc_data``. The clamp keeps every change of ``pi_code`` within 6 steps, and
+``freq`` never wraps. The sticky status bit and interrupt ``FREQ_LIMIT`` are
+set whenever ``at_limit`` is true.
 
 A word that is invalid or has too few transitions therefore leaves the
 integrator and the sweep where they are, while the phase keeps moving at
@@ -1233,72 +1305,120 @@ so a data-path reset alone holds ``pi_code`` (see :doc:`interface`).
 Capture and lock
 ~~~~~~~~~~~~~~~~
 
+The lock detector works one cycle behind the loop. The loop registers, at the
+end of cycle ``t_m + 13``, the terms of word ``m`` that the lock detector
+needs: ``ok``, ``NE``, ``at_limit``, the new ``freq``, whether ``dir``
+changed, whether ``sweep`` was nonzero, and the pull
+
+.. code-block:: text
+
+   pull = (ok && sweep != 0) ? (dir ? iterm : -iterm) - need : 0
+   need = (sweep_step * capture_frac) >> 4
+
+with ``dir`` before the update. The lock detector adds them to the window
+totals at the end of cycle ``t_m + 14``. A slipping loop beyond the lock-in
+edge pulls against the sweep for part of every beat, so ``need`` must stay
+well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
+at the loop delay to keep the bias small (see Start-up budget).
+
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
-the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A cycle
-whose count is ``2**lock_window - 1`` or more is the last of its window, so a
-smaller ``lock_window`` ends the current window at once.
-During a window the CDR counts ``nw``, the informative words, and adds
-``sabs``, the sum of ``|P|`` over them, and ``ne``, the sum of ``NE`` over
-them (both saturating at 2^32-1), and ``spd``, the signed sum of ``P`` over
-them (saturating at -(2^32-1) and 2^32-1). ``lim`` records whether ``at_limit`` was
-true in any cycle of the window. In the last cycle of a window, after that
-cycle's update, the window is judged and the counts restart:
+the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A
+cycle whose count is ``2**lock_window - 1`` or more is the last of its
+window, so a smaller ``lock_window`` ends the current window at once. Over
+the window, the terms registered in its cycles give ``nw``, the informative
+words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
+``res``, the sum of ``pull`` over them (saturating at -(2^31) and
+2^31-1). ``lim`` records whether ``at_limit`` was true, ``turn`` whether
+``dir`` changed. In the last cycle of a window, with that cycle's terms included,
+the window is judged and the totals restart:
 
 .. code-block:: text
 
    counted = nw >= lock_min_words
-   pd_ok   = (sabs >> lock_window) <= lock_pd_thr
-   f_ok    = |freq - f_start| <= lock_freq_thr && !lim
+   f_ok    = |freq - f_start| <= lock_freq_thr
    e_ok    = ne <= lock_e_max
-   good    = captured && pd_ok && f_ok && e_ok      (captured before this window's update)
-   sweeping = cdr_acq_enable && !captured && sweep_step != 0
-   pull     = dir ? spd : -spd
-   cap_ok   = sweeping ? (pull >= capture_thr * 2**lock_window) : pd_ok
+   cap_ok  = acq ? !turn : f_ok
+   good    = captured && tracking && f_ok && e_ok
 
-``f_start`` is ``freq`` at the end of the previous window. An uncounted
-window changes nothing. For a counted window, capture and lock each keep a
-run counter:
+``freq`` is the last registered value and ``f_start`` its value at the
+previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
+tests are their values before the judging cycle. A window that holds a sweep
+turn never counts toward capture, because the integrator stood still there
+for another reason. A window with a cycle at the limit does count, because
+``pull`` is formed before the clamp, and a loop at its limit with jitter
+still tracks.
 
-* Not captured: the run counts windows with ``cap_ok`` and clears on any other;
-  at ``lock_count`` windows ``captured`` sets. Captured: the run counts windows
-  without ``pd_ok``; at ``loss_count`` windows ``captured`` clears.
-* Not locked: the run counts ``good`` windows; at ``lock_count`` windows
-  ``cdr_lock`` sets. Locked: the run counts windows that are not ``good``; at
-  ``loss_count`` windows ``cdr_lock`` clears and the sticky status bit and
-  interrupt ``LOCK_LOST`` are set.
+Every judging cycle, counted or not, advances the two timeouts below. An
+uncounted window changes nothing else. For a counted window:
 
-``sweeping``, ``dir`` and ``captured`` in these tests are their values before
-the judging cycle's update, and ``spd`` includes that cycle's word.
+* Not captured: the capture run counts windows with ``cap_ok`` and clears on
+  any other, and with ``acq`` set it adds the window's ``res`` to a run sum
+  (saturating like ``res``), which clears with the run. At ``lock_count``
+  windows the run ends: with ``acq`` clear, ``captured`` sets; with ``acq``
+  set, ``captured`` sets if the run sum is greater than 0, and otherwise the
+  run and its sum clear. When ``captured`` sets, the capture timer starts at
+  0. A run sum greater than 0 means that over ``lock_count`` windows the
+  integral term cancelled more than ``capture_frac/16`` of the sweep on
+  average. A loop that tracks cancels all of it, while the integral term of
+  a slipping loop averages toward zero over every beat, and the sum over
+  several windows spans several beats even at the lock-in edge, where one
+  window is shorter than a beat. Jitter that moves the input frequency makes
+  single windows fail on a loop that tracks, but not the sum.
+* Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
+  run counts windows with ``e_ok`` and clears on any other. At
+  ``form_count`` windows ``tracking`` sets.
+* Not locked: the lock run counts ``good`` windows and clears on any other.
+  At ``lock_count`` windows ``cdr_lock`` sets.
+* Locked: the loss run counts windows that are not ``good`` and clears on a
+  ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
+  status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
+  ``captured`` and ``tracking`` clear, so the sweep resumes from the present
+  ``freq`` in the present direction, and the relock timer starts at 0. A
+  loss of lock takes precedence over the form run in the same judging cycle.
 
-While the loop tracks the sweep, its integrator must cancel ``sweep_step`` on
-every informative word, so the mean of ``P`` stands at about
-``sweep_step * 2**ki_shift`` against the sweep (4,608 at the defaults). A
-slipping loop averages ``P`` toward zero over every beat. Capture during the
-sweep is therefore judged from the signed mean, because noise lifts the mean
-``|P|`` of a slipping loop to the tracking level. On the integer loop model of
-the testbench channel, 2 dB below the floating-point receiver's 1e-4 point
-(21.2 dB) with 0.04 UI of sinusoidal jitter at 0.25 MHz, the signed mean is
-4,000 to 5,200 while tracking and below 2,600 while slipping. A test on the
-mean ``|P|`` alone declares capture there while the loop still slips, after
-895 cycles at -200 ppm and 1,023 cycles at +200 ppm, and the loop never
-locks. The default ``capture_thr`` of 3,072 is two thirds of the tracking
-level, so you must scale it with ``sweep_step * 2**ki_shift`` when you change
-either.
+When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, and loss
+of lock leaves ``captured`` set. Change ``cdr_acq_enable`` only while
+``cdr_enable`` is clear, because setting it on a locked loop returns the
+detector to the acquisition form. With ``acq`` set, ``sweep_step`` must not
+be 0, because a run sum of 0 never captures. The timeouts act only with ``acq`` set, and a timeout of 0
+never expires:
 
-A count of 0 acts as 1. ``captured`` and ``cdr_lock`` change at the end of
-the judging cycle. ``LOCK_LOST`` is set in the cycle after the judging cycle in
-which ``cdr_lock`` clears. ``NE`` uses ``lock_e_thr`` as it is in cycle
-``t_m + 10``, and the other CDR fields are used in cycle ``t_m + 13``. A cycle
-with ``cdr_enable`` clear writes 0 to every loop and lock register
-(``captured``, ``cdr_lock``, both run counters, the window totals, ``lim`` and
-``f_start``) and raises no event. A ``LOCK_LOST`` pulse already on its way
-from the last enabled judging cycle still sets the status bit. Capture uses the detector alone, so the sweep stops
-as soon as the loop tracks, even while unequalized ISI keeps ``|e|`` large.
-The error count takes part only in ``cdr_lock``. The FFE adaptation and
-``alpha`` are held while ``captured`` is clear, so that the taps never adapt on
-slipping data. The levels keep adapting (see Level adaptation and table
-updates).
+* Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
+  capture timer counts judging cycles. When it reaches ``capture_timeout``,
+  ``captured`` and ``tracking`` clear and a bank restore is requested.
+* Relock timeout: from a loss of lock until ``captured`` sets again, the
+  relock timer counts judging cycles. When it reaches ``relock_timeout``, a
+  bank restore is requested and the timer stops until the next loss of lock.
+  After a recapture the capture timeout takes over.
+
+A count of 0 acts as 1 for ``lock_count``, ``loss_count`` and
+``form_count``. ``captured``, ``tracking`` and ``cdr_lock`` change at the
+end of the judging cycle, and the sweep, the detector form and the
+adaptation hold see the new values from the next cycle. ``LOCK_LOST`` is set
+in the cycle after the judging cycle in which ``cdr_lock`` clears, and the
+restore request is a one-cycle pulse in the cycle after the judging cycle
+that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
+the loop fields are used in cycle ``t_m + 13``, and the window fields in the
+cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
+loop and lock register (``captured``, ``tracking``, ``cdr_lock``, the run
+counters, the timers, the window totals, ``lim``, ``turn`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+already on its way from the last enabled judging cycle still takes effect.
+
+The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
+that tracks, and a loop at its limit with jitter is clamped for part of every
+jitter period while it still tracks, so neither the mean ``|P|`` nor the
+limit blocks capture or lock once the loop tracks. A loop that slips at its
+limit fails the error count instead.
+
+The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
+that the taps never adapt on slipping data. The levels keep adapting (see
+Level adaptation and table updates).
+
+A bank restore returns the taps, the levels and ``alpha`` to their committed
+banks, because they adapted on a slipping phase. The register block takes it
+as described in Banks and swaps.
 
 Windowed MLSE (jw_mlse)
 -----------------------
@@ -1439,12 +1559,37 @@ adaptation issues no update in a cycle in which a threshold swap request is
 in its access phase, so the request waits for at most the one swap or update
 already in flight and completes in the first cycle the bank is idle.
 
+A bank restore requested by the CDR (see Capture and lock) in cycle ``c``
+sets a restore-pending bit of each bank at the end of cycle ``c``. In a cycle
+in which a bank's restore is pending and the bank is not in flight, the
+register block copies that bank's committed copy into its staging copy and
+marks the word on ``adc_data`` in that cycle for that bank, as at the end of
+a data-path reset below, and clears the pending bit. A swap request of the
+bank completing in that cycle takes precedence, copies the shadow and clears
+the pending bit as well. A restore puts the bank in flight like a swap, so
+``SWAP`` reads it and a swap request meanwhile waits in PREADY. The level
+adaptation issues no update while a threshold restore is pending, so a
+pending restore waits for at most the one swap or update already in flight.
+``rst_n`` clears the pending bits, and ``presetn`` leaves them and the
+in-flight state, so a pending restore still takes place during or after a
+register-block reset. It then copies the committed banks as that reset left
+them, which are the defaults.
+
 In the first cycle ``r`` after the data-path reset ends, the register block
 copies both committed banks into the staging copies and marks the word on
 ``adc_data`` in cycle ``r`` for both banks, as a swap of both banks would.
 Software's last committed sets therefore survive a data-path reset, and a
 half-written shadow never reaches the data path. A swap request completing in
 cycle ``r`` itself takes precedence and copies the shadow.
+
+A reset of the register block clears the flop that holds level updates off
+for a waiting threshold swap request, and it returns the shadows to their
+reset values. A ``SWAP`` write that meets that reset therefore swaps nothing.
+It completes with PSLVERR in the first cycle after the reset ends, whatever
+the state of the banks, and never holds off a level update. A swap request
+waiting when ``rst_n`` asserts completes in the first cycle of the data-path
+reset, and the release load carries the set it committed. The cycle rules
+for both banks are in :doc:`interface`, Resets.
 
 Latency summary
 ---------------

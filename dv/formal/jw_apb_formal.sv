@@ -123,7 +123,7 @@ module jw_apb_formal
     if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
     if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
     if (word == 'h054) return 2'b11;
-    if (word >= 'h040 && word <= 'h070) return 2'b10;
+    if (word >= 'h040 && word <= 'h074) return 2'b10;
     if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
     if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
     if (word >= 'h200 && word <= 'h224) return 2'b10;
@@ -141,18 +141,28 @@ module jw_apb_formal
     return 2'b00;
   endfunction
 
+  // Flag a transfer that met presetn in its setup phase or any access cycle
+  logic met_q;
+
+  always_ff @(posedge clk) begin
+    met_q <= psel && !(psel && penable && apb_formal_pready) && (met_q || !rst_apb_n);
+  end
+
   // Classify the transfer
+  // A SWAP write that met presetn ends with PSLVERR, whatever its bits.
   logic       access;
   logic [1:0] kind;
+  logic       swap_write;
   logic       error;
   logic       lane_wait;
   logic [1:0] swap_request;
 
   assign access = psel && penable;
   assign kind = map_kind(paddr);
-  assign error = !kind[1] || (pwrite && kind[0]);
+  assign swap_write = pwrite && {paddr[13:2], 2'b00} == 14'h020;
+  assign error = !kind[1] || (pwrite && kind[0]) || (swap_write && met_q);
   assign lane_wait = !error && paddr[13] && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));
-  assign swap_request = (!error && pwrite && {paddr[13:2], 2'b00} == 14'h020) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
+  assign swap_request = (!error && swap_write) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
 
   // Track the banks in flight from their marks to their done pulses
   logic tap_inflight_q;
@@ -268,6 +278,9 @@ module jw_apb_formal
       assert (u_regs.u_access.lane_index_q == u_regs.u_access.addr_lane_index);
       assert (u_regs.u_access.mon_index_q == u_regs.u_access.addr_mon_index);
     end
+    if (started_q && access && rst_apb_n) begin
+      assert (u_regs.u_access.reset_met_q == met_q);
+    end
     if (started_q) begin
       assert (u_regs.u_lane.lane_step_q == ((access && lane_wait) ? wait_q[1:0] : 2'd0));
       assert (u_regs.u_shadow.u_banks.tap_inflight_q == tap_inflight_q);
@@ -277,19 +290,14 @@ module jw_apb_formal
   end
 
   // Reach every kind of completion
-  logic held_q;
-
-  always_ff @(posedge clk) begin
-    held_q <= access && !apb_formal_pready && (held_q || !rst_apb_n);
-  end
-
   always_comb begin
     if (started_q) begin
       cover (apb_formal_pready && lane_wait && !pwrite);
       cover (apb_formal_pready && lane_wait && pwrite);
       cover (apb_formal_pready && (|swap_request) && wait_q != '0);
       cover (apb_formal_pslverr && pwrite);
-      cover (apb_formal_pready && held_q);
+      cover (apb_formal_pready && met_q && !swap_write && lane_wait);
+      cover (apb_formal_pslverr && met_q && swap_write);
     end
   end
 

@@ -115,6 +115,13 @@ module jw_swap_formal
     end
   end
 
+  // Flag a transfer that met presetn in its setup phase or any access cycle
+  logic met_q;
+
+  always_ff @(posedge clk) begin
+    met_q <= psel && !(psel && penable && swap_formal_pready) && (met_q || !rst_apb_n);
+  end
+
   // Find the completed swap requests
   logic [1:0] swap_done;
 
@@ -208,6 +215,9 @@ module jw_swap_formal
       assert (!(swap_formal_thr_swap && thr_inflight_q));
       assert (!(swap_formal_thr_swap && thr_update_i));
       assert (!(thr_request_waits && thr_update_i));
+      if (psel && penable && met_q) begin
+        assert (!swap_formal_thr_pending);
+      end
       assert (swap_formal_tap_stage == tap_stage_q);
       assert (swap_formal_thr_stage == thr_stage_q);
     end
@@ -220,6 +230,7 @@ module jw_swap_formal
       cover (release_load && swap_done[0]);
       cover (thr_request_waits && thr_inflight_q && !swap_formal_thr_swap);
       cover (thr_update_i);
+      cover (swap_formal_pslverr && met_q && pwdata[1:0] == 2'b11);
     end
   end
 

@@ -19,9 +19,12 @@ module jw_apb_checker
     input logic                             pready,
     input logic          [  APB_DATA_W-1:0] prdata,
     input logic                             pslverr,
-    input logic          [             2:0] irq_status,
-    input logic          [             2:0] irq_enable,
+    input logic          [       IRQ_W-1:0] irq_status,
+    input logic          [       IRQ_W-1:0] irq_enable,
     input logic                             irq_o,
+    input logic                             reset_met,
+    input logic                             swap_write,
+    input logic                             write_done,
     input logic                             rst_dp_n,
     input jw_cfg_t                          cfg,
     input jw_adapt_t                        adapt_cfg,
@@ -129,6 +132,17 @@ module jw_apb_checker
   ast_no_pready_in_reset :
   assert property (@(posedge clk) !rst_apb_n |-> !pready);
 
+  // A swap write that met presetn ends with PSLVERR and never holds off an update
+  ast_swap_dropped_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_apb_n)
+      psel && penable && reset_met && swap_write |-> pready && pslverr);
+
+  ast_no_pending_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_apb_n) reset_met |-> !thr_pending);
+
+  ast_error_writes_nothing :
+  assert property (@(posedge clk) pslverr |-> !write_done);
+
   ast_bounded_wait :
   assert property (@(posedge clk) disable iff (!rst_apb_n) wait_count_q < 8'(WAIT_MAX));
 
@@ -157,7 +171,7 @@ module jw_apb_checker
     if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
     if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
     if (word == 'h054) return 2'b11;
-    if (word >= 'h040 && word <= 'h070) return 2'b10;
+    if (word >= 'h040 && word <= 'h074) return 2'b10;
     if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
     if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
     if (word >= 'h200 && word <= 'h224) return 2'b10;
@@ -175,19 +189,31 @@ module jw_apb_checker
     return 2'b00;
   endfunction
 
+  // Flag a transfer that met presetn in its setup phase or any access cycle
+  logic model_met;
+
+  always_ff @(posedge clk) begin
+    model_met <= psel && !(psel && penable && pready) && (model_met || !rst_apb_n);
+  end
+
   // Classify the transfer
+  // A SWAP write that met presetn ends with PSLVERR, whatever its bits.
   logic       access;
+  logic [1:0] model_kind;
+  logic       model_swap_write;
   logic       model_error;
   logic       model_lane_wait;
   logic [1:0] model_swap;
   logic [1:0] swap_done;
 
   assign access = psel && penable;
-  assign model_error = !map_kind(paddr) [1] || (pwrite && map_kind(paddr) [0]);
+  assign model_kind = map_kind(paddr);
+  assign model_swap_write = pwrite && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020;
+  assign model_error = !model_kind[1] || (pwrite && model_kind[0])
+      || (model_swap_write && model_met);
   assign model_lane_wait = !model_error && paddr[13]
       && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));
-  assign model_swap = (!model_error && pwrite && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020)
-      ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
+  assign model_swap = (!model_error && model_swap_write) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
   assign swap_done = pready ? model_swap : 2'b00;
 
   // Track the banks in flight and the release load
@@ -323,6 +349,9 @@ module jw_apb_checker
       && (lane_array_q == addr_lane_array) && (lane_index_q == addr_lane_index)
       && (mon_index_q == addr_mon_index));
 
+  ast_reset_met_as_stated :
+  assert property (@(posedge clk) disable iff (!rst_apb_n) access |-> reset_met == model_met);
+
   ast_lane_step_counts :
   assert property (@(posedge clk) disable iff (!rst_apb_n)
       lane_step == ((access && model_lane_wait) ? model_wait[LANE_STEP_W-1:0] : '0));
@@ -366,8 +395,11 @@ bind jw_apb_regs jw_apb_checker #(
     .prdata         (prdata),
     .pslverr        (pslverr),
     .irq_status     (u_status.irq_status_q),
-    .irq_enable     (u_config.rw_q[jw_reg_pkg::RW_IRQ_ENABLE][2:0]),
+    .irq_enable     (u_config.rw_q[jw_reg_pkg::RW_IRQ_ENABLE][IRQ_W-1:0]),
     .irq_o          (irq_o),
+    .reset_met      (u_access.reset_met_q),
+    .swap_write     (u_access.sel_q == jw_reg_pkg::SEL_SWAP && pwrite),
+    .write_done     (u_access.write_done),
     .rst_dp_n       (rst_dp_n),
     .cfg            (cfg_o),
     .adapt_cfg      (adapt_cfg_o),
