@@ -33,7 +33,7 @@ BER_RATIO = 1.5
 ALPHA_LONG_REACH = 0.3
 
 # registers
-SWAP, STATUS, BL_CTRL, BL_VALUE, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x400
+SWAP, STATUS, BL_CTRL, BL_VALUE, SAT_LANE_LIMIT, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x064, 0x400
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
 LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
@@ -480,6 +480,103 @@ async def loop_rules_exact(dut):
     assert updates > 0
 
 
+async def fixed_phase_levels(dut, seed, level_mean=0, **channel_args):
+    """Designed taps at a fixed phase, the FFE adaptation off, and the level settings of the fast cases."""
+    cfg = channel_config(seed, snr_db=26.0, **channel_args)
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(cfg), model=True, seed=seed, log_every=1000)
+    env.samples = []
+    produce = env._adc_word
+
+    def recording(pi_code, gain_code, valid):
+        samples = produce(pi_code, gain_code, valid)
+        env.samples.append(np.asarray(samples, dtype=np.int64))
+        return samples
+    env._adc_word = recording
+    await env.start()
+    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), count=40000))
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+    await env.write(LEVEL_MEAN, level_mean & 0xFF)
+    await env.write(LEVEL_CTRL, LEVEL_FAST)
+    return env
+
+
+async def read_levels(env):
+    """Read the levels and alpha of the active threshold bank."""
+    levels = []
+    for a in range(4):
+        levels.append(signed((await env.read(THR_ACTIVE + 4 * a)).rdata, 32))
+    alpha = signed((await env.read(THR_ACTIVE + 0x1C)).rdata, 32)
+    return tuple(levels), alpha
+
+
+async def watch_levels(env, stop_cycle):
+    """Read the active levels back to back until stop_cycle; returns (cycle, levels, alpha) per read."""
+    found = []
+    while env.cycle < stop_cycle:
+        levels, alpha = await read_levels(env)
+        found.append((env.cycle, levels, alpha))
+    return found
+
+
+def marked_lane_counts(samples):
+    """NSAT of every recorded word: lane i is marked when sample n-1, n or n+1 is at full scale."""
+    stream = np.concatenate(samples)
+    full = (stream == -32) | (stream == 31)
+    marked = full.copy()
+    marked[1:] |= full[:-1]
+    marked[:-1] |= full[1:]
+    return marked.reshape(len(samples), -1).sum(axis=1)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def sat_limit_exact(dut):
+    """Words with a few marked lanes around a low lane limit at the level adaptation, bit-exact."""
+    limit = 3
+    env = await fixed_phase_levels(dut, 41, full_scale_rate=0.02)
+    await env.write(SAT_LANE_LIMIT, limit)
+
+    # tables off the eye, so that the levels adapt back through several updates
+    for a, value in enumerate((-44, -19, 13, 52)):
+        await env.write(LEVEL + 4 * a, value & 0xFF)
+    await env.write(SWAP, 2)
+    start = env.cycle
+    await env.write(ADAPT_CTRL, adapt_ctrl(ffe=False))
+    found = await watch_levels(env, env.cycle + 2500)
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+
+    # count the words on either side of the limit while the levels adapted
+    nsat = marked_lane_counts(env.samples)[start:]
+    within = int(np.count_nonzero((nsat > 0) & (nsat <= limit)))
+    over = int(np.count_nonzero(nsat > limit))
+    env.log.info("%d words with 1 to %d marked lanes, %d words over the limit; %d level updates, levels %s to %s, "
+                 "alpha %d to %d", within, limit, over, updates, found[0][1], found[-1][1], found[0][2],
+                 found[-1][2])
+    env.assert_clean()
+    assert within > 200 and over > 20, "too few words on either side of the lane limit"
+    assert updates >= 3, "the levels did not adapt in the window"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def level_mean_exact(dut):
+    """A nonzero LEVEL_MEAN pulls the level sum to four times its value and holds it there, bit-exact."""
+    mean = 2
+    env = await fixed_phase_levels(dut, 42, level_mean=mean)
+    await env.write(ADAPT_CTRL, adapt_ctrl(ffe=False))
+    found = await watch_levels(env, env.cycle + 3000)
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata
+    sums = [sum(levels) for cycle, levels, alpha in found]
+    tail = [total for (cycle, levels, alpha), total in zip(found, sums) if cycle >= found[-1][0] - 600]
+    env.log.info("level sum %d at the start, %d..%d over the last 600 cycles (4*LEVEL_MEAN %d); %d level updates, "
+                 "levels %s", sums[0], min(tail), max(tail), 4 * mean, updates, found[-1][1])
+    env.assert_clean()
+
+    # Allow 3 on the table sum, because each table level stands less than three quarters of a unit
+    # from its accumulator.
+    assert sums[0] == 0
+    assert all(abs(total - 4 * mean) <= 3 for total in tail), f"level sum {min(tail)}..{max(tail)}"
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def swap_against_update_exact(dut):
     """Threshold swap requests swept cycle by cycle across level updates, bit-exact; the two never start together."""
@@ -533,7 +630,7 @@ async def swap_against_update_exact(dut):
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
               "optical_eye", "long_run_loops", "steady_tables"]
 EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact",
-               "step_clamp_exact"]
+               "step_clamp_exact", "sat_limit_exact", "level_mean_exact"]
 
 
 def run_case(case, lanes, mlse):
@@ -552,6 +649,8 @@ def run_case(case, lanes, mlse):
     ("swap_against_update_exact", 0),
     ("swap_against_update_exact", 1),
     ("step_clamp_exact", 0),
+    ("sat_limit_exact", 0),
+    ("level_mean_exact", 0),
 ])
 def test_top_adapt_exact_sim(case, mlse):
     run_case(case, 16, mlse)
