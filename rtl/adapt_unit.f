@@ -1,4 +1,5 @@
 jw_rxdsp_pkg.sv
+jw_add_tree.sv
 jw_lane_sum.sv
 jw_lane_set.sv
 jw_ffe_adapt.sv

@@ -1,4 +1,5 @@
 jw_rxdsp_pkg.sv
+jw_add_tree.sv
 jw_lane_sum.sv
 jw_front_acc.sv
 jw_front_skew.sv

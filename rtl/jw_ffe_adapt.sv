@@ -41,6 +41,10 @@ module jw_ffe_adapt
   localparam int DELTA_W = ADAPT_ACC_W + 1;
   localparam int TOTAL_W = ADAPT_ACC_W + 2;
   localparam int LEAK_AMOUNT_W = $clog2(ADAPT_ACC_W);
+  localparam logic signed [SCALED_W-1:0] DELTA_MAX = SCALED_W'(2 ** (DELTA_W - 1) - 1);
+  localparam logic signed [SCALED_W-1:0] DELTA_MIN = -SCALED_W'(2 ** (DELTA_W - 1));
+  localparam logic signed [TOTAL_W-1:0] ACC_MAX = TOTAL_W'(2 ** (ADAPT_ACC_W - 1) - 1);
+  localparam logic signed [TOTAL_W-1:0] ACC_MIN = -TOTAL_W'(2 ** (ADAPT_ACC_W - 1));
 
   typedef struct packed {
     logic negative;
@@ -58,6 +62,11 @@ module jw_ffe_adapt
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
+
+  // Build check
+  if (SCALED_W > CLAMP_W) begin : g_clamp_check
+    $error("SCALED_W exceeds the clamp width %0d", CLAMP_W);
+  end
 
   function automatic sign_t sign_of(input logic signed [E_W-1:0] value);
     sign_t sign;
@@ -275,16 +284,11 @@ module jw_ffe_adapt
 
   for (genvar k = 0; k < N_TAPS; k++) begin : g_delta
     logic signed [SCALED_W-1:0] scaled;
-    logic in_range;
 
-    assign scaled   = $signed({period_sum[k], {ADAPT_FRAC{1'b0}}}) >>> cfg_i.step_shift;
-    assign in_range = (&scaled[SCALED_W-1:DELTA_W-1]) || !(|scaled[SCALED_W-1:DELTA_W-1]);
-
-    always_comb begin
-      if (in_range) delta_d[k] = scaled[DELTA_W-1:0];
-      else if (scaled[SCALED_W-1]) delta_d[k] = {1'b1, {(DELTA_W - 1) {1'b0}}};
-      else delta_d[k] = {1'b0, {(DELTA_W - 1) {1'b1}}};
-    end
+    assign scaled = $signed({period_sum[k], {ADAPT_FRAC{1'b0}}}) >>> cfg_i.step_shift;
+    assign delta_d[k] = delta_t'(jw_clamp(
+        CLAMP_W'(scaled), CLAMP_W'(DELTA_MIN), CLAMP_W'(DELTA_MAX)
+    ));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -318,19 +322,12 @@ module jw_ffe_adapt
     acc_t   leak;
     total_t total;
     acc_t   adapted;
-    logic   in_range;
 
     assign base = mark_s14 ? acc_of_tap(tap_stage_i[k]) : acc[k];
     // Keep both arms signed, because an unsigned '0 would turn the arithmetic shift into a logical one
     assign leak = (cfg_i.leak_shift == '0) ? acc_t'(0) : base >>> leak_amount;
     assign total = TOTAL_W'(base) - TOTAL_W'(delta[k]) - TOTAL_W'(leak);
-    assign in_range = (&total[TOTAL_W-1:ADAPT_ACC_W-1]) || !(|total[TOTAL_W-1:ADAPT_ACC_W-1]);
-
-    always_comb begin
-      if (in_range) adapted = total[ADAPT_ACC_W-1:0];
-      else if (total[TOTAL_W-1]) adapted = {1'b1, {(ADAPT_ACC_W - 1) {1'b0}}};
-      else adapted = {1'b0, {(ADAPT_ACC_W - 1) {1'b1}}};
-    end
+    assign adapted = acc_t'(jw_clamp(CLAMP_W'(total), CLAMP_W'(ACC_MIN), CLAMP_W'(ACC_MAX)));
 
     // Pin the main cursor, and the first precursor while the CDR loop is closed
     // The first postcursor holds while alpha adapts, because alpha keeps it in the target.

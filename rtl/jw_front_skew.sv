@@ -34,15 +34,9 @@ module jw_front_skew
 
   assign sum_wide = WIDE_W'(sum_q) + WIDE_W'(delta);
 
-  always_comb begin
-    if (sum_wide > SUM_MAX) begin
-      sum_sat = SUM_MAX[EST_SKEW_SUM_W-1:0];
-    end else if (sum_wide < SUM_MIN) begin
-      sum_sat = SUM_MIN[EST_SKEW_SUM_W-1:0];
-    end else begin
-      sum_sat = sum_wide[EST_SKEW_SUM_W-1:0];
-    end
-  end
+  assign sum_sat = EST_SKEW_SUM_W'(jw_clamp(
+      CLAMP_W'(sum_wide), CLAMP_W'(SUM_MIN), CLAMP_W'(SUM_MAX)
+  ));
 
   // Divide by the window length, rounding down, and clamp to the estimate width
   // The low bits dropped by the shift stay in the sum, so the rounding error of a window is
@@ -56,15 +50,9 @@ module jw_front_skew
   assign remainder_mask = (EST_SKEW_SUM_W'(1) << step_i.dec) - 1'b1;
   assign remainder = sum_sat & remainder_mask;
 
-  always_comb begin
-    if (quotient > SKEW_MAX) begin
-      estimate_close = SKEW_W'(SKEW_MAX);
-    end else if (quotient < SKEW_MIN) begin
-      estimate_close = SKEW_W'(SKEW_MIN);
-    end else begin
-      estimate_close = SKEW_W'(quotient);
-    end
-  end
+  assign estimate_close = SKEW_W'(jw_clamp(
+      CLAMP_W'(quotient), CLAMP_W'(SKEW_MIN), CLAMP_W'(SKEW_MAX)
+  ));
 
   // Update the window sum
   logic                             sum_load;

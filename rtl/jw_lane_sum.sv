@@ -17,24 +17,20 @@ module jw_lane_sum
 
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
   localparam int GROUP_W = VALUE_W + $clog2(LANE_GROUP);
-  localparam int WORD_LEVELS = (N_GROUPS > 1) ? $clog2(N_GROUPS) : 1;
-  localparam int WORD_LEAVES = 2 ** WORD_LEVELS;
 
   // Add each group of lanes in a balanced tree
   logic [N_GROUPS-1:0][GROUP_W-1:0] group_sum;
 
-  always_comb begin
-    logic signed [GROUP_W-1:0] node[2*LANE_GROUP];
-    for (int group = 0; group < N_GROUPS; group++) begin
-      node[0] = '0;
-      for (int lane = 0; lane < LANE_GROUP; lane++) begin
-        node[LANE_GROUP+lane] = GROUP_W'($signed(values_i[group*LANE_GROUP+lane]));
-      end
-      for (int k = LANE_GROUP - 1; k >= 1; k--) begin
-        node[k] = node[2*k] + node[2*k+1];
-      end
-      group_sum[group] = node[1];
-    end
+  for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
+    jw_add_tree #(
+        .N_INPUTS(LANE_GROUP),
+        .VALUE_W (VALUE_W),
+        .SUM_W   (GROUP_W),
+        .SIGNED  (1'b1)
+    ) u_group_tree (
+        .values_i(values_i[group*LANE_GROUP+:LANE_GROUP]),
+        .sum_o   (group_sum[group])
+    );
   end
 
   // Register the group sums of valid words
@@ -57,23 +53,18 @@ module jw_lane_sum
     end
   end
 
-  // Add the groups, padding the tree with zeros
+  // Add the groups
   logic signed [SUM_W-1:0] word_sum;
 
-  always_comb begin
-    logic signed [SUM_W-1:0] node[2*WORD_LEAVES];
-    node[0] = '0;
-    for (int group = 0; group < WORD_LEAVES; group++) begin
-      node[WORD_LEAVES+group] = '0;
-    end
-    for (int group = 0; group < N_GROUPS; group++) begin
-      node[WORD_LEAVES+group] = SUM_W'($signed(group_sum_q[group]));
-    end
-    for (int k = WORD_LEAVES - 1; k >= 1; k--) begin
-      node[k] = node[2*k] + node[2*k+1];
-    end
-    word_sum = node[1];
-  end
+  jw_add_tree #(
+      .N_INPUTS(N_GROUPS),
+      .VALUE_W (GROUP_W),
+      .SUM_W   (SUM_W),
+      .SIGNED  (1'b1)
+  ) u_word_tree (
+      .values_i(group_sum_q),
+      .sum_o   (word_sum)
+  );
 
   // Register the word sum
   always_ff @(posedge clk or negedge rst_n) begin

@@ -171,30 +171,28 @@ module jw_level_adapt
   group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum;
   group_count_t [N_GROUPS-1:0]             group_sat;
 
-  always_comb begin
-    group_t       node [2*LANE_GROUP];
-    group_count_t count[2*LANE_GROUP];
-    for (int group = 0; group < N_GROUPS; group++) begin
-      for (int sum = 0; sum < N_SUMS; sum++) begin
-        node[0] = '0;
-        for (int k = 0; k < LANE_GROUP; k++) begin
-          node[LANE_GROUP+k] = group_t'(lane_term[sum][group*LANE_GROUP+k]);
-        end
-        for (int k = LANE_GROUP - 1; k >= 1; k--) begin
-          node[k] = node[2*k] + node[2*k+1];
-        end
-        group_sum[group][sum] = node[1];
-      end
-
-      count[0] = '0;
-      for (int k = 0; k < LANE_GROUP; k++) begin
-        count[LANE_GROUP+k] = group_count_t'(sat_lane_i[group*LANE_GROUP+k]);
-      end
-      for (int k = LANE_GROUP - 1; k >= 1; k--) begin
-        count[k] = count[2*k] + count[2*k+1];
-      end
-      group_sat[group] = count[1];
+  for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
+    for (genvar sum = 0; sum < N_SUMS; sum++) begin : g_sum
+      jw_add_tree #(
+          .N_INPUTS(LANE_GROUP),
+          .VALUE_W (TERM_W),
+          .SUM_W   (GROUP_W),
+          .SIGNED  (1'b1)
+      ) u_sum_tree (
+          .values_i(lane_term[sum][group*LANE_GROUP+:LANE_GROUP]),
+          .sum_o   (group_sum[group][sum])
+      );
     end
+
+    jw_add_tree #(
+        .N_INPUTS(LANE_GROUP),
+        .VALUE_W (1),
+        .SUM_W   (GROUP_COUNT_W),
+        .SIGNED  (1'b0)
+    ) u_sat_tree (
+        .values_i(sat_lane_i[group*LANE_GROUP+:LANE_GROUP]),
+        .sum_o   (group_sat[group])
+    );
   end
 
   group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum_s11;
@@ -441,19 +439,11 @@ module jw_level_adapt
     end
 
     assign base = mark_q ? acc_reload[s] : acc_q[s];
-    assign sum  = wide_t'(base) + wide_t'(increment_s14[s]);
-    assign low  = IsAlpha ? '0 : LEVEL_LOW;
+    assign sum = wide_t'(base) + wide_t'(increment_s14[s]);
+    assign low = IsAlpha ? '0 : LEVEL_LOW;
     assign high = IsAlpha ? alpha_high : LEVEL_HIGH;
 
-    always_comb begin
-      if (sum > high) begin
-        stepped = acc_t'(high);
-      end else if (sum < low) begin
-        stepped = acc_t'(low);
-      end else begin
-        stepped = acc_t'(sum);
-      end
-    end
+    assign stepped = acc_t'(jw_clamp(CLAMP_W'(sum), CLAMP_W'(low), CLAMP_W'(high)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -14,6 +14,7 @@ jw_front_acc.sv
 jw_front_skew.sv
 jw_adc_front.sv
 jw_front_est.sv
+jw_add_tree.sv
 jw_lane_sum.sv
 jw_agc_baseline.sv
 jw_csa_tree.sv

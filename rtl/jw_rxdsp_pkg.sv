@@ -383,6 +383,19 @@ package jw_rxdsp_pkg;
     return taps;
   endfunction
 
+  // Clamp a signed value to a range
+  // Callers extend their operands to CLAMP_W and narrow the result, because a class with the widths
+  // as parameters stops the Yosys reader when one module uses it at two widths.
+  localparam int CLAMP_W = 64;
+  typedef logic signed [CLAMP_W-1:0] jw_clamp_t;
+
+  function automatic jw_clamp_t jw_clamp(input jw_clamp_t value, input jw_clamp_t low,
+                                         input jw_clamp_t high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
   // Clip to a signed width
   function automatic jw_level_t jw_sat_level(input logic signed [REF_W:0] value);
     if (value > $signed((REF_W + 1)'(2 ** (LEVEL_W - 1) - 1)))

@@ -18,6 +18,7 @@ jw_ffe.sv
 jw_ffe_adapt.sv
 jw_ffe_subfilter.sv
 jw_lane_set.sv
+jw_add_tree.sv
 jw_lane_sum.sv
 jw_level_adapt.sv
 jw_level_est.sv
