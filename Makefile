@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test synth mutants mutant-proofs clean
+.PHONY: all lint elab test synth pnr pnr-report gate mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -22,6 +22,35 @@ test:
 
 synth:
 	syn/synth_all.sh
+
+# Lay out each unit with the stock flow, one at a time (not run in CI)
+# A word of PNR_UNITS is a module and its parameters, joined by colons.
+PNR_UNITS ?= jw_output:N_LANES=144 jw_apb_regs:N_LANES=144:MON_EN=1 jw_cdr:N_LANES=16 \
+	jw_dfe:N_LANES=16 jw_adc_front:N_LANES=16
+PNR_CORES ?= 2
+PNR_HOME = $(CURDIR)/build/pnr
+
+pnr:
+	@set -e; mkdir -p $(PNR_HOME); \
+	for job in $(PNR_UNITS); do \
+	  unit=$${job%%:*}; params=$$(echo "$${job#$$unit}" | tr ':' ' '); \
+	  variant=$$(echo "$$params" | tr -d ' =_' | tr 'A-Z' 'a-z'); variant=$${variant:-base}; \
+	  echo "pnr: $$unit $$params -> $(PNR_HOME)/logs/asap7/$$unit/$$variant"; \
+	  $(MAKE) -C $(PNR_HOME) -f $$FLOW_HOME/Makefile --no-print-directory \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit PNR_PARAMS="$$params" \
+	    FLOW_VARIANT=$$variant NUM_CORES=$(PNR_CORES) \
+	    YOSYS_EXE=$$(command -v yosys) OPENROAD_EXE=$$(command -v openroad) \
+	    OPENSTA_EXE=$$(command -v sta) >$(PNR_HOME)/$$unit-$$variant.log 2>&1 \
+	    || echo "pnr: $$unit $$params failed, see $(PNR_HOME)/$$unit-$$variant.log"; \
+	done
+	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS)
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS)
+
+# Synthesize the 16-lane block and simulate the netlist in Icarus (not run in CI)
+gate:
+	$(PYTHON) dv/gate/run_gate.py
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --known dv/mutants_known.tsv
