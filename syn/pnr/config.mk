@@ -1,0 +1,43 @@
+# Jaworzno-RXDSP unit layout for ASAP7
+#
+# The pnr target of the top Makefile sets PNR_UNIT (module name), PNR_PARAMS (top-level
+# parameters as NAME=VALUE words) and FLOW_VARIANT (one folder per unit and size).
+PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+RTL_HOME := $(abspath $(PNR_HOME)/../../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Read the sources in the order of the block file list
+export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell sed -e 's://.*$$::' $(RTL_HOME)/jw_rxdsp.f))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
+export SDC_FILE = $(PNR_HOME)/constraints.sdc
+
+# Read with slang and map without the coarse abc pass
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Skip the full-adder extraction of the platform and leave adders to abc
+export ADDER_MAP_FILE :=
+
+# Map and optimize at the slow corner and time at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Repair hold to 30 ps above zero, because extraction after detailed routing moved the hold
+# slack of a unit output by 20 ps against the estimate of global routing
+export HOLD_SLACK_MARGIN = 30
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Write the slack of each corner and the unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl

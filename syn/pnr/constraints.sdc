@@ -1,0 +1,36 @@
+# Unit layout constraints for ASAP7 (times in ps)
+set clk_period 2710
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Neighbour clock tree
+# A neighbouring unit launches and captures on its own clock tree, which the ports cannot see,
+# because the real clock is propagated only inside this unit. Every port delay therefore adds
+# 100 ps for that tree (three buffer levels of about 30 ps at the fast corner, as in the unit
+# trees). Without it every input would be launched at the ideal edge, ahead of the whole tree of
+# this unit, and hold repair would delay every input by the tree latency.
+set clock_tree 100
+
+# A unit input is driven by logic of its neighbour after a flop, and a unit output feeds logic of
+# its neighbour before a flop. Each side gets a fifth of the cycle (540 ps) at the slow corner,
+# the budget of the synthesis runs.
+set input_max [expr {$clock_tree + 540}]
+set output_max [expr {540 - $clock_tree}]
+
+# The earliest input is a neighbour flop with no logic after it.
+set input_min $clock_tree
+
+# An output must stay stable for the hold time of the receiving flop at the fast corner (under
+# 10 ps in the ASAP7 FF library) plus 40 ps of clock skew between units.
+set output_min [expr {-50 - $clock_tree}]
+
+# The resets enter through the synchronizer flops of the top, so they are timed like data
+# (recovery and removal) and carry no exception.
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_max $inputs
+set_input_delay -clock clk -min $input_min $inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]

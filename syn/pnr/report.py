@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Summarize the unit layouts of make pnr from the flow's reports."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK = re.compile(r"slack (WC|BC) (setup|hold) (-?\d+\.\d) (\S+) (\S+)$")
+NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def variant(params):
+    """Name the flow variant as the pnr target of the Makefile does."""
+    text = "".join(params).replace("=", "").replace("_", "").lower()
+    return text or "base"
+
+
+def metrics(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return json.loads(path.read_text())
+
+
+def metric(values, key, path):
+    if key not in values:
+        raise ReportError(f"no {key} in {path}")
+    return values[key]
+
+
+def corners(path):
+    """Read the slack of each corner and the unrouted nets that the final hook wrote."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    slacks = {}
+    nets = None
+    for line in path.read_text().splitlines():
+        found = SLACK.match(line)
+        if found:
+            slacks[(found.group(1), found.group(2))] = (float(found.group(3)), found.group(4), found.group(5))
+            continue
+        found = NETS.match(line)
+        if found:
+            nets = (int(found.group(1)), int(found.group(2)))
+            continue
+        raise ReportError(f"{path}: unparsed line '{line}'")
+    missing = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold") if (corner, check) not in slacks]
+    if missing or nets is None:
+        raise ReportError(f"{path}: no figure for {', '.join(missing) or 'the nets'}")
+    return slacks, nets
+
+
+def drc_count(path):
+    """Count the violations in the detailed router's DRC report, which is empty when there are none."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+
+
+def unit_figures(home, job):
+    unit, *params = job.split(":")
+    name = variant(params)
+    logs = home / "logs" / "asap7" / unit / name
+    reports = home / "reports" / "asap7" / unit / name
+    final = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    slacks, (nets, unrouted) = corners(reports / "6_corners.rpt")
+    drc = drc_count(reports / "5_route_drc.rpt")
+    router_drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    if router_drc != drc:
+        raise ReportError(f"{unit}: router metric gives {router_drc} DRC violations, its report {drc}")
+    return {
+        "unit": unit,
+        "size": " ".join(params) or "defaults",
+        "cells": metric(final, "finish__design__instance__count__stdcell", logs / "6_report.json"),
+        "area": metric(final, "finish__design__instance__area__stdcell", logs / "6_report.json"),
+        "slacks": slacks,
+        "drc": drc,
+        "nets": nets,
+        "unrouted": unrouted,
+    }
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: report.py PNR_HOME UNIT[:NAME=VALUE...] ...")
+    home = Path(sys.argv[1])
+    failed = 0
+    print(f"{'unit':14} {'size':22} {'cells':>7} {'area_um2':>9} {'WC_setup':>9} {'WC_hold':>8} "
+          f"{'BC_setup':>9} {'BC_hold':>8} {'DRC':>4} {'unrouted':>8}  result")
+    for job in sys.argv[2:]:
+        try:
+            row = unit_figures(home, job)
+        except (ReportError, json.JSONDecodeError) as error:
+            print(f"{job.split(':')[0]:14} {' '.join(job.split(':')[1:]):22} no result: {error}")
+            failed += 1
+            continue
+        slacks = row["slacks"]
+        clean = (row["drc"] == 0 and row["unrouted"] == 0 and
+                 all(slack[0] >= 0 for slack in slacks.values()))
+        print(f"{row['unit']:14} {row['size']:22} {row['cells']:>7} {row['area']:>9.0f} "
+              f"{slacks[('WC', 'setup')][0]:>9.1f} {slacks[('WC', 'hold')][0]:>8.1f} "
+              f"{slacks[('BC', 'setup')][0]:>9.1f} {slacks[('BC', 'hold')][0]:>8.1f} "
+              f"{row['drc']:>4} {row['unrouted']:>8}  {'pass' if clean else 'FAIL'}")
+        for (corner, check), (slack, start, end) in sorted(slacks.items()):
+            if slack < 0:
+                print(f"  {corner} {check} {slack:.1f} ps from {start} to {end}")
+        failed += not clean
+    if failed:
+        sys.exit(f"report: {failed} of {len(sys.argv) - 2} units without a clean layout")
+    print(f"report: all {len(sys.argv) - 2} units routed with no DRC violation and no negative slack")
+
+
+if __name__ == "__main__":
+    main()
