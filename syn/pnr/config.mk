@@ -1,10 +1,8 @@
 # Jaworzno-RXDSP unit layout for ASAP7
-#
-# The pnr target of the top Makefile sets PNR_UNIT (module name), PNR_PARAMS (top-level
-# parameters as NAME=VALUE words) and FLOW_VARIANT (one folder per unit and size).
 PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 RTL_HOME := $(abspath $(PNR_HOME)/../../rtl)
 
+# Take the unit and its parameters from the pnr target of the top Makefile
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
