@@ -59,7 +59,11 @@ def drc_count(path):
     """Count the violations in the detailed router's DRC report, which is empty when there are none."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
+    text = path.read_text()
+    count = sum(1 for line in text.splitlines() if line.strip().startswith("violation type:"))
+    if text.strip() and count == 0:
+        raise ReportError(f"{path}: no violation line in a non-empty report")
+    return count
 
 
 def unit_figures(home, job):
