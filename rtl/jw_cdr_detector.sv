@@ -9,8 +9,10 @@ module jw_cdr_detector
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic           [         E_W-2:0] e_thr_i,
+    input  logic                              tracking_i,
     input  jw_d_t          [     N_LANES-1:0] d_i,
     input  jw_e_t          [     N_LANES-1:0] e_i,
+    input  jw_y_t          [     N_LANES-1:0] y_i,
     input  jw_d_t                             d_prev_i,
     // The sat and tap_mark flags take no part in the detector.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,18 +24,19 @@ module jw_cdr_detector
     input  jw_thr_tables_t                    tables_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic signed    [        PD_W-1:0] pd_sum_o,
-    output logic           [        PD_W-2:0] pd_abs_o,
     output logic           [LANE_COUNT_W-1:0] tr_count_o,
     output logic           [LANE_COUNT_W-1:0] err_count_o,
     output logic                              valid_o
 );
 
   localparam int DIFF_W = E_W + 1;
-  localparam int TERM_W = E_W + LEVEL_W;
+  localparam int TERM_W = DIFF_W + LEVEL_W;
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
   localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
   localparam int GROUP_COUNT_W = $clog2(LANE_GROUP + 1);
   localparam jw_thr_tables_t TABLES_DEFAULT = jw_thr_tables(THR_BANK_DEFAULT);
+  localparam jw_d_t D_LOW = '0;
+  localparam jw_d_t D_HIGH = jw_d_t'(N_LEVELS - 1);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [TERM_W-1:0] term_t;
@@ -63,25 +66,30 @@ module jw_cdr_detector
   assign word_level     = table_mark ? tables_i.level : level_q;
   assign word_tau_level = table_mark ? tables_i.tau_level : tau_level_q;
 
-  // Keep the last error and saturation mark of the word
+  // Keep the last error, sample and saturation mark of the word
   jw_e_t e_last_q;
+  jw_y_t y_last_q;
   logic  sat_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_last_q   <= '0;
+      y_last_q   <= '0;
       sat_last_q <= 1'b0;
     end else begin
       e_last_q   <= e_i[N_LANES-1];
+      y_last_q   <= y_i[N_LANES-1];
       sat_last_q <= sat_lane_i[N_LANES-1];
     end
   end
 
   // Select the lane factors, S10
   // The multiply waits for S11, so that the late table select and the wide fanout of the
-  // table bits see only a select and a subtract in this cycle.
+  // table bits see only a select and an add in this cycle. The acquisition form is summed
+  // without its minus sign, which the word sum puts back at S12.
   jw_d_t [N_LANES:0] d_before;
   jw_e_t [N_LANES:0] e_before;
+  jw_y_t [N_LANES:0] y_before;
   logic [N_LANES:0] sat_before;
   diff_t [N_LANES-1:0] diff;
   jw_level_t [N_LANES-1:0] factor;
@@ -90,17 +98,34 @@ module jw_cdr_detector
 
   assign d_before   = {d_i, d_prev_i};
   assign e_before   = {e_i, e_last_q};
+  assign y_before   = {y_i, y_last_q};
   assign sat_before = {sat_lane_i, sat_last_q};
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
       jw_d_t symbol;
+      jw_d_t symbol_before;
       jw_e_t error;
       logic [E_W-1:0] magnitude;
+      logic usable;
+      logic outer;
+      diff_t track_diff;
+      diff_t acq_sum;
 
       symbol = d_i[lane];
-      change[lane] = !sat_lane_i[lane] && !sat_before[lane] && (symbol != d_before[lane]);
-      diff[lane] = change[lane] ? diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]) : '0;
+      symbol_before = d_before[lane];
+      usable = !sat_lane_i[lane] && !sat_before[lane];
+      change[lane] = usable && (symbol != symbol_before);
+      outer = usable && ((symbol == D_HIGH && symbol_before == D_LOW) ||
+                         (symbol == D_LOW && symbol_before == D_HIGH));
+
+      track_diff = diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]);
+      acq_sum = diff_t'(y_i[lane]) + diff_t'(y_before[lane]);
+      if (tracking_i) begin
+        diff[lane] = change[lane] ? track_diff : '0;
+      end else begin
+        diff[lane] = outer ? acq_sum : '0;
+      end
       factor[lane] = word_level[symbol];
 
       error = e_i[lane];
@@ -113,6 +138,7 @@ module jw_cdr_detector
   jw_level_t [N_LANES-1:0] factor_s11;
   logic [N_LANES-1:0] change_s11;
   logic [N_LANES-1:0] err_large_s11;
+  logic negate_s11;
   logic valid_s11;
 
   always_ff @(posedge clk) begin
@@ -120,6 +146,7 @@ module jw_cdr_detector
     factor_s11    <= factor;
     change_s11    <= change;
     err_large_s11 <= err_large;
+    negate_s11    <= !tracking_i;
   end
 
   // Multiply and add groups of 16 lanes, S11
@@ -148,16 +175,18 @@ module jw_cdr_detector
   group_t [N_GROUPS-1:0] group_sum_s12;
   group_count_t [N_GROUPS-1:0] group_tr_s12;
   group_count_t [N_GROUPS-1:0] group_err_s12;
+  logic negate_s12;
   logic valid_s12;
 
   always_ff @(posedge clk) begin
     group_sum_s12 <= group_sum;
     group_tr_s12  <= group_tr;
     group_err_s12 <= group_err;
+    negate_s12    <= negate_s11;
   end
 
   // Add the groups, S12
-  // Form the negated sum beside the sum so that |P| costs a select, not a second carry chain.
+  // Form the negated sum beside the sum, so that the sign of the form costs a select.
   logic signed [PD_W-1:0] word_sum;
   logic signed [PD_W-1:0] word_sum_negated;
   logic [LANE_COUNT_W-1:0] word_tr;
@@ -177,8 +206,7 @@ module jw_cdr_detector
   end
 
   always_ff @(posedge clk) begin
-    pd_sum_o    <= word_sum;
-    pd_abs_o    <= word_sum[PD_W-1] ? word_sum_negated[PD_W-2:0] : word_sum[PD_W-2:0];
+    pd_sum_o    <= negate_s12 ? word_sum_negated : word_sum;
     tr_count_o  <= word_tr;
     err_count_o <= word_err;
   end
