@@ -14,6 +14,7 @@ module jw_cdr
     /* verilator lint_on UNUSEDSIGNAL */
     input  jw_d_t          [N_LANES-1:0] d_i,
     input  jw_e_t          [N_LANES-1:0] e_i,
+    input  jw_y_t          [N_LANES-1:0] y_i,
     input  logic           [    D_W-1:0] d_prev_i,
     input  jw_flags_t                    flags_i,
     input  logic           [N_LANES-1:0] sat_lane_i,
@@ -22,8 +23,10 @@ module jw_cdr
     output logic           [   PI_W-1:0] pi_code_o,
     output logic                         lock_o,
     output logic                         captured_o,
+    output logic                         tracking_o,
     output logic                         freq_at_limit_o,
     output logic                         lock_lost_o,
+    output logic                         restore_o,
     output logic signed    [ FREQ_W-1:0] freq_o,
     output logic           [   PH_W-1:0] phase_o
 );
@@ -44,10 +47,10 @@ module jw_cdr
   end
 
   // Detect the phase error, S10 to S13
+  logic                           lock_detector_tracking;
   logic signed [        PD_W-1:0] detector_loop_pd_s13;
-  logic        [        PD_W-2:0] detector_lock_pd_abs_s13;
   logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s13;
-  logic        [LANE_COUNT_W-1:0] detector_lock_err_count_s13;
+  logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s13;
   logic                           detector_loop_valid_s13;
 
   jw_cdr_detector #(
@@ -56,91 +59,97 @@ module jw_cdr
       .clk        (clk),
       .rst_n      (rst_n),
       .e_thr_i    (cfg_i.lock_e_thr),
+      .tracking_i (lock_detector_tracking),
       .d_i        (d_i),
       .e_i        (e_i),
+      .y_i        (y_i),
       .d_prev_i   (d_prev_i),
       .flags_i    (detector_flags_s10),
       .sat_lane_i (sat_lane_i),
       .tables_i   (tables_i),
       .pd_sum_o   (detector_loop_pd_s13),
-      .pd_abs_o   (detector_lock_pd_abs_s13),
       .tr_count_o (detector_loop_tr_count_s13),
-      .err_count_o(detector_lock_err_count_s13),
+      .err_count_o(detector_loop_err_count_s13),
       .valid_o    (detector_loop_valid_s13)
   );
 
   // Run the loop filter, S13 to S14
-  logic                     loop_lock_ok;
-  logic signed [  PH_W-1:0] loop_phase_inc_s14;
-  logic signed [FREQ_W-1:0] loop_lock_freq_next;
-  logic                     loop_lock_freq_steady;
-  logic                     loop_lock_at_limit;
-  logic                     loop_lock_sweep_on;
-  logic                     loop_lock_sweep_down;
-  logic signed [FREQ_W-1:0] lock_loop_freq_start;
-  logic                     lock_loop_captured;
+  // The word's ok flag is read only by the saturation checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           loop_ok_s13;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [        PH_W-1:0] loop_phase_inc_s14;
+  logic                           loop_lock_ok_s14;
+  logic        [LANE_COUNT_W-1:0] loop_lock_err_count_s14;
+  logic                           loop_lock_at_limit_s14;
+  logic signed [      FREQ_W-1:0] loop_lock_freq_s14;
+  logic                           loop_lock_turn_s14;
+  logic signed [      PULL_W-1:0] loop_lock_pull_s14;
+  logic                           lock_loop_captured;
 
   jw_cdr_loop #(
       .LANE_COUNT_W(LANE_COUNT_W)
   ) u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable_i     (cfg_i.cdr_enable),
-      .acq_enable_i (cfg_i.cdr_acq_enable),
-      .kp_shift_i   (cfg_i.cdr_kp_shift),
-      .ki_shift_i   (cfg_i.cdr_ki_shift),
-      .tr_min_i     (cfg_i.cdr_tr_min),
-      .freq_limit_i (cfg_i.cdr_freq_limit),
-      .sweep_step_i (cfg_i.cdr_sweep_step),
-      .sweep_limit_i(cfg_i.cdr_sweep_limit),
-      .valid_i      (detector_loop_valid_s13),
-      .pd_sum_i     (detector_loop_pd_s13),
-      .tr_count_i   (detector_loop_tr_count_s13),
-      .captured_i   (lock_loop_captured),
-      .freq_start_i (lock_loop_freq_start),
-      .freq_thr_i   (cfg_i.lock_freq_thr),
-      .ok_o         (loop_lock_ok),
-      .inc_o        (loop_phase_inc_s14),
-      .freq_o       (freq_o),
-      .freq_next_o  (loop_lock_freq_next),
-      .freq_steady_o(loop_lock_freq_steady),
-      .at_limit_o   (loop_lock_at_limit),
-      .sweep_on_o   (loop_lock_sweep_on),
-      .sweep_down_o (loop_lock_sweep_down)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable_i        (cfg_i.cdr_enable),
+      .acq_enable_i    (cfg_i.cdr_acq_enable),
+      .kp_shift_i      (cfg_i.cdr_kp_shift),
+      .ki_shift_i      (cfg_i.cdr_ki_shift),
+      .tr_min_i        (cfg_i.cdr_tr_min),
+      .freq_limit_i    (cfg_i.cdr_freq_limit),
+      .sweep_step_i    (cfg_i.cdr_sweep_step),
+      .sweep_limit_i   (cfg_i.cdr_sweep_limit),
+      .capture_frac_i  (cfg_i.capture_frac),
+      .valid_i         (detector_loop_valid_s13),
+      .pd_sum_i        (detector_loop_pd_s13),
+      .tr_count_i      (detector_loop_tr_count_s13),
+      .err_count_i     (detector_loop_err_count_s13),
+      .captured_i      (lock_loop_captured),
+      .ok_o            (loop_ok_s13),
+      .inc_o           (loop_phase_inc_s14),
+      .freq_o          (freq_o),
+      .at_limit_o      (freq_at_limit_o),
+      .lock_ok_o       (loop_lock_ok_s14),
+      .lock_err_count_o(loop_lock_err_count_s14),
+      .lock_at_limit_o (loop_lock_at_limit_s14),
+      .lock_freq_o     (loop_lock_freq_s14),
+      .lock_turn_o     (loop_lock_turn_s14),
+      .lock_pull_o     (loop_lock_pull_s14)
   );
 
-  assign freq_at_limit_o = loop_lock_at_limit;
-
-  // Detect capture and lock
+  // Detect capture and lock, one cycle behind the loop
   jw_cdr_lock #(
       .LANE_COUNT_W(LANE_COUNT_W)
   ) u_lock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable_i     (cfg_i.cdr_enable),
-      .lock_window_i(cfg_i.lock_window),
-      .lock_count_i (cfg_i.lock_count),
-      .loss_count_i (cfg_i.loss_count),
-      .min_words_i  (cfg_i.lock_min_words),
-      .pd_thr_i     (cfg_i.lock_pd_thr),
-      .e_max_i      (cfg_i.lock_e_max),
-      .capture_thr_i(cfg_i.cdr_capture_thr),
-      .ok_i         (loop_lock_ok),
-      .pd_abs_i     (detector_lock_pd_abs_s13),
-      .pd_sum_i     (detector_loop_pd_s13),
-      .sweep_on_i   (loop_lock_sweep_on),
-      .sweep_down_i (loop_lock_sweep_down),
-      .err_count_i  (detector_lock_err_count_s13),
-      .freq_next_i  (loop_lock_freq_next),
-      .freq_steady_i(loop_lock_freq_steady),
-      .at_limit_i   (loop_lock_at_limit),
-      .freq_start_o (lock_loop_freq_start),
-      .captured_o   (lock_loop_captured),
-      .lock_o       (lock_o),
-      .lock_lost_o  (lock_lost_o)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable_i         (cfg_i.cdr_enable),
+      .acq_enable_i     (cfg_i.cdr_acq_enable),
+      .lock_window_i    (cfg_i.lock_window),
+      .lock_count_i     (cfg_i.lock_count),
+      .loss_count_i     (cfg_i.loss_count),
+      .form_count_i     (cfg_i.form_count),
+      .capture_timeout_i(cfg_i.capture_timeout),
+      .relock_timeout_i (cfg_i.relock_timeout),
+      .min_words_i      (cfg_i.lock_min_words),
+      .freq_thr_i       (cfg_i.lock_freq_thr),
+      .e_max_i          (cfg_i.lock_e_max),
+      .ok_i             (loop_lock_ok_s14),
+      .err_count_i      (loop_lock_err_count_s14),
+      .at_limit_i       (loop_lock_at_limit_s14),
+      .freq_i           (loop_lock_freq_s14),
+      .turn_i           (loop_lock_turn_s14),
+      .pull_i           (loop_lock_pull_s14),
+      .captured_o       (lock_loop_captured),
+      .tracking_o       (lock_detector_tracking),
+      .lock_o           (lock_o),
+      .lock_lost_o      (lock_lost_o),
+      .restore_o        (restore_o)
   );
 
   assign captured_o = lock_loop_captured;
+  assign tracking_o = lock_detector_tracking;
 
   // Accumulate the phase, S15
   // Only the reset of both pins clears the phase, so a data-path reset alone holds pi_code.

@@ -15,37 +15,60 @@ module jw_cdr_loop
     input  logic        [      FREQ_W-2:0] freq_limit_i,
     input  logic        [            15:0] sweep_step_i,
     input  logic        [      FREQ_W-2:0] sweep_limit_i,
+    input  logic        [             3:0] capture_frac_i,
     input  logic                           valid_i,
     input  logic signed [        PD_W-1:0] pd_sum_i,
     input  logic        [LANE_COUNT_W-1:0] tr_count_i,
+    input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic                           captured_i,
-    input  logic signed [      FREQ_W-1:0] freq_start_i,
-    input  logic        [            23:0] freq_thr_i,
     output logic                           ok_o,
     output logic signed [        PH_W-1:0] inc_o,
     output logic signed [      FREQ_W-1:0] freq_o,
-    output logic signed [      FREQ_W-1:0] freq_next_o,
-    output logic                           freq_steady_o,
     output logic                           at_limit_o,
-    output logic                           sweep_on_o,
-    output logic                           sweep_down_o
+    output logic                           lock_ok_o,
+    output logic        [LANE_COUNT_W-1:0] lock_err_count_o,
+    output logic                           lock_at_limit_o,
+    output logic signed [      FREQ_W-1:0] lock_freq_o,
+    output logic                           lock_turn_o,
+    output logic signed [      PULL_W-1:0] lock_pull_o
 );
 
   localparam int FILTER_W = PD_W + 1;
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
+  localparam int NEED_W = 16;
 
   typedef logic signed [FILTER_W-1:0] filter_t;
   typedef logic signed [INC_W-1:0] inc_t;
-  typedef logic signed [FILTER_W:0] move_t;
+  typedef logic signed [PULL_W-1:0] pull_t;
 
   localparam filter_t INC_MAX = filter_t'(PI_STEP_MAX * (2 ** PH_FRAC));
 
   logic signed [FREQ_W-1:0] freq_q;
   logic dir_q;
+  logic enable_q;
   inc_t inc_q;
 
   // Qualify the word
   assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_min_i));
+
+  // Preset the integrator in the first enabled cycle
+  // Every cycle with cdr_enable clear and the data-path reset leave freq and dir at 0, so the
+  // preset only has to fill in the top of the sweep. It is the smaller of the two limits.
+  logic first;
+  logic sweep_below;
+  filter_t freq_limit;
+  filter_t sweep_limit;
+  filter_t sweep_top;
+  filter_t freq_base;
+  logic dir_base;
+
+  assign freq_limit = filter_t'(freq_limit_i);
+  assign sweep_limit = filter_t'(sweep_limit_i);
+  assign first = enable_i && !enable_q;
+  assign sweep_below = sweep_limit_i < freq_limit_i;
+  assign sweep_top = sweep_below ? sweep_limit : freq_limit;
+  assign freq_base = (first && acq_enable_i) ? sweep_top : filter_t'(freq_q);
+  assign dir_base = first ? acq_enable_i : dir_q;
 
   // Form the loop terms
   // Shift before gating with ok, so that the shifters run in parallel with the ok compare.
@@ -60,7 +83,7 @@ module jw_cdr_loop
   assign pd_prop = pd_sum_i >>> kp_shift_i;
   assign pd_int = pd_sum_i >>> ki_shift_i;
   assign sweep_on = acq_enable_i && !captured_i && (sweep_step_i != '0);
-  assign sweep = !sweep_on ? '0 : dir_q ? -filter_t'(sweep_step_i) : filter_t'(sweep_step_i);
+  assign sweep = !sweep_on ? '0 : dir_base ? -filter_t'(sweep_step_i) : filter_t'(sweep_step_i);
   assign prop_term = ok_o ? filter_t'(pd_prop) : '0;
   assign int_term = ok_o ? filter_t'(pd_int) : '0;
   assign sweep_term = ok_o ? sweep : '0;
@@ -69,7 +92,7 @@ module jw_cdr_loop
   filter_t inc_sum;
   inc_t inc_next;
 
-  assign inc_sum = filter_t'(freq_q) + prop_term;
+  assign inc_sum = freq_base + prop_term;
 
   always_comb begin
     if (!enable_i) begin
@@ -85,9 +108,8 @@ module jw_cdr_loop
 
   // Update the frequency integrator
   // Each bound is tested on its own sum of the integrator terms, so that every compare is a
-  // sign bit in parallel with the new value and the recursion holds one carry chain.
-  filter_t freq_limit;
-  filter_t sweep_limit;
+  // sign bit in parallel with the new value and the recursion holds one carry chain. The turn
+  // at top = min(sweep_limit, freq_limit) is the OR of the tests against both limits.
   // The limit tests cover the top bits of the free sum.
   /* verilator lint_off UNUSEDSIGNAL */
   filter_t freq_sum;
@@ -98,70 +120,44 @@ module jw_cdr_loop
   filter_t sweep_low_sum;
   logic limit_high;
   logic limit_low;
+  logic signed [FREQ_W-1:0] freq_next;
 
-  assign freq_limit = filter_t'(freq_limit_i);
-  assign sweep_limit = filter_t'(sweep_limit_i);
-  assign freq_sum = filter_t'(freq_q) + int_term + sweep_term;
-  assign limit_high_sum = filter_t'(freq_q) + int_term + sweep_term - freq_limit;
-  assign limit_low_sum = filter_t'(freq_q) + int_term + sweep_term + freq_limit - filter_t'(1);
-  assign sweep_high_sum = filter_t'(freq_q) + int_term + sweep_term - sweep_limit;
-  assign sweep_low_sum = filter_t'(freq_q) + int_term + sweep_term + sweep_limit - filter_t'(1);
+  assign freq_sum = freq_base + int_term + sweep_term;
+  assign limit_high_sum = freq_base + int_term + sweep_term - freq_limit;
+  assign limit_low_sum = freq_base + int_term + sweep_term + freq_limit - filter_t'(1);
+  assign sweep_high_sum = freq_base + int_term + sweep_term - sweep_limit;
+  assign sweep_low_sum = freq_base + int_term + sweep_term + sweep_limit - filter_t'(1);
   assign limit_high = !limit_high_sum[FILTER_W-1];
   assign limit_low = limit_low_sum[FILTER_W-1];
 
   always_comb begin
     if (!enable_i) begin
-      freq_next_o = '0;
+      freq_next = '0;
     end else if (limit_high) begin
-      freq_next_o = FREQ_W'(freq_limit);
+      freq_next = FREQ_W'(freq_limit);
     end else if (limit_low) begin
-      freq_next_o = FREQ_W'(-freq_limit);
+      freq_next = FREQ_W'(-freq_limit);
     end else begin
-      freq_next_o = FREQ_W'(freq_sum);
+      freq_next = FREQ_W'(freq_sum);
     end
   end
 
   assign at_limit_o = enable_i && (limit_high || limit_low);
 
-  // Test the frequency movement
-  // Test the three possible new values against the window start in parallel and pick one.
-  // The sweep is left out, because it runs only while not captured, when no window is good.
-  move_t move_thr;
-  move_t move_start;
-  move_t move_limit;
-  move_t free_high_sum;
-  move_t free_low_sum;
-  move_t top_high_sum;
-  move_t top_low_sum;
-  move_t bottom_high_sum;
-  move_t bottom_low_sum;
-  logic  free_steady;
-  logic  top_steady;
-  logic  bottom_steady;
-
-  assign move_thr = move_t'(freq_thr_i);
-  assign move_start = move_t'(freq_start_i);
-  assign move_limit = move_t'(freq_limit_i);
-  assign free_high_sum = move_t'(freq_q) + move_t'(int_term) - move_start - move_thr - move_t'(1);
-  assign free_low_sum = move_t'(freq_q) + move_t'(int_term) - move_start + move_thr;
-  assign top_high_sum = move_limit - move_start - move_thr - move_t'(1);
-  assign top_low_sum = move_limit - move_start + move_thr;
-  assign bottom_high_sum = -move_limit - move_start - move_thr - move_t'(1);
-  assign bottom_low_sum = -move_limit - move_start + move_thr;
-  assign free_steady = free_high_sum[FILTER_W] && !free_low_sum[FILTER_W];
-  assign top_steady = top_high_sum[FILTER_W] && !top_low_sum[FILTER_W];
-  assign bottom_steady = bottom_high_sum[FILTER_W] && !bottom_low_sum[FILTER_W];
-  assign freq_steady_o = limit_high ? top_steady : limit_low ? bottom_steady : free_steady;
-
   // Turn the sweep
+  logic turn_high;
+  logic turn_low;
   logic dir_next;
 
+  assign turn_high = sweep_on && (limit_high || !sweep_high_sum[FILTER_W-1]);
+  assign turn_low = sweep_on && (limit_low || sweep_low_sum[FILTER_W-1]);
+
   always_comb begin
-    dir_next = dir_q;
-    if (sweep_on && !sweep_high_sum[FILTER_W-1]) begin
+    dir_next = dir_base;
+    if (turn_high) begin
       dir_next = 1'b1;
     end
-    if (sweep_on && sweep_low_sum[FILTER_W-1]) begin
+    if (turn_low) begin
       dir_next = 1'b0;
     end
     if (!enable_i) begin
@@ -169,22 +165,57 @@ module jw_cdr_loop
     end
   end
 
+  // Measure the pull of the integral term against the sweep
+  // need = (sweep_step * capture_frac) >> 4 depends on the configuration alone.
+  logic [NEED_W-1:0] need_whole;
+  // The four fraction bits of the product are dropped by the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] need_fraction;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pull_t need;
+  pull_t pull_signed;
+  pull_t pull;
+
+  assign {need_whole, need_fraction} = (NEED_W + 4)'(sweep_step_i) * (NEED_W + 4)'(capture_frac_i);
+  assign need = pull_t'(need_whole);
+  assign pull_signed = dir_base ? pull_t'(int_term) : -pull_t'(int_term);
+  assign pull = sweep_on ? pull_signed - need : '0;
+
   // Register the loop state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_q <= '0;
-      dir_q  <= 1'b0;
-      inc_q  <= '0;
+      freq_q   <= '0;
+      dir_q    <= 1'b0;
+      enable_q <= 1'b0;
+      inc_q    <= '0;
     end else begin
-      freq_q <= freq_next_o;
-      dir_q  <= dir_next;
-      inc_q  <= inc_next;
+      freq_q   <= freq_next;
+      dir_q    <= dir_next;
+      enable_q <= enable_i;
+      inc_q    <= inc_next;
+    end
+  end
+
+  // Register the terms of the lock detector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_ok_o        <= 1'b0;
+      lock_err_count_o <= '0;
+      lock_at_limit_o  <= 1'b0;
+      lock_freq_o      <= '0;
+      lock_turn_o      <= 1'b0;
+      lock_pull_o      <= '0;
+    end else begin
+      lock_ok_o        <= ok_o;
+      lock_err_count_o <= err_count_i;
+      lock_at_limit_o  <= at_limit_o;
+      lock_freq_o      <= freq_next;
+      lock_turn_o      <= enable_i && (dir_next != dir_base);
+      lock_pull_o      <= pull;
     end
   end
 
   assign freq_o = freq_q;
-  assign sweep_on_o = sweep_on;
-  assign sweep_down_o = dir_q;
   assign inc_o = PH_W'(inc_q);
 
 endmodule

@@ -6,47 +6,101 @@ module jw_cdr_capture_checker
     input logic                    clk,
     input logic                    rst_n,
     input logic                    enable_i,
-    input logic        [      4:0] lock_window_i,
-    input logic        [     23:0] capture_thr_i,
-    input logic                    sweep_on_i,
-    input logic                    sweep_down_i,
+    input logic                    acq_enable_i,
+    input logic                    ok_i,
+    input logic                    at_limit_i,
+    input logic                    turn_i,
+    input logic signed [PULL_W-1:0] pull_i,
     input logic                    window_last,
     input logic                    counted,
-    input logic signed [CNT_W+2:0] pd_signed_next,
-    input logic                    captured_q
+    input logic                    captured_q,
+    input logic                    tracking_q,
+    input logic                    lock_q,
+    input logic                    lock_lost_o,
+    input logic                    restore_o
 );
 
   localparam int WIDE_W = 64;
 
-  // Recompute the pull against the sweep
-  logic signed [WIDE_W-1:0] pull;
-  logic signed [WIDE_W-1:0] bound;
-  logic pull_met;
+  // Sum the pull of the window without saturation
+  logic signed [WIDE_W-1:0] pull_total_q;
+  logic signed [WIDE_W-1:0] pull_total;
+  logic limit_seen_q;
+  logic turn_seen_q;
+  logic window_clean;
 
-  assign pull = sweep_down_i ? WIDE_W'(pd_signed_next) : -WIDE_W'(pd_signed_next);
-  assign bound = WIDE_W'(capture_thr_i) << lock_window_i;
-  assign pull_met = pull >= bound;
+  assign pull_total = pull_total_q + (ok_i ? WIDE_W'(pull_i) : '0);
+  assign window_clean = !(limit_seen_q || at_limit_i) && !(turn_seen_q || turn_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_total_q <= '0;
+      limit_seen_q <= 1'b0;
+      turn_seen_q  <= 1'b0;
+    end else if (!enable_i || window_last) begin
+      pull_total_q <= '0;
+      limit_seen_q <= 1'b0;
+      turn_seen_q  <= 1'b0;
+    end else begin
+      pull_total_q <= pull_total;
+      limit_seen_q <= limit_seen_q || at_limit_i;
+      turn_seen_q  <= turn_seen_q || turn_i;
+    end
+  end
 
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
   a_capture_needs_pull :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && sweep_on_i && !captured_q && !(window_last && counted && pull_met) |=> !captured_q)
-  else $error("capture declared during the sweep without the pull against it");
+      enable_i && acq_enable_i && !captured_q
+      && !(window_last && counted && window_clean && pull_total >= 0) |=> !captured_q)
+  else $error("capture declared in the acquisition mode without the pull against the sweep");
+
+  a_tracking_needs_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking_q |-> captured_q)
+  else $error("detector form flag set without capture");
+
+  a_form_changes_on_judge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && !window_last |=> $stable(tracking_q) && $stable(captured_q) && $stable(lock_q))
+  else $error("capture, form or lock changed outside a judging cycle");
+
+  a_drop_is_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && captured_q ##1 enable_i && !captured_q |-> lock_lost_o || restore_o)
+  else $error("capture dropped without loss of lock or a restore request");
+
+  a_lock_fall_is_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && lock_q ##1 enable_i && !lock_q |-> lock_lost_o)
+  else $error("lock cleared without LOCK_LOST");
+
+  a_restore_needs_acq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_o |-> $past(enable_i && acq_enable_i && window_last))
+  else $error("restore requested outside a judging cycle with acquisition enabled");
+
+  a_restore_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) restore_o |=> !restore_o)
+  else $error("restore request longer than one cycle");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enable_i      (enable_i),
-    .lock_window_i (lock_window_i),
-    .capture_thr_i (capture_thr_i),
-    .sweep_on_i    (sweep_on_i),
-    .sweep_down_i  (sweep_down_i),
-    .window_last   (window_last),
-    .counted       (counted),
-    .pd_signed_next(pd_signed_next),
-    .captured_q    (captured_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .enable_i    (enable_i),
+    .acq_enable_i(acq_enable_i),
+    .ok_i        (ok_i),
+    .at_limit_i  (at_limit_i),
+    .turn_i      (turn_i),
+    .pull_i      (pull_i),
+    .window_last (window_last),
+    .counted     (counted),
+    .captured_q  (captured_q),
+    .tracking_q  (tracking_q),
+    .lock_q      (lock_q),
+    .lock_lost_o (lock_lost_o),
+    .restore_o   (restore_o)
 );

@@ -72,6 +72,6 @@ bind jw_cdr jw_cdr_sat_checker #(
     .sat_lane_i   (sat_lane_i),
     .sat_over_i   (sat_over_i),
     .tr_count_s13 (detector_loop_tr_count_s13),
-    .err_count_s13(detector_lock_err_count_s13),
-    .ok_s13       (loop_lock_ok)
+    .err_count_s13(detector_loop_err_count_s13),
+    .ok_s13       (loop_ok_s13)
 );
