@@ -74,13 +74,13 @@
 #define JW_REG_CDR_SWEEP_LIMIT   0x0414u
 #define JW_REG_LOCK_CTRL         0x0418u
 #define JW_REG_LOCK_MIN_WORDS    0x041Cu
-#define JW_REG_LOCK_PD_THR       0x0420u
 #define JW_REG_LOCK_FREQ_THR     0x0424u
 #define JW_REG_LOCK_E_THR        0x0428u
 #define JW_REG_LOCK_E_MAX        0x042Cu
 #define JW_REG_CDR_FREQ          0x0430u
 #define JW_REG_CDR_PHASE         0x0434u
-#define JW_REG_CDR_CAPTURE_THR   0x0438u
+#define JW_REG_CDR_CAPTURE       0x0438u
+#define JW_REG_CDR_ACQ           0x043Cu
 
 /* Output and PRBS */
 #define JW_REG_OUT_CTRL          0x0500u
@@ -160,6 +160,8 @@
 #define JW_STATUS_FREQ_LIMIT_MASK     0x00000004u
 #define JW_STATUS_PRBS_SYNC_SHIFT     3u
 #define JW_STATUS_PRBS_SYNC_MASK      0x00000008u
+#define JW_STATUS_TRACKING_SHIFT      4u
+#define JW_STATUS_TRACKING_MASK       0x00000010u
 
 /* SWAP: write 1 to request, reads 1 while the mark is in flight (bit 1 also for a level update) */
 #define JW_SWAP_TAP_SHIFT             0u
@@ -328,8 +330,6 @@
 #define JW_LOCK_CTRL_LOSS_COUNT_MASK    0x00FF0000u
 #define JW_LOCK_MIN_WORDS_VALUE_SHIFT   0u
 #define JW_LOCK_MIN_WORDS_VALUE_MASK    0x0000FFFFu
-#define JW_LOCK_PD_THR_VALUE_SHIFT      0u
-#define JW_LOCK_PD_THR_VALUE_MASK       0x00FFFFFFu
 #define JW_LOCK_FREQ_THR_VALUE_SHIFT    0u
 #define JW_LOCK_FREQ_THR_VALUE_MASK     0x00FFFFFFu
 #define JW_LOCK_E_THR_VALUE_SHIFT       0u
@@ -342,8 +342,14 @@
 #define JW_CDR_PHASE_FRAC_MASK          0x0000FFFFu
 #define JW_CDR_PHASE_CODE_SHIFT         16u
 #define JW_CDR_PHASE_CODE_MASK          0x007F0000u
-#define JW_CDR_CAPTURE_THR_VALUE_SHIFT  0u
-#define JW_CDR_CAPTURE_THR_VALUE_MASK   0x00FFFFFFu
+#define JW_CDR_CAPTURE_FRAC_SHIFT       0u
+#define JW_CDR_CAPTURE_FRAC_MASK        0x0000000Fu
+#define JW_CDR_ACQ_FORM_COUNT_SHIFT     0u
+#define JW_CDR_ACQ_FORM_COUNT_MASK      0x000000FFu
+#define JW_CDR_ACQ_CAPTURE_TIMEOUT_SHIFT 8u
+#define JW_CDR_ACQ_CAPTURE_TIMEOUT_MASK 0x0000FF00u
+#define JW_CDR_ACQ_RELOCK_TIMEOUT_SHIFT 16u
+#define JW_CDR_ACQ_RELOCK_TIMEOUT_MASK  0x00FF0000u
 
 /* Output and PRBS */
 #define JW_OUT_CTRL_PRECODE_EN_SHIFT    0u

@@ -82,6 +82,13 @@ module jw_reg_config
   } lock_ctrl_t;
 
   typedef struct packed {
+    logic [7:0] unused_31_24;
+    logic [7:0] relock_timeout;
+    logic [7:0] capture_timeout;
+    logic [7:0] form_count;
+  } cdr_acq_t;
+
+  typedef struct packed {
     logic [28:0] unused_31_3;
     logic        alpha_enable;
     logic        level_enable;
@@ -122,6 +129,7 @@ module jw_reg_config
   est_knob_t    [N_EST-1:0] est_knob;
   cdr_gain_t                cdr_gain;
   lock_ctrl_t               lock_ctrl;
+  cdr_acq_t                 cdr_acq;
   out_ctrl_t                out_ctrl;
   adapt_ctrl_t              adapt_ctrl;
   level_ctrl_t              level_ctrl;
@@ -158,6 +166,7 @@ module jw_reg_config
   assign cdr_ctrl = cdr_ctrl_t'(rw_q[RW_CDR_CTRL]);
   assign cdr_gain = cdr_gain_t'(rw_q[RW_CDR_GAIN]);
   assign lock_ctrl = lock_ctrl_t'(rw_q[RW_LOCK_CTRL]);
+  assign cdr_acq = cdr_acq_t'(rw_q[RW_CDR_ACQ]);
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
   assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
   assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
@@ -185,12 +194,14 @@ module jw_reg_config
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
     cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
     cfg.cdr_sweep_limit = rw_q[RW_CDR_SWEEP_LIMIT][$bits(cfg.cdr_sweep_limit)-1:0];
-    cfg.cdr_capture_thr = rw_q[RW_CDR_CAPTURE_THR][$bits(cfg.cdr_capture_thr)-1:0];
+    cfg.capture_frac = rw_q[RW_CDR_CAPTURE][$bits(cfg.capture_frac)-1:0];
+    cfg.form_count = cdr_acq.form_count;
+    cfg.capture_timeout = cdr_acq.capture_timeout;
+    cfg.relock_timeout = cdr_acq.relock_timeout;
     cfg.lock_window = lock_ctrl.window;
     cfg.lock_count = lock_ctrl.lock_count;
     cfg.loss_count = lock_ctrl.loss_count;
     cfg.lock_min_words = rw_q[RW_LOCK_MIN_WORDS][$bits(cfg.lock_min_words)-1:0];
-    cfg.lock_pd_thr = rw_q[RW_LOCK_PD_THR][$bits(cfg.lock_pd_thr)-1:0];
     cfg.lock_freq_thr = rw_q[RW_LOCK_FREQ_THR][$bits(cfg.lock_freq_thr)-1:0];
     cfg.lock_e_thr = rw_q[RW_LOCK_E_THR][$bits(cfg.lock_e_thr)-1:0];
     cfg.lock_e_max = rw_q[RW_LOCK_E_MAX][$bits(cfg.lock_e_max)-1:0];

@@ -96,11 +96,11 @@ package jw_reg_pkg;
     RW_CDR_SWEEP_LIMIT,
     RW_LOCK_CTRL,
     RW_LOCK_MIN_WORDS,
-    RW_LOCK_PD_THR,
     RW_LOCK_FREQ_THR,
     RW_LOCK_E_THR,
     RW_LOCK_E_MAX,
-    RW_CDR_CAPTURE_THR,
+    RW_CDR_CAPTURE,
+    RW_CDR_ACQ,
     RW_OUT_CTRL,
     RW_PRBS_LOS_THR,
     RW_COUNT
@@ -141,11 +141,11 @@ package jw_reg_pkg;
       RW_CDR_SWEEP_LIMIT: return '{offset: 'h414, mask: 'h007F_FFFF, reset: 'h0003_D000};
       RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h00FF_FF1F, reset: 'h0004_0307};
       RW_LOCK_MIN_WORDS:  return '{offset: 'h41C, mask: 'h0000_FFFF, reset: 'h0000_0040};
-      RW_LOCK_PD_THR:     return '{offset: 'h420, mask: 'h00FF_FFFF, reset: 'h0000_16A8};
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
       RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0800};
-      RW_CDR_CAPTURE_THR: return '{offset: 'h438, mask: 'h00FF_FFFF, reset: 'h0000_0C00};
+      RW_CDR_CAPTURE:     return '{offset: 'h438, mask: 'h0000_000F, reset: 'h0000_0008};
+      RW_CDR_ACQ:         return '{offset: 'h43C, mask: 'h00FF_FFFF, reset: 'h0040_6002};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};
       default:            return '0;

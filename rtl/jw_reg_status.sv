@@ -60,6 +60,7 @@ module jw_reg_status
         read_value[1] = status_i.cdr_captured;
         read_value[2] = status_i.cdr_freq_at_limit;
         read_value[3] = status_i.prbs_sync;
+        read_value[4] = status_i.cdr_tracking;
       end
       SEL_AGC_CODE:      read_value[AGC_CODE_W-1:0] = status_i.agc_code;
       SEL_BL_VALUE:      read_value = word_t'(status_i.bl_value);

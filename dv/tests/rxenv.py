@@ -615,7 +615,7 @@ def config_writes(cfg):
     if kp is not None:
         writes.append((0x404, kp | (cfg["ki_shift"] << 8)))
     for key, addr in (("tr_min", 0x408), ("freq_limit", 0x40C), ("sweep_step", 0x410), ("sweep_limit", 0x414),
-                      ("lock_min_words", 0x41C), ("lock_pd_thr", 0x420), ("lock_freq_thr", 0x424),
+                      ("lock_min_words", 0x41C), ("lock_freq_thr", 0x424),
                       ("lock_e_thr", 0x428), ("lock_e_max", 0x42C)):
         if key in cfg:
             writes.append((addr, cfg[key]))
