@@ -38,6 +38,7 @@ module jw_apb_regs
     output logic                             tap_swap_o,
     output logic                             thr_swap_o,
     input  logic                             thr_update_i,
+    input  logic                             restore_i,
     output logic                             thr_busy_o,
     output logic                             thr_pending_o,
     output jw_level_cfg_t                    level_cfg_o,
@@ -72,6 +73,8 @@ module jw_apb_regs
   word_t                          status_access_rdata;
   word_t                          shadow_access_rdata;
   word_t                          lane_access_rdata;
+  logic                           thr_swap_pending;
+  logic                           thr_restore_pending;
 
   // APB access and read mux
   jw_reg_access #(
@@ -105,7 +108,7 @@ module jw_apb_regs
       .lane_array_q  (lane_array_q),
       .lane_index_q  (lane_index_q),
       .command_bits  (command_bits),
-      .thr_pending_o (thr_pending_o),
+      .thr_pending_o (thr_swap_pending),
       .mon_req_o     (mon_req_o)
   );
 
@@ -162,12 +165,17 @@ module jw_apb_regs
       .tap_swap_o     (tap_swap_o),
       .thr_swap_o     (thr_swap_o),
       .thr_update_i   (thr_update_i),
+      .restore_i      (restore_i),
+      .thr_restore_pending_o(thr_restore_pending),
       .thr_busy_o     (thr_busy_o),
       .tap_swap_done_i(tap_swap_done_i),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_active_i   (tap_active_i),
       .thr_active_i   (thr_active_i)
   );
+
+  // Hold the level updates for a threshold swap request or restore
+  assign thr_pending_o = thr_swap_pending || thr_restore_pending;
 
   // Per-lane estimator access
   jw_reg_lane u_lane (

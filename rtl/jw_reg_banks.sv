@@ -11,6 +11,7 @@ module jw_reg_banks
     input  logic         tap_request_i,
     input  logic         thr_request_i,
     input  logic         thr_update_i,
+    input  logic         restore_i,
     input  logic         tap_swap_done_i,
     input  logic         thr_swap_done_i,
     output jw_taps_t     tap_stage_o,
@@ -18,7 +19,8 @@ module jw_reg_banks
     output logic         tap_swap_o,
     output logic         thr_swap_o,
     output logic         tap_inflight_o,
-    output logic         thr_inflight_o
+    output logic         thr_inflight_o,
+    output logic         thr_restore_pending_o
 );
 
   jw_taps_t     tap_commit_q;
@@ -27,8 +29,12 @@ module jw_reg_banks
   jw_thr_bank_t thr_stage_q;
   logic         tap_inflight_q;
   logic         thr_inflight_q;
+  logic         tap_pending_q;
+  logic         thr_pending_q;
   logic         dp_running_q;
   logic         release_load;
+  logic         tap_restore;
+  logic         thr_restore;
   logic         tap_load;
   logic         thr_load;
 
@@ -44,8 +50,29 @@ module jw_reg_banks
   // The synchronized reset is a flop output, so it is safe to use as data here. It keeps the
   // release load and the swap pulses quiet while the staging copies are held in reset.
   assign release_load = rst_dp_n && !dp_running_q;
-  assign tap_load = rst_dp_n && (tap_request_i || release_load);
-  assign thr_load = rst_dp_n && (thr_request_i || release_load);
+  assign tap_restore = tap_pending_q && !tap_inflight_q;
+  assign thr_restore = thr_pending_q && !thr_inflight_q;
+  assign tap_load = rst_dp_n && (tap_request_i || release_load || tap_restore);
+  assign thr_load = rst_dp_n && (thr_request_i || release_load || thr_restore);
+
+  // Hold a bank restore until the bank is idle
+  // A request in the cycle of a restore or a swap leaves the bit set, so the bank is restored
+  // once more after that mark.
+  always_ff @(posedge clk or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      tap_pending_q <= 1'b0;
+    end else if (restore_i || tap_load) begin
+      tap_pending_q <= restore_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      thr_pending_q <= 1'b0;
+    end else if (restore_i || thr_load) begin
+      thr_pending_q <= restore_i;
+    end
+  end
 
   // Mark the word on adc_data
   assign tap_swap_o = tap_load;
@@ -68,7 +95,7 @@ module jw_reg_banks
     end
   end
 
-  // Load the staging copies, the request winning over the release load
+  // Load the staging copies, the request winning over the release load and a restore
   always_ff @(posedge clk or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
       tap_stage_q <= jw_taps_default();
@@ -107,5 +134,6 @@ module jw_reg_banks
   assign thr_stage_o = thr_stage_q;
   assign tap_inflight_o = tap_inflight_q;
   assign thr_inflight_o = thr_inflight_q;
+  assign thr_restore_pending_o = thr_pending_q;
 
 endmodule

@@ -21,6 +21,8 @@ module jw_reg_shadow
     output logic                      tap_swap_o,
     output logic                      thr_swap_o,
     input  logic                      thr_update_i,
+    input  logic                      restore_i,
+    output logic                      thr_restore_pending_o,
     output logic                      thr_busy_o,
     input  logic                      tap_swap_done_i,
     input  logic                      thr_swap_done_i,
@@ -93,6 +95,7 @@ module jw_reg_shadow
       .tap_request_i  (tap_request),
       .thr_request_i  (thr_request),
       .thr_update_i   (thr_update_i),
+      .restore_i      (restore_i),
       .tap_swap_done_i(tap_swap_done_i),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_stage_o    (tap_stage_o),
@@ -100,7 +103,8 @@ module jw_reg_shadow
       .tap_swap_o     (tap_swap_o),
       .thr_swap_o     (thr_swap_o),
       .tap_inflight_o (tap_inflight),
-      .thr_inflight_o (thr_inflight)
+      .thr_inflight_o (thr_inflight),
+      .thr_restore_pending_o(thr_restore_pending_o)
   );
 
   // Hold PREADY while a requested bank is in flight

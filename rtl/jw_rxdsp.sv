@@ -92,6 +92,7 @@ module jw_rxdsp
   jw_mon_req_t         regs_mon_req;
   /* verilator lint_on UNUSEDSIGNAL */
   jw_apb_word_t        mon_regs_rdata;
+  logic                cdr_regs_restore;
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   jw_flags_t           out_regs_flags;
@@ -125,6 +126,7 @@ module jw_rxdsp
       .tap_swap_o     (regs_front_tap_swap),
       .thr_swap_o     (regs_front_thr_swap),
       .thr_update_i   (level_regs_update),
+      .restore_i      (cdr_regs_restore),
       .thr_busy_o     (regs_level_thr_busy),
       .thr_pending_o  (regs_level_thr_pending),
       .level_cfg_o    (regs_level_cfg),
@@ -283,10 +285,7 @@ module jw_rxdsp
   );
 
   // Speculative DFE, S10
-  // The DFE copy of y feeds only the MLSE, which a build can leave out
-  /* verilator lint_off UNUSEDSIGNAL */
-  jw_y_t [N_LANES-1:0] dfe_mlse_y_s10;
-  /* verilator lint_on UNUSEDSIGNAL */
+  jw_y_t [N_LANES-1:0] dfe_dp_y_s10;
   logic  [  CNT_W-1:0] dfe_regs_err_sat_count;
 
   jw_dfe #(
@@ -301,7 +300,7 @@ module jw_rxdsp
       .tables_i       (level_dp_tables),
       .d_o            (dfe_dp_d_s10),
       .e_o            (dfe_dp_e_s10),
-      .y_o            (dfe_mlse_y_s10),
+      .y_o            (dfe_dp_y_s10),
       .d_prev_o       (dfe_cdr_d_prev_s10),
       .flags_o        (dfe_dp_flags_s10),
       .sat_lane_o     (dfe_dp_sat_lane_s10),
@@ -313,6 +312,7 @@ module jw_rxdsp
   // Clock recovery
   logic                     cdr_regs_freq_at_limit;
   logic                     cdr_regs_lock_lost;
+  logic                     cdr_regs_tracking;
   logic signed [FREQ_W-1:0] cdr_regs_freq;
   logic        [  PH_W-1:0] cdr_regs_phase;
 
@@ -325,6 +325,7 @@ module jw_rxdsp
       .cfg_i          (regs_dp_cfg),
       .d_i            (dfe_dp_d_s10),
       .e_i            (dfe_dp_e_s10),
+      .y_i            (dfe_dp_y_s10),
       .d_prev_i       (dfe_cdr_d_prev_s10),
       .flags_i        (dfe_dp_flags_s10),
       .sat_lane_i     (dfe_dp_sat_lane_s10),
@@ -333,8 +334,10 @@ module jw_rxdsp
       .pi_code_o      (pi_code),
       .lock_o         (cdr_lock),
       .captured_o     (cdr_regs_captured),
+      .tracking_o     (cdr_regs_tracking),
       .freq_at_limit_o(cdr_regs_freq_at_limit),
       .lock_lost_o    (cdr_regs_lock_lost),
+      .restore_o      (cdr_regs_restore),
       .freq_o         (cdr_regs_freq),
       .phase_o        (cdr_regs_phase)
   );
@@ -399,7 +402,7 @@ module jw_rxdsp
     ) u_mlse (
         .clk     (clk),
         .rst_n   (rst_dp_n),
-        .y_i     (dfe_mlse_y_s10),
+        .y_i     (dfe_dp_y_s10),
         .d_i     (dfe_dp_d_s10),
         .flags_i (dfe_dp_flags_s10),
         .tables_i(level_dp_tables),
@@ -447,7 +450,7 @@ module jw_rxdsp
         .rst_apb_n  (rst_apb_n),
         .reg_req_i  (regs_mon_req),
         .reg_rdata_o(mon_regs_rdata),
-        .y_i        (dfe_mlse_y_s10),
+        .y_i        (dfe_dp_y_s10),
         .d_i        (dfe_dp_d_s10),
         .e_i        (dfe_dp_e_s10),
         .d_prev_i   (dfe_cdr_d_prev_s10),
@@ -466,6 +469,7 @@ module jw_rxdsp
     dp_regs_status                   = '0;
     dp_regs_status.cdr_lock          = cdr_lock;
     dp_regs_status.cdr_captured      = cdr_regs_captured;
+    dp_regs_status.cdr_tracking      = cdr_regs_tracking;
     dp_regs_status.cdr_freq_at_limit = cdr_regs_freq_at_limit;
     dp_regs_status.cdr_lock_lost     = cdr_regs_lock_lost;
     dp_regs_status.cdr_freq          = cdr_regs_freq;

@@ -14,7 +14,10 @@ module jw_swap_checker
     input logic         tap_done,
     input logic         thr_done,
     input logic         tap_inflight,
-    input logic         thr_inflight
+    input logic         thr_inflight,
+    input logic         restore,
+    input logic         tap_pending,
+    input logic         thr_pending
 );
 
   default clocking @(posedge clk);
@@ -67,6 +70,37 @@ module jw_swap_checker
   ast_thr_update_sets :
   assert property (disable iff (!rst_dp_n) thr_update |=> thr_inflight);
 
+  // A restore request leaves both banks pending
+  ast_restore_sets_pending :
+  assert property (disable iff (!rst_dp_n) restore |=> tap_pending && thr_pending);
+
+  // A pending restore is taken exactly once, in the first cycle its bank is idle
+  ast_tap_restore_taken :
+  assert property (disable iff (!rst_dp_n) tap_pending && !tap_inflight |-> tap_swap);
+
+  ast_thr_restore_taken :
+  assert property (disable iff (!rst_dp_n) thr_pending && !thr_inflight |-> thr_swap);
+
+  ast_tap_pending_held :
+  assert property (disable iff (!rst_dp_n) tap_pending && !tap_swap |=> tap_pending);
+
+  ast_thr_pending_held :
+  assert property (disable iff (!rst_dp_n) thr_pending && !thr_swap |=> thr_pending);
+
+  ast_tap_pending_cleared :
+  assert property (disable iff (!rst_dp_n) tap_swap && !restore |=> !tap_pending);
+
+  ast_thr_pending_cleared :
+  assert property (disable iff (!rst_dp_n) thr_swap && !restore |=> !thr_pending);
+
+  ast_pending_needs_request :
+  assert property (disable iff (!rst_dp_n)
+      !tap_pending && !thr_pending && !restore |=> !tap_pending && !thr_pending);
+
+  // No level update meets a pending threshold restore
+  ast_thr_update_not_pending :
+  assert property (disable iff (!rst_dp_n) thr_update |-> !thr_pending);
+
   // Release load marks both banks
   ast_release_marks_both :
   assert property (rst_dp_n && !dp_running |-> tap_swap && thr_swap);
@@ -88,5 +122,8 @@ bind jw_reg_banks jw_swap_checker u_swap_checker (
     .tap_done    (tap_swap_done_i),
     .thr_done    (thr_swap_done_i),
     .tap_inflight(tap_inflight_o),
-    .thr_inflight(thr_inflight_o)
+    .thr_inflight(thr_inflight_o),
+    .restore     (restore_i),
+    .tap_pending (tap_pending_q),
+    .thr_pending (thr_pending_q)
 );
