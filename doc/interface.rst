@@ -123,13 +123,14 @@ power-up, every internal reset asserts at once.
      - What keeps running
    * - ``rst_n`` alone
      - every loop, estimator, counter, per-lane value, pipeline flag, active
-       bank, swap in flight and status of the data path; ``out_valid`` drops
-       and ``adc_valid`` is ignored
+       bank, swap in flight, pending bank restore and status of the data
+       path; ``out_valid`` drops and ``adc_valid`` is ignored
      - registers and shadows keep their values and APB accesses complete;
        ``pi_code`` holds its value; data-path status reads give reset values
    * - ``presetn`` alone
      - configuration, shadows, committed banks, interrupt status and enable
-     - the data path runs on with its active banks and staging copies, and
+     - the data path runs on with its active banks, staging copies and
+       pending bank restores, and
        its loop controls take the default configuration; PREADY stays low,
        so no APB transfer completes, until the internal reset has ended
    * - both
@@ -261,6 +262,22 @@ Where requests meet
    * - Swap request within ``OUT_LAT`` cycles after ``rst_n`` ends
      - waits, because the release load is in flight for both banks and
        ``SWAP`` reads 0b11 until it ends
+   * - Bank restore of the CDR while the bank is in flight
+     - the restore stays pending and is taken in the first cycle the bank
+       is idle; ``SWAP`` then reads the bank in flight until the marked word
+       is in the output register
+   * - Swap request completing in the cycle in which a pending restore of
+       the bank would be taken
+     - the swap wins, copies the shadow and clears the pending bit
+   * - Restore request of the CDR in the cycle in which a bank's restore is
+       taken or its swap request completes
+     - the bank stays pending and is restored once more after that mark
+   * - Swap request while a restore is in flight
+     - waits in PREADY, as behind a swap
+   * - Level update and a pending threshold restore
+     - no update is issued while the restore is pending
+   * - ``rst_n`` or ``presetn`` with a restore pending
+     - ``rst_n`` clears the pending bits, and ``presetn`` leaves them
    * - ``MON_CMD`` start in the cycle in which a word is accumulated
      - the start wins and that word is not in the new window
    * - ``MON_CMD`` stop in the cycle in which a word is accumulated
@@ -321,12 +338,14 @@ writes.
      - ``STATUS``
      - RO
      - 0 cdr_lock, 1 captured, 2 frequency integrator at its limit in this
-       cycle, 3 PRBS in sync
+       cycle, 3 PRBS in sync, 4 tracking (the detector form, 1 for the
+       tracking form and 0 for the acquisition form)
    * - 0x020
      - ``SWAP``
      - CMD
-     - 0 tap bank, 1 threshold bank: write 1 to request, read 1 while in flight
-       (bit 1 also while a level update is in flight)
+     - 0 tap bank, 1 threshold bank: write 1 to request, read 1 while a swap
+       or a bank restore is in flight (bit 1 also while a level update is in
+       flight)
 
 .. list-table:: ADC front, AGC and baseline
    :header-rows: 1
@@ -535,10 +554,6 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
      - ``LOCK_MIN_WORDS``
      - RW
      - 15:0 (64)
-   * - 0x420
-     - ``LOCK_PD_THR``
-     - RW
-     - 23:0 (5800)
    * - 0x424
      - ``LOCK_FREQ_THR``
      - RW
@@ -560,10 +575,15 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
      - RO
      - 22:0 phase accumulator
    * - 0x438
-     - ``CDR_CAPTURE_THR``
+     - ``CDR_CAPTURE``
      - RW
-     - 23:0 capture_thr (3072), mean ``P`` against the sweep that counts
-       as tracking
+     - 3:0 capture_frac (8), the share of the sweep in sixteenths that the
+       integral term must cancel on average over a window
+   * - 0x43C
+     - ``CDR_ACQ``
+     - RW
+     - 7:0 form_count (2), 15:8 capture_timeout (96), 23:16 relock_timeout
+       (64); the timeouts count windows, and 0 never expires
 
 .. list-table:: Output and PRBS
    :header-rows: 1
