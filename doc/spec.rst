@@ -1269,8 +1269,9 @@ Capture and lock
 
 The lock detector works one cycle behind the loop. The loop registers, at the
 end of cycle ``t_m + 13``, the terms of word ``m`` that the lock detector
-needs: ``ok``, ``NE``, ``at_limit``, the new ``freq``, whether ``dir``
-changed, whether ``sweep`` was nonzero, and the pull
+needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
+changed against its value after the preset (so the preset itself is no
+turn), and the pull
 
 .. code-block:: text
 
@@ -1291,9 +1292,9 @@ window, so a smaller ``lock_window`` ends the current window at once. Over
 the window, the terms registered in its cycles give ``nw``, the informative
 words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
 ``res``, the sum of ``pull`` over them (saturating at -(2^31) and
-2^31-1). ``lim`` records whether ``at_limit`` was true, ``turn`` whether
-``dir`` changed. In the last cycle of a window, with that cycle's terms included,
-the window is judged and the totals restart:
+2^31-1). ``turn`` records whether ``dir`` changed in any cycle of the
+window, informative or not. In the last cycle of a window, with that cycle's
+terms included, the window is judged and the totals restart:
 
 .. code-block:: text
 
@@ -1339,12 +1340,15 @@ uncounted window changes nothing else. For a counted window:
   ``freq`` in the present direction, and the relock timer starts at 0. A
   loss of lock takes precedence over the form run in the same judging cycle.
 
-When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, and loss
-of lock leaves ``captured`` set. Change ``cdr_acq_enable`` only while
-``cdr_enable`` is clear, because setting it on a locked loop returns the
-detector to the acquisition form. With ``acq`` set, ``sweep_step`` must not
-be 0, because a run sum of 0 never captures. The timeouts act only with ``acq`` set, and a timeout of 0
-never expires:
+When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, also
+with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. Change
+``cdr_acq_enable`` only while ``cdr_enable`` is clear, because setting it on
+a locked loop returns the detector to the acquisition form. With ``acq`` set,
+``sweep_step`` must not be 0, because a run sum of 0 never captures. The
+timeouts act only with ``acq`` set, and their timers count only in judging
+cycles with ``acq`` set. A timer stops at 255 and expires when it reaches or
+passes its timeout, so a timeout lowered below the count expires at the next
+judging cycle. A timeout of 0 never expires:
 
 * Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
   capture timer counts judging cycles. When it reaches ``capture_timeout``,
@@ -1352,7 +1356,16 @@ never expires:
 * Relock timeout: from a loss of lock until ``captured`` sets again, the
   relock timer counts judging cycles. When it reaches ``relock_timeout``, a
   bank restore is requested and the timer stops until the next loss of lock.
-  After a recapture the capture timeout takes over.
+  After a recapture the capture timeout takes over. Every loss of lock
+  starts the relock timer, with ``acq`` set or not, and it counts only while
+  ``captured`` is clear.
+
+The timeouts are applied after the runs of the same judging cycle, so a
+capture timeout clears ``tracking`` even where the form run sets it. No timer
+expires in a judging cycle that sets ``captured`` or ``cdr_lock``. A run
+restarts at 0 whenever the flag it drives changes: the capture run with its
+sum and the form run when ``captured`` or ``tracking`` changes, and the lock
+and loss runs when ``cdr_lock`` changes.
 
 A count of 0 acts as 1 for ``lock_count``, ``loss_count`` and
 ``form_count``. ``captured``, ``tracking`` and ``cdr_lock`` change at the
@@ -1363,9 +1376,9 @@ restore request is a one-cycle pulse in the cycle after the judging cycle
 that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
 the loop fields are used in cycle ``t_m + 13``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
-loop and lock register (``captured``, ``tracking``, ``cdr_lock``, the run
-counters, the timers, the window totals, ``lim``, ``turn`` and
-``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
+``cdr_lock``, the run counters and the run sum, the timers, the window
+totals, ``turn`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
 already on its way from the last enabled judging cycle still takes effect.
 
 The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
@@ -1528,7 +1541,9 @@ register block copies that bank's committed copy into its staging copy and
 marks the word on ``adc_data`` in that cycle for that bank, as at the end of
 a data-path reset below, and clears the pending bit. A swap request of the
 bank completing in that cycle takes precedence, copies the shadow and clears
-the pending bit as well. A restore puts the bank in flight like a swap, so
+the pending bit as well. A restore request in a cycle in which a pending bit
+is cleared leaves it set, so that bank is restored once more after the mark
+of that cycle. A restore puts the bank in flight like a swap, so
 ``SWAP`` reads it and a swap request meanwhile waits in PREADY. The level
 adaptation issues no update while a threshold restore is pending, so a
 pending restore waits for at most the one swap or update already in flight.
