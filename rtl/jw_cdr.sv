@@ -51,6 +51,7 @@ module jw_cdr
   logic signed [        PD_W-1:0] detector_loop_pd_s13;
   logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s13;
   logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s13;
+  logic                           detector_loop_tracking_s13;
   logic                           detector_loop_valid_s13;
 
   jw_cdr_detector #(
@@ -70,6 +71,7 @@ module jw_cdr
       .pd_sum_o   (detector_loop_pd_s13),
       .tr_count_o (detector_loop_tr_count_s13),
       .err_count_o(detector_loop_err_count_s13),
+      .tracking_o (detector_loop_tracking_s13),
       .valid_o    (detector_loop_valid_s13)
   );
 
@@ -81,7 +83,6 @@ module jw_cdr
   logic signed [        PH_W-1:0] loop_phase_inc_s14;
   logic                           loop_lock_ok_s14;
   logic        [LANE_COUNT_W-1:0] loop_lock_err_count_s14;
-  logic                           loop_lock_at_limit_s14;
   logic signed [      FREQ_W-1:0] loop_lock_freq_s14;
   logic                           loop_lock_turn_s14;
   logic signed [      PULL_W-1:0] loop_lock_pull_s14;
@@ -105,6 +106,7 @@ module jw_cdr
       .pd_sum_i        (detector_loop_pd_s13),
       .tr_count_i      (detector_loop_tr_count_s13),
       .err_count_i     (detector_loop_err_count_s13),
+      .tracking_i      (detector_loop_tracking_s13),
       .captured_i      (lock_loop_captured),
       .ok_o            (loop_ok_s13),
       .inc_o           (loop_phase_inc_s14),
@@ -112,7 +114,6 @@ module jw_cdr
       .at_limit_o      (freq_at_limit_o),
       .lock_ok_o       (loop_lock_ok_s14),
       .lock_err_count_o(loop_lock_err_count_s14),
-      .lock_at_limit_o (loop_lock_at_limit_s14),
       .lock_freq_o     (loop_lock_freq_s14),
       .lock_turn_o     (loop_lock_turn_s14),
       .lock_pull_o     (loop_lock_pull_s14)
@@ -137,7 +138,6 @@ module jw_cdr
       .e_max_i          (cfg_i.lock_e_max),
       .ok_i             (loop_lock_ok_s14),
       .err_count_i      (loop_lock_err_count_s14),
-      .at_limit_i       (loop_lock_at_limit_s14),
       .freq_i           (loop_lock_freq_s14),
       .turn_i           (loop_lock_turn_s14),
       .pull_i           (loop_lock_pull_s14),

@@ -26,6 +26,7 @@ module jw_cdr_detector
     output logic signed    [        PD_W-1:0] pd_sum_o,
     output logic           [LANE_COUNT_W-1:0] tr_count_o,
     output logic           [LANE_COUNT_W-1:0] err_count_o,
+    output logic                              tracking_o,
     output logic                              valid_o
 );
 
@@ -86,14 +87,15 @@ module jw_cdr_detector
   // Select the lane factors, S10
   // The multiply waits for S11, so that the late table select and the wide fanout of the
   // table bits see only a select and an add in this cycle. The acquisition form is summed
-  // without its minus sign, which the word sum puts back at S12.
+  // without its minus sign, which the word sum puts back at S12. A lane counts toward NTR
+  // when the word's form uses its term.
   jw_d_t [N_LANES:0] d_before;
   jw_e_t [N_LANES:0] e_before;
   jw_y_t [N_LANES:0] y_before;
   logic [N_LANES:0] sat_before;
   diff_t [N_LANES-1:0] diff;
   jw_level_t [N_LANES-1:0] factor;
-  logic [N_LANES-1:0] change;
+  logic [N_LANES-1:0] used;
   logic [N_LANES-1:0] err_large;
 
   assign d_before   = {d_i, d_prev_i};
@@ -108,6 +110,7 @@ module jw_cdr_detector
       jw_e_t error;
       logic [E_W-1:0] magnitude;
       logic usable;
+      logic change;
       logic outer;
       diff_t track_diff;
       diff_t acq_sum;
@@ -115,16 +118,19 @@ module jw_cdr_detector
       symbol = d_i[lane];
       symbol_before = d_before[lane];
       usable = !sat_lane_i[lane] && !sat_before[lane];
-      change[lane] = usable && (symbol != symbol_before);
+      change = usable && (symbol != symbol_before);
       outer = usable && ((symbol == D_HIGH && symbol_before == D_LOW) ||
                          (symbol == D_LOW && symbol_before == D_HIGH));
 
       track_diff = diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]);
       acq_sum = diff_t'(y_i[lane]) + diff_t'(y_before[lane]);
-      if (tracking_i) begin
-        diff[lane] = change[lane] ? track_diff : '0;
+      used[lane] = tracking_i ? change : outer;
+      if (!used[lane]) begin
+        diff[lane] = '0;
+      end else if (tracking_i) begin
+        diff[lane] = track_diff;
       end else begin
-        diff[lane] = outer ? acq_sum : '0;
+        diff[lane] = acq_sum;
       end
       factor[lane] = word_level[symbol];
 
@@ -136,17 +142,17 @@ module jw_cdr_detector
 
   diff_t [N_LANES-1:0] diff_s11;
   jw_level_t [N_LANES-1:0] factor_s11;
-  logic [N_LANES-1:0] change_s11;
+  logic [N_LANES-1:0] used_s11;
   logic [N_LANES-1:0] err_large_s11;
-  logic negate_s11;
+  logic tracking_s11;
   logic valid_s11;
 
   always_ff @(posedge clk) begin
     diff_s11      <= diff;
     factor_s11    <= factor;
-    change_s11    <= change;
+    used_s11      <= used;
     err_large_s11 <= err_large;
-    negate_s11    <= !tracking_i;
+    tracking_s11  <= tracking_i;
   end
 
   // Multiply and add groups of 16 lanes, S11
@@ -166,7 +172,7 @@ module jw_cdr_detector
         lane = group * LANE_GROUP + k;
         term = term_t'(diff_s11[lane]) * term_t'(factor_s11[lane]);
         group_sum[group] = group_sum[group] + group_t'(term);
-        group_tr[group] = group_tr[group] + group_count_t'(change_s11[lane]);
+        group_tr[group] = group_tr[group] + group_count_t'(used_s11[lane]);
         group_err[group] = group_err[group] + group_count_t'(err_large_s11[lane]);
       end
     end
@@ -175,14 +181,14 @@ module jw_cdr_detector
   group_t [N_GROUPS-1:0] group_sum_s12;
   group_count_t [N_GROUPS-1:0] group_tr_s12;
   group_count_t [N_GROUPS-1:0] group_err_s12;
-  logic negate_s12;
+  logic tracking_s12;
   logic valid_s12;
 
   always_ff @(posedge clk) begin
     group_sum_s12 <= group_sum;
     group_tr_s12  <= group_tr;
     group_err_s12 <= group_err;
-    negate_s12    <= negate_s11;
+    tracking_s12  <= tracking_s11;
   end
 
   // Add the groups, S12
@@ -206,9 +212,10 @@ module jw_cdr_detector
   end
 
   always_ff @(posedge clk) begin
-    pd_sum_o    <= negate_s12 ? word_sum_negated : word_sum;
+    pd_sum_o    <= tracking_s12 ? word_sum : word_sum_negated;
     tr_count_o  <= word_tr;
     err_count_o <= word_err;
+    tracking_o  <= tracking_s12;
   end
 
   // Delay the valid flag

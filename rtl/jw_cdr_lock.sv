@@ -20,7 +20,6 @@ module jw_cdr_lock
     input  logic        [            23:0] e_max_i,
     input  logic                           ok_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
-    input  logic                           at_limit_i,
     input  logic signed [      FREQ_W-1:0] freq_i,
     input  logic                           turn_i,
     input  logic signed [      PULL_W-1:0] pull_i,
@@ -35,7 +34,7 @@ module jw_cdr_lock
   localparam int WORDS_W = 16;
   localparam int TEST_W = CNT_W + 3;
   localparam int RES_W = CNT_W;
-  localparam int RES_SUM_W = RES_W + 1;
+  localparam int SUM_W = RES_W + 2;
   localparam int MOVE_W = FREQ_W + 3;
 
   typedef logic [CNT_W-1:0] count_t;
@@ -43,20 +42,30 @@ module jw_cdr_lock
   typedef logic [RUN_W-1:0] run_t;
   typedef logic signed [TEST_W-1:0] test_t;
   typedef logic signed [RES_W-1:0] res_t;
-  typedef logic signed [RES_SUM_W-1:0] res_sum_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [MOVE_W-1:0] move_t;
 
-  localparam res_sum_t RES_MAX = res_sum_t'(2 ** (RES_W - 1) - 1);
-  localparam res_sum_t RES_MIN = -res_sum_t'(2 ** (RES_W - 1));
+  localparam sum_t RES_MAX = sum_t'(2 ** (RES_W - 1) - 1);
+  localparam sum_t RES_MIN = -sum_t'(2 ** (RES_W - 1));
+
+  function automatic res_t saturate(input sum_t value);
+    if (value > RES_MAX) begin
+      return res_t'(RES_MAX);
+    end
+    if (value < RES_MIN) begin
+      return res_t'(RES_MIN);
+    end
+    return res_t'(value);
+  endfunction
 
   count_t window_count_q;
   words_t words_q;
   count_t err_total_q;
   res_t res_q;
-  logic limit_seen_q;
   logic turn_seen_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
+  res_t capture_sum_q;
   run_t form_run_q;
   run_t lock_run_q;
   run_t capture_timer_q;
@@ -83,31 +92,39 @@ module jw_cdr_lock
   words_t words_next;
   logic [CNT_W:0] err_total_sum;
   count_t err_total_next;
-  res_sum_t res_sum;
+  sum_t pull_term;
+  sum_t res_sum;
   res_t res_next;
-  logic limit_seen_next;
   logic turn_seen_next;
 
   assign words_next = (ok_i && (words_q != '1)) ? words_q + 1'b1 : words_q;
   assign err_total_sum = {1'b0, err_total_q} + (ok_i ? (CNT_W + 1)'(err_count_i) : '0);
   assign err_total_next = err_total_sum[CNT_W] ? '1 : err_total_sum[CNT_W-1:0];
-  assign res_sum = res_sum_t'(res_q) + (ok_i ? res_sum_t'(pull_i) : '0);
-  assign limit_seen_next = limit_seen_q || at_limit_i;
+  assign pull_term = ok_i ? sum_t'(pull_i) : '0;
+  assign res_sum = sum_t'(res_q) + pull_term;
+  assign res_next = saturate(res_sum);
   assign turn_seen_next = turn_seen_q || turn_i;
 
-  always_comb begin
-    if (res_sum > RES_MAX) begin
-      res_next = res_t'(RES_MAX);
-    end else if (res_sum < RES_MIN) begin
-      res_next = res_t'(RES_MIN);
-    end else begin
-      res_next = res_t'(res_sum);
-    end
-  end
+  // Add the window to the capture run sum
+  // The three sums for a free, a high and a low window total run in parallel with the
+  // saturation test of the window total, so the judging path holds one carry chain.
+  sum_t run_free_sum;
+  sum_t run_high_sum;
+  sum_t run_low_sum;
+  sum_t run_sum;
+  res_t run_sum_next;
+  logic run_positive;
+
+  assign run_free_sum = sum_t'(capture_sum_q) + sum_t'(res_q) + pull_term;
+  assign run_high_sum = sum_t'(capture_sum_q) + RES_MAX;
+  assign run_low_sum = sum_t'(capture_sum_q) + RES_MIN;
+  assign run_sum = (res_sum > RES_MAX) ? run_high_sum : (res_sum < RES_MIN) ? run_low_sum :
+      run_free_sum;
+  assign run_sum_next = saturate(run_sum);
+  assign run_positive = !run_sum[SUM_W-1] && (run_sum != '0);
 
   // Judge the window
   // The error test compares the room left under lock_e_max, so it needs no saturated total.
-  // The sign of the pull total is the same before and after its saturation.
   test_t err_room;
   move_t move_thr;
   move_t move_high_sum;
@@ -115,8 +132,6 @@ module jw_cdr_lock
   logic counted;
   logic freq_ok;
   logic err_ok;
-  logic res_ok;
-  logic tracking_read;
   logic capture_ok;
   logic good;
 
@@ -128,34 +143,35 @@ module jw_cdr_lock
   assign counted = words_next >= min_words_i;
   assign freq_ok = move_high_sum[MOVE_W-1] && !move_low_sum[MOVE_W-1];
   assign err_ok = !err_room[TEST_W-1];
-  assign res_ok = !res_sum[RES_SUM_W-1];
-  assign tracking_read = tracking_q || !acq_enable_i;
-  assign capture_ok = acq_enable_i ? (!turn_seen_next && !limit_seen_next && res_ok) : freq_ok;
-  assign good = captured_q && tracking_read && freq_ok && err_ok;
+  assign capture_ok = acq_enable_i ? !turn_seen_next : freq_ok;
+  assign good = captured_q && tracking_q && freq_ok && err_ok;
 
   // Count the runs of a counted window
-  // A count of 0 acts as 1 because run + 1 is never below 1.
+  // A count of 0 acts as 1 because run + 1 is never below 1. With acquisition on, the
+  // capture run ends at lock_count windows and captures only on a positive run sum.
   logic score;
   logic capture_step;
-  logic form_active;
-  logic lock_step;
+  logic capture_end;
   logic capture_flip;
+  logic form_active;
   logic form_flip;
+  logic lock_step;
   logic lock_flip;
   run_t lock_limit;
 
   assign score = judge && counted;
   assign capture_step = score && !captured_q && capture_ok;
+  assign capture_end = capture_step && (int'(capture_run_q) + 1 >= int'(lock_count_i));
+  assign capture_flip = capture_end && (!acq_enable_i || run_positive);
   assign form_active = score && captured_q && !tracking_q && acq_enable_i;
+  assign form_flip = form_active && err_ok && (int'(form_run_q) + 1 >= int'(form_count_i));
   assign lock_step = score && (lock_q ? !good : good);
   assign lock_limit = lock_q ? loss_count_i : lock_count_i;
-  assign capture_flip = capture_step && (int'(capture_run_q) + 1 >= int'(lock_count_i));
-  assign form_flip = form_active && err_ok && (int'(form_run_q) + 1 >= int'(form_count_i));
   assign lock_flip = lock_step && (int'(lock_run_q) + 1 >= int'(lock_limit));
 
   // Advance the timeouts on every judging cycle
-  // A judging cycle that sets cdr_lock expires neither timer, because the capture it guards
-  // has just led to lock.
+  // A judging cycle that sets captured or cdr_lock expires neither timer, because what the
+  // timer waits for has come.
   logic lock_rise;
   logic lock_fall;
   logic capture_timing;
@@ -166,16 +182,18 @@ module jw_cdr_lock
   assign lock_rise = lock_flip && !lock_q;
   assign lock_fall = lock_flip && lock_q;
   assign capture_timing = judge && acq_enable_i && captured_q && !lock_q;
-  assign relock_timing = judge && acq_enable_i && relock_on_q;
+  assign relock_timing = judge && acq_enable_i && relock_on_q && !captured_q;
   assign capture_expire = capture_timing && !lock_rise && capture_timeout_i != '0
       && (int'(capture_timer_q) + 1 >= int'(capture_timeout_i));
-  assign relock_expire = relock_timing && !lock_rise && relock_timeout_i != '0
+  assign relock_expire = relock_timing && !capture_flip && relock_timeout_i != '0
       && (int'(relock_timer_q) + 1 >= int'(relock_timeout_i));
 
   // Change the detector state
+  // Loss of lock and a capture timeout take precedence over the form run.
   logic drop;
   logic captured_next;
   logic tracking_next;
+  logic capture_change;
 
   assign drop = (lock_fall && acq_enable_i) || capture_expire;
 
@@ -194,6 +212,8 @@ module jw_cdr_lock
     end
   end
 
+  assign capture_change = (captured_next != captured_q) || (tracking_next != tracking_q);
+
   // Register the window totals
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +221,6 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
-      limit_seen_q   <= 1'b0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (!enable_i) begin
@@ -209,7 +228,6 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
-      limit_seen_q   <= 1'b0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (window_last) begin
@@ -217,7 +235,6 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
-      limit_seen_q   <= 1'b0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= freq_i;
     end else begin
@@ -225,30 +242,37 @@ module jw_cdr_lock
       words_q        <= words_next;
       err_total_q    <= err_total_next;
       res_q          <= res_next;
-      limit_seen_q   <= limit_seen_next;
       turn_seen_q    <= turn_seen_next;
     end
   end
 
   // Register the runs
-  // Every run restarts at 0 when the state it counts toward changes.
+  // Every run restarts at 0 when the flag it drives changes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_run_q <= '0;
+      capture_sum_q <= '0;
       form_run_q    <= '0;
       lock_run_q    <= '0;
     end else if (!enable_i) begin
       capture_run_q <= '0;
+      capture_sum_q <= '0;
       form_run_q    <= '0;
       lock_run_q    <= '0;
     end else if (judge) begin
-      if (score && !captured_q) begin
-        capture_run_q <= (capture_step && !capture_flip) ? capture_run_q + 1'b1 : '0;
+      if (capture_change || (score && !captured_q && (!capture_step || capture_end))) begin
+        capture_run_q <= '0;
+        capture_sum_q <= '0;
+      end else if (capture_step) begin
+        capture_run_q <= capture_run_q + 1'b1;
+        if (acq_enable_i) begin
+          capture_sum_q <= run_sum_next;
+        end
       end
-      if (drop) begin
+      if (capture_change || (form_active && (!err_ok || form_flip))) begin
         form_run_q <= '0;
       end else if (form_active) begin
-        form_run_q <= (err_ok && !form_flip) ? form_run_q + 1'b1 : '0;
+        form_run_q <= form_run_q + 1'b1;
       end
       if (score) begin
         lock_run_q <= (lock_step && !lock_flip) ? lock_run_q + 1'b1 : '0;
@@ -276,7 +300,7 @@ module jw_cdr_lock
       if (lock_fall) begin
         relock_on_q    <= 1'b1;
         relock_timer_q <= '0;
-      end else if (lock_rise || relock_expire) begin
+      end else if (capture_flip || relock_expire) begin
         relock_on_q <= 1'b0;
       end else if (relock_timing && relock_timer_q != '1) begin
         relock_timer_q <= relock_timer_q + 1'b1;
@@ -285,18 +309,29 @@ module jw_cdr_lock
   end
 
   // Register capture, the detector form and lock
+  // With acquisition off the form flag is written to 1 in every cycle, also while the loop is
+  // off, so that the tracking form stays in use if acquisition is turned on later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+    end else if (!acq_enable_i) begin
+      tracking_q <= 1'b1;
+    end else if (!enable_i) begin
+      tracking_q <= 1'b0;
+    end else if (judge) begin
+      tracking_q <= tracking_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       captured_q <= 1'b0;
-      tracking_q <= 1'b0;
       lock_q     <= 1'b0;
     end else if (!enable_i) begin
       captured_q <= 1'b0;
-      tracking_q <= 1'b0;
       lock_q     <= 1'b0;
     end else if (judge) begin
       captured_q <= captured_next;
-      tracking_q <= tracking_next;
       lock_q     <= lock_q ^ lock_flip;
     end
   end
@@ -313,7 +348,7 @@ module jw_cdr_lock
   end
 
   assign captured_o  = captured_q;
-  assign tracking_o  = tracking_read;
+  assign tracking_o  = tracking_q;
   assign lock_o      = lock_q;
   assign lock_lost_o = lock_lost_q;
   assign restore_o   = restore_q;

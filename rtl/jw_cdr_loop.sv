@@ -20,6 +20,7 @@ module jw_cdr_loop
     input  logic signed [        PD_W-1:0] pd_sum_i,
     input  logic        [LANE_COUNT_W-1:0] tr_count_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
+    input  logic                           tracking_i,
     input  logic                           captured_i,
     output logic                           ok_o,
     output logic signed [        PH_W-1:0] inc_o,
@@ -27,7 +28,6 @@ module jw_cdr_loop
     output logic                           at_limit_o,
     output logic                           lock_ok_o,
     output logic        [LANE_COUNT_W-1:0] lock_err_count_o,
-    output logic                           lock_at_limit_o,
     output logic signed [      FREQ_W-1:0] lock_freq_o,
     output logic                           lock_turn_o,
     output logic signed [      PULL_W-1:0] lock_pull_o
@@ -49,7 +49,11 @@ module jw_cdr_loop
   inc_t inc_q;
 
   // Qualify the word
-  assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_min_i));
+  // The acquisition form counts only outer transitions, a quarter of them on random data.
+  logic [7:0] tr_floor;
+
+  assign tr_floor = tracking_i ? tr_min_i : tr_min_i >> 2;
+  assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_floor));
 
   // Preset the integrator in the first enabled cycle
   // Every cycle with cdr_enable clear and the data-path reset leave freq and dir at 0, so the
@@ -179,7 +183,7 @@ module jw_cdr_loop
   assign {need_whole, need_fraction} = (NEED_W + 4)'(sweep_step_i) * (NEED_W + 4)'(capture_frac_i);
   assign need = pull_t'(need_whole);
   assign pull_signed = dir_base ? pull_t'(int_term) : -pull_t'(int_term);
-  assign pull = sweep_on ? pull_signed - need : '0;
+  assign pull = (ok_o && sweep_on) ? pull_signed - need : '0;
 
   // Register the loop state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,14 +205,12 @@ module jw_cdr_loop
     if (!rst_n) begin
       lock_ok_o        <= 1'b0;
       lock_err_count_o <= '0;
-      lock_at_limit_o  <= 1'b0;
       lock_freq_o      <= '0;
       lock_turn_o      <= 1'b0;
       lock_pull_o      <= '0;
     end else begin
       lock_ok_o        <= ok_o;
       lock_err_count_o <= err_count_i;
-      lock_at_limit_o  <= at_limit_o;
       lock_freq_o      <= freq_next;
       lock_turn_o      <= enable_i && (dir_next != dir_base);
       lock_pull_o      <= pull;

@@ -3,67 +3,104 @@
 module jw_cdr_capture_checker
   import jw_rxdsp_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    enable_i,
-    input logic                    acq_enable_i,
-    input logic                    ok_i,
-    input logic                    at_limit_i,
-    input logic                    turn_i,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enable_i,
+    input logic                     acq_enable_i,
+    input logic        [       7:0] lock_count_i,
+    input logic                     ok_i,
+    input logic                     turn_i,
     input logic signed [PULL_W-1:0] pull_i,
-    input logic                    window_last,
-    input logic                    counted,
-    input logic                    captured_q,
-    input logic                    tracking_q,
-    input logic                    lock_q,
-    input logic                    lock_lost_o,
-    input logic                    restore_o
+    input logic                     window_last,
+    input logic                     counted,
+    input logic                     captured_q,
+    input logic                     tracking_q,
+    input logic                     lock_q,
+    input logic                     lock_lost_o,
+    input logic                     restore_o
 );
 
   localparam int WIDE_W = 64;
+  localparam int RUN_W = 9;
+  localparam logic signed [WIDE_W-1:0] SMALL = WIDE_W'(2 ** 30);
 
-  // Sum the pull of the window without saturation
-  logic signed [WIDE_W-1:0] pull_total_q;
-  logic signed [WIDE_W-1:0] pull_total;
-  logic limit_seen_q;
+  // Follow the capture run with a wide sum of its own
+  // The run sum of the design saturates, so the sign is compared only while every total of
+  // the run stays small.
+  logic signed [WIDE_W-1:0] window_q;
+  logic signed [WIDE_W-1:0] window_total;
+  logic signed [WIDE_W-1:0] run_sum_q;
+  logic signed [WIDE_W-1:0] run_total;
+  logic [RUN_W-1:0] run_q;
   logic turn_seen_q;
-  logic window_clean;
+  logic small_q;
+  logic clean;
+  logic run_step;
+  logic run_end;
+  logic expect_capture;
 
-  assign pull_total = pull_total_q + (ok_i ? WIDE_W'(pull_i) : '0);
-  assign window_clean = !(limit_seen_q || at_limit_i) && !(turn_seen_q || turn_i);
+  assign window_total = window_q + (ok_i ? WIDE_W'(pull_i) : '0);
+  assign run_total = run_sum_q + window_total;
+  assign clean = !(turn_seen_q || turn_i);
+  assign run_step = window_last && counted && !captured_q && clean;
+  assign run_end = run_step && (int'(run_q) + 1 >= int'(lock_count_i));
+  assign expect_capture = run_end && run_total > 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pull_total_q <= '0;
-      limit_seen_q <= 1'b0;
-      turn_seen_q  <= 1'b0;
+      window_q    <= '0;
+      turn_seen_q <= 1'b0;
     end else if (!enable_i || window_last) begin
-      pull_total_q <= '0;
-      limit_seen_q <= 1'b0;
-      turn_seen_q  <= 1'b0;
+      window_q    <= '0;
+      turn_seen_q <= 1'b0;
     end else begin
-      pull_total_q <= pull_total;
-      limit_seen_q <= limit_seen_q || at_limit_i;
-      turn_seen_q  <= turn_seen_q || turn_i;
+      window_q    <= window_total;
+      turn_seen_q <= turn_seen_q || turn_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q     <= '0;
+      run_sum_q <= '0;
+      small_q   <= 1'b1;
+    end else if (!enable_i || !acq_enable_i || captured_q
+                 || (window_last && counted && (!clean || run_end))) begin
+      run_q     <= '0;
+      run_sum_q <= '0;
+      small_q   <= 1'b1;
+    end else if (run_step) begin
+      run_q     <= run_q + 1'b1;
+      run_sum_q <= run_total;
+      small_q   <= small_q && (window_total < SMALL) && (window_total > -SMALL)
+          && (run_total < SMALL) && (run_total > -SMALL);
     end
   end
 
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
-  a_capture_needs_pull :
+  a_capture_needs_clean_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && acq_enable_i && !captured_q
-      && !(window_last && counted && window_clean && pull_total >= 0) |=> !captured_q)
-  else $error("capture declared in the acquisition mode without the pull against the sweep");
+      enable_i && acq_enable_i && !captured_q && !(window_last && counted && clean)
+      |=> !captured_q)
+  else $error("capture declared in the acquisition mode on a window with a turn");
+
+  a_capture_follows_run_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && acq_enable_i && !captured_q && run_end && small_q
+      && (window_total < SMALL) && (window_total > -SMALL)
+      |=> captured_q == $past(expect_capture))
+  else $error("capture does not follow the sign of the run sum");
 
   a_tracking_needs_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) tracking_q |-> captured_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_enable_i && $past(acq_enable_i) && tracking_q |-> captured_q)
   else $error("detector form flag set without capture");
 
-  a_form_changes_on_judge :
+  a_state_changes_on_judge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && !window_last |=> $stable(tracking_q) && $stable(captured_q) && $stable(lock_q))
-  else $error("capture, form or lock changed outside a judging cycle");
+      enable_i && !window_last |=> $stable(captured_q) && $stable(lock_q))
+  else $error("capture or lock changed outside a judging cycle");
 
   a_drop_is_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,8 +129,8 @@ bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
     .rst_n       (rst_n),
     .enable_i    (enable_i),
     .acq_enable_i(acq_enable_i),
+    .lock_count_i(lock_count_i),
     .ok_i        (ok_i),
-    .at_limit_i  (at_limit_i),
     .turn_i      (turn_i),
     .pull_i      (pull_i),
     .window_last (window_last),
