@@ -277,7 +277,9 @@ Where requests meet
    * - Level update and a pending threshold restore
      - no update is issued while the restore is pending
    * - ``rst_n`` or ``presetn`` with a restore pending
-     - ``rst_n`` clears the pending bits, and ``presetn`` leaves them
+     - ``rst_n`` clears the pending bits; ``presetn`` leaves them and the
+       in-flight state, so the restore still takes place and copies the
+       committed banks as the reset left them, which are the defaults
    * - ``MON_CMD`` start in the cycle in which a word is accumulated
      - the start wins and that word is not in the new window
    * - ``MON_CMD`` stop in the cycle in which a word is accumulated
@@ -514,6 +516,10 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
 
 The CDR defaults suit 144 lanes on the testbench channel: the detector gain
 grows with the lane count, so a reduced build needs a larger ``ki_shift``.
+You must change ``cdr_acq_enable`` only while ``cdr_enable`` is clear,
+because setting it on a locked loop returns the detector to the acquisition
+form. With ``cdr_acq_enable`` set, ``sweep_step`` must not be 0, because the
+loop then never captures.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -577,13 +583,13 @@ grows with the lane count, so a reduced build needs a larger ``ki_shift``.
    * - 0x438
      - ``CDR_CAPTURE``
      - RW
-     - 3:0 capture_frac (8), the share of the sweep in sixteenths that the
-       integral term must cancel on average over a window
+     - 3:0 capture_frac (12), the share of the sweep in sixteenths that the
+       integral term must cancel on average over a capture run
    * - 0x43C
      - ``CDR_ACQ``
      - RW
      - 7:0 form_count (2), 15:8 capture_timeout (96), 23:16 relock_timeout
-       (64); the timeouts count windows, and 0 never expires
+       (96); the timeouts count windows, and 0 never expires
 
 .. list-table:: Output and PRBS
    :header-rows: 1
