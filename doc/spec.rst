@@ -1341,7 +1341,9 @@ uncounted window changes nothing else. For a counted window:
   loss of lock takes precedence over the form run in the same judging cycle.
 
 When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, also
-with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. Change
+with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. ``rst_n``
+clears ``tracking`` like every lock register, so it reads 0 in the first cycle
+after the data-path reset whatever ``acq`` is. Change
 ``cdr_acq_enable`` only while ``cdr_enable`` is clear, because setting it on
 a locked loop returns the detector to the acquisition form. With ``acq`` set,
 ``sweep_step`` must not be 0, because a run sum of 0 never captures. The
