@@ -212,7 +212,11 @@ module jw_cdr_lock
     end
   end
 
+  // The flag written to 1 with acquisition off also restarts the runs that it drives.
+  logic run_restart;
+
   assign capture_change = (captured_next != captured_q) || (tracking_next != tracking_q);
+  assign run_restart = (judge && capture_change) || (!acq_enable_i && !tracking_q);
 
   // Register the window totals
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,8 +263,8 @@ module jw_cdr_lock
       capture_sum_q <= '0;
       form_run_q    <= '0;
       lock_run_q    <= '0;
-    end else if (judge) begin
-      if (capture_change || (score && !captured_q && (!capture_step || capture_end))) begin
+    end else begin
+      if (run_restart || (score && !captured_q && (!capture_step || capture_end))) begin
         capture_run_q <= '0;
         capture_sum_q <= '0;
       end else if (capture_step) begin
@@ -269,7 +273,7 @@ module jw_cdr_lock
           capture_sum_q <= run_sum_next;
         end
       end
-      if (capture_change || (form_active && (!err_ok || form_flip))) begin
+      if (run_restart || (form_active && (!err_ok || form_flip))) begin
         form_run_q <= '0;
       end else if (form_active) begin
         form_run_q <= form_run_q + 1'b1;
