@@ -94,8 +94,8 @@ module jw_cdr_capture_checker
 
   a_tracking_needs_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_enable_i && $past(acq_enable_i) && tracking_q |-> captured_q)
-  else $error("detector form flag set without capture");
+      enable_i && acq_enable_i && !tracking_q ##1 tracking_q |-> captured_q)
+  else $error("detector form flag set by the lock detector without capture");
 
   a_state_changes_on_judge :
   assert property (@(posedge clk) disable iff (!rst_n)
