@@ -568,7 +568,8 @@ loop then never captures.
    * - 0x404
      - ``CDR_GAIN``
      - RW
-     - 4:0 kp_shift (0), 12:8 ki_shift (6)
+     - 4:0 kp_shift (0), 12:8 ki_shift (6), 20:16 acq_ki_shift (5), the
+       integral shift of the acquisition form
    * - 0x408
      - ``CDR_TR_MIN``
      - RW

@@ -14,7 +14,6 @@ module jw_cdr
     /* verilator lint_on UNUSEDSIGNAL */
     input  jw_d_t          [N_LANES-1:0] d_i,
     input  jw_e_t          [N_LANES-1:0] e_i,
-    input  jw_y_t          [N_LANES-1:0] y_i,
     input  logic           [    D_W-1:0] d_prev_i,
     input  jw_flags_t                    flags_i,
     input  logic           [N_LANES-1:0] sat_lane_i,
@@ -63,7 +62,6 @@ module jw_cdr
       .tracking_i (lock_detector_tracking),
       .d_i        (d_i),
       .e_i        (e_i),
-      .y_i        (y_i),
       .d_prev_i   (d_prev_i),
       .flags_i    (detector_flags_s10),
       .sat_lane_i (sat_lane_i),
@@ -97,6 +95,7 @@ module jw_cdr
       .acq_enable_i    (cfg_i.cdr_acq_enable),
       .kp_shift_i      (cfg_i.cdr_kp_shift),
       .ki_shift_i      (cfg_i.cdr_ki_shift),
+      .acq_ki_shift_i  (cfg_i.cdr_acq_ki_shift),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),
       .sweep_step_i    (cfg_i.cdr_sweep_step),

@@ -12,7 +12,6 @@ module jw_cdr_detector
     input  logic                              tracking_i,
     input  jw_d_t          [     N_LANES-1:0] d_i,
     input  jw_e_t          [     N_LANES-1:0] e_i,
-    input  jw_y_t          [     N_LANES-1:0] y_i,
     input  jw_d_t                             d_prev_i,
     // The sat and tap_mark flags take no part in the detector.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,7 +29,7 @@ module jw_cdr_detector
     output logic                              valid_o
 );
 
-  localparam int DIFF_W = E_W + 1;
+  localparam int DIFF_W = E_W + 2;
   localparam int TERM_W = DIFF_W + LEVEL_W;
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
   localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
@@ -67,22 +66,24 @@ module jw_cdr_detector
   assign word_level     = table_mark ? tables_i.level : level_q;
   assign word_tau_level = table_mark ? tables_i.tau_level : tau_level_q;
 
-  // Keep the last error, sample and saturation mark of the word
+  // Keep the last error and saturation mark of the word
   jw_e_t e_last_q;
-  jw_y_t y_last_q;
   logic  sat_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_last_q   <= '0;
-      y_last_q   <= '0;
       sat_last_q <= 1'b0;
     end else begin
       e_last_q   <= e_i[N_LANES-1];
-      y_last_q   <= y_i[N_LANES-1];
       sat_last_q <= sat_lane_i[N_LANES-1];
     end
   end
+
+  // Add the outer levels once per word
+  diff_t outer_levels;
+
+  assign outer_levels = diff_t'(word_level[0]) + diff_t'(word_level[N_LEVELS-1]);
 
   // Select the lane factors, S10
   // The multiply waits for S11, so that the late table select and the wide fanout of the
@@ -91,7 +92,6 @@ module jw_cdr_detector
   // when the word's form uses its term.
   jw_d_t [N_LANES:0] d_before;
   jw_e_t [N_LANES:0] e_before;
-  jw_y_t [N_LANES:0] y_before;
   logic [N_LANES:0] sat_before;
   diff_t [N_LANES-1:0] diff;
   jw_level_t [N_LANES-1:0] factor;
@@ -100,7 +100,6 @@ module jw_cdr_detector
 
   assign d_before   = {d_i, d_prev_i};
   assign e_before   = {e_i, e_last_q};
-  assign y_before   = {y_i, y_last_q};
   assign sat_before = {sat_lane_i, sat_last_q};
 
   always_comb begin
@@ -123,7 +122,7 @@ module jw_cdr_detector
                          (symbol == D_LOW && symbol_before == D_HIGH));
 
       track_diff = diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]);
-      acq_sum = diff_t'(y_i[lane]) + diff_t'(y_before[lane]);
+      acq_sum = diff_t'(e_i[lane]) + diff_t'(e_before[lane]) + outer_levels;
       used[lane] = tracking_i ? change : outer;
       if (!used[lane]) begin
         diff[lane] = '0;

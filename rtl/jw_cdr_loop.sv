@@ -11,6 +11,7 @@ module jw_cdr_loop
     input  logic                           acq_enable_i,
     input  logic        [             4:0] kp_shift_i,
     input  logic        [             4:0] ki_shift_i,
+    input  logic        [             4:0] acq_ki_shift_i,
     input  logic        [             7:0] tr_min_i,
     input  logic        [      FREQ_W-2:0] freq_limit_i,
     input  logic        [            15:0] sweep_step_i,
@@ -49,15 +50,13 @@ module jw_cdr_loop
   inc_t inc_q;
 
   // Qualify the word
-  // The acquisition form counts only outer transitions, a quarter of them on random data.
+  // The acquisition form counts only outer transitions, and a closed eye gives few of them.
   logic [7:0] tr_floor;
 
-  assign tr_floor = tracking_i ? tr_min_i : tr_min_i >> 2;
+  assign tr_floor = tracking_i ? tr_min_i : tr_min_i >> 4;
   assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_floor));
 
   // Preset the integrator in the first enabled cycle
-  // Every cycle with cdr_enable clear and the data-path reset leave freq and dir at 0, so the
-  // preset only has to fill in the top of the sweep. It is the smaller of the two limits.
   logic first;
   logic sweep_below;
   filter_t freq_limit;
@@ -85,7 +84,7 @@ module jw_cdr_loop
   filter_t sweep_term;
 
   assign pd_prop = pd_sum_i >>> kp_shift_i;
-  assign pd_int = pd_sum_i >>> ki_shift_i;
+  assign pd_int = pd_sum_i >>> (tracking_i ? ki_shift_i : acq_ki_shift_i);
   assign sweep_on = acq_enable_i && !captured_i && (sweep_step_i != '0);
   assign sweep = !sweep_on ? '0 : dir_base ? -filter_t'(sweep_step_i) : filter_t'(sweep_step_i);
   assign prop_term = ok_o ? filter_t'(pd_prop) : '0;

@@ -287,7 +287,10 @@ module jw_rxdsp
   );
 
   // Speculative DFE, S10
-  jw_y_t [N_LANES-1:0] dfe_dp_y_s10;
+  // The DFE copy of y feeds only the MLSE, which a build can leave out
+  /* verilator lint_off UNUSEDSIGNAL */
+  jw_y_t [N_LANES-1:0] dfe_mlse_y_s10;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [  CNT_W-1:0] dfe_regs_err_sat_count;
 
   jw_dfe #(
@@ -302,7 +305,7 @@ module jw_rxdsp
       .tables_i       (level_dp_tables),
       .d_o            (dfe_dp_d_s10),
       .e_o            (dfe_dp_e_s10),
-      .y_o            (dfe_dp_y_s10),
+      .y_o            (dfe_mlse_y_s10),
       .d_prev_o       (dfe_cdr_d_prev_s10),
       .flags_o        (dfe_dp_flags_s10),
       .sat_lane_o     (dfe_dp_sat_lane_s10),
@@ -327,7 +330,6 @@ module jw_rxdsp
       .cfg_i          (regs_dp_cfg),
       .d_i            (dfe_dp_d_s10),
       .e_i            (dfe_dp_e_s10),
-      .y_i            (dfe_dp_y_s10),
       .d_prev_i       (dfe_cdr_d_prev_s10),
       .flags_i        (dfe_dp_flags_s10),
       .sat_lane_i     (dfe_dp_sat_lane_s10),
@@ -404,7 +406,7 @@ module jw_rxdsp
     ) u_mlse (
         .clk     (clk),
         .rst_n   (rst_dp_n),
-        .y_i     (dfe_dp_y_s10),
+        .y_i     (dfe_mlse_y_s10),
         .d_i     (dfe_dp_d_s10),
         .flags_i (dfe_dp_flags_s10),
         .tables_i(level_dp_tables),
@@ -452,7 +454,7 @@ module jw_rxdsp
         .rst_apb_n  (rst_apb_n),
         .reg_req_i  (regs_mon_req),
         .reg_rdata_o(mon_regs_rdata),
-        .y_i        (dfe_dp_y_s10),
+        .y_i        (dfe_mlse_y_s10),
         .d_i        (dfe_dp_d_s10),
         .e_i        (dfe_dp_e_s10),
         .d_prev_i   (dfe_cdr_d_prev_s10),
