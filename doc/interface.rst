@@ -302,6 +302,10 @@ Where requests meet
      - the bank stays pending and is restored once more after that mark
    * - Swap request while a restore is in flight
      - waits in PREADY, as behind a swap
+   * - Swap request waiting in PREADY while a restore of its bank is
+       pending
+     - the restore is held back; the request completes in the first cycle
+       its banks are idle, copies the shadow and clears the pending bits
    * - Level update and a pending threshold restore
      - no update is issued while the restore is pending
    * - ``rst_n`` or ``presetn`` with a restore pending

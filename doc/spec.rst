@@ -1569,12 +1569,18 @@ already in flight and completes in the first cycle the bank is idle.
 
 A bank restore requested by the CDR (see Capture and lock) in cycle ``c``
 sets a restore-pending bit of each bank at the end of cycle ``c``. In a cycle
-in which a bank's restore is pending and the bank is not in flight, the
+in which a bank's restore is pending, the bank is not in flight and no swap
+request of the bank is in its access phase, the
 register block copies that bank's committed copy into its staging copy and
 marks the word on ``adc_data`` in that cycle for that bank, as at the end of
 a data-path reset below, and clears the pending bit. A swap request of the
 bank completing in that cycle takes precedence, copies the shadow and clears
-the pending bit as well. A restore request in a cycle in which a pending bit
+the pending bit as well. A swap request of the bank that waits in PREADY
+holds the restore back, because a restore of one bank taken while a request
+of both banks waits for the other would keep that request waiting for more
+than the marks already in flight. The request then completes in the first
+cycle both its banks are idle and clears their pending bits. A restore
+request in a cycle in which a pending bit
 is cleared leaves it set, so that bank is restored once more after the mark
 of that cycle. A restore puts the bank in flight like a swap, so
 ``SWAP`` reads it and a swap request meanwhile waits in PREADY. The level

@@ -74,6 +74,7 @@ module jw_apb_regs
   word_t                          shadow_access_rdata;
   word_t                          lane_access_rdata;
   logic                           thr_swap_pending;
+  logic                           tap_swap_pending;
   logic                           thr_restore_pending;
 
   // APB access and read mux
@@ -109,6 +110,7 @@ module jw_apb_regs
       .lane_index_q  (lane_index_q),
       .command_bits  (command_bits),
       .thr_pending_o (thr_swap_pending),
+      .tap_pending_o (tap_swap_pending),
       .mon_req_o     (mon_req_o)
   );
 
@@ -166,6 +168,7 @@ module jw_apb_regs
       .thr_swap_o     (thr_swap_o),
       .thr_update_i   (thr_update_i),
       .restore_i      (restore_i),
+      .swap_waiting_i ({thr_swap_pending, tap_swap_pending}),
       .thr_restore_pending_o(thr_restore_pending),
       .thr_busy_o     (thr_busy_o),
       .tap_swap_done_i(tap_swap_done_i),

@@ -38,6 +38,7 @@ module jw_reg_access
     output logic        [LANE_INDEX_W-1:0] lane_index_q,
     output logic        [       IRQ_W-1:0] command_bits,
     output logic                           thr_pending_o,
+    output logic                           tap_pending_o,
     output jw_mon_req_t                    mon_req_o
 );
 
@@ -156,6 +157,17 @@ module jw_reg_access
       thr_pending_o <= addr_sel == SEL_SWAP && pwrite && pwdata[THR_SWAP_BIT] && pstrb[0];
     end else if (!access || pready) begin
       thr_pending_o <= 1'b0;
+    end
+  end
+
+  // Register a tap swap request the same way, so that it holds off a bank restore
+  always_ff @(posedge clk or negedge rst_apb_n) begin
+    if (!rst_apb_n) begin
+      tap_pending_o <= 1'b0;
+    end else if (setup) begin
+      tap_pending_o <= addr_sel == SEL_SWAP && pwrite && pwdata[0] && pstrb[0];
+    end else if (!access || pready) begin
+      tap_pending_o <= 1'b0;
     end
   end
 

@@ -12,6 +12,7 @@ module jw_reg_banks
     input  logic         thr_request_i,
     input  logic         thr_update_i,
     input  logic         restore_i,
+    input  logic   [1:0] swap_waiting_i,
     input  logic         tap_swap_done_i,
     input  logic         thr_swap_done_i,
     output jw_taps_t     tap_stage_o,
@@ -50,14 +51,16 @@ module jw_reg_banks
   // The synchronized reset is a flop output, so it is safe to use as data here. It keeps the
   // release load and the swap pulses quiet while the staging copies are held in reset.
   assign release_load = rst_dp_n && !dp_running_q;
-  assign tap_restore = tap_pending_q && !tap_inflight_q;
-  assign thr_restore = thr_pending_q && !thr_inflight_q;
+  assign tap_restore = tap_pending_q && !tap_inflight_q && !swap_waiting_i[0];
+  assign thr_restore = thr_pending_q && !thr_inflight_q && !swap_waiting_i[1];
   assign tap_load = rst_dp_n && (tap_request_i || release_load || tap_restore);
   assign thr_load = rst_dp_n && (thr_request_i || release_load || thr_restore);
 
   // Hold a bank restore until the bank is idle
-  // A request in the cycle of a restore or a swap leaves the bit set, so the bank is restored
-  // once more after that mark.
+  // A swap request of the bank in its access phase also holds it, because a restore taken
+  // ahead of a two-bank request could keep that request waiting past the marks in flight. The
+  // request clears the bit when it completes. A restore request in the cycle of a restore or a
+  // swap leaves the bit set, so the bank is restored once more after that mark.
   always_ff @(posedge clk or negedge rst_dp_n) begin
     if (!rst_dp_n) begin
       tap_pending_q <= 1'b0;

@@ -17,7 +17,8 @@ module jw_swap_checker
     input logic         thr_inflight,
     input logic         restore,
     input logic         tap_pending,
-    input logic         thr_pending
+    input logic         thr_pending,
+    input logic   [1:0] swap_waiting
 );
 
   default clocking @(posedge clk);
@@ -74,12 +75,15 @@ module jw_swap_checker
   ast_restore_sets_pending :
   assert property (disable iff (!rst_dp_n) restore |=> tap_pending && thr_pending);
 
-  // A pending restore is taken exactly once, in the first cycle its bank is idle
+  // A pending restore is taken exactly once, in the first cycle its bank is idle with no swap
+  // request of it waiting
   ast_tap_restore_taken :
-  assert property (disable iff (!rst_dp_n) tap_pending && !tap_inflight |-> tap_swap);
+  assert property (disable iff (!rst_dp_n)
+      tap_pending && !tap_inflight && !swap_waiting[0] |-> tap_swap);
 
   ast_thr_restore_taken :
-  assert property (disable iff (!rst_dp_n) thr_pending && !thr_inflight |-> thr_swap);
+  assert property (disable iff (!rst_dp_n)
+      thr_pending && !thr_inflight && !swap_waiting[1] |-> thr_swap);
 
   ast_tap_pending_held :
   assert property (disable iff (!rst_dp_n) tap_pending && !tap_swap |=> tap_pending);
@@ -125,5 +129,6 @@ bind jw_reg_banks jw_swap_checker u_swap_checker (
     .thr_inflight(thr_inflight_o),
     .restore     (restore_i),
     .tap_pending (tap_pending_q),
-    .thr_pending (thr_pending_q)
+    .thr_pending (thr_pending_q),
+    .swap_waiting(swap_waiting_i)
 );
