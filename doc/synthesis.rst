@@ -184,12 +184,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,986
    * - ``jw_apb_regs``
      - N_LANES = 144
-     - 8,637
-     - 1,412
-     - 1,198
-     - +2,087
-     - +1,587
-     - +1,604
+     - 8,218
+     - 1,400
+     - 1,167
+     - +2,064
+     - +1,583
+     - +1,616
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
