@@ -78,7 +78,9 @@ module jw_cdr_loop
   logic signed [PD_W-1:0] pd_prop;
   logic signed [PD_W-1:0] pd_int;
   logic sweep_on;
-  filter_t sweep;
+  logic sweep_down;
+  filter_t sweep_bits;
+  filter_t sweep_carry;
   filter_t prop_term;
   filter_t int_term;
   filter_t sweep_term;
@@ -86,10 +88,12 @@ module jw_cdr_loop
   assign pd_prop = pd_sum_i >>> kp_shift_i;
   assign pd_int = pd_sum_i >>> (tracking_i ? ki_shift_i : acq_ki_shift_i);
   assign sweep_on = acq_enable_i && !captured_i && (sweep_step_i != '0);
-  assign sweep = !sweep_on ? '0 : dir_base ? -filter_t'(sweep_step_i) : filter_t'(sweep_step_i);
+  assign sweep_down = ok_o && sweep_on && dir_base;
+  assign sweep_bits = filter_t'(sweep_step_i) ^ {FILTER_W{sweep_down}};
+  assign sweep_carry = filter_t'(sweep_down);
   assign prop_term = ok_o ? filter_t'(pd_prop) : '0;
   assign int_term = ok_o ? filter_t'(pd_int) : '0;
-  assign sweep_term = ok_o ? sweep : '0;
+  assign sweep_term = (ok_o && sweep_on) ? sweep_bits : '0;
 
   // Clamp the phase increment
   filter_t inc_sum;
@@ -111,7 +115,8 @@ module jw_cdr_loop
 
   // Update the frequency integrator
   // Each bound is tested on its own sum of the integrator terms, so that every compare is a
-  // sign bit in parallel with the new value and the recursion holds one carry chain. The turn
+  // sign bit in parallel with the new value and the recursion holds one carry chain. A downward
+  // sweep enters as the inverted step and a carry, so no negation precedes the sums. The turn
   // at top = min(sweep_limit, freq_limit) is the OR of the tests against both limits.
   // The limit tests cover the top bits of the free sum.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -125,11 +130,13 @@ module jw_cdr_loop
   logic limit_low;
   logic signed [FREQ_W-1:0] freq_next;
 
-  assign freq_sum = freq_base + int_term + sweep_term;
-  assign limit_high_sum = freq_base + int_term + sweep_term - freq_limit;
-  assign limit_low_sum = freq_base + int_term + sweep_term + freq_limit - filter_t'(1);
-  assign sweep_high_sum = freq_base + int_term + sweep_term - sweep_limit;
-  assign sweep_low_sum = freq_base + int_term + sweep_term + sweep_limit - filter_t'(1);
+  assign freq_sum = freq_base + int_term + sweep_term + sweep_carry;
+  assign limit_high_sum = freq_base + int_term + sweep_term + sweep_carry - freq_limit;
+  assign limit_low_sum = freq_base + int_term + sweep_term + sweep_carry + freq_limit
+      - filter_t'(1);
+  assign sweep_high_sum = freq_base + int_term + sweep_term + sweep_carry - sweep_limit;
+  assign sweep_low_sum = freq_base + int_term + sweep_term + sweep_carry + sweep_limit
+      - filter_t'(1);
   assign limit_high = !limit_high_sum[FILTER_W-1];
   assign limit_low = limit_low_sum[FILTER_W-1];
 
@@ -176,13 +183,16 @@ module jw_cdr_loop
   logic [3:0] need_fraction;
   /* verilator lint_on UNUSEDSIGNAL */
   pull_t need;
-  pull_t pull_signed;
+  pull_t pull_bits;
+  pull_t pull_carry;
   pull_t pull;
 
   assign {need_whole, need_fraction} = (NEED_W + 4)'(sweep_step_i) * (NEED_W + 4)'(capture_frac_i);
   assign need = pull_t'(need_whole);
-  assign pull_signed = dir_base ? pull_t'(int_term) : -pull_t'(int_term);
-  assign pull = (ok_o && sweep_on) ? pull_signed - need : '0;
+  // Form (dir ? iterm : -iterm) - need as one sum of inverted terms and a carry of 1 or 2.
+  assign pull_bits = pull_t'(int_term) ^ {PULL_W{!dir_base}};
+  assign pull_carry = dir_base ? pull_t'(1) : pull_t'(2);
+  assign pull = (ok_o && sweep_on) ? pull_bits + ~need + pull_carry : '0;
 
   // Register the loop state
   always_ff @(posedge clk or negedge rst_n) begin
