@@ -573,7 +573,8 @@ loop then never captures.
      - ``CDR_GAIN``
      - RW
      - 4:0 kp_shift (0), 12:8 ki_shift (6), 20:16 acq_ki_shift (5), the
-       integral shift of the acquisition form
+       integral shift of the acquisition form, 26:24 acq_kp_gain (2), the
+       left shift of its proportional term
    * - 0x408
      - ``CDR_TR_MIN``
      - RW

@@ -12,6 +12,7 @@ module jw_cdr_loop
     input  logic        [             4:0] kp_shift_i,
     input  logic        [             4:0] ki_shift_i,
     input  logic        [             4:0] acq_ki_shift_i,
+    input  logic        [             2:0] acq_kp_gain_i,
     input  logic        [             7:0] tr_min_i,
     input  logic        [      FREQ_W-2:0] freq_limit_i,
     input  logic        [            15:0] sweep_step_i,
@@ -37,12 +38,14 @@ module jw_cdr_loop
   localparam int FILTER_W = PD_W + 1;
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
   localparam int NEED_W = 16;
+  localparam int PROP_W = PD_W + 8;
 
   typedef logic signed [FILTER_W-1:0] filter_t;
   typedef logic signed [INC_W-1:0] inc_t;
   typedef logic signed [PULL_W-1:0] pull_t;
+  typedef logic signed [PROP_W-1:0] prop_t;
 
-  localparam filter_t INC_MAX = filter_t'(PI_STEP_MAX * (2 ** PH_FRAC));
+  localparam prop_t INC_MAX = prop_t'(PI_STEP_MAX * (2 ** PH_FRAC));
 
   logic signed [FREQ_W-1:0] freq_q;
   logic dir_q;
@@ -52,8 +55,10 @@ module jw_cdr_loop
   // Qualify the word
   // The acquisition form counts only outer transitions, and a closed eye gives few of them.
   logic [7:0] tr_floor;
+  logic [3:0] acq_floor;
 
-  assign tr_floor = tracking_i ? tr_min_i : tr_min_i >> 4;
+  assign acq_floor = (tr_min_i[7:4] == '0) ? 4'd1 : tr_min_i[7:4];
+  assign tr_floor = tracking_i ? tr_min_i : 8'(acq_floor);
   assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_floor));
 
   // Preset the integrator in the first enabled cycle
@@ -76,30 +81,33 @@ module jw_cdr_loop
   // Form the loop terms
   // Shift before gating with ok, so that the shifters run in parallel with the ok compare.
   logic signed [PD_W-1:0] pd_prop;
+  prop_t pd_acq_prop;
   logic signed [PD_W-1:0] pd_int;
   logic sweep_on;
   logic sweep_down;
   filter_t sweep_bits;
   filter_t sweep_carry;
-  filter_t prop_term;
+  prop_t prop_term;
   filter_t int_term;
   filter_t sweep_term;
 
   assign pd_prop = pd_sum_i >>> kp_shift_i;
+  assign pd_acq_prop = prop_t'(pd_sum_i) <<< acq_kp_gain_i;
   assign pd_int = pd_sum_i >>> (tracking_i ? ki_shift_i : acq_ki_shift_i);
   assign sweep_on = acq_enable_i && !captured_i && (sweep_step_i != '0);
   assign sweep_down = ok_o && sweep_on && dir_base;
   assign sweep_bits = filter_t'(sweep_step_i) ^ {FILTER_W{sweep_down}};
   assign sweep_carry = filter_t'(sweep_down);
-  assign prop_term = ok_o ? filter_t'(pd_prop) : '0;
+  assign prop_term = !ok_o ? '0 : tracking_i ? prop_t'(pd_prop) : pd_acq_prop;
   assign int_term = ok_o ? filter_t'(pd_int) : '0;
   assign sweep_term = (ok_o && sweep_on) ? sweep_bits : '0;
 
   // Clamp the phase increment
-  filter_t inc_sum;
+  // The sum is wide enough for pd << 7, so it never wraps ahead of the clamp.
+  prop_t inc_sum;
   inc_t inc_next;
 
-  assign inc_sum = freq_base + prop_term;
+  assign inc_sum = prop_t'(freq_base) + prop_term;
 
   always_comb begin
     if (!enable_i) begin

@@ -136,7 +136,7 @@ package jw_reg_pkg;
       RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00A8};
       RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_FFFF, reset: 'h0000_0000};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
-      RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h001F_1F1F, reset: 'h0005_0600};
+      RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h071F_1F1F, reset: 'h0205_0600};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
       RW_CDR_FREQ_LIMIT:  return '{offset: 'h40C, mask: 'h007F_FFFF, reset: 'h0004_0000};
       RW_CDR_SWEEP_STEP:  return '{offset: 'h410, mask: 'h0000_FFFF, reset: 'h0000_0048};

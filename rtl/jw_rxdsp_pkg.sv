@@ -171,6 +171,7 @@ package jw_rxdsp_pkg;
     logic [4:0] cdr_kp_shift;
     logic [4:0] cdr_ki_shift;
     logic [4:0] cdr_acq_ki_shift;
+    logic [2:0] cdr_acq_kp_gain;
     logic [7:0] cdr_tr_min;
     logic [FREQ_W-2:0] cdr_freq_limit;
     logic [15:0] cdr_sweep_step;
