@@ -92,6 +92,7 @@ module jw_rxdsp
   jw_mon_req_t         regs_mon_req;
   /* verilator lint_on UNUSEDSIGNAL */
   jw_apb_word_t        mon_regs_rdata;
+  logic                cdr_regs_restore;
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   jw_flags_t           out_regs_flags;
@@ -125,6 +126,7 @@ module jw_rxdsp
       .tap_swap_o     (regs_front_tap_swap),
       .thr_swap_o     (regs_front_thr_swap),
       .thr_update_i   (level_regs_update),
+      .restore_i      (cdr_regs_restore),
       .thr_busy_o     (regs_level_thr_busy),
       .thr_pending_o  (regs_level_thr_pending),
       .level_cfg_o    (regs_level_cfg),
@@ -315,6 +317,7 @@ module jw_rxdsp
   // Clock recovery
   logic                     cdr_regs_freq_at_limit;
   logic                     cdr_regs_lock_lost;
+  logic                     cdr_regs_tracking;
   logic signed [FREQ_W-1:0] cdr_regs_freq;
   logic        [  PH_W-1:0] cdr_regs_phase;
 
@@ -335,8 +338,10 @@ module jw_rxdsp
       .pi_code_o      (pi_code),
       .lock_o         (cdr_lock),
       .captured_o     (cdr_regs_captured),
+      .tracking_o     (cdr_regs_tracking),
       .freq_at_limit_o(cdr_regs_freq_at_limit),
       .lock_lost_o    (cdr_regs_lock_lost),
+      .restore_o      (cdr_regs_restore),
       .freq_o         (cdr_regs_freq),
       .phase_o        (cdr_regs_phase)
   );
@@ -468,6 +473,7 @@ module jw_rxdsp
     dp_regs_status                   = '0;
     dp_regs_status.cdr_lock          = cdr_lock;
     dp_regs_status.cdr_captured      = cdr_regs_captured;
+    dp_regs_status.cdr_tracking      = cdr_regs_tracking;
     dp_regs_status.cdr_freq_at_limit = cdr_regs_freq_at_limit;
     dp_regs_status.cdr_lock_lost     = cdr_regs_lock_lost;
     dp_regs_status.cdr_freq          = cdr_regs_freq;
