@@ -5,29 +5,55 @@ import numpy as np
 from .fixed import PH_FRAC, PH_W, PI_STEP_MAX
 
 COUNT_MAX = (1 << 32) - 1
+RES_MIN = -(1 << 31)
+RES_MAX = (1 << 31) - 1
+TIMER_MAX = (1 << 8) - 1
+
+NO_TERMS = {"ok": False, "ne": 0, "at_limit": False, "freq": 0, "turn": False, "sweeping": False,
+            "pull": 0}
 
 
-def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False):
-    """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes."""
+def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False, y=None,
+                   y_prev=0, tracking=True):
+    """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes.
+
+    tracking selects the tracking form pt; otherwise P is the acquisition form pa on y.
+    """
     d = np.asarray(d, dtype=np.int64)
     e = np.asarray(e, dtype=np.int64)
     marked = np.zeros(len(d), dtype=bool) if sat_lane is None else np.asarray(sat_lane, dtype=bool)
     d_before = np.concatenate([[d_prev], d[:-1]])
-    e_before = np.concatenate([[e_prev], e[:-1]])
     marked_before = np.concatenate([[bool(sat_prev)], marked[:-1]])
-    transition = (d != d_before) & ~marked & ~marked_before
-    term = (tables.tau_level[d] - e_before) * tables.level[d]
-    p_sum = int(np.where(transition, term, 0).sum())
+    kept = ~marked & ~marked_before
+    transition = kept & (d != d_before)
+    level = np.asarray(tables.level, dtype=np.int64)
+    if tracking:
+        e_before = np.concatenate([[e_prev], e[:-1]])
+        term = (np.asarray(tables.tau_level, dtype=np.int64)[d] - e_before) * level[d]
+        used = transition
+    else:
+        y = np.asarray(y, dtype=np.int64)
+        y_before = np.concatenate([[y_prev], y[:-1]])
+        term = -(y + y_before) * level[d]
+        used = kept & (((d == 3) & (d_before == 0)) | ((d == 0) & (d_before == 3)))
+    p_sum = int(np.where(used, term, 0).sum())
     return p_sum, int(transition.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
 
 
 class CdrLoop:
-    """Loop filter, phase accumulator and lock detector state.
+    """Loop filter, phase accumulator, and the lock detector one cycle behind the loop.
 
-    The update of a cycle with cdr_enable clear writes 0 to every loop and lock register, so
-    they read 0 from the cycle after the first disabled cycle, and it raises no event.
-    lock_lost is a registered pulse, high in the cycle after the judging cycle in which
-    cdr_lock clears.
+    Where the specification leaves a choice open, the model takes these. A run counter
+    restarts at 0 whenever the flag it drives changes: the capture and form runs when
+    captured or tracking changes, the lock and loss runs when cdr_lock changes. In one
+    judging cycle the timeouts are applied after the run rules, so a capture timeout clears
+    tracking even where the form run sets it, and no timeout expires in a judging cycle that
+    sets cdr_lock. The timers saturate at 255 and expire when they reach or pass a nonzero timeout. The
+    relock timer starts on every loss of lock and runs only while acq is set. lim and
+    turn take the terms of every cycle of the window; nw, ne and res only informative
+    words. An update of a cycle with cdr_enable clear writes 0 to every loop and lock
+    register and raises no event. lock_lost and restore are registered pulses, high in the
+    cycle after the judging cycle that raises them.
     """
 
     def __init__(self):
@@ -39,134 +65,215 @@ class CdrLoop:
         self.direction = 0
         self.inc = 0
         self.at_limit = False
+        self.enabled = False
         self.lock_lost = False
+        self.restore = False
         self.clear_lock()
 
     def clear_lock(self):
+        self.terms = dict(NO_TERMS)
         self.window_count = 0
         self.nw = 0
-        self.sabs = 0
-        self.spd = 0
         self.ne = 0
+        self.res = 0
         self.lim = False
+        self.turn = False
         self.f_start = 0
         self.captured = False
-        self.capture_run = 0
+        self.tracking = False
         self.lock = False
+        self.capture_run = 0
+        self.form_run = 0
         self.lock_run = 0
+        self.loss_run = 0
+        self.capture_timer = 0
+        self.relock_timer = 0
+        self.relock_active = False
+        self.judged = 0
 
     @property
     def pi_code(self):
         return self.phase >> PH_FRAC
 
+    def tracking_flag(self, cfg):
+        """The detector form flag as it reads in a cycle with these fields."""
+        return bool(self.tracking) or not cfg["cdr_acq_enable"]
+
     def loop_step(self, p_sum, ntr, valid, cfg):
-        """Return ok, inc, f1, the new freq and direction, and at_limit of one update."""
+        """Return the loop update of one cycle and the terms it registers for the lock detector."""
         if not cfg["cdr_enable"]:
-            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False}
+            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False,
+                    "terms": dict(NO_TERMS)}
+        acq = bool(cfg["cdr_acq_enable"])
+        limit = cfg["cdr_freq_limit"]
+        top = min(cfg["cdr_sweep_limit"], limit)
+        step = cfg["cdr_sweep_step"]
+
+        # preset in the first enabled cycle
+        freq, direction = self.freq, self.direction
+        if not self.enabled:
+            freq, direction = (top if acq else 0), int(acq)
+
+        # proportional path and integrator
         ok = bool(valid) and ntr >= cfg["cdr_tr_min"]
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        inc = min(max((pd >> cfg["cdr_kp_shift"]) + self.freq, -step_max), step_max)
-        if cfg["cdr_acq_enable"] and not self.captured:
-            sweep = -cfg["cdr_sweep_step"] if self.direction else cfg["cdr_sweep_step"]
+        inc = min(max((pd >> cfg["cdr_kp_shift"]) + freq, -step_max), step_max)
+        if acq and not self.captured:
+            sweep = -step if direction else step
         else:
             sweep = 0
-        f1 = self.freq + (((pd >> cfg["cdr_ki_shift"]) + sweep) if ok else 0)
-        limit = cfg["cdr_freq_limit"]
-        direction = self.direction
-        if sweep != 0 and f1 >= cfg["cdr_sweep_limit"]:
-            direction = 1
-        if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
-            direction = 0
-        return {"ok": ok, "inc": inc, "f1": f1, "freq": min(max(f1, -limit), limit),
-                "direction": direction, "at_limit": f1 >= limit or f1 <= -limit}
+        iterm = pd >> cfg["cdr_ki_shift"] if ok else 0
+        f1 = freq + iterm + (sweep if ok else 0)
+        new_freq = min(max(f1, -limit), limit)
+        at_limit = f1 >= limit or f1 <= -limit
+
+        # turn the sweep at the top
+        new_direction = direction
+        if sweep != 0 and f1 >= top:
+            new_direction = 1
+        if sweep != 0 and f1 <= -top:
+            new_direction = 0
+
+        # terms for the lock detector
+        need = (step * cfg["capture_frac"]) >> 4
+        pull = ((iterm if direction else -iterm) - need) if sweep != 0 else 0
+        terms = {"ok": ok, "ne": 0, "at_limit": at_limit, "freq": new_freq,
+                 "turn": new_direction != direction, "sweeping": sweep != 0, "pull": pull}
+        return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
+                "at_limit": at_limit, "terms": terms}
 
     def filter(self, p_sum, ntr, ne_word, valid, cfg):
-        """Loop update at the end of the cycle of the word's P (t_m + 13).
+        """Loop update of the word's P (end of t_m + 13) and the lock detector of this cycle.
 
-        Returns the events of this cycle: at_limit of this update, and lock_lost as the
-        registered pulse holds it during this cycle.
+        Returns the events of this cycle: at_limit of this update, and lock_lost and restore
+        as their registered pulses hold them during this cycle.
         """
-        events = {"at_limit": False, "lock_lost": self.lock_lost}
-        direction = self.direction
+        events = {"at_limit": False, "lock_lost": self.lock_lost, "restore": self.restore}
         update = self.loop_step(p_sum, ntr, valid, cfg)
+        self.lock_lost = False
+        self.restore = False
+        if not cfg["cdr_enable"]:
+            self.freq = 0
+            self.direction = 0
+            self.inc = 0
+            self.at_limit = False
+            self.enabled = False
+            self.clear_lock()
+            return events
+
+        # lock detector on the terms registered last cycle, with the flags before this update
+        self.detect(cfg)
+
+        # loop registers
         self.inc = update["inc"]
         self.freq = update["freq"]
         self.direction = update["direction"]
         self.at_limit = update["at_limit"]
-        self.lock_lost = False
-        if not cfg["cdr_enable"]:
-            self.clear_lock()
-            return events
+        self.enabled = True
+        self.terms = dict(update["terms"], ne=int(ne_word))
         events["at_limit"] = self.at_limit
-
-        # window counts
-        if update["ok"]:
-            self.nw += 1
-            self.sabs = min(self.sabs + abs(p_sum), COUNT_MAX)
-            self.spd = min(max(self.spd + p_sum, -COUNT_MAX), COUNT_MAX)
-            self.ne = min(self.ne + ne_word, COUNT_MAX)
-        self.lim = self.lim or self.at_limit
-
-        # judge the window in its last cycle
-        window = cfg["lock_window"]
-        if self.window_count >= (1 << window) - 1:
-            self.lock_lost = self.judge(cfg, direction)
-            self.window_count = 0
-            self.nw = 0
-            self.sabs = 0
-            self.spd = 0
-            self.ne = 0
-            self.lim = False
-            self.f_start = self.freq
-        else:
-            self.window_count += 1
         return events
 
-    def judge(self, cfg, direction):
-        """Apply one finished window to capture and lock; returns True on loss of lock.
+    def detect(self, cfg):
+        """Add the registered terms to the window totals and judge the window in its last cycle."""
+        terms = self.terms
+        if terms["ok"]:
+            self.nw = min(self.nw + 1, COUNT_MAX)
+            self.ne = min(self.ne + terms["ne"], COUNT_MAX)
+            self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
+        self.lim = self.lim or terms["at_limit"]
+        self.turn = self.turn or terms["turn"]
 
-        direction is the sweep direction before the judging cycle's update.
-        """
-        window = cfg["lock_window"]
-        if self.nw < cfg["lock_min_words"]:
-            return False
-        pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
-        sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
-        pull = self.spd if direction else -self.spd
-        cap_ok = pull >= cfg["cdr_capture_thr"] << window if sweeping else pd_ok
-        f_ok = abs(self.freq - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
+        if self.window_count >= (1 << cfg["lock_window"]) - 1:
+            self.judge(cfg, terms["freq"])
+            self.window_count = 0
+            self.nw = 0
+            self.ne = 0
+            self.res = 0
+            self.lim = False
+            self.turn = False
+            self.f_start = terms["freq"]
+        else:
+            self.window_count += 1
+
+    def judge(self, cfg, freq):
+        """Apply one finished window to capture, form, lock and the timeouts."""
+        acq = bool(cfg["cdr_acq_enable"])
+        captured, tracking_reg, lock = self.captured, self.tracking, self.lock
+        tracking = tracking_reg or not acq
+        counted = self.nw >= cfg["lock_min_words"]
+        f_ok = abs(freq - self.f_start) <= cfg["lock_freq_thr"]
         e_ok = self.ne <= cfg["lock_e_max"]
-        good = self.captured and pd_ok and f_ok and e_ok
+        cap_ok = (not self.turn and not self.lim and self.res >= 0) if acq else f_ok
+        good = captured and tracking and f_ok and e_ok
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
-
-        # capture run
-        if not self.captured:
-            self.capture_run = self.capture_run + 1 if cap_ok else 0
-            if self.capture_run >= lock_count:
-                self.captured = True
-                self.capture_run = 0
-        else:
-            self.capture_run = self.capture_run + 1 if not pd_ok else 0
-            if self.capture_run >= loss_count:
-                self.captured = False
-                self.capture_run = 0
-
-        # lock run
+        form_count = max(cfg["form_count"], 1)
+        new_captured, new_tracking, new_lock = captured, tracking_reg, lock
+        relocking = self.relock_active
         lost = False
-        if not self.lock:
-            self.lock_run = self.lock_run + 1 if good else 0
-            if self.lock_run >= lock_count:
-                self.lock = True
-                self.lock_run = 0
-        else:
-            self.lock_run = self.lock_run + 1 if not good else 0
-            if self.lock_run >= loss_count:
-                self.lock = False
-                self.lock_run = 0
-                lost = True
-        return lost
+        restore = False
+        self.judged += 1
+
+        if counted:
+            # capture and form runs
+            if not captured:
+                self.capture_run = self.capture_run + 1 if cap_ok else 0
+                if self.capture_run >= lock_count:
+                    new_captured = True
+                    self.capture_timer = 0
+            elif acq and not tracking_reg:
+                self.form_run = self.form_run + 1 if e_ok else 0
+                if self.form_run >= form_count:
+                    new_tracking = True
+
+            # lock and loss runs
+            if not lock:
+                self.lock_run = self.lock_run + 1 if good else 0
+                if self.lock_run >= lock_count:
+                    new_lock = True
+            else:
+                self.loss_run = self.loss_run + 1 if not good else 0
+                if self.loss_run >= loss_count:
+                    new_lock = False
+                    lost = True
+                    if acq:
+                        new_captured = False
+                        new_tracking = False
+        locking = new_lock and not lock
+
+        # timeouts, counted window or not; none expires in the cycle that sets cdr_lock
+        if acq:
+            if captured and not lock:
+                self.capture_timer = min(self.capture_timer + 1, TIMER_MAX)
+                timeout = cfg["capture_timeout"]
+                if timeout != 0 and self.capture_timer >= timeout and not locking:
+                    new_captured = False
+                    new_tracking = False
+                    restore = True
+            if relocking:
+                self.relock_timer = min(self.relock_timer + 1, TIMER_MAX)
+                timeout = cfg["relock_timeout"]
+                if timeout != 0 and self.relock_timer >= timeout and not locking:
+                    restore = True
+                    self.relock_active = False
+        if locking:
+            self.relock_active = False
+        if lost:
+            self.relock_timer = 0
+            self.relock_active = True
+
+        # restart the runs of a flag that changes
+        if new_captured != captured or new_tracking != tracking_reg:
+            self.capture_run = 0
+            self.form_run = 0
+        if new_lock != lock:
+            self.lock_run = 0
+            self.loss_run = 0
+        self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
+        self.lock_lost = lost
+        self.restore = restore
 
     def advance_phase(self, inc):
         """Phase accumulator update at the end of t_m + 14."""

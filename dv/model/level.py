@@ -119,26 +119,28 @@ class LevelAdapt:
         bank.level, bank.alpha = self.update
         return bank
 
-    def would_issue(self, values, stage_thr, in_flight, swap_access=False):
+    def would_issue(self, values, stage_thr, in_flight, swap_access=False, restore_pending=False):
         """True when an update is issued in this cycle (call before the cycle's step).
 
-        swap_access is true while a SWAP write with bit 1 and PSTRB[0] is in its access phase.
+        swap_access is true while a SWAP write with bit 1 and PSTRB[0] is in its access phase,
+        and restore_pending while a threshold bank restore is pending.
         """
         cfg = level_cfg(values)
         levels, alpha, epoch = self.candidate
         bank = self.table_bank(stage_thr)
         differs = tuple(levels) != tuple(bank.level) or alpha != bank.alpha
-        return (cfg["on"] and not in_flight and not swap_access and epoch == self.tb_epoch
-                and differs)
+        return (cfg["on"] and not in_flight and not swap_access and not restore_pending
+                and epoch == self.tb_epoch and differs)
 
-    def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight, swap_access=False):
+    def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight, swap_access=False,
+              restore_pending=False):
         """Advance one cycle; returns (issued, mark the S7 word, TB and the staged tables).
 
         Call it before any unit of the cycle changes state. The caller counts an issued
         update, sets the in-flight state and places upd_mark on the S7 word when told.
         """
         cfg = level_cfg(values)
-        issued = self.would_issue(values, stage_thr, in_flight, swap_access)
+        issued = self.would_issue(values, stage_thr, in_flight, swap_access, restore_pending)
         bank = self.table_bank(stage_thr)
         if cfg["on"] and self.candidate[2] != self.tb_epoch:
             self.stale += 1

@@ -59,13 +59,13 @@ CDR_SWEEP_STEP = 0x410
 CDR_SWEEP_LIMIT = 0x414
 LOCK_CTRL = 0x418
 LOCK_MIN_WORDS = 0x41C
-LOCK_PD_THR = 0x420
 LOCK_FREQ_THR = 0x424
 LOCK_E_THR = 0x428
 LOCK_E_MAX = 0x42C
 CDR_FREQ = 0x430
 CDR_PHASE = 0x434
-CDR_CAPTURE_THR = 0x438
+CDR_CAPTURE = 0x438
+CDR_ACQ = 0x43C
 
 # output
 OUT_CTRL = 0x500
@@ -135,11 +135,11 @@ RW_REGS = {
     CDR_SWEEP_LIMIT: (0x7FFFFF, 0x03D000),
     LOCK_CTRL: (0xFFFF1F, 0x040307),
     LOCK_MIN_WORDS: (0xFFFF, 64),
-    LOCK_PD_THR: (0xFFFFFF, 5800),
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
     LOCK_E_MAX: (0xFFFFFF, 2048),
-    CDR_CAPTURE_THR: (0xFFFFFF, 3072),
+    CDR_CAPTURE: (0xF, 8),
+    CDR_ACQ: (0xFFFFFF, 2 | (96 << 8) | (64 << 16)),
     OUT_CTRL: (0x7, 0),
     PRBS_LOS_THR: (0x1FF, 32),
 }
@@ -277,7 +277,6 @@ class RegisterFile:
             "lock_count": field(v[LOCK_CTRL], 8, 8),
             "loss_count": field(v[LOCK_CTRL], 16, 8),
             "lock_min_words": field(v[LOCK_MIN_WORDS], 0, 16),
-            "lock_pd_thr": field(v[LOCK_PD_THR], 0, 24),
             "lock_freq_thr": field(v[LOCK_FREQ_THR], 0, 24),
             "lock_e_thr": field(v[LOCK_E_THR], 0, 7),
             "lock_e_max": field(v[LOCK_E_MAX], 0, 24),
@@ -286,7 +285,10 @@ class RegisterFile:
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
             "sat_lane_limit": field(v[SAT_LANE_LIMIT], 0, 9),
-            "cdr_capture_thr": field(v[CDR_CAPTURE_THR], 0, 24),
+            "capture_frac": field(v[CDR_CAPTURE], 0, 4),
+            "form_count": field(v[CDR_ACQ], 0, 8),
+            "capture_timeout": field(v[CDR_ACQ], 8, 8),
+            "relock_timeout": field(v[CDR_ACQ], 16, 8),
             "est": {
                 name: (field(v[EST_CTRL], bit, 1), field(v[EST_CTRL], bit + 4, 1),
                        field(v[config], 0, 3), field(v[config], 8, 4))

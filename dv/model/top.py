@@ -106,7 +106,9 @@ class TopModel:
     pin is a flop loaded with the OR of the enabled sticky bits, so it rises in the cycle
     after the event. FREQ_LIMIT is raised in the cycle of the loop update whose at_limit is
     true, which is also the cycle in which STATUS bit 2 reads it. LOCK_LOST is raised in the
-    cycle after the judging cycle, and PRBS_LOS in Sdet + 3. The update of a cycle in which
+    cycle after the judging cycle, and PRBS_LOS in Sdet + 3. A bank restore requested in a
+    cycle wins over a restore taken at the end of that cycle, so the bank stays pending. The
+    update of a cycle in which
     cdr_enable is clear writes 0 to every CDR loop and lock register and raises no event, so
     those registers read 0 from the cycle after. The counters stop at 2^32-1. A GAIN write
     with one strobe keeps the other byte as the lane read it in the first access cycle, two
@@ -161,6 +163,8 @@ class TopModel:
         self.mlse_tables = default_tables
         self.dfe_carry = 0
         self.cdr_e_last = 0
+        self.cdr_y_last = 0
+        self.restore_pending = [False, False]
         self.out_carry = 0
         self.bl_acc = 0
         self.agc = Agc()
@@ -212,7 +216,7 @@ class TopModel:
     def status_word(self):
         cdr = self.cdr
         return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(self.at_limit_now()) << 2)
-                | (int(self.prbs_chk.sync) << 3))
+                | (int(self.prbs_chk.sync) << 3) | (int(cdr.tracking_flag(self.regs.cfg())) << 4))
 
     def read_reg(self, addr):
         """What an APB read of addr completing in this cycle returns (0 for an errored access).
@@ -410,6 +414,7 @@ class TopModel:
         n = self.n_lanes
         pipe = self.pipe
         events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
+        tracking_now = self.cdr.tracking_flag(cfg)
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
         captured_now = self.cdr.captured
@@ -422,11 +427,12 @@ class TopModel:
         # level adaptation: TB, the staged tables of this cycle and an update
         swap_access = self.thr_swap_access and not self.in_reset()[1]
         if self.level_trace is not None:
-            ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False)
+            ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False, False,
+                                                 self.restore_pending[1])
             self.level_trace.append((self.cycle, ready, self.in_flight[1] > 0, swap_access))
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
-            self.in_flight[1] > 0, swap_access)
+            self.in_flight[1] > 0, swap_access, self.restore_pending[1])
         if issued:
             self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
 
@@ -468,6 +474,7 @@ class TopModel:
         loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
+        restore_request = loop_events["restore"]
 
         # front estimator accumulators (t_m + 13)
         word = pipe[EST_APPLY_CYCLE]
@@ -512,9 +519,11 @@ class TopModel:
         word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
                                                        self.cdr_e_last, self.cdr_tables,
                                                        cfg["lock_e_thr"], word.sat_lane,
-                                                       self.cdr_sat_last)
+                                                       self.cdr_sat_last, word.y,
+                                                       self.cdr_y_last, tracking_now)
         word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat_over)
         self.cdr_e_last = int(word.e[-1])
+        self.cdr_y_last = int(word.y[-1])
         self.cdr_sat_last = bool(word.sat_lane[-1])
 
         # lane count against the limit (t_m + 9)
@@ -583,19 +592,24 @@ class TopModel:
         word.sat = bool(fs.any())
         word.full_scale = int(fs.sum())
 
-        # swap requests and the release load
+        # swap requests, the release load and the bank restores
+        restoring = [self.restore_pending[bank] and self.in_flight[bank] == 0 for bank in range(2)]
         marks = [False, False]
         if swap_request[0]:
             self.stage_taps = self.regs.shadow_taps()
-        elif release:
+        elif release or restoring[0]:
             self.stage_taps = list(self.regs.committed_taps)
         if swap_request[1]:
             self.stage_thr = self.regs.shadow_thr()
-        elif release:
+        elif release or restoring[1]:
             self.stage_thr = self.regs.committed_thr.copy()
         for bank in range(2):
-            if swap_request[bank] or release:
+            if swap_request[bank] or release or restoring[bank]:
                 marks[bank] = True
+            if swap_request[bank] or restoring[bank]:
+                self.restore_pending[bank] = False
+            if restore_request:
+                self.restore_pending[bank] = True
         self.in_flight = [max(count - 1, 0) for count in self.in_flight]
         for bank in range(2):
             if marks[bank]:

@@ -242,6 +242,19 @@ def test_phase_detector_per_lane():
                 count += 1
         assert (p_sum, ntr, ne) == (total, count, int((np.abs(e) > 24).sum()))
 
+        # acquisition form on y over outer-level transitions
+        y = rng.integers(-128, 128, 32)
+        y_prev = int(rng.integers(-128, 128))
+        p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, y=y, y_prev=y_prev,
+                                               tracking=False)
+        total = 0
+        for i in range(32):
+            before_d = d[i - 1] if i else d_prev
+            before_y = y[i - 1] if i else y_prev
+            if {int(d[i]), int(before_d)} == {0, 3}:
+                total -= (int(y[i]) + int(before_y)) * int(t.level[d[i]])
+        assert (p_acq, ntr_acq) == (total, count)
+
 
 def run_top(model, words, valid=None):
     outputs = []
@@ -444,7 +457,7 @@ def test_ffe_valid_reach(n_lanes, reach):
 def cdr_cfg(**fields):
     cfg = regs.RegisterFile().cfg()
     cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_tr_min=0, lock_window=3, lock_count=1,
-               loss_count=1, lock_min_words=1, lock_pd_thr=0xFFFFFF, lock_freq_thr=0xFFFFFF,
+               loss_count=1, lock_min_words=1, lock_freq_thr=0xFFFFFF,
                lock_e_max=0xFFFFFF)
     cfg.update(fields)
     return cfg
@@ -503,7 +516,7 @@ def test_top_lock_lost_irq_timing():
     model = started(n_lanes)
     settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x1F1F, 0xF),
                    (regs.LOCK_CTRL, 0x010101, 0xF), (regs.LOCK_MIN_WORDS, 1, 0xF),
-                   (regs.LOCK_PD_THR, 0xFFFFFF, 0xF), (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
+                   (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
                    (regs.LOCK_E_MAX, 0xFFFFFF, 0xF), (regs.LOCK_E_THR, 0, 0xF),
                    (regs.IRQ_ENABLE, 1, 0xF), (regs.CDR_CTRL, 1, 0xF)])
     words = rng.integers(-32, 32, (200, n_lanes))
@@ -530,22 +543,29 @@ def test_top_freq_limit_timing():
                    (regs.CDR_CTRL, 3, 0xF)])
     words = rng.integers(-32, 32, (120, n_lanes))
     reads = (regs.STATUS, regs.IRQ_STATUS, regs.CDR_FREQ)
-    trace = record(model, 60, lambda c: words[c], lambda c: 1, reads=reads)
+
+    # the sweep starts at the preset top, which is the limit here, and turns at -limit
+    trace = record(model, 100, lambda c: words[c], lambda c: 1, {20: (regs.IRQ_STATUS, 2, 0x1)},
+                   reads=reads)
     freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
-    first = freq.index(limit)
+    assert freq[0] == limit
+    first = freq.index(-limit)
     event = first - 1
-    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 1]
+    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 0]
     assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
     assert [trace[event + k]["irq"] for k in (0, 1)] == [0, 1]
 
-    # a clear in an event cycle loses, a clear with the CDR disabled wins
-    trace = record(model, 6, lambda c: words[60 + c], lambda c: 1,
-                   {0: (regs.IRQ_STATUS, 2, 0x1), 2: (regs.CDR_CTRL, 0, 0xF),
-                    3: (regs.IRQ_STATUS, 2, 0x1)}, reads=reads)
-    assert trace[1][regs.IRQ_STATUS] & 2
-    assert trace[3][regs.CDR_FREQ] == limit and not trace[3][regs.STATUS] & 4
-    assert trace[4][regs.CDR_FREQ] == 0
-    assert not trace[4][regs.IRQ_STATUS] & 2 and not trace[5]["irq"]
+    # re-enable on invalid words, which hold the preset at the limit; a clear in an event
+    # cycle loses, a clear with the CDR disabled wins
+    writes = {0: (regs.CDR_CTRL, 0, 0xF), 14: (regs.CDR_CTRL, 3, 0xF),
+              16: (regs.IRQ_STATUS, 2, 0x1), 18: (regs.CDR_CTRL, 0, 0xF),
+              19: (regs.IRQ_STATUS, 2, 0x1)}
+    trace = record(model, 21, lambda c: words[100], lambda c: 0, writes, reads=reads)
+    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 20)] == [0, 1, 1, 1, 1, 0]
+    assert trace[17][regs.IRQ_STATUS] & 2
+    assert trace[19][regs.CDR_FREQ] == limit
+    assert trace[20][regs.CDR_FREQ] == 0
+    assert not trace[20][regs.IRQ_STATUS] & 2
 
 
 def prbs_words(n_lanes, count, skip):
