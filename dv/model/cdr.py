@@ -9,15 +9,15 @@ RES_MIN = -(1 << 31)
 RES_MAX = (1 << 31) - 1
 TIMER_MAX = (1 << 8) - 1
 
-NO_TERMS = {"ok": False, "ne": 0, "at_limit": False, "freq": 0, "turn": False, "sweeping": False,
-            "pull": 0}
+NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0}
 
 
 def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False, y=None,
                    y_prev=0, tracking=True):
     """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes.
 
-    tracking selects the tracking form pt; otherwise P is the acquisition form pa on y.
+    tracking selects the tracking form pt over every transition; otherwise P is the
+    acquisition form pa on y and NTR counts the outer-level transitions.
     """
     d = np.asarray(d, dtype=np.int64)
     e = np.asarray(e, dtype=np.int64)
@@ -25,35 +25,27 @@ def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=
     d_before = np.concatenate([[d_prev], d[:-1]])
     marked_before = np.concatenate([[bool(sat_prev)], marked[:-1]])
     kept = ~marked & ~marked_before
-    transition = kept & (d != d_before)
     level = np.asarray(tables.level, dtype=np.int64)
     if tracking:
         e_before = np.concatenate([[e_prev], e[:-1]])
         term = (np.asarray(tables.tau_level, dtype=np.int64)[d] - e_before) * level[d]
-        used = transition
+        used = kept & (d != d_before)
     else:
         y = np.asarray(y, dtype=np.int64)
         y_before = np.concatenate([[y_prev], y[:-1]])
         term = -(y + y_before) * level[d]
         used = kept & (((d == 3) & (d_before == 0)) | ((d == 0) & (d_before == 3)))
     p_sum = int(np.where(used, term, 0).sum())
-    return p_sum, int(transition.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
+    return p_sum, int(used.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
 
 
 class CdrLoop:
     """Loop filter, phase accumulator, and the lock detector one cycle behind the loop.
 
-    Where the specification leaves a choice open, the model takes these. A run counter
-    restarts at 0 whenever the flag it drives changes: the capture and form runs when
-    captured or tracking changes, the lock and loss runs when cdr_lock changes. In one
-    judging cycle the timeouts are applied after the run rules, so a capture timeout clears
-    tracking even where the form run sets it, and no timeout expires in a judging cycle that
-    sets cdr_lock. The timers saturate at 255 and expire when they reach or pass a nonzero timeout. The
-    relock timer starts on every loss of lock and runs only while acq is set. lim and
-    turn take the terms of every cycle of the window; nw, ne and res only informative
-    words. An update of a cycle with cdr_enable clear writes 0 to every loop and lock
-    register and raises no event. lock_lost and restore are registered pulses, high in the
-    cycle after the judging cycle that raises them.
+    An update of a cycle with cdr_enable clear writes 0 to every loop and lock register,
+    except tracking, which every cycle with cdr_acq_enable clear writes to 1, and raises no
+    event. lock_lost and restore are registered pulses, high in the cycle after the judging
+    cycle that raises them.
     """
 
     def __init__(self):
@@ -68,6 +60,7 @@ class CdrLoop:
         self.enabled = False
         self.lock_lost = False
         self.restore = False
+        self.tracking = False
         self.clear_lock()
 
     def clear_lock(self):
@@ -76,31 +69,28 @@ class CdrLoop:
         self.nw = 0
         self.ne = 0
         self.res = 0
-        self.lim = False
         self.turn = False
         self.f_start = 0
         self.captured = False
-        self.tracking = False
         self.lock = False
         self.capture_run = 0
+        self.run_sum = 0
         self.form_run = 0
         self.lock_run = 0
         self.loss_run = 0
         self.capture_timer = 0
         self.relock_timer = 0
         self.relock_active = False
-        self.judged = 0
 
     @property
     def pi_code(self):
         return self.phase >> PH_FRAC
 
-    def tracking_flag(self, cfg):
-        """The detector form flag as it reads in a cycle with these fields."""
-        return bool(self.tracking) or not cfg["cdr_acq_enable"]
+    def loop_step(self, p_sum, ntr, valid, cfg, tracking=True):
+        """Return the loop update of one cycle and the terms it registers for the lock detector.
 
-    def loop_step(self, p_sum, ntr, valid, cfg):
-        """Return the loop update of one cycle and the terms it registers for the lock detector."""
+        tracking is the detector form of the word, which sets its transition minimum.
+        """
         if not cfg["cdr_enable"]:
             return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False,
                     "terms": dict(NO_TERMS)}
@@ -115,7 +105,8 @@ class CdrLoop:
             freq, direction = (top if acq else 0), int(acq)
 
         # proportional path and integrator
-        ok = bool(valid) and ntr >= cfg["cdr_tr_min"]
+        minimum = cfg["cdr_tr_min"] if tracking else cfg["cdr_tr_min"] >> 2
+        ok = bool(valid) and ntr >= minimum
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
         inc = min(max((pd >> cfg["cdr_kp_shift"]) + freq, -step_max), step_max)
@@ -137,20 +128,20 @@ class CdrLoop:
 
         # terms for the lock detector
         need = (step * cfg["capture_frac"]) >> 4
-        pull = ((iterm if direction else -iterm) - need) if sweep != 0 else 0
-        terms = {"ok": ok, "ne": 0, "at_limit": at_limit, "freq": new_freq,
-                 "turn": new_direction != direction, "sweeping": sweep != 0, "pull": pull}
+        pull = ((iterm if direction else -iterm) - need) if ok and sweep != 0 else 0
+        terms = {"ok": ok, "ne": 0, "freq": new_freq, "turn": new_direction != direction,
+                 "pull": pull}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
                 "at_limit": at_limit, "terms": terms}
 
-    def filter(self, p_sum, ntr, ne_word, valid, cfg):
+    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True):
         """Loop update of the word's P (end of t_m + 13) and the lock detector of this cycle.
 
         Returns the events of this cycle: at_limit of this update, and lock_lost and restore
         as their registered pulses hold them during this cycle.
         """
         events = {"at_limit": False, "lock_lost": self.lock_lost, "restore": self.restore}
-        update = self.loop_step(p_sum, ntr, valid, cfg)
+        update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
         self.lock_lost = False
         self.restore = False
         if not cfg["cdr_enable"]:
@@ -160,10 +151,16 @@ class CdrLoop:
             self.at_limit = False
             self.enabled = False
             self.clear_lock()
+            self.tracking = not cfg["cdr_acq_enable"]
             return events
 
         # lock detector on the terms registered last cycle, with the flags before this update
         self.detect(cfg)
+        if not cfg["cdr_acq_enable"] and not self.tracking:
+            self.tracking = True
+            self.capture_run = 0
+            self.run_sum = 0
+            self.form_run = 0
 
         # loop registers
         self.inc = update["inc"]
@@ -182,7 +179,6 @@ class CdrLoop:
             self.nw = min(self.nw + 1, COUNT_MAX)
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
             self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
-        self.lim = self.lim or terms["at_limit"]
         self.turn = self.turn or terms["turn"]
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
@@ -191,7 +187,6 @@ class CdrLoop:
             self.nw = 0
             self.ne = 0
             self.res = 0
-            self.lim = False
             self.turn = False
             self.f_start = terms["freq"]
         else:
@@ -200,30 +195,36 @@ class CdrLoop:
     def judge(self, cfg, freq):
         """Apply one finished window to capture, form, lock and the timeouts."""
         acq = bool(cfg["cdr_acq_enable"])
-        captured, tracking_reg, lock = self.captured, self.tracking, self.lock
-        tracking = tracking_reg or not acq
+        captured, tracking, lock = self.captured, self.tracking, self.lock
         counted = self.nw >= cfg["lock_min_words"]
         f_ok = abs(freq - self.f_start) <= cfg["lock_freq_thr"]
         e_ok = self.ne <= cfg["lock_e_max"]
-        cap_ok = (not self.turn and not self.lim and self.res >= 0) if acq else f_ok
+        cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
         form_count = max(cfg["form_count"], 1)
-        new_captured, new_tracking, new_lock = captured, tracking_reg, lock
-        relocking = self.relock_active
+        new_captured, new_tracking, new_lock = captured, tracking, lock
         lost = False
         restore = False
-        self.judged += 1
 
         if counted:
-            # capture and form runs
+            # capture run and its sum, form run
             if not captured:
-                self.capture_run = self.capture_run + 1 if cap_ok else 0
+                if cap_ok:
+                    self.capture_run += 1
+                    if acq:
+                        self.run_sum = min(max(self.run_sum + self.res, RES_MIN), RES_MAX)
+                else:
+                    self.capture_run = 0
+                    self.run_sum = 0
                 if self.capture_run >= lock_count:
-                    new_captured = True
-                    self.capture_timer = 0
-            elif acq and not tracking_reg:
+                    if not acq or self.run_sum > 0:
+                        new_captured = True
+                    else:
+                        self.capture_run = 0
+                        self.run_sum = 0
+            elif acq and not tracking:
                 self.form_run = self.form_run + 1 if e_ok else 0
                 if self.form_run >= form_count:
                     new_tracking = True
@@ -241,32 +242,34 @@ class CdrLoop:
                     if acq:
                         new_captured = False
                         new_tracking = False
-        locking = new_lock and not lock
+        setting = (new_captured and not captured) or (new_lock and not lock)
 
-        # timeouts, counted window or not; none expires in the cycle that sets cdr_lock
+        # timeouts, counted window or not
         if acq:
             if captured and not lock:
                 self.capture_timer = min(self.capture_timer + 1, TIMER_MAX)
                 timeout = cfg["capture_timeout"]
-                if timeout != 0 and self.capture_timer >= timeout and not locking:
+                if timeout != 0 and self.capture_timer >= timeout and not setting:
                     new_captured = False
                     new_tracking = False
                     restore = True
-            if relocking:
+            if self.relock_active and not captured:
                 self.relock_timer = min(self.relock_timer + 1, TIMER_MAX)
                 timeout = cfg["relock_timeout"]
-                if timeout != 0 and self.relock_timer >= timeout and not locking:
+                if timeout != 0 and self.relock_timer >= timeout and not setting:
                     restore = True
                     self.relock_active = False
-        if locking:
+        if new_captured and not captured:
+            self.capture_timer = 0
             self.relock_active = False
         if lost:
             self.relock_timer = 0
             self.relock_active = True
 
         # restart the runs of a flag that changes
-        if new_captured != captured or new_tracking != tracking_reg:
+        if new_captured != captured or new_tracking != tracking:
             self.capture_run = 0
+            self.run_sum = 0
             self.form_run = 0
         if new_lock != lock:
             self.lock_run = 0

@@ -56,7 +56,7 @@ class Word:
 
     __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
                  "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
-                 "ntr", "cdr_valid", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
+                 "ntr", "cdr_valid", "cdr_tracking", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
                  "out_data", "upd_mark", "fs", "sat_lane", "nsat", "sat_over", "est", "est_u",
                  "est_apply")
 
@@ -81,6 +81,7 @@ class Word:
         self.p_sum = 0
         self.ntr = 0
         self.cdr_valid = False
+        self.cdr_tracking = True
         self.ne = 0
         self.mlse_ref = DEFAULT_REF
         self.det = zeros
@@ -210,13 +211,14 @@ class TopModel:
         if self.in_reset()[0]:
             return False
         word = self.pipe[CDR_FILTER_CYCLE]
-        update = self.cdr.loop_step(word.p_sum, word.ntr, word.cdr_valid, self.regs.cfg())
+        update = self.cdr.loop_step(word.p_sum, word.ntr, word.cdr_valid, self.regs.cfg(),
+                                    word.cdr_tracking)
         return update["at_limit"]
 
     def status_word(self):
         cdr = self.cdr
         return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(self.at_limit_now()) << 2)
-                | (int(self.prbs_chk.sync) << 3) | (int(cdr.tracking_flag(self.regs.cfg())) << 4))
+                | (int(self.prbs_chk.sync) << 3) | (int(cdr.tracking) << 4))
 
     def read_reg(self, addr):
         """What an APB read of addr completing in this cycle returns (0 for an errored access).
@@ -414,7 +416,7 @@ class TopModel:
         n = self.n_lanes
         pipe = self.pipe
         events = {"lock_lost": False, "at_limit": False, "prbs_los": False}
-        tracking_now = self.cdr.tracking_flag(cfg)
+        tracking_now = self.cdr.tracking
         staged_tables = make_tables(self.stage_thr)
         baseline_now = self.bl_acc
         captured_now = self.cdr.captured
@@ -471,7 +473,8 @@ class TopModel:
         # phase accumulator (t_m + 14) then loop filter (t_m + 13)
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
-        loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg)
+        loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg,
+                                      word.cdr_tracking)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
         restore_request = loop_events["restore"]
@@ -522,6 +525,7 @@ class TopModel:
                                                        self.cdr_sat_last, word.y,
                                                        self.cdr_y_last, tracking_now)
         word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat_over)
+        word.cdr_tracking = tracking_now
         self.cdr_e_last = int(word.e[-1])
         self.cdr_y_last = int(word.y[-1])
         self.cdr_sat_last = bool(word.sat_lane[-1])

@@ -248,12 +248,14 @@ def test_phase_detector_per_lane():
         p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, y=y, y_prev=y_prev,
                                                tracking=False)
         total = 0
+        outer = 0
         for i in range(32):
             before_d = d[i - 1] if i else d_prev
             before_y = y[i - 1] if i else y_prev
             if {int(d[i]), int(before_d)} == {0, 3}:
                 total -= (int(y[i]) + int(before_y)) * int(t.level[d[i]])
-        assert (p_acq, ntr_acq) == (total, count)
+                outer += 1
+        assert (p_acq, ntr_acq) == (total, outer)
 
 
 def run_top(model, words, valid=None):
@@ -717,3 +719,89 @@ def test_swap_during_reset_and_release():
         model.step(1, 1, 0, zero)
     assert flight == fixed.OUT_LAT_DFE
     assert taps[:3] == [128, 128, 128] and set(taps[3:]) == {32}
+
+
+def acq_cfg(**fields):
+    """Acquisition settings with short windows for the loop rules."""
+    cfg = regs.RegisterFile().cfg()
+    cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_tr_min=0, cdr_kp_shift=31, cdr_ki_shift=0,
+               cdr_sweep_step=64, cdr_sweep_limit=1 << 20, cdr_freq_limit=1 << 20, capture_frac=8,
+               lock_window=2, lock_count=2, loss_count=1, lock_min_words=1, lock_freq_thr=1 << 23,
+               lock_e_max=0, form_count=2, capture_timeout=0, relock_timeout=0)
+    cfg.update(fields)
+    return cfg
+
+
+def run_loop(loop, cfg, cycles, p_sum=0, ne=0):
+    """Step the loop with one word per cycle; returns the events and (captured, tracking, lock)."""
+    trace = []
+    for _ in range(cycles):
+        events = loop.filter(p_sum, 1, ne, True, cfg, loop.tracking)
+        trace.append((events, (loop.captured, loop.tracking, loop.lock)))
+    return trace
+
+
+def test_cdr_preset_and_capture_sum():
+    """The first enabled cycle presets the top, and capture needs a positive run sum."""
+    cfg = acq_cfg()
+    loop = cdr.CdrLoop()
+    run_loop(loop, cfg, 1)
+    assert loop.freq == (1 << 20) - 64 and loop.direction == 1 and not loop.terms["turn"]
+
+    # an integral term that cancels the sweep captures after two windows of four cycles
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 12, p_sum=64)
+    captured = [state[0] for _, state in trace]
+    assert captured.index(True) == 7
+
+    # half the sweep is not more than capture_frac/16 of it, so the run sum stays at 0
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=32)
+    assert not any(state[0] for _, state in trace)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=33)
+    assert any(state[0] for _, state in trace)
+
+
+def test_cdr_turn_window_and_form_change():
+    """A window with a sweep turn never counts toward capture; the form changes on e_ok windows."""
+    # the integral term cancels 40 of the 64 of the sweep, and the sweep turns every four cycles
+    for top, expected in ((48, False), (1 << 20, True)):
+        cfg = acq_cfg(cdr_sweep_limit=top)
+        loop = cdr.CdrLoop()
+        captured = False
+        for _ in range(64):
+            loop.filter(40 if loop.direction or not loop.enabled else -40, 1, 0, True, cfg, False)
+            captured = captured or loop.captured
+        assert captured == expected, f"top {top}: captured {captured}"
+
+    # without turns the loop captures, then tracks after form_count windows with no error
+    cfg = acq_cfg(lock_e_max=10)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=64)
+    states = [state for _, state in trace]
+    first_capture = next(i for i, s in enumerate(states) if s[0])
+    first_tracking = next(i for i, s in enumerate(states) if s[1])
+    first_lock = next(i for i, s in enumerate(states) if s[2])
+    assert (first_capture, first_tracking, first_lock) == (7, 15, 23)
+
+
+def test_cdr_capture_timeout_restore():
+    """A capture that does not reach lock is dropped with a one-cycle restore request."""
+    cfg = acq_cfg(capture_timeout=3, lock_e_max=10)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 24, p_sum=64, ne=100)
+    states = [state for _, state in trace]
+    restores = [index for index, (events, _) in enumerate(trace) if events["restore"]]
+    assert states[7][0] and states[18][0] and not states[19][0]
+    assert not any(s[1] for s in states)
+    assert restores == [20]
+
+
+def test_cdr_tracking_written_without_acquisition():
+    """With acquisition off the form flag is written to 1, also with the CDR disabled."""
+    loop = cdr.CdrLoop()
+    run_loop(loop, acq_cfg(cdr_enable=0, cdr_acq_enable=0), 1)
+    assert loop.tracking
+    run_loop(loop, acq_cfg(cdr_enable=0), 1)
+    assert not loop.tracking
