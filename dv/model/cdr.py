@@ -61,6 +61,7 @@ class CdrLoop:
         self.lock_lost = False
         self.restore = False
         self.tracking = False
+        self.last_window = None
         self.clear_lock()
 
     def clear_lock(self):
@@ -277,6 +278,10 @@ class CdrLoop:
         self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
         self.lock_lost = lost
         self.restore = restore
+        self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
+                            "nw": self.nw, "freq": freq, "f_ok": f_ok, "e_ok": e_ok,
+                            "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
+                            "lock": (lock, new_lock), "lost": lost, "restore": restore}
 
     def advance_phase(self, inc):
         """Phase accumulator update at the end of t_m + 14."""

@@ -4,6 +4,7 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
+from model.cdr import CdrLoop
 from model.channel import Channel
 
 CLOCK_HZ = 368.9e6
@@ -178,84 +179,43 @@ def fit_tone(values, freq_hz, clock_hz=CLOCK_HZ):
 
 
 class LoopFilter:
-    """The spec's loop filter, capture and lock detector in integers."""
+    """The loop filter and lock detector of the specification, in the tracking form.
 
-    def __init__(self, n_lanes=144, kp_shift=2, ki_shift=10, tr_min=16, freq_limit=0x040000,
-                 sweep_step=40, sweep_limit=0x03D000, acq_enable=True, lock_window=8, lock_count=4,
-                 loss_count=4, lock_min_words=64, lock_pd_thr=4096, lock_freq_thr=8192, lock_e_thr=24,
-                 lock_e_max=256):
-        self.__dict__.update(locals())
-        del self.__dict__["self"]
-        self.freq = 0
-        self.dir = 0
+    The loop runs with acquisition off, because SimpleFront forms only the tracking form;
+    the acquisition is measured on the cycle-accurate top model.
+    """
+
+    def __init__(self, n_lanes=144, kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000,
+                 lock_window=7, lock_count=3, loss_count=4, lock_min_words=64, lock_freq_thr=8192,
+                 lock_e_thr=12, lock_e_max=2048):
+        self.n_lanes = n_lanes
+        self.tr_min = tr_min
+        self.lock_e_thr = lock_e_thr
+        self.cfg = {"cdr_enable": 1, "cdr_acq_enable": 0, "cdr_kp_shift": kp_shift, "cdr_ki_shift": ki_shift,
+                    "cdr_tr_min": tr_min, "cdr_freq_limit": freq_limit, "cdr_sweep_step": 0,
+                    "cdr_sweep_limit": freq_limit, "capture_frac": 0, "form_count": 1, "capture_timeout": 0,
+                    "relock_timeout": 0, "lock_window": lock_window, "lock_count": lock_count,
+                    "loss_count": loss_count, "lock_min_words": lock_min_words, "lock_freq_thr": lock_freq_thr,
+                    "lock_e_max": lock_e_max}
+        self.loop = CdrLoop()
         self.phase = 0
-        self.captured = False
-        self.lock = False
-        self.cycle_in_window = 0
-        self.nw = 0
-        self.sabs = 0
-        self.ne = 0
-        self.lim = False
-        self.f_start = 0
-        self.capture_run = 0
-        self.lock_run = 0
-        self.at_limit = False
 
-    def update(self, ok, p, ne):
+    @property
+    def freq(self):
+        return self.loop.freq
+
+    @property
+    def captured(self):
+        return self.loop.captured
+
+    @property
+    def lock(self):
+        return self.loop.lock
+
+    def update(self, ntr, p, ne):
         """Apply one word of the detector at the end of its cycle and return inc."""
-        pd = p if ok else 0
-        inc = min(max((pd >> self.kp_shift) + self.freq, -STEP_MAX), STEP_MAX)
-        sweep = 0
-        if self.acq_enable and not self.captured:
-            sweep = -self.sweep_step if self.dir else self.sweep_step
-        f1 = self.freq + (((pd >> self.ki_shift) + sweep) if ok else 0)
-        self.freq = min(max(f1, -self.freq_limit), self.freq_limit)
-        self.at_limit = f1 >= self.freq_limit or f1 <= -self.freq_limit
-        if sweep != 0 and f1 >= self.sweep_limit:
-            self.dir = 1
-        if sweep != 0 and f1 <= -self.sweep_limit:
-            self.dir = 0
-
-        # accumulate the window
-        if ok:
-            self.nw += 1
-            self.sabs = min(self.sabs + abs(p), (1 << 32) - 1)
-            self.ne = min(self.ne + ne, (1 << 32) - 1)
-        self.lim = self.lim or self.at_limit
-        self.cycle_in_window += 1
-        if self.cycle_in_window == 1 << self.lock_window:
-            self.judge()
-        return inc
-
-    def judge(self):
-        counted = self.nw >= self.lock_min_words
-        pd_ok = (self.sabs >> self.lock_window) <= self.lock_pd_thr
-        f_ok = abs(self.freq - self.f_start) <= self.lock_freq_thr and not self.lim
-        e_ok = self.ne <= self.lock_e_max
-        good = self.captured and pd_ok and f_ok and e_ok
-        lock_count = max(self.lock_count, 1)
-        loss_count = max(self.loss_count, 1)
-        if counted:
-            if not self.captured:
-                self.capture_run = self.capture_run + 1 if pd_ok else 0
-                if self.capture_run >= lock_count:
-                    self.captured, self.capture_run = True, 0
-            else:
-                self.capture_run = self.capture_run + 1 if not pd_ok else 0
-                if self.capture_run >= loss_count:
-                    self.captured, self.capture_run = False, 0
-            if not self.lock:
-                self.lock_run = self.lock_run + 1 if good else 0
-                if self.lock_run >= lock_count:
-                    self.lock, self.lock_run = True, 0
-            else:
-                self.lock_run = self.lock_run + 1 if not good else 0
-                if self.lock_run >= loss_count:
-                    self.lock, self.lock_run = False, 0
-        self.f_start = self.freq
-        self.cycle_in_window = 0
-        self.nw = self.sabs = self.ne = 0
-        self.lim = False
+        self.loop.filter(p, ntr, ne, True, self.cfg, True)
+        return self.loop.inc
 
 
 def acquire(cfg, taps, tables=None, cycles=13889, filter_args=None, trace=None):
@@ -276,8 +236,7 @@ def acquire(cfg, taps, tables=None, cycles=13889, filter_args=None, trace=None):
         # treat the detector output as arriving after the block's pipeline delay
         p, ntr, d, e = front.detect(word)
         ne = int(np.count_nonzero(np.abs(e) > e_thr))
-        ok = ntr >= loop.tr_min
-        inc = loop.update(ok, p, ne)
+        inc = loop.update(ntr, p, ne)
         pending.append(inc)
         loop.phase = (loop.phase + pending.pop(0)) % PHASE_MOD
         if trace is not None:

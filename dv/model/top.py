@@ -144,6 +144,7 @@ class TopModel:
         self.dp_was_reset = True
         self.thr_swap_access = False
         self.level_trace = None
+        self.window_trace = None
 
     # reset values
     def reset_datapath(self):
@@ -478,6 +479,10 @@ class TopModel:
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
         restore_request = loop_events["restore"]
+        if self.cdr.last_window is not None:
+            if self.window_trace is not None:
+                self.window_trace.append(dict(self.cdr.last_window, cycle=self.cycle))
+            self.cdr.last_window = None
 
         # front estimator accumulators (t_m + 13)
         word = pipe[EST_APPLY_CYCLE]

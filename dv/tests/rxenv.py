@@ -619,6 +619,14 @@ def config_writes(cfg):
                       ("lock_e_thr", 0x428), ("lock_e_max", 0x42C)):
         if key in cfg:
             writes.append((addr, cfg[key]))
+    # fields left out of a shared register keep their reset values
     if "lock_window" in cfg:
-        writes.append((0x418, cfg["lock_window"] | (cfg["lock_count"] << 8) | (cfg["loss_count"] << 16)))
+        writes.append((0x418, cfg["lock_window"] | (cfg.get("lock_count", 3) << 8)
+                       | (cfg.get("loss_count", 4) << 16)))
+    if "capture_frac" in cfg:
+        writes.append((0x438, cfg["capture_frac"]))
+    acq = [name for name in ("form_count", "capture_timeout", "relock_timeout") if name in cfg]
+    if acq:
+        writes.append((0x43C, cfg.get("form_count", 2) | (cfg.get("capture_timeout", 96) << 8)
+                       | (cfg.get("relock_timeout", 96) << 16)))
     return writes

@@ -42,7 +42,7 @@ SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
 DESIGN_SNR = 23.0
 CDR_144 = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
-               lock_window=7, lock_count=3, loss_count=4, lock_min_words=64, lock_pd_thr=5800,
+               lock_window=7, lock_count=3, loss_count=4, lock_min_words=64,
                lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
 CDR_16 = dict(kp_shift=0, ki_shift=11, tr_min=4)
 

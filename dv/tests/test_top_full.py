@@ -25,7 +25,7 @@ SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
 DESIGN_SNR = 23.0
 CDR_DEFAULTS = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
-                    lock_window=7, lock_count=3, loss_count=4, lock_min_words=64, lock_pd_thr=5800,
+                    lock_window=7, lock_count=3, loss_count=4, lock_min_words=64,
                     lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
 JITTER_HZ = (0.25e6, 0.5e6, 1.0e6, 2.0e6, 4.0e6)
 JITTER_UI = 0.04
@@ -51,6 +51,9 @@ async def bring_up(dut, seed, model=False, precode=False, cdr=None, hold=None, *
     await env.program_taps(register_taps())
     await env.program(config_writes(dict(CDR_DEFAULTS, **(cdr or {}))))
     await env.write(0x500, int(precode))
+
+    # acquisition before the enable, so that a disabled cycle clears the form flag
+    await env.write(0x400, 2)
     await env.write(0x400, 3)
     env.cdr_start = env.cycle
     return env

@@ -11,8 +11,7 @@ from model import cdr_linear, floatrx  # noqa: E402
 from model.channel import Channel, ChannelConfig, PulseShape  # noqa: E402
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
-LOOP = dict(kp_shift=0, ki_shift=6, sweep_step=72, lock_pd_thr=5800, lock_e_thr=12, lock_e_max=2048,
-            lock_window=7, lock_count=3)
+LOOP = dict(kp_shift=0, ki_shift=6, lock_e_thr=12, lock_e_max=2048, lock_window=7, lock_count=3)
 
 
 def test_channel_unwraps_code_steps():

@@ -1,0 +1,489 @@
+"""CDR acquisition, form change, lock and loss at the top level"""
+
+import os
+
+import numpy as np
+import pytest
+
+import cocotb
+
+import simrun
+from rxenv import OUT_LAT, RxEnv, config_writes
+from model.channel import TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig
+
+N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
+MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
+WATCHDOG_US = 200_000
+KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
+
+# targets of the requirements
+LOCK_UI = 2_000_000
+RMS_TARGET = 2.0
+HOLD_CYCLES = 2048
+
+# registers
+IRQ_STATUS, IRQ_ENABLE, STATUS, SWAP = 0x010, 0x014, 0x018, 0x020
+TAP_SHADOW, TAP_ACTIVE, THR_ACTIVE = 0x100, 0x180, 0x280
+ADAPT_CTRL, ADAPT_ANCHOR = 0x300, 0x30C
+CDR_CTRL, CDR_FREQ, CDR_CAPTURE, CDR_ACQ = 0x400, 0x430, 0x438, 0x43C
+STATUS_LOCK, STATUS_CAPTURED, STATUS_LIMIT, STATUS_TRACKING = 0x1, 0x2, 0x4, 0x10
+
+# Cold start on the testbench profile behind its CTLE. The main cursor is set high so that
+# the outer levels of the acquisition form are large, c[3] is held at the first precursor
+# that the designed taps give at this main cursor, and lock_e_thr scales with the levels.
+DESIGN_SNR = 23.0
+MAIN_TAP = 240
+FIRST_PRECURSOR = -39
+CDR_144 = dict(lock_e_thr=16)
+CDR_16 = dict(kp_shift=0, ki_shift=9, tr_min=4, lock_e_thr=16, lock_e_max=2048 * 16 // 144)
+
+# frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
+FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
+
+
+def channel_config(seed=1, **extra):
+    base = dict(n_lanes=N_LANES, seed=seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE,
+                snr_db=DESIGN_SNR)
+    base.update(extra)
+    return ChannelConfig(**base)
+
+
+def signed(value, width=32):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# --- start and watch
+
+async def cold_start(dut, seed, model=False, cdr=None, main=MAIN_TAP, pre=FIRST_PRECURSOR, **channel_args):
+    """Start from c[4] alone with every loop adapting, the CDR acquiring from its preset."""
+    channel = Channel(channel_config(seed, **channel_args))
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
+    env.status_log = []
+    env.status = 0
+    if model:
+        env.model.window_trace = []
+    await env.start()
+    settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
+    await env.program(config_writes(settings))
+
+    # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
+    await env.write(ADAPT_ANCHOR, (main & 0x1FF) | ((pre & 0x1FF) << 16))
+    await env.write(TAP_SHADOW + 4 * 4, main & 0x1FF)
+    await env.write(SWAP, 1)
+
+    # acquisition before the enable, so that a disabled cycle clears the form flag
+    await env.write(CDR_CTRL, 2)
+    await env.write(CDR_CTRL, 3)
+    env.cdr_start = env.cycle
+    ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
+    await env.write(ADAPT_CTRL, ctrl)
+    env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d, testbench CTLE profile at %.1f dB, "
+                 "%+.0f ppm, phase %.3f UI, c[4] %d, c[3] held at %d", env.cycle, N_LANES, MLSE_EN, seed,
+                 channel.cfg.snr_db, channel.cfg.ppm, channel.cfg.phase0_ui, main, pre)
+    return env
+
+
+def ui(env, cycle):
+    return (cycle - env.cdr_start) * N_LANES
+
+
+async def poll_status(env, label):
+    """Read STATUS and log every change of lock, capture and the detector form."""
+    status = (await env.read(STATUS)).rdata
+    changed = (status ^ env.status) & (STATUS_LOCK | STATUS_CAPTURED | STATUS_TRACKING)
+    if changed:
+        env.status_log.append((env.cycle, status))
+        env.log.info("%s: cycle %d (%d UI): captured %d, tracking %d, lock %d", label, env.cycle - env.cdr_start,
+                     ui(env, env.cycle), status >> 1 & 1, status >> 4 & 1, status & 1)
+    env.status = status
+    return status
+
+
+def first_change(env, bit, value=True, after=0):
+    for cycle, status in env.status_log:
+        if cycle >= after and bool(status & bit) == value:
+            return cycle
+    return None
+
+
+async def wait_lock(env, label, limit_ui=LOCK_UI, every=32):
+    """Watch STATUS until cdr_lock; returns the lock cycle or None at the limit."""
+    limit = env.cdr_start + limit_ui // N_LANES
+    while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
+        await poll_status(env, label)
+        await env.cycles(every)
+    await poll_status(env, label)
+    return env.lock_cycle(env.cdr_start)
+
+
+def phase_error(env, start, stop):
+    channel = env.channel
+    phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
+    ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
+    error = phases - ideal
+    return error - error.mean()
+
+
+async def lock_budget(env, label):
+    """Lock within the budget, log the start-up phases, and measure the RMS phase error after lock."""
+    lock = await wait_lock(env, label)
+    captured = first_change(env, STATUS_CAPTURED)
+    tracking = first_change(env, STATUS_TRACKING)
+    if lock is None:
+        env.log.info("%s: no lock within %d UI; capture at %s UI, form change at %s UI", label, LOCK_UI,
+                     None if captured is None else ui(env, captured), None if tracking is None else ui(env, tracking))
+        return {"label": label, "lock_ui": None}
+    await env.cycles(HOLD_CYCLES)
+    await poll_status(env, label)
+    rms = float(np.sqrt(np.mean(phase_error(env, lock, env.cycle) ** 2)))
+    held = all(env.trace_lock[lock:])
+    env.log.info("%s: capture at %d UI, form change at %d UI, lock at %d UI (budget %d UI), RMS phase error "
+                 "%.2f steps over %d cycles, lock held %s", label, ui(env, captured), ui(env, tracking),
+                 ui(env, lock), LOCK_UI, rms, env.cycle - lock, held)
+    return {"label": label, "lock_ui": ui(env, lock), "rms": rms, "held": held}
+
+
+def check_locks(results):
+    failures = []
+    for result in results:
+        if result["lock_ui"] is None:
+            failures.append(f"{result['label']}: no lock within {LOCK_UI} UI")
+        elif result["rms"] > RMS_TARGET or not result["held"]:
+            failures.append(f"{result['label']}: RMS {result['rms']:.2f} steps, held {result['held']}")
+    assert not failures, "; ".join(failures)
+
+
+def step_offset(channel, ppm):
+    """Move the transmitter to another offset without a jump of its time at the present cycle."""
+    cfg = channel.cfg
+    position = channel.cycle * N_LANES + channel.phase_steps / 128
+    cfg.phase0_ui += position * (cfg.ppm - ppm) * 1e-6
+    cfg.ppm = ppm
+
+
+def hold_level(env, first_cycle, last_cycle):
+    """Replace the transmitted symbols of a cycle range by a single level."""
+    source = env.channel.source
+    first = first_cycle * N_LANES
+    last = last_cycle * N_LANES
+    source.levels(last + 64)
+    source.symbols[first:last] = 2
+    source.bits[2 * first:2 * last:2] = 1
+    source.bits[2 * first + 1:2 * last:2] = 1
+
+
+# --- cold start at the full lane count
+
+async def cold_start_set(dut, cases, seed):
+    results = []
+    for index, (ppm, phase) in enumerate(cases):
+        env = await cold_start(dut, seed + index, phase0_ui=phase, ppm=ppm)
+        results.append(await lock_budget(env, f"{ppm:+.0f} ppm, phase {phase:.3f} UI"))
+        env.stop()
+    for result in results:
+        env.log.info("%s: lock %s UI, RMS %s", result["label"], result["lock_ui"],
+                     f"{result['rms']:.2f}" if result["lock_ui"] is not None else "-")
+    check_locks(results)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_minus_200(dut):
+    """Eight phases evenly over one UI at -200 ppm lock within two million UI."""
+    await cold_start_set(dut, [(-200.0, k / 8) for k in range(8)], 100)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_plus_200(dut):
+    """Eight phases evenly over one UI at +200 ppm lock within two million UI."""
+    await cold_start_set(dut, [(200.0, k / 8 + 1 / 16) for k in range(8)], 110)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_other_offsets(dut):
+    """Two phases at each of -100, 0 and +100 ppm lock within two million UI."""
+    await cold_start_set(dut, [(ppm, phase) for ppm in (-100.0, 0.0, 100.0) for phase in (0.2, 0.7)], 120)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_mlse(dut):
+    """One phase at each offset locks within two million UI on the MLSE build."""
+    await cold_start_set(dut, [(ppm, 0.35) for ppm in (-200.0, -100.0, 0.0, 100.0, 200.0)], 130)
+
+
+# --- the form change (C1)
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def form_change_jitter(dut):
+    """The change to the tracking form during 0.04 UI of jitter at 1 MHz is followed by lock."""
+    env = await cold_start(dut, 140, phase0_ui=0.45, ppm=-180.0, sj_amp_ui=0.04, sj_freq_hz=1.0e6)
+    result = await lock_budget(env, "form change with jitter")
+    tracking = first_change(env, STATUS_TRACKING)
+    assert tracking is not None, "the detector never changed to the tracking form"
+    check_locks([result])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def form_change_single_level(dut):
+    """A long run of one level in the acquisition form holds the form and the frequency."""
+    env = await cold_start(dut, 141, phase0_ui=0.6, ppm=-190.0)
+    limit = env.cdr_start + LOCK_UI // N_LANES
+    while env.cycle < limit and not env.status & STATUS_CAPTURED:
+        await poll_status(env, "single level")
+        await env.cycles(16)
+    assert env.status & STATUS_CAPTURED, "no capture before the single-level run"
+    assert not env.status & STATUS_TRACKING, "the form changed before the single-level run could start"
+
+    # one level for 1,500 cycles from shortly after the capture
+    start = env.cycle + 40
+    stop = start + 1500
+    hold_level(env, start, stop)
+    freq_before = signed((await env.read(CDR_FREQ)).rdata)
+    forms = []
+    while env.cycle < stop:
+        forms.append((await poll_status(env, "single level")) & STATUS_TRACKING)
+        await env.cycles(64)
+    freq_after = signed((await env.read(CDR_FREQ)).rdata)
+    error = phase_error(env, start + 64, stop)
+    env.log.info("single level in the acquisition form: tracking read %d times in %d, CDR_FREQ %d before and %d "
+                 "after, phase error range %.1f steps", sum(1 for f in forms if f), len(forms), freq_before,
+                 freq_after, float(error.max() - error.min()))
+    assert not any(forms[1:]), "the form changed on a single level"
+    assert freq_after == freq_before, "the integrator moved without outer transitions"
+    assert error.max() - error.min() <= 8, "the phase drifted on a single level"
+
+    # data again: the form change and lock follow
+    result = await lock_budget(env, "after the single-level run")
+    check_locks([result])
+
+
+# --- offset step after lock (C4)
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def offset_step(dut):
+    """Locked at +200 ppm, the partner restarts at -200 ppm: lock is lost and regained."""
+    env = await cold_start(dut, 150, phase0_ui=0.3, ppm=200.0)
+    await env.write(IRQ_ENABLE, 0x1)
+    first = await lock_budget(env, "+200 ppm before the step")
+    assert first["lock_ui"] is not None, "no lock at +200 ppm before the step"
+    step = env.cycle
+    step_offset(env.channel, -200.0)
+    env.log.info("offset step to -200 ppm at cycle %d", step - env.cdr_start)
+
+    # loss of lock, LOCK_LOST and the return to the sweep
+    while env.cycle < step + 4096 and env.last_outputs.get("cdr_lock"):
+        await env.cycles(16)
+    lost = env.cycle
+    irq = (await env.read(IRQ_STATUS)).rdata
+    status = await poll_status(env, "after the step")
+    env.log.info("lock lost %d cycles after the step, IRQ_STATUS %#x, irq %d, STATUS %#x", lost - step, irq,
+                 env.last_outputs["irq"], status)
+    assert not env.last_outputs.get("cdr_lock"), "lock held across a 400 ppm step"
+    assert irq & 0x1 and env.last_outputs["irq"], "LOCK_LOST not raised"
+
+    # lock again within the budget, counted from the step
+    env.cdr_start = step
+    result = await lock_budget(env, "-200 ppm after the step")
+    check_locks([result])
+
+
+# --- the integrator limit (C5)
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def limit_with_jitter(dut):
+    """Limit and offset at 200 ppm with 0.04 UI of jitter at 1 MHz: lock with FREQ_LIMIT set."""
+    limit = int(round(200.0 * FREQ_PER_PPM))
+    env = await cold_start(dut, 160, phase0_ui=0.55, ppm=-200.0, sj_amp_ui=0.04, sj_freq_hz=1.0e6,
+                           cdr=dict(freq_limit=limit))
+    await env.write(IRQ_ENABLE, 0x2)
+    result = await lock_budget(env, "limit at 200 ppm with jitter")
+    irq = (await env.read(IRQ_STATUS)).rdata
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("limit %d: CDR_FREQ %d, IRQ_STATUS %#x, irq %d", limit, freq, irq, env.last_outputs["irq"])
+    assert irq & 0x2 and env.last_outputs["irq"], "FREQ_LIMIT not raised"
+    assert abs(freq) <= limit
+    check_locks([result])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def limit_below_offset(dut):
+    """A limit at 180 ppm against an offset of 200 ppm: FREQ_LIMIT and no lock."""
+    limit = int(round(180.0 * FREQ_PER_PPM))
+    env = await cold_start(dut, 161, phase0_ui=0.25, ppm=-200.0, cdr=dict(freq_limit=limit))
+    await env.write(IRQ_ENABLE, 0x2)
+    lock = await wait_lock(env, "limit below the offset")
+    irq = (await env.read(IRQ_STATUS)).rdata
+    env.log.info("limit %d below the offset: IRQ_STATUS %#x, cdr_lock high in %d of %d cycles", limit, irq,
+                 sum(env.trace_lock[env.cdr_start:]), env.cycle - env.cdr_start)
+    assert irq & 0x2, "FREQ_LIMIT not raised"
+    assert lock is None, "lock declared with the integrator below the offset"
+
+
+# --- a false capture dropped by the timeout (C3, C4)
+
+async def read_banks(env):
+    taps = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata) for k in range(24)]
+    values = [signed((await env.read(THR_ACTIVE + offset)).rdata) for offset in range(0, 0x20, 4)]
+    return taps, values[0:4], values[7]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def false_capture_timeout(dut):
+    """A capture forced with capture_frac 0 is dropped by the timeout, the banks return, then lock follows."""
+    env = await cold_start(dut, 170, model=N_LANES != 144, phase0_ui=0.15, ppm=-150.0,
+                           cdr=dict(capture_frac=0, form_count=2, capture_timeout=6, relock_timeout=0))
+    limit = env.cdr_start + LOCK_UI // N_LANES
+    while env.cycle < limit and not env.status & STATUS_CAPTURED:
+        await poll_status(env, "false capture")
+        await env.cycles(8)
+    assert env.status & STATUS_CAPTURED, "capture_frac 0 did not capture"
+    captured_at = env.cycle
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("capture at %d UI with CDR_FREQ %d against %d for the offset", ui(env, captured_at), freq,
+                 int(round(150.0 * FREQ_PER_PPM)))
+
+    # the timeout drops it and both banks go in flight for the restore
+    dropped = None
+    swap_seen = 0
+    while env.cycle < captured_at + 20 * (1 << 7) and env.status & STATUS_CAPTURED:
+        await poll_status(env, "false capture")
+    dropped = env.cycle
+    assert not env.status & STATUS_CAPTURED, "the capture timeout did not drop the capture"
+    for _ in range(8):
+        swap_seen |= (await env.read(SWAP)).rdata
+    while (await env.read(SWAP)).rdata & 0x1:
+        pass
+    taps, levels, alpha = await read_banks(env)
+    env.log.info("capture dropped at %d UI; SWAP read %#x after it; active taps c[2..6] %s, levels %s, alpha %d",
+                 ui(env, dropped), swap_seen, taps[2:7], levels, alpha)
+    expected_taps = [0] * 24
+    expected_taps[4] = MAIN_TAP
+    assert swap_seen == 0x3, "the restore did not put both banks in flight"
+    assert taps == expected_taps, "the taps did not return to the committed bank"
+    assert alpha == 0, "alpha did not return to the committed bank"
+    assert all(abs(a - b) <= 1 for a, b in zip(levels, (-48, -16, 16, 48))), "the levels did not return"
+    if env.model is not None:
+        env.assert_clean()
+    if N_LANES != 144:
+        return
+
+    # with the capture test back at its reset value the loop captures and locks
+    await env.write(CDR_CAPTURE, 12)
+    env.cdr_start = dropped
+    result = await lock_budget(env, "after the dropped capture")
+    check_locks([result])
+
+
+# --- bit-exact cases at a reduced lane count
+
+def window_events(env):
+    windows = env.model.window_trace
+    counts = {
+        "windows": len(windows),
+        "captures": sum(1 for w in windows if w["captured"] == (False, True)),
+        "forms": sum(1 for w in windows if w["tracking"] == (False, True)),
+        "locks": sum(1 for w in windows if w["lock"] == (False, True)),
+        "losses": sum(1 for w in windows if w["lost"]),
+        "restores": sum(1 for w in windows if w["restore"]),
+        "turns": sum(1 for w in windows if w["turn"]),
+    }
+    env.log.info("model windows: %s", ", ".join(f"{value} {name}" for name, value in counts.items()))
+    return counts
+
+
+async def run_watched(env, cycles, label, every=16):
+    stop = env.cycle + cycles
+    while env.cycle < stop:
+        await poll_status(env, label)
+        await env.cycles(every)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def exact_acquisition(dut):
+    """Sweep, capture, form change, lock, loss and the relock restore, bit-exact against the model."""
+    top = int(round(200.0 * FREQ_PER_PPM))
+    env = await cold_start(dut, 180, model=True, phase0_ui=0.4, ppm=-190.0,
+                           cdr=dict(sweep_step=2, sweep_limit=top, lock_window=5, lock_count=2, loss_count=2,
+                                    form_count=1, capture_timeout=24, relock_timeout=8, lock_min_words=16))
+    await env.write(IRQ_ENABLE, 0x3)
+
+    # acquisition as it comes, then thresholds that pass every window, then none
+    await run_watched(env, 4000, "exact acquisition")
+    await env.write(0x424, 0xFFFFFF)
+    await env.write(0x42C, 0xFFFFFF)
+    await run_watched(env, 1500, "exact, open thresholds")
+    await env.write(0x42C, 0)
+    await run_watched(env, 2500, "exact, closed error count")
+    counts = window_events(env)
+    env.assert_clean()
+    for name in ("captures", "forms", "locks", "losses", "restores"):
+        assert counts[name] > 0, f"no {name[:-1]} in the exact run"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def exact_turn_mid_window(dut):
+    """Sweep turns inside windows on an offset outside the sweep range, bit-exact against the model."""
+    window = 6
+    step = 40
+    # the first turn at -top falls half a window after a judging cycle
+    top = step * ((3 << window) + (1 << (window - 1))) // 2
+    env = await cold_start(dut, 181, model=True, phase0_ui=0.1, ppm=200.0,
+                           cdr=dict(sweep_step=step, sweep_limit=top, lock_window=window, lock_count=1,
+                                    lock_min_words=8))
+    await run_watched(env, 40 << window, "exact turns")
+    windows = env.model.window_trace
+    turned = [w for w in windows if w["turn"] and w["counted"]]
+    env.log.info("%d windows judged, %d counted with a turn, their sums of pull %s", len(windows), len(turned),
+                 [w["res"] for w in turned][:8])
+    window_events(env)
+    env.assert_clean()
+    assert len(turned) >= 3, "too few counted windows held a sweep turn"
+    assert not any(w["captured"] == (False, True) for w in windows), "captured outside the sweep range"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def exact_restore_against_swap(dut):
+    """Restores from capture timeouts meet swap requests at random cycles, bit-exact against the model."""
+    env = await cold_start(dut, 182, model=True, phase0_ui=0.8, ppm=-150.0,
+                           cdr=dict(capture_frac=0, lock_window=4, lock_count=1, form_count=8,
+                                    capture_timeout=2, relock_timeout=0, lock_min_words=4))
+    rng = np.random.default_rng(182)
+    stop = env.cycle + 6000
+    swaps = 0
+    while env.cycle < stop:
+        await env.cycles(int(rng.integers(3, 40)))
+        await env.write(SWAP, int(rng.integers(1, 4)))
+        swaps += 1
+    counts = window_events(env)
+    env.log.info("%d swap requests against %d restore requests", swaps, counts["restores"])
+    env.assert_clean()
+    assert counts["restores"] >= 5, "too few restores met the swaps"
+
+
+# --- runner
+
+CASES_144 = ["cold_start_minus_200", "cold_start_plus_200", "cold_start_other_offsets", "form_change_jitter",
+             "form_change_single_level", "offset_step", "limit_with_jitter", "limit_below_offset",
+             "false_capture_timeout"]
+CASES_16 = ["exact_acquisition", "exact_turn_mid_window", "exact_restore_against_swap", "false_capture_timeout"]
+
+
+def run_case(case, lanes, mlse):
+    simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
+               "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case,
+               extra_env={"JW_CDR_LANES": str(lanes), "JW_CDR_MLSE": str(mlse)})
+
+
+@pytest.mark.parametrize("case", CASES_16)
+@pytest.mark.parametrize("mlse", [0, 1])
+def test_top_cdr_exact_sim(case, mlse):
+    run_case(case, 16, mlse)
+
+
+@pytest.mark.parametrize("case", CASES_144)
+def test_top_cdr_full_sim(case):
+    run_case(case, 144, int(os.environ.get("JW_FULL_MLSE", "0")))
+
+
+def test_top_cdr_mlse_sim():
+    run_case("cold_start_mlse", 144, 1)
