@@ -110,6 +110,8 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
         await env.write(BL_CTRL, baseline)
 
     # the CDR first, so that the adaptation waits for capture
+    if N_LANES == 144:
+        await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3 if N_LANES == 144 else 1)
     if ctrl is None:
         ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7

@@ -66,6 +66,9 @@ async def bring_up(dut, seed, model, est_ctrl=0, steps=None, decs=(0, 0, 0), acq
             await env.write(EST_CFG[name], step | (dec << 8))
     await env.write(BL_CTRL, 1 | (1 << 2) | (4 << 4))
     await env.write(EST_CTRL, est_ctrl)
+    # acquisition before the enable, so that a disabled cycle clears the form flag
+    if acquire:
+        await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3 if acquire else 1)
     env.cdr_start = env.cycle
     return env

@@ -51,6 +51,9 @@ async def bring_up(dut, seed, hold_sat, model, **channel_args):
     await env.start()
     await env.program_taps(register_taps())
     await env.program(config_writes(CDR_DEFAULTS))
+
+    # acquisition before the enable, so that a disabled cycle clears the form flag
+    await env.write(CDR_CTRL, 2 | (int(hold_sat) << 2))
     await env.write(CDR_CTRL, 3 | (int(hold_sat) << 2))
     env.cdr_start = env.cycle
     return env
