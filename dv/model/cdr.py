@@ -12,12 +12,11 @@ TIMER_MAX = (1 << 8) - 1
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0}
 
 
-def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False, y=None,
-                   y_prev=0, tracking=True):
+def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False, tracking=True):
     """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes.
 
     tracking selects the tracking form pt over every transition; otherwise P is the
-    acquisition form pa on y and NTR counts the outer-level transitions.
+    acquisition form pa over the outer-level transitions, which NTR then counts.
     """
     d = np.asarray(d, dtype=np.int64)
     e = np.asarray(e, dtype=np.int64)
@@ -26,14 +25,12 @@ def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=
     marked_before = np.concatenate([[bool(sat_prev)], marked[:-1]])
     kept = ~marked & ~marked_before
     level = np.asarray(tables.level, dtype=np.int64)
+    e_before = np.concatenate([[e_prev], e[:-1]])
     if tracking:
-        e_before = np.concatenate([[e_prev], e[:-1]])
         term = (np.asarray(tables.tau_level, dtype=np.int64)[d] - e_before) * level[d]
         used = kept & (d != d_before)
     else:
-        y = np.asarray(y, dtype=np.int64)
-        y_before = np.concatenate([[y_prev], y[:-1]])
-        term = -(y + y_before) * level[d]
+        term = -(e + e_before + level[0] + level[3]) * level[d]
         used = kept & (((d == 3) & (d_before == 0)) | ((d == 0) & (d_before == 3)))
     p_sum = int(np.where(used, term, 0).sum())
     return p_sum, int(used.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
@@ -106,7 +103,7 @@ class CdrLoop:
             freq, direction = (top if acq else 0), int(acq)
 
         # proportional path and integrator
-        minimum = cfg["cdr_tr_min"] if tracking else cfg["cdr_tr_min"] >> 2
+        minimum = cfg["cdr_tr_min"] if tracking else cfg["cdr_tr_min"] >> 4
         ok = bool(valid) and ntr >= minimum
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
@@ -115,7 +112,7 @@ class CdrLoop:
             sweep = -step if direction else step
         else:
             sweep = 0
-        iterm = pd >> cfg["cdr_ki_shift"] if ok else 0
+        iterm = pd >> (cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]) if ok else 0
         f1 = freq + iterm + (sweep if ok else 0)
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit

@@ -166,7 +166,6 @@ class TopModel:
         self.mlse_tables = default_tables
         self.dfe_carry = 0
         self.cdr_e_last = 0
-        self.cdr_y_last = 0
         self.restore_pending = [False, False]
         self.out_carry = 0
         self.bl_acc = 0
@@ -533,12 +532,10 @@ class TopModel:
         word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
                                                        self.cdr_e_last, self.cdr_tables,
                                                        cfg["lock_e_thr"], word.sat_lane,
-                                                       self.cdr_sat_last, word.y,
-                                                       self.cdr_y_last, tracking_now)
+                                                       self.cdr_sat_last, tracking_now)
         word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat_over)
         word.cdr_tracking = tracking_now
         self.cdr_e_last = int(word.e[-1])
-        self.cdr_y_last = int(word.y[-1])
         self.cdr_sat_last = bool(word.sat_lane[-1])
 
         # lane count against the limit (t_m + 9)

@@ -242,18 +242,15 @@ def test_phase_detector_per_lane():
                 count += 1
         assert (p_sum, ntr, ne) == (total, count, int((np.abs(e) > 24).sum()))
 
-        # acquisition form on y over outer-level transitions
-        y = rng.integers(-128, 128, 32)
-        y_prev = int(rng.integers(-128, 128))
-        p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, y=y, y_prev=y_prev,
-                                               tracking=False)
+        # acquisition form over outer-level transitions
+        p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, tracking=False)
         total = 0
         outer = 0
         for i in range(32):
             before_d = d[i - 1] if i else d_prev
-            before_y = y[i - 1] if i else y_prev
+            before_e = e[i - 1] if i else e_prev
             if {int(d[i]), int(before_d)} == {0, 3}:
-                total -= (int(y[i]) + int(before_y)) * int(t.level[d[i]])
+                total -= (int(e[i]) + int(before_e) + int(t.level[0]) + int(t.level[3])) * int(t.level[d[i]])
                 outer += 1
         assert (p_acq, ntr_acq) == (total, outer)
 
@@ -724,7 +721,7 @@ def test_swap_during_reset_and_release():
 def acq_cfg(**fields):
     """Acquisition settings with short windows for the loop rules."""
     cfg = regs.RegisterFile().cfg()
-    cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_tr_min=0, cdr_kp_shift=31, cdr_ki_shift=0,
+    cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_tr_min=0, cdr_kp_shift=31, cdr_ki_shift=0, cdr_acq_ki_shift=0,
                cdr_sweep_step=64, cdr_sweep_limit=1 << 20, cdr_freq_limit=1 << 20, capture_frac=8,
                lock_window=2, lock_count=2, loss_count=1, lock_min_words=1, lock_freq_thr=1 << 23,
                lock_e_max=0, form_count=2, capture_timeout=0, relock_timeout=0)
