@@ -35,7 +35,7 @@ DESIGN_SNR = 23.0
 MAIN_TAP = 240
 FIRST_PRECURSOR = -39
 CDR_144 = dict(lock_e_thr=16)
-CDR_16 = dict(kp_shift=0, ki_shift=9, tr_min=4, lock_e_thr=16, lock_e_max=2048 * 16 // 144)
+CDR_16 = dict(kp_shift=0, ki_shift=9, acq_ki_shift=8, tr_min=4, lock_e_thr=16, lock_e_max=2048 * 16 // 144)
 
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
