@@ -11,8 +11,8 @@ import cocotb
 import simrun
 from rxenv import OUT_LAT, RxEnv, config_writes
 from model import floatrx
-from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_SHAPE, OPTICAL_LEVELS, Channel,
-                           ChannelConfig, PulseShape)
+from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE, OPTICAL_LEVELS,
+                           TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, PulseShape)
 from model.dfe import dfe_word
 from model.ffe import ffe_stream
 from model.fixed import sat, wrap_signed
@@ -65,7 +65,20 @@ def channel_config(seed=1, **extra):
 
 
 def long_reach(**extra):
-    return dict(shape=LONG_REACH_SHAPE, amplitude=LONG_REACH_AMPLITUDE, **extra)
+    return dict(shape=LONG_REACH_CTLE_SHAPE, amplitude=LONG_REACH_CTLE_AMPLITUDE, **extra)
+
+
+def behind_ctle(channel_args):
+    """The 144-lane cold starts run on the profiles behind their CTLE, the testbench one by default."""
+    if N_LANES == 144 and "shape" not in channel_args:
+        return dict(channel_args, shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE)
+    return channel_args
+
+
+def designed_anchor(cfg):
+    """c[4] and the held c[3] from the designed taps of the profile, as ADAPT_ANCHOR holds them."""
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=40000))
+    return (int(taps[4]) & 0x1FF) | ((int(taps[3]) & 0x1FF) << 16)
 
 
 def signed(value, width):
@@ -81,6 +94,7 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
     Without ctrl and level_settings the start follows the specification's usage: the reset
     values of ADAPT_CTRL, ADAPT_FREEZE and LEVEL_CTRL, with only the enables set.
     """
+    channel_args = behind_ctle(channel_args)
     channel = Channel(channel_config(seed, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
     env.samples = []
@@ -102,7 +116,8 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
         await env.write(LEVEL_CTRL, level_settings)
 
     # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
-    anchor = 128 if anchor is None else anchor
+    if anchor is None:
+        anchor = designed_anchor(channel.cfg) if N_LANES == 144 else 128
     await env.write(ADAPT_ANCHOR, anchor)
     await env.write(TAP_SHADOW + 4 * 4, anchor & 0x1FF)
     await env.write(SWAP, 1)
@@ -218,6 +233,7 @@ def float_reference(cfg, symbols=BER_SYMBOLS):
 
 async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADAPT_UI // N_LANES):
     """Cold start on a channel, settle, then count errors over two million symbols at a fixed alignment."""
+    channel_args = behind_ctle(channel_args)
     cfg = channel_config(seed, **channel_args)
     reference = float_reference(cfg)
     dut._log.info("%s float receiver (%s, alpha %.3f): BER %.3g at %.2f dB; float slicer %.3g, float Viterbi %.3g",
@@ -260,7 +276,32 @@ async def adaptation_target(dut):
     at_target = next(value for ui, value in curve if ui >= ADAPT_UI)
     env.log.info("MSE after %d UI %.2f dB, converged %.2f dB over the last quarter of %d UI (limit +%.1f dB)",
                  ADAPT_UI, at_target, converged, 4 * ADAPT_UI, ADAPT_DB)
+
+    # lock, and the converged MSE against the float receiver at the phase the CDR settled on
+    lock = env.lock_cycle(env.cdr_start)
+    assert lock is not None, f"no lock within {4 * ADAPT_UI} UI"
+    error = phase_error(env, tail[0]["cycle"], env.cycle)
+    phase_ui = (env.channel.cfg.phase0_ui + float(error.mean()) / 128.0 + 0.5) % 1.0 - 0.5
+    bank = tail[-1]["bank"]
+    reference = float_mse_db(env.channel.cfg, bank.alpha / 64.0, phase_ui)
+    level = np.asarray(bank.level, dtype=float)
+    outer = 0.5 * (level[3] - level[0])
+    relative = converged - 20 * np.log10(outer)
+    env.log.info("lock after %d UI; converged MSE %.2f dB below the outer level, float receiver with its own "
+                 "MMSE taps at %.3f UI and alpha %d/64: %.2f dB (limit 1 dB)", (lock - env.cdr_start) * N_LANES,
+                 -relative, phase_ui, bank.alpha, -reference)
+    assert abs(relative - reference) <= 1.0, f"converged MSE {relative:.2f} dB against {reference:.2f} dB"
     assert at_target <= converged + ADAPT_DB, f"MSE {at_target:.2f} dB at {ADAPT_UI} UI, converged {converged:.2f} dB"
+
+
+def float_mse_db(cfg, alpha, phase_ui, count=100000):
+    """MSE of the float receiver's own MMSE taps at a sampling phase, in dB against the outer level."""
+    samples, symbols, _ = floatrx.ideal_samples(cfg, count, phase_ui, noise_seed=cfg.seed + 104729)
+    rows = floatrx.regressor(samples)[64:-64]
+    goal = floatrx.target(symbols, alpha, cfg.tx_levels)[64:-64]
+    taps, *_ = np.linalg.lstsq(rows, goal, rcond=None)
+    outer = floatrx.level_values(alpha, cfg.tx_levels)[0][-1]
+    return 10 * np.log10(float(np.mean((rows @ taps - goal) ** 2)) / outer ** 2)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -321,9 +362,10 @@ async def optical_eye(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def long_run_loops(dut):
     """After lock, c[3] stays at its value, the phase does not wander and the level mean holds (R7, R8)."""
-    pre = -6
+    anchor = designed_anchor(channel_config(36, **behind_ctle({})))
+    pre = signed(anchor >> 16, 9)
     env = await cold_start(dut, 36, phase0_ui=0.81, ppm=150.0, dc_offset=1.5, baseline=1 | (6 << 4),
-                           anchor=128 | ((pre & 0x1FF) << 16))
+                           anchor=anchor)
     lock, lock_ui = await wait_lock(env, "long run")
     found = await snapshots(env, env.cycle + LOCK_UI // N_LANES, label="long run")
     c3 = [int(snap["taps"][3]) for snap in found]

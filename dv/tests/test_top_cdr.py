@@ -28,14 +28,15 @@ ADAPT_CTRL, ADAPT_ANCHOR = 0x300, 0x30C
 CDR_CTRL, CDR_FREQ, CDR_CAPTURE, CDR_ACQ = 0x400, 0x430, 0x438, 0x43C
 STATUS_LOCK, STATUS_CAPTURED, STATUS_LIMIT, STATUS_TRACKING = 0x1, 0x2, 0x4, 0x10
 
-# Cold start on the testbench profile behind its CTLE. The main cursor is set high so that
-# the outer levels of the acquisition form are large, c[3] is held at the first precursor
-# that the designed taps give at this main cursor, and lock_e_thr scales with the levels.
+# Cold start on the testbench profile behind its CTLE. c[4] is the main cursor of the designed
+# taps, so that the levels start near their reset values, and c[3] is held at the first
+# precursor of the designed taps, because the tracking form has no zero near the acquisition
+# zero while c[3] is held at 0 on this profile.
 DESIGN_SNR = 23.0
-MAIN_TAP = 240
-FIRST_PRECURSOR = -39
-CDR_144 = dict(lock_e_thr=16)
-CDR_16 = dict(kp_shift=0, ki_shift=9, acq_ki_shift=8, tr_min=4, lock_e_thr=16, lock_e_max=2048 * 16 // 144)
+MAIN_TAP = 176
+FIRST_PRECURSOR = -29
+CDR_144 = dict()
+CDR_16 = dict(kp_shift=0, ki_shift=9, acq_ki_shift=8, tr_min=4, lock_e_max=2048 * 16 // 144)
 
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
@@ -65,7 +66,8 @@ async def cold_start(dut, seed, model=False, cdr=None, main=MAIN_TAP, pre=FIRST_
         env.model.window_trace = []
     await env.start()
     settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
-    await env.program(config_writes(settings))
+    if settings:
+        await env.program(config_writes(settings))
 
     # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
     await env.write(ADAPT_ANCHOR, (main & 0x1FF) | ((pre & 0x1FF) << 16))
