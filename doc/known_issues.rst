@@ -36,11 +36,14 @@ Targets not met or not measured
      - ``test_top_adapt.py`` starts every 144-lane case as the
        specification's usage says (reset values of ``ADAPT_CTRL``,
        ``ADAPT_FREEZE`` and ``LEVEL_CTRL``, levels adapting during the
-       sweep); in ``make test`` on this revision ``adaptation_target`` passes
-       and the five cases below end with no lock within two million UI, so
-       their BER, ``alpha`` and long-run figures are not measured on it; the
-       figures after the first sentence of each row come from the earlier
-       settings (``s`` = 8, ``level_shift`` = 12, ``c[5]`` free)
+       sweep), now on the profiles behind their CTLE with ``c[4]`` and the
+       held ``c[3]`` of their designed taps. These cases have not been run
+       since the CDR acquisition change, and ``adaptation_target`` now also
+       asserts lock and bounds the converged MSE against the float receiver
+       at the phase the CDR settles on. The figures in the rows below come
+       from the revision before that change; those after the first sentence
+       of each row come from the earlier settings (``s`` = 8,
+       ``level_shift`` = 12, ``c[5]`` free)
    * - Adaptation target (``test_top_adapt.py`` ``adaptation_target``)
      - the case passes but does not check the target: in a run on this
        revision no tap moved in 4.3 million UI (``c[3]`` 0, ``c[4]`` 128,
@@ -87,26 +90,27 @@ Targets not met or not measured
      - no lock within two million UI; with the earlier settings the phase
        wandered (RMS 7,546 steps about its start), so R7 and R8 are not shown
        at the top level
-   * - Jitter transfer (``test_top_full.py`` ``jitter_transfer``, expected
-       failure)
-     - with the per-lane saturation rule and the signed capture test, the
-       2 MHz point measures -1.46 dB against 1.06 dB for the linearized loop
-       (limit 1 dB); the other four points were within the limit before
-       these changes and were not compared again. On the integer loop model
-       the mean ``|P|`` of a window is 6,300 to 10,000 with 0.04 UI of jitter
-       at 2 MHz, above ``lock_pd_thr`` (5,800), so ``captured`` clears and the
-       sweep restarts during the measurement
-   * - Error rate on the testbench channel (``test_top_full.py``
-       ``error_rate``, expected failure)
-     - with the signed capture test the BER setup at 0 ppm from 0.55 UI did
-       not lock within 13,888 cycles, so the BER of the merged design is not
-       measured
-   * - Integrator limit (``test_top_full.py`` ``integrator_limits``, expected
-       failure)
-     - with the signed capture test the loop declares capture at
-       ``CDR_FREQ`` -183,422 before the integrator reaches a limit set just
-       below the -200 ppm offset, so ``FREQ_LIMIT`` is never raised; this is
-       a false capture
+   * - Cold-start acquisition at 144 lanes (``test_top_cdr.py``)
+     - with every CDR register at reset, ``c[4]`` = 176 and ``c[3]`` held at
+       -29 on the testbench profile behind its CTLE at 23 dB, the loop locks
+       at 3 of 8 phases at -200 ppm (184,320 to 239,616 UI, RMS phase error
+       0.57 to 0.65 steps) and at 0 ppm from 0.2 UI (1,234,944 UI), and
+       never captures within two million UI at the other phases of -200 ppm,
+       at every phase of +200 ppm, at -100 ppm and at +100 ppm. The form
+       change under jitter, the single-level run, the offset step and the
+       integrator limit with jitter are therefore not reached, and the
+       capture forced with ``capture_frac`` = 0 is dropped with both banks
+       restored but not followed by lock. Each case is an expected failure
+       with its figures
+   * - Lock at other offsets, jitter transfer, error rate and gaps
+       (``test_top_full.py`` ``lock_other_offsets``, ``jitter_transfer``,
+       ``error_rate`` and ``lock_plus_200_gaps_burst``, expected failures)
+     - with the designed taps the loop locks at -200 ppm near the preset
+       (``lock_minus_200_precoded`` passes, bit-exact), but it does not lock
+       within 13,888 cycles at -100 ppm, at 0 ppm from 0.4 UI (jitter setup)
+       and 0.55 UI (BER setup) or at +200 ppm from 0.71 UI, so the jitter
+       transfer, the BER and the gaps are not measured on this revision.
+       ``lock_other_offsets`` passed before the acquisition change
    * - Capture test on block sums of the integrator input
      - a capture and lock test on 8-cycle block sums of the integrator input
        was specified and built as a replacement for the signed test, but it
@@ -116,36 +120,30 @@ Targets not met or not measured
        review found that tracked jitter of 0.04 UI at 1 MHz and above blocks
        its capture and drops ``cdr_lock`` (review findings G1 to G4 and G11)
    * - Lock from any phase at +200 ppm (``test_top_saturation.py``
-       ``test_lock_eight_phases``, two phases expected to fail)
-     - from two of the eight phases (cases 3 and 6) the sweep misses capture
-       on its first pass and no lock comes within two million UI; the other phases
-       lock after 1,548,288 to 1,622,016 UI, close to the limit, and every
-       phase at -200 ppm locks within 737,280 UI. The sweep starts upward, so
-       at +200 ppm (``freq`` near -241,600) it reaches the offset only after
-       about 10,300 informative words and passes it once within two million
-       UI
-   * - Capture 2 dB below the 1e-4 point (``test_top_saturation.py``
-       ``capture_margin``, expected failure)
-     - at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm is
-       not captured within two million UI, while -200 ppm locks after
-       663,552 UI.
-   * - Saturation burst at +200 ppm with ``cdr_hold_sat`` set
-       (``test_top_saturation.py``, ``MLSE_EN`` = 0 build, expected failure)
-     - no lock comes within two million UI from 0.71 UI with the signed
-       capture test, so the burst is never reached; the same case passes on
-       the ``MLSE_EN`` = 1 build, and the other burst cases leave no error
-       from word ``m_b + 2`` on
-   * - Gaps at +200 ppm (``test_top_full.py`` ``lock_plus_200_gaps_burst``,
+       ``test_lock_eight_phases``, the +200 ppm phases expected to fail)
+     - with the designed taps on the testbench profile none of the eight
+       phases at +200 ppm locks within two million UI, while every phase at
+       -200 ppm locks after 147,456 to 368,640 UI with an RMS phase error of
+       0.56 to 0.65 steps. Before the acquisition change six of the eight
+       phases at +200 ppm locked
+   * - Saturation cases at +200 ppm (``test_top_saturation.py``
+       ``burst_plus_200_hold_clear``, ``burst_plus_200_hold_set``,
+       ``scattered_full_scale``, ``burst_during_acquisition`` and
+       ``capture_margin``, expected failures)
+     - at +200 ppm the CDR does not lock within two million UI, so the
+       bursts are never reached; this holds with ``cdr_hold_sat`` clear and
+       set, with 1 in 2,000 samples at full scale, with a burst during the
+       sweep and at 21.2 dB with 0.04 UI of jitter at 0.25 MHz. The -200 ppm
+       bursts pass with both ``cdr_hold_sat`` settings, and a burst during
+       the sweep at -200 ppm locks after 147,456 UI.
+       ``burst_plus_200_hold_clear`` and ``burst_during_acquisition`` passed
+       before the acquisition change
+   * - Single-level runs (``test_top_full.py`` ``single_level_runs``,
        expected failure)
-     - with the signed capture test 1 bit in 309,024 is wrong around the gaps
-       of 1, 20 and 200 cycles, while the model agrees with the block on
-       every cycle
-   * - Acquisition with scattered full-scale samples
-       (``test_top_saturation.py`` ``scattered_full_scale``, expected
-       failure in part)
-     - with 1 in 200 samples at full scale at +200 ppm and ``cdr_hold_sat``
-       clear no lock comes within two million UI; 1 in 2,000 at +200 ppm and
-       1 in 200 at -200 ppm lock without a false lock
+     - the phase moves at exactly the preset frequency through the single
+       level from reset and no lock is declared, but the loop then does not
+       lock within 13,888 cycles at 0 ppm, so the run of one level after
+       lock is not reached
    * - Error rate with sub-ADC mismatch from the start
        (``test_top_front_est.py`` ``mismatch_convergence``, expected
        failure)
@@ -153,7 +151,8 @@ Targets not met or not measured
        gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
        from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
        same with the estimators off, so the estimators, which wait for
-       capture, never start. With the same mismatch switched on after lock
+       capture, never start; after the acquisition change it still does not
+       lock at +100 ppm from 0.35 UI. With the same mismatch switched on after lock
        (``mismatch_after_lock``), the case meets its bounds and the error
        rate target
    * - Residual sub-ADC timing (``test_top_front_est.py``
