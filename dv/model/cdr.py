@@ -103,11 +103,12 @@ class CdrLoop:
             freq, direction = (top if acq else 0), int(acq)
 
         # proportional path and integrator
-        minimum = cfg["cdr_tr_min"] if tracking else cfg["cdr_tr_min"] >> 4
+        minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
         ok = bool(valid) and ntr >= minimum
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        inc = min(max((pd >> cfg["cdr_kp_shift"]) + freq, -step_max), step_max)
+        prop = pd >> cfg["cdr_kp_shift"] if tracking else pd << cfg["cdr_acq_kp_gain"]
+        inc = min(max(prop + freq, -step_max), step_max)
         if acq and not self.captured:
             sweep = -step if direction else step
         else:

@@ -144,6 +144,7 @@ class TopModel:
         self.irq_pin = 0
         self.dp_was_reset = True
         self.thr_swap_access = False
+        self.swap_access = [False, False]
         self.level_trace = None
         self.window_trace = None
 
@@ -606,7 +607,9 @@ class TopModel:
         word.full_scale = int(fs.sum())
 
         # swap requests, the release load and the bank restores
-        restoring = [self.restore_pending[bank] and self.in_flight[bank] == 0 for bank in range(2)]
+        held = [self.swap_access[bank] and not self.in_reset()[1] for bank in range(2)]
+        restoring = [self.restore_pending[bank] and self.in_flight[bank] == 0 and not held[bank]
+                     for bank in range(2)]
         marks = [False, False]
         if swap_request[0]:
             self.stage_taps = self.regs.shadow_taps()

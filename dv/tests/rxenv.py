@@ -434,9 +434,10 @@ class RxEnv:
             if self.model is None and access is not None and not access.write:
                 access.expected = None
             if self.model is not None:
-                self.model.thr_swap_access = (self.phase == "access" and access is not None and access.write
-                                              and access.addr & 0x3FFC == 0x020 and access.data & 2 != 0
-                                              and access.strb & 1 != 0 and not access.met_reset)
+                swap = (self.phase == "access" and access is not None and access.write
+                        and access.addr & 0x3FFC == 0x020 and access.strb & 1 != 0 and not access.met_reset)
+                self.model.swap_access = [swap and access.data & 1 != 0, swap and access.data & 2 != 0]
+                self.model.thr_swap_access = self.model.swap_access[1]
             write = self._apb_cycle(pready, prdata, pslverr)
 
             # step the model and compare
