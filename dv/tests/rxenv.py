@@ -619,7 +619,8 @@ def config_writes(cfg):
     kp = cfg.get("kp_shift")
     writes = []
     if kp is not None:
-        writes.append((0x404, kp | (cfg["ki_shift"] << 8) | (cfg.get("acq_ki_shift", 5) << 16)))
+        writes.append((0x404, kp | (cfg["ki_shift"] << 8) | (cfg.get("acq_ki_shift", 5) << 16)
+                       | (cfg.get("acq_kp_gain", 2) << 24)))
     for key, addr in (("tr_min", 0x408), ("freq_limit", 0x40C), ("sweep_step", 0x410), ("sweep_limit", 0x414),
                       ("lock_min_words", 0x41C), ("lock_freq_thr", 0x424),
                       ("lock_e_thr", 0x428), ("lock_e_max", 0x42C)):
