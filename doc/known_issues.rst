@@ -101,7 +101,10 @@ Targets not met or not measured
        integrator limit with jitter are therefore not reached, and the
        capture forced with ``capture_frac`` = 0 is dropped with both banks
        restored but not followed by lock. Each case is an expected failure
-       with its figures
+       with its figures. The block measured here does not yet scale the
+       proportional term of the acquisition form by ``2**acq_kp_gain``,
+       which the specification now requires, and these cases have not been
+       run since
    * - Lock at other offsets, jitter transfer, error rate and gaps
        (``test_top_full.py`` ``lock_other_offsets``, ``jitter_transfer``,
        ``error_rate`` and ``lock_plus_200_gaps_burst``, expected failures)
@@ -110,7 +113,8 @@ Targets not met or not measured
        within 13,888 cycles at -100 ppm, at 0 ppm from 0.4 UI (jitter setup)
        and 0.55 UI (BER setup) or at +200 ppm from 0.71 UI, so the jitter
        transfer, the BER and the gaps are not measured on this revision.
-       ``lock_other_offsets`` passed before the acquisition change
+       ``lock_other_offsets`` passed before the acquisition change. These
+       runs also predate ``acq_kp_gain`` in the block
    * - Capture test on block sums of the integrator input
      - a capture and lock test on 8-cycle block sums of the integrator input
        was specified and built as a replacement for the signed test, but it
