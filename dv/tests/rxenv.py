@@ -434,9 +434,10 @@ class RxEnv:
             if self.model is None and access is not None and not access.write:
                 access.expected = None
             if self.model is not None:
-                self.model.thr_swap_access = (self.phase == "access" and access is not None and access.write
-                                              and access.addr & 0x3FFC == 0x020 and access.data & 2 != 0
-                                              and access.strb & 1 != 0 and not access.met_reset)
+                swap = (self.phase == "access" and access is not None and access.write
+                        and access.addr & 0x3FFC == 0x020 and access.strb & 1 != 0 and not access.met_reset)
+                self.model.swap_access = [swap and access.data & 1 != 0, swap and access.data & 2 != 0]
+                self.model.thr_swap_access = self.model.swap_access[1]
             write = self._apb_cycle(pready, prdata, pslverr)
 
             # step the model and compare
@@ -618,12 +619,21 @@ def config_writes(cfg):
     kp = cfg.get("kp_shift")
     writes = []
     if kp is not None:
-        writes.append((0x404, kp | (cfg["ki_shift"] << 8)))
+        writes.append((0x404, kp | (cfg["ki_shift"] << 8) | (cfg.get("acq_ki_shift", 5) << 16)
+                       | (cfg.get("acq_kp_gain", 2) << 24)))
     for key, addr in (("tr_min", 0x408), ("freq_limit", 0x40C), ("sweep_step", 0x410), ("sweep_limit", 0x414),
                       ("lock_min_words", 0x41C), ("lock_freq_thr", 0x424),
                       ("lock_e_thr", 0x428), ("lock_e_max", 0x42C)):
         if key in cfg:
             writes.append((addr, cfg[key]))
+    # fields left out of a shared register keep their reset values
     if "lock_window" in cfg:
-        writes.append((0x418, cfg["lock_window"] | (cfg["lock_count"] << 8) | (cfg["loss_count"] << 16)))
+        writes.append((0x418, cfg["lock_window"] | (cfg.get("lock_count", 3) << 8)
+                       | (cfg.get("loss_count", 4) << 16)))
+    if "capture_frac" in cfg:
+        writes.append((0x438, cfg["capture_frac"]))
+    acq = [name for name in ("form_count", "capture_timeout", "relock_timeout") if name in cfg]
+    if acq:
+        writes.append((0x43C, cfg.get("form_count", 2) | (cfg.get("capture_timeout", 96) << 8)
+                       | (cfg.get("relock_timeout", 96) << 16)))
     return writes

@@ -242,6 +242,18 @@ def test_phase_detector_per_lane():
                 count += 1
         assert (p_sum, ntr, ne) == (total, count, int((np.abs(e) > 24).sum()))
 
+        # acquisition form over outer-level transitions
+        p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, tracking=False)
+        total = 0
+        outer = 0
+        for i in range(32):
+            before_d = d[i - 1] if i else d_prev
+            before_e = e[i - 1] if i else e_prev
+            if {int(d[i]), int(before_d)} == {0, 3}:
+                total -= (int(e[i]) + int(before_e) + int(t.level[0]) + int(t.level[3])) * int(t.level[d[i]])
+                outer += 1
+        assert (p_acq, ntr_acq) == (total, outer)
+
 
 def run_top(model, words, valid=None):
     outputs = []
@@ -444,7 +456,7 @@ def test_ffe_valid_reach(n_lanes, reach):
 def cdr_cfg(**fields):
     cfg = regs.RegisterFile().cfg()
     cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_tr_min=0, lock_window=3, lock_count=1,
-               loss_count=1, lock_min_words=1, lock_pd_thr=0xFFFFFF, lock_freq_thr=0xFFFFFF,
+               loss_count=1, lock_min_words=1, lock_freq_thr=0xFFFFFF,
                lock_e_max=0xFFFFFF)
     cfg.update(fields)
     return cfg
@@ -503,7 +515,7 @@ def test_top_lock_lost_irq_timing():
     model = started(n_lanes)
     settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x1F1F, 0xF),
                    (regs.LOCK_CTRL, 0x010101, 0xF), (regs.LOCK_MIN_WORDS, 1, 0xF),
-                   (regs.LOCK_PD_THR, 0xFFFFFF, 0xF), (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
+                   (regs.LOCK_FREQ_THR, 0xFFFFFF, 0xF),
                    (regs.LOCK_E_MAX, 0xFFFFFF, 0xF), (regs.LOCK_E_THR, 0, 0xF),
                    (regs.IRQ_ENABLE, 1, 0xF), (regs.CDR_CTRL, 1, 0xF)])
     words = rng.integers(-32, 32, (200, n_lanes))
@@ -530,22 +542,29 @@ def test_top_freq_limit_timing():
                    (regs.CDR_CTRL, 3, 0xF)])
     words = rng.integers(-32, 32, (120, n_lanes))
     reads = (regs.STATUS, regs.IRQ_STATUS, regs.CDR_FREQ)
-    trace = record(model, 60, lambda c: words[c], lambda c: 1, reads=reads)
+
+    # the sweep starts at the preset top, which is the limit here, and turns at -limit
+    trace = record(model, 100, lambda c: words[c], lambda c: 1, {20: (regs.IRQ_STATUS, 2, 0x1)},
+                   reads=reads)
     freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
-    first = freq.index(limit)
+    assert freq[0] == limit
+    first = freq.index(-limit)
     event = first - 1
-    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 1]
+    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 0]
     assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
     assert [trace[event + k]["irq"] for k in (0, 1)] == [0, 1]
 
-    # a clear in an event cycle loses, a clear with the CDR disabled wins
-    trace = record(model, 6, lambda c: words[60 + c], lambda c: 1,
-                   {0: (regs.IRQ_STATUS, 2, 0x1), 2: (regs.CDR_CTRL, 0, 0xF),
-                    3: (regs.IRQ_STATUS, 2, 0x1)}, reads=reads)
-    assert trace[1][regs.IRQ_STATUS] & 2
-    assert trace[3][regs.CDR_FREQ] == limit and not trace[3][regs.STATUS] & 4
-    assert trace[4][regs.CDR_FREQ] == 0
-    assert not trace[4][regs.IRQ_STATUS] & 2 and not trace[5]["irq"]
+    # re-enable on invalid words, which hold the preset at the limit; a clear in an event
+    # cycle loses, a clear with the CDR disabled wins
+    writes = {0: (regs.CDR_CTRL, 0, 0xF), 14: (regs.CDR_CTRL, 3, 0xF),
+              16: (regs.IRQ_STATUS, 2, 0x1), 18: (regs.CDR_CTRL, 0, 0xF),
+              19: (regs.IRQ_STATUS, 2, 0x1)}
+    trace = record(model, 21, lambda c: words[100], lambda c: 0, writes, reads=reads)
+    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 20)] == [0, 1, 1, 1, 1, 0]
+    assert trace[17][regs.IRQ_STATUS] & 2
+    assert trace[19][regs.CDR_FREQ] == limit
+    assert trace[20][regs.CDR_FREQ] == 0
+    assert not trace[20][regs.IRQ_STATUS] & 2
 
 
 def prbs_words(n_lanes, count, skip):
@@ -697,3 +716,89 @@ def test_swap_during_reset_and_release():
         model.step(1, 1, 0, zero)
     assert flight == fixed.OUT_LAT_DFE
     assert taps[:3] == [128, 128, 128] and set(taps[3:]) == {32}
+
+
+def acq_cfg(**fields):
+    """Acquisition settings with short windows for the loop rules."""
+    cfg = regs.RegisterFile().cfg()
+    cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_tr_min=0, cdr_kp_shift=31, cdr_ki_shift=0, cdr_acq_ki_shift=0,
+               cdr_sweep_step=64, cdr_sweep_limit=1 << 20, cdr_freq_limit=1 << 20, capture_frac=8,
+               lock_window=2, lock_count=2, loss_count=1, lock_min_words=1, lock_freq_thr=1 << 23,
+               lock_e_max=0, form_count=2, capture_timeout=0, relock_timeout=0)
+    cfg.update(fields)
+    return cfg
+
+
+def run_loop(loop, cfg, cycles, p_sum=0, ne=0):
+    """Step the loop with one word per cycle; returns the events and (captured, tracking, lock)."""
+    trace = []
+    for _ in range(cycles):
+        events = loop.filter(p_sum, 1, ne, True, cfg, loop.tracking)
+        trace.append((events, (loop.captured, loop.tracking, loop.lock)))
+    return trace
+
+
+def test_cdr_preset_and_capture_sum():
+    """The first enabled cycle presets the top, and capture needs a positive run sum."""
+    cfg = acq_cfg()
+    loop = cdr.CdrLoop()
+    run_loop(loop, cfg, 1)
+    assert loop.freq == (1 << 20) - 64 and loop.direction == 1 and not loop.terms["turn"]
+
+    # an integral term that cancels the sweep captures after two windows of four cycles
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 12, p_sum=64)
+    captured = [state[0] for _, state in trace]
+    assert captured.index(True) == 7
+
+    # half the sweep is not more than capture_frac/16 of it, so the run sum stays at 0
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=32)
+    assert not any(state[0] for _, state in trace)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=33)
+    assert any(state[0] for _, state in trace)
+
+
+def test_cdr_turn_window_and_form_change():
+    """A window with a sweep turn never counts toward capture; the form changes on e_ok windows."""
+    # the integral term cancels 40 of the 64 of the sweep, and the sweep turns every four cycles
+    for top, expected in ((48, False), (1 << 20, True)):
+        cfg = acq_cfg(cdr_sweep_limit=top)
+        loop = cdr.CdrLoop()
+        captured = False
+        for _ in range(64):
+            loop.filter(40 if loop.direction or not loop.enabled else -40, 1, 0, True, cfg, False)
+            captured = captured or loop.captured
+        assert captured == expected, f"top {top}: captured {captured}"
+
+    # without turns the loop captures, then tracks after form_count windows with no error
+    cfg = acq_cfg(lock_e_max=10)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 40, p_sum=64)
+    states = [state for _, state in trace]
+    first_capture = next(i for i, s in enumerate(states) if s[0])
+    first_tracking = next(i for i, s in enumerate(states) if s[1])
+    first_lock = next(i for i, s in enumerate(states) if s[2])
+    assert (first_capture, first_tracking, first_lock) == (7, 15, 23)
+
+
+def test_cdr_capture_timeout_restore():
+    """A capture that does not reach lock is dropped with a one-cycle restore request."""
+    cfg = acq_cfg(capture_timeout=3, lock_e_max=10)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 24, p_sum=64, ne=100)
+    states = [state for _, state in trace]
+    restores = [index for index, (events, _) in enumerate(trace) if events["restore"]]
+    assert states[7][0] and states[18][0] and not states[19][0]
+    assert not any(s[1] for s in states)
+    assert restores == [20]
+
+
+def test_cdr_tracking_written_without_acquisition():
+    """With acquisition off the form flag is written to 1, also with the CDR disabled."""
+    loop = cdr.CdrLoop()
+    run_loop(loop, acq_cfg(cdr_enable=0, cdr_acq_enable=0), 1)
+    assert loop.tracking
+    run_loop(loop, acq_cfg(cdr_enable=0), 1)
+    assert not loop.tracking
