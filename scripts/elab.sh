@@ -17,7 +17,9 @@ mon_mlse_lanes="${ELAB_MON_MLSE_LANES:-32}"
 if [ "${mon_mlse_lanes}" -gt "${lanes}" ]; then mon_mlse_lanes="${lanes}"; fi
 builds=("${lanes} 0 0" "${lanes} 1 0" "${lanes} 0 1" "${mon_mlse_lanes} 1 1")
 
-# Elaborate the builds in parallel, one log each, no more at a time than there are cores
+# Elaborate the builds in parallel, one log each, no more at a time than there are cores.
+# Constant folding and the removal of unused cells are skipped to save a third of the time.
+# Both only remove logic, so the checks below still see every cell that they saw after them.
 jobs_max="${ELAB_JOBS:-$(nproc)}"
 pids=()
 logs=()
@@ -32,9 +34,8 @@ for build in "${builds[@]}"; do
   yosys -q -l "${log}" -p "
     read_slang --top jw_rxdsp -G N_LANES=${n} -G MLSE_EN=${mlse} -G MON_EN=${mon} ${sources[*]}
     hierarchy -check -top jw_rxdsp
-    proc
+    proc -noopt
     flatten
-    opt_clean
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
     check -assert
   " >/dev/null 2>&1 &
