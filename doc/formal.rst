@@ -61,13 +61,13 @@ the 32-lane one has four Kogge-Stone levels.
        ``sat_8(y - ref[d][d_prev])``, and ``y`` and the flags are those of the
        word three cycles before.
      - 6 (5)
-     - 37
+     - 41
    * - ``dfe_prefix``
      - ``jw_dfe_prefix``, 32 lanes
      - Every lane map of the prefix network equals the serial composition of
        the lane maps up to it.
      - 1 (0)
-     - 25
+     - 22
    * - ``apb_access_prove_mon0``, ``apb_access_prove_mon1``
      - ``jw_apb_regs``, 16 lanes, ``MON_EN`` = 0 and 1
      - PREADY rises in the first access cycle, in the third for a per-lane
@@ -80,7 +80,7 @@ the 32-lane one has four Kogge-Stone levels.
        and ``presetn`` send no lane, monitor or command pulse and leave the
        configuration unchanged. No swap mark leaves while ``rst_n`` acts.
      - 6 (4)
-     - 5 and 6
+     - 5 and 5
    * - ``shadow_swap_prove``
      - ``jw_apb_regs``, 16 lanes
      - A bank's mark is sent exactly in the completion cycle of a ``SWAP``
@@ -93,7 +93,7 @@ the 32-lane one has four Kogge-Stone levels.
        meets a level update, and no update is issued while a threshold swap
        request waits.
      - 6 (1)
-     - 9
+     - 5
    * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
      - ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0 and 1
      - ``out_valid`` is high exactly ``OUT_LAT`` cycles after a word whose
@@ -105,12 +105,12 @@ the 32-lane one has four Kogge-Stone levels.
        is issued. The internal ``rst_n`` follows the pin at the second rising
        edge, or at once when both pins are low.
      - 16 (14) and 64 (60)
-     - 13 and 21
+     - 13 and 24
 
 The times are the wall times of the tasks in one run of
-``time taskset -c 0,1 make formal``, which took 74 seconds on two cores for
+``time taskset -c 0,1 make formal``, which took 75 seconds on two cores for
 all thirteen tasks, cover tasks included, on a shared machine with a load
-average of about 10 on its 8 cores. The depth column gives the depth of
+average of about 12 on its 8 cores. The depth column gives the depth of
 each proof and, in parentheses, the number of steps after which its induction
 closed in that run. The depth covers the longest pipeline that a property
 crosses with a margin: the increment and phase registers of the CDR, the three
@@ -155,7 +155,7 @@ every cover statement within their depth.
    * - ``datapath_valid_cover_dfe``
      - an output word, a tap swap done and an update done
      - 24
-     - 15
+     - 13
 
 How each proof is built
 -----------------------

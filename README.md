@@ -92,7 +92,7 @@ times meaningless, and are converted to minutes on two idle cores.
 | Tools and Python packages | not measured | not measured | about 2, not measured |
 | `make lint` | 17.5 | 700 (`LINT_JOBS=2 make lint`) | about 6 |
 | `make elab` | 5.7 | not run again, unchanged | 5.7 |
-| `make formal` | not written | 131 (`time taskset -c 0,1 make formal`, 74 s wall) | about 1.2 |
+| `make formal` | not written | 129 (`time taskset -c 0,1 make formal`, 75 s wall) | about 1.2 |
 | `make mutants` | 17.3 | about 2,700 for the 46 mutants, in parts (`scripts/mutants.py run --jobs 2`): 1,795 for 33 of them and 834 for the ten adaptation mutants, on cores shared with the eqy proofs and partly before the build changes | about 23 |
 | Model builds (`dv/tests/simrun.py`) | about 35 | 2,600 in an empty build folder with an empty cache | about 22 |
 | Tests of `make test` | stopped at 100 with 37 of 145 done | not run whole, 40 to 55 CPU minutes from the 8-core runs less their builds | about 20 to 25 |
