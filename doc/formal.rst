@@ -92,7 +92,7 @@ the 32-lane one has four Kogge-Stone levels.
        copy, sends no mark and holds off no update. A threshold mark never
        meets a level update, and no update is issued while a threshold swap
        request waits.
-     - 6 (1)
+     - 6 (2)
      - 5
    * - ``datapath_valid_prove_dfe``, ``datapath_valid_prove_mlse``
      - ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0 and 1

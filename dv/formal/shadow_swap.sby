@@ -1,7 +1,7 @@
 # Swap requests, marks, staging copies and level updates, N_LANES = 16
 #
 # The committed copies and the in-flight flags are tied to the model by lemmas, so the
-# induction closes after one step; depth 6 leaves a margin.
+# induction closes after two steps; depth 6 leaves a margin.
 
 [tasks]
 prove
