@@ -181,8 +181,9 @@ the address, direction, data and strobes hold until the access completes. The
 master has no reset, so the rules hold across ``presetn``. The map of mapped
 and read-only addresses is written out from the register tables of
 :doc:`interface`. Lemmas tie the decode registered in the setup phase, the
-lane-read step counter, the committed copies, the pending threshold request
-and the in-flight flags to the model, because an access phase can wait for
+flag of a transfer that met ``presetn``, the lane-read step counter, the
+committed copies, the pending threshold request and the in-flight flags to
+the model, because an access phase can wait for
 any number of cycles. The swap harness assumes the level estimator's side of
 the handshake: an update is issued only while the data path runs and is past
 its release cycle, with ``SWAP`` bit 1 reading 0, no threshold request pending
