@@ -188,25 +188,29 @@ Targets not met or not measured
        empty HOME (160 CPU minutes), on a machine that also ran one mutant
        job of two cores for part of the time
    * - Mutants
-     - ``dv/mutants.tsv`` holds 46 mutants over every unit, and
-       ``dv/mutants_known.tsv`` lists the five that are neither killed nor
-       proved. Mutants 49, 50 and 52 in ``jw_level_adapt.sv`` survive the
-       cold-start case and have no sharper test or proof yet. Mutants 49
-       and 52 change the count of saturated lanes, which only matters on
-       words with saturated lanes, and the case has none. Mutant 50 negates
-       the sum of the level accumulators that holds the level mean and was
-       not analysed. Mutant 29 is waived, because its extra loop iteration
-       reads one element past an array, which Verilator reads as 0 and
-       synthesis leaves undefined, so no simulation can catch it and eqy
-       finds it not equivalent. Mutant 10 is equivalent by the argument in
-       the list but not proved: its eqy run (``dv/eqy/mutant_10.eqy``) was
-       stopped unfinished, and a variant with more registers matched
-       reported a difference that the argument excludes and that was not
-       examined further. Eight mutants are proved equivalent by the eqy configs in
+     - ``dv/mutants.tsv`` holds 43 mutants over every unit, and
+       ``dv/mutants_known.tsv`` lists the two that are neither killed nor
+       proved. Mutant 29 is waived, because its extra loop iteration reads
+       one element past an array, which Verilator reads as 0 and synthesis
+       leaves undefined, so no simulation can catch it and eqy finds it not
+       equivalent. Mutant 10 is equivalent by the argument in the list but
+       not proved: its eqy run (``dv/eqy/mutant_10.eqy``) was stopped
+       unfinished, and a variant with more registers matched reported a
+       difference that the argument excludes and that was not examined
+       further. Eight mutants are proved equivalent by the eqy configs in
        ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
-       ``make mutants`` took 6.3 minutes on 8 cores in that run, above its
-       6-minute aim. ``dv/tests/test_top_adapt.py`` ``loop_rules_exact`` did
-       not kill 49, 50 or 52 either (a run of the three against it)
+       Mutants 44, 51 and 52 left the table when the clamps and the
+       lane-group adder trees moved into the package function ``jw_clamp``
+       and the module ``jw_add_tree``, because their lines no longer exist
+       in the files they were drawn on, and no mutant has been drawn on that
+       shared code. The line numbers of 15 other rows no longer point at
+       their text, and the runner finds those lines by the text nearest the
+       number. ``make mutants`` took 6.3 minutes on 8 cores in the run of
+       the README, with 46 mutants, above its 6-minute aim, and the whole
+       table has not been run since. After the sharing, ``scripts/mutants.py
+       run --jobs 2 --units front,front_est,adapt,level`` killed the 11
+       simulated mutants of those units, and ``scripts/mutants.py run
+       --prove --ids 6,7,8`` proved the other three
 
 Weaknesses found by review or by the tests
 ------------------------------------------

@@ -55,8 +55,8 @@ fresh virtual environment and runs the targets below in that order.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the four builds (`MLSE_EN` and `MON_EN` 0 and 1), and Verilator with the bound checkers, all in parallel |
 | `make elab` | Yosys `read_slang` at 144 lanes of every build except `MLSE_EN` = `MON_EN` = 1, which runs at 32 lanes; no latch, loop, undriven or multiply driven net |
-| `make mutants` | 46 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
-| `make mutant-proofs` | the eqy proofs of the equivalent faults (`dv/eqy/`), each a few minutes on one core (not run in CI) |
+| `make mutants` | 43 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
+| `make mutant-proofs` | the eqy proofs of the equivalent faults (`dv/eqy/`), each a few minutes to a quarter of an hour on one core (983, 264 and 171 s for mutants 6, 7 and 8 with `scripts/mutants.py run --prove --jobs 2 --ids 6,7,8`; not run in CI) |
 | `make test` | every simulated configuration built first (`dv/tests/simrun.py`), then all cocotb and model tests with the longest started first (`python3 -m pytest -v -n auto --maxschedchunk 1 dv/tests`); `TEST_JOBS` sets the worker count |
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
 
@@ -91,7 +91,7 @@ times meaningless, and are converted to minutes on two idle cores.
 | Tools and Python packages | not measured | not measured | about 2, not measured |
 | `make lint` | 17.5 | 700 (`LINT_JOBS=2 make lint`) | about 6 |
 | `make elab` | 5.7 | not run again, unchanged | 5.7 |
-| `make mutants` | 17.3 | about 2,700 for the 46 mutants, in parts (`scripts/mutants.py run --jobs 2`): 1,795 for 33 of them and 834 for the ten adaptation mutants, on cores shared with the eqy proofs and partly before the build changes | about 23 |
+| `make mutants` | 17.3 | about 2,700 for the 46 mutants of the table at the time, in parts (`scripts/mutants.py run --jobs 2`): 1,795 for 33 of them and 834 for the ten adaptation mutants, on cores shared with the eqy proofs and partly before the build changes; after the clamp and adder-tree sharing, 641 (6.4 minutes wall on three cores) for the 14 front, estimator, adaptation and level mutants, all 11 simulated ones killed (`scripts/mutants.py run --jobs 2 --units front,front_est,adapt,level`), the 3 proofs run apart | about 23 |
 | Model builds (`dv/tests/simrun.py`) | about 35 | 2,600 in an empty build folder with an empty cache | about 22 |
 | Tests of `make test` | stopped at 100 with 37 of 145 done | not run whole, 40 to 55 CPU minutes from the 8-core runs less their builds | about 20 to 25 |
 | Whole run | more than 100 | | about 80 to 85, an estimate |
