@@ -61,7 +61,7 @@ CONTROL_REGS = [
     ("LEVEL_LANES", 0x318, "RW", {}),
     ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
-    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6, "ACQ_KI_SHIFT": 5}),
+    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6, "ACQ_KI_SHIFT": 5, "ACQ_KP_GAIN": 2}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
     ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x040000}),
     ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 72}),
@@ -136,7 +136,7 @@ FIELDS = {
     "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
-    "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5)},
+    "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5), "ACQ_KP_GAIN": (24, 3)},
     "CDR_TR_MIN": {"VALUE": (0, 8)},
     "CDR_FREQ_LIMIT": {"VALUE": (0, 23)},
     "CDR_SWEEP_STEP": {"VALUE": (0, 16)},
@@ -179,6 +179,7 @@ CFG_MAP = {
     ("CDR_GAIN", "KP_SHIFT"): "cdr_kp_shift",
     ("CDR_GAIN", "KI_SHIFT"): "cdr_ki_shift",
     ("CDR_GAIN", "ACQ_KI_SHIFT"): "cdr_acq_ki_shift",
+    ("CDR_GAIN", "ACQ_KP_GAIN"): "cdr_acq_kp_gain",
     ("CDR_TR_MIN", "VALUE"): "cdr_tr_min",
     ("CDR_FREQ_LIMIT", "VALUE"): "cdr_freq_limit",
     ("CDR_SWEEP_STEP", "VALUE"): "cdr_sweep_step",
@@ -478,6 +479,7 @@ class RegisterBench:
         dut.pstrb.value = 0
         dut.pprot.value = 0
         dut.tap_swap_done_i.value = 0
+        dut.restore_i.value = 0
         dut.thr_swap_done_i.value = 0
         dut.thr_update_i.value = 0
         dut.lane_rdata_i.value = 0
@@ -853,7 +855,7 @@ async def test_byte_strobes(dut):
     await tb.write(level, 0x77, 0b1110)
     assert await tb.read_value(level) == DEFAULT_LEVELS[2] & 0xFF
     await tb.write(HDR.reg("CDR_GAIN"), 0x1F1F, 0b0010)
-    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x1F00
+    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x02051F00
     dut._log.info("byte writes of storage registers checked")
 
     # IRQ_STATUS clears only from strobed bytes
@@ -910,7 +912,7 @@ async def test_errors(dut):
     before = await snapshot(tb)
 
     unmapped = [0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
-                0x320, 0x3FC, 0x43C, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
+                0x320, 0x3FC, 0x420, 0x440, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
         unmapped += [HDR.reg(name, tb.lanes), HDR.reg(name, 511)]

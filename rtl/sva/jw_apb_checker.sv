@@ -38,6 +38,8 @@ module jw_apb_checker
     input logic                             thr_swap,
     input logic                             thr_update,
     input logic                             thr_pending,
+    input logic                             tap_restore,
+    input logic                             thr_restore,
     input logic                             tap_done,
     input logic                             thr_done,
     input jw_taps_t                         tap_stage,
@@ -178,7 +180,8 @@ module jw_apb_checker
     if (word >= 'h280 && word <= 'h2A4) return 2'b11;
     if (word >= 'h300 && word <= 'h31C) return 2'b10;
     if (word == 'h430 || word == 'h434) return 2'b11;
-    if (word >= 'h400 && word <= 'h438) return 2'b10;
+    if (word == 'h420) return 2'b00;
+    if (word >= 'h400 && word <= 'h43C) return 2'b10;
     if (word >= 'h500 && word <= 'h50C) return 2'b10;
     if (MON_EN) begin
       if (word >= 'h700 && word <= 'h714) return 2'b10;
@@ -300,8 +303,9 @@ module jw_apb_checker
       && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020 && pwdata[1] && pstrb[0];
 
   ast_mark_on_request :
-  assert property (@(posedge clk) disable iff (!rst_dp_n) (tap_swap == (rst_dp_n && (swap_done[0] || release_load)))
-      && (thr_swap == (rst_dp_n && (swap_done[1] || release_load))));
+  assert property (@(posedge clk) disable iff (!rst_dp_n)
+      (tap_swap == (rst_dp_n && (swap_done[0] || release_load || tap_restore)))
+      && (thr_swap == (rst_dp_n && (swap_done[1] || release_load || thr_restore))));
 
   ast_no_update_while_request_waits :
   assert property (@(posedge clk) !(thr_request_waits && thr_update));
@@ -328,12 +332,12 @@ module jw_apb_checker
     end else begin
       if (swap_done[0]) begin
         model_tap_stage <= tap_shadow;
-      end else if (release_load) begin
+      end else if (release_load || tap_restore) begin
         model_tap_stage <= model_tap_commit;
       end
       if (swap_done[1]) begin
         model_thr_stage <= thr_shadow;
-      end else if (release_load) begin
+      end else if (release_load || thr_restore) begin
         model_thr_stage <= model_thr_commit;
       end
     end
@@ -412,7 +416,9 @@ bind jw_apb_regs jw_apb_checker #(
     .tap_swap       (tap_swap_o),
     .thr_swap       (thr_swap_o),
     .thr_update     (thr_update_i),
-    .thr_pending    (thr_pending_o),
+    .thr_pending    (thr_swap_pending),
+    .tap_restore    (u_shadow.u_banks.tap_restore),
+    .thr_restore    (u_shadow.u_banks.thr_restore),
     .tap_done       (tap_swap_done_i),
     .thr_done       (thr_swap_done_i),
     .tap_stage      (tap_stage_o),
