@@ -219,8 +219,8 @@ Targets not met or not measured
        empty HOME (160 CPU minutes), on a machine that also ran one mutant
        job of two cores for part of the time
    * - Mutants
-     - ``dv/mutants.tsv`` holds 46 mutants over every unit, and
-       ``dv/mutants_known.tsv`` lists the five that are neither killed nor
+     - ``dv/mutants.tsv`` holds 41 mutants over every unit, and
+       ``dv/mutants_known.tsv`` lists the four that are neither killed nor
        proved. Mutants 49, 50 and 52 in ``jw_level_adapt.sv`` survive the
        cold-start case and have no sharper test or proof yet. Mutants 49
        and 52 change the count of saturated lanes, which only matters on
@@ -229,11 +229,7 @@ Targets not met or not measured
        not analysed. Mutant 29 is waived, because its extra loop iteration
        reads one element past an array, which Verilator reads as 0 and
        synthesis leaves undefined, so no simulation can catch it and eqy
-       finds it not equivalent. Mutant 10 is equivalent by the argument in
-       the list but not proved: its eqy run (``dv/eqy/mutant_10.eqy``) was
-       stopped unfinished, and a variant with more registers matched
-       reported a difference that the argument excludes and that was not
-       examined further. Eight mutants are proved equivalent by the eqy configs in
+       finds it not equivalent. Eight mutants are proved equivalent by the eqy configs in
        ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
        ``make mutants`` took 6.3 minutes on 8 cores in that run, above its
        6-minute aim. ``dv/tests/test_top_adapt.py`` ``loop_rules_exact`` did

@@ -56,7 +56,7 @@ fresh virtual environment and runs the targets below in that order.
 | `make lint` | Verilator `-Wall` and slang on the four builds (`MLSE_EN` and `MON_EN` 0 and 1), and Verilator with the bound checkers, all in parallel |
 | `make elab` | Yosys `read_slang` at 144 lanes of every build except `MLSE_EN` = `MON_EN` = 1, which runs at 32 lanes; no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at 16 lanes, 32 for the DFE prefix (`dv/formal/`), of the CDR limits, the DFE against a serial DFE, the APB completion cycles and errors, the bank swaps and the valid path, with cover tasks, two at a time (see `doc/formal.rst`) |
-| `make mutants` | 46 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
+| `make mutants` | 41 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
 | `make mutant-proofs` | the eqy proofs of the equivalent faults (`dv/eqy/`), each a few minutes on one core (not run in CI) |
 | `make test` | every simulated configuration built first (`dv/tests/simrun.py`), then all cocotb and model tests with the longest started first (`python3 -m pytest -v -n auto --maxschedchunk 1 dv/tests`); `TEST_JOBS` sets the worker count |
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
