@@ -244,6 +244,16 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
+   * - ``FREQ_LIMIT`` event during a data-path reset (``test_cdr_unit.py``
+       ``at_limit_in_reset``, expected failure)
+     - ``jw_cdr`` drives ``freq_at_limit_o`` high while ``rst_n`` is low when
+       ``cdr_enable`` and ``cdr_acq_enable`` are set and ``cdr_freq_limit`` is
+       at or below ``cdr_sweep_limit``, because the preset to the top of the
+       sweep is formed in the reset cycle. No loop update takes place in that
+       cycle, so the specification raises no ``at_limit`` there, and the
+       sticky ``FREQ_LIMIT`` bit can be set by the reset alone. The random
+       case of the same test keeps the preset below the limit in its reset
+       cycles
    * - Lock error count beside a saturated lane
      - ``e[i]`` is formed with ``d[i-1]``, but the CDR lock error count
        ``NE`` leaves out lane ``i`` only when lane ``i`` itself is marked

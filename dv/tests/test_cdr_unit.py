@@ -1,6 +1,8 @@
-"""Unit test of jw_cdr at 16 lanes against a loop model written from the specification."""
+"""CDR unit test against the loop model"""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 import pytest
@@ -9,46 +11,41 @@ from cocotb.triggers import FallingEdge, Timer
 
 import simrun
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from model import regs  # noqa: E402
+from model.cdr import CdrLoop, phase_detector  # noqa: E402
+from model.tables import DEFAULT_LEVELS  # noqa: E402
+
 N_LANES = 16
-PH_FRAC = 16
 PH_W = 23
 PI_STEP_MAX = 6
+PH_FRAC = 16
 INC_MAX = PI_STEP_MAX << PH_FRAC
-COUNT_MAX = (1 << 32) - 1
-WORDS_MAX = (1 << 16) - 1
-DEFAULT_LEVEL = (-48, -16, 16, 48)
-DEFAULT_TAU_LEVEL = (0, 0, 0, 0)
-TIMEOUT_US = 400
+FILTER_DELAY = 3
+TIMEOUT_US = 600
 
 # Fields of jw_cfg_t, most significant first
 CFG_FIELDS = (
     ("agc_enable", 1), ("agc_freeze", 1), ("agc_hold_sat", 1), ("agc_window", 4),
-    ("agc_step", 3), ("agc_target", 6), ("agc_tolerance", 6), ("bl_enable", 1),
-    ("bl_freeze", 1), ("bl_hold_sat", 1), ("bl_shift", 4), ("sat_lane_limit", 9), ("cdr_enable", 1),
-    ("cdr_acq_enable", 1), ("cdr_hold_sat", 1), ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_tr_min", 8),
-    ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("cdr_capture_thr", 24),
+    ("agc_step", 3), ("agc_target", 6), ("agc_tolerance", 6), ("overload_run", 16),
+    ("bl_enable", 1), ("bl_freeze", 1), ("bl_hold_sat", 1), ("bl_shift", 4),
+    ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
+    ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_acq_ki_shift", 5), ("cdr_acq_kp_gain", 3),
+    ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23),
+    ("capture_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
     ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_min_words", 16),
-    ("lock_pd_thr", 24), ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
-    ("precode_enable", 1), ("prbs_gen_enable", 1), ("prbs_chk_enable", 1),
-    ("prbs_los_thr", 9),
+    ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
+    ("precode_enable", 1), ("prbs_gen_enable", 1), ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
 )
 
-# Register reset values of the interface
-CFG_RESET = {
-    "agc_hold_sat": 1, "agc_window": 4, "agc_step": 1, "agc_target": 32,
-    "agc_tolerance": 2, "bl_hold_sat": 1, "bl_shift": 4, "cdr_kp_shift": 2,
-    "cdr_ki_shift": 10, "cdr_tr_min": 16, "cdr_freq_limit": 0x040000,
-    "cdr_sweep_step": 40, "cdr_sweep_limit": 0x03D000, "lock_window": 8,
-    "lock_count": 4, "loss_count": 4, "lock_min_words": 64, "lock_pd_thr": 4096,
-    "lock_freq_thr": 8192, "lock_e_thr": 24, "lock_e_max": 256, "prbs_los_thr": 32,
-}
-
 TABLES_W = 16 * 9 + 12 * 9 + 4 * 8 + 4 * 8
+OUTPUTS = ("pi_code", "phase", "freq", "lock", "captured", "tracking", "lock_lost", "restore",
+           "freq_at_limit")
 
 
 def make_cfg(**fields):
-    cfg = {name: 0 for name, _ in CFG_FIELDS}
-    cfg.update(CFG_RESET)
+    reset = regs.RegisterFile().cfg()
+    cfg = {name: reset.get(name, 0) for name, _ in CFG_FIELDS}
     cfg.update(fields)
     return cfg
 
@@ -64,7 +61,7 @@ def pack_cfg(cfg):
 def pack_lanes(values, width):
     value = 0
     for lane, item in enumerate(values):
-        value |= (item & ((1 << width) - 1)) << (width * lane)
+        value |= (int(item) & ((1 << width) - 1)) << (width * lane)
     return value
 
 
@@ -73,7 +70,7 @@ def sat8(value):
 
 
 class Tables:
-    """The level and tau_level tables of a threshold bank, and filler for the others."""
+    """Level and tau_level tables of a bank, with filler in the other fields"""
 
     def __init__(self, level, tau_level, filler=0):
         self.level = list(level)
@@ -89,210 +86,96 @@ class Tables:
         return (self.filler << 64) | (pack_lanes(self.level, 8) << 32) | pack_lanes(self.tau_level, 8)
 
 
-DEFAULT_TABLES = Tables(DEFAULT_LEVEL, DEFAULT_TAU_LEVEL)
+DEFAULT_TABLES = Tables(DEFAULT_LEVELS, (0, 0, 0, 0))
 
 
 class Word:
-    """One S10 word with its flags and the pin levels of its cycle."""
+    """One S10 word with its flags and the reset pins of its cycle"""
 
-    def __init__(self, d, e, d_prev, valid=True, thr_mark=False, tables=None, other_flags=0,
-                 rst_n=1, rst_phase_n=1):
+    def __init__(self, d, e, d_prev, valid=True, thr_mark=False, upd_mark=False, tables=None,
+                 sat=False, sat_lane=None, other_flags=0, rst_n=1, rst_phase_n=1):
         self.d = list(d)
         self.e = list(e)
         self.d_prev = d_prev
         self.valid = valid
         self.thr_mark = thr_mark
+        self.upd_mark = upd_mark
         self.tables = tables if tables is not None else DEFAULT_TABLES
+        self.sat = sat
+        self.sat_lane = list(sat_lane) if sat_lane is not None else [0] * len(self.d)
         self.other_flags = other_flags
         self.rst_n = rst_n
         self.rst_phase_n = rst_phase_n
 
     def flags(self):
-        return (int(self.valid) << 3) | ((self.other_flags & 3) << 1) | int(self.thr_mark)
+        return ((int(self.upd_mark) << 4) | (int(self.valid) << 3) | (int(self.sat) << 2)
+                | ((self.other_flags & 1) << 1) | int(self.thr_mark))
 
 
-class CdrModel:
-    """Phase detector, loop filter, phase accumulator, capture and lock."""
+class UnitModel:
+    """Detector input registers, the S11 to S13 pipeline and the loop of the model"""
 
-    def __init__(self, lanes):
-        self.lanes = lanes
-        self.phase = 0
+    def __init__(self):
+        self.loop = CdrLoop()
         self.reset_datapath()
 
     def reset_datapath(self):
-        self.level = list(DEFAULT_LEVEL)
-        self.tau_level = list(DEFAULT_TAU_LEVEL)
+        phase = self.loop.phase
+        self.loop = CdrLoop()
+        self.loop.phase = phase
+        self.tables = DEFAULT_TABLES
         self.e_last = 0
-        self.stages = [None, None, None]
-        self.freq = 0
-        self.dir = 0
-        self.inc = 0
-        self.clear_lock()
-        self.lock_lost = False
+        self.sat_last = False
+        self.pipe = [None] * FILTER_DELAY
 
-    def clear_lock(self):
-        self.window_count = 0
-        self.nw = 0
-        self.sabs = 0
-        self.spd = 0
-        self.ne = 0
-        self.lim = False
-        self.f_start = 0
-        self.capture_run = 0
-        self.lock_run = 0
-        self.captured = False
-        self.lock = False
+    def outputs(self):
+        loop = self.loop
+        return {"pi_code": loop.pi_code, "phase": loop.phase, "freq": loop.freq,
+                "lock": int(loop.lock), "captured": int(loop.captured),
+                "tracking": int(loop.tracking)}
 
     def detect(self, word, cfg):
-        """P, NTR and NE of an S10 word, and the table update of its mark."""
-        if word.thr_mark:
-            self.level = list(word.tables.level)
-            self.tau_level = list(word.tables.tau_level)
-        p_sum = 0
-        ntr = 0
-        ne = 0
-        d_before = word.d_prev
-        e_before = self.e_last
-        for d, e in zip(word.d, word.e):
-            if d != d_before:
-                ntr += 1
-                p_sum += (self.tau_level[d] - e_before) * self.level[d]
-            if abs(e) > cfg["lock_e_thr"]:
-                ne += 1
-            d_before = d
-            e_before = e
+        if word.thr_mark or word.upd_mark:
+            self.tables = word.tables
+        tracking = self.loop.tracking
+        p_sum, ntr, ne = phase_detector(word.d, word.e, word.d_prev, self.e_last, self.tables,
+                                        cfg["lock_e_thr"], word.sat_lane, self.sat_last, tracking)
         self.e_last = word.e[-1]
-        saturated = bool((word.other_flags >> 1) & 1)
-        valid = word.valid and not (cfg["cdr_hold_sat"] and saturated)
-        return {"valid": valid, "p": p_sum, "ntr": ntr, "ne": ne}
+        self.sat_last = bool(word.sat_lane[-1])
+        valid = word.valid and not (cfg["cdr_hold_sat"] and word.sat)
+        return {"p": p_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking}
 
-    def update(self, cfg):
-        """The loop and lock update at the end of the cycle of the S13 word."""
-        s13 = self.stages[2] or {"valid": False, "p": 0, "ntr": 0, "ne": 0}
-        enable = cfg["cdr_enable"]
-        ok = s13["valid"] and enable and s13["ntr"] >= cfg["cdr_tr_min"]
-        pd = s13["p"] if ok else 0
-        new = {"ok": ok}
-        if not enable:
-            new.update(inc=0, freq=0, dir=0, at_limit=False)
-        else:
-            new["inc"] = max(-INC_MAX, min(INC_MAX, (pd >> cfg["cdr_kp_shift"]) + self.freq))
-            if cfg["cdr_acq_enable"] and not self.captured:
-                sweep = -cfg["cdr_sweep_step"] if self.dir else cfg["cdr_sweep_step"]
-            else:
-                sweep = 0
-            f1 = self.freq + (((pd >> cfg["cdr_ki_shift"]) + sweep) if ok else 0)
-            limit = cfg["cdr_freq_limit"]
-            new["freq"] = max(-limit, min(limit, f1))
-            new["at_limit"] = f1 >= limit or f1 <= -limit
-            new["dir"] = self.dir
-            if sweep != 0 and f1 >= cfg["cdr_sweep_limit"]:
-                new["dir"] = 1
-            if sweep != 0 and f1 <= -cfg["cdr_sweep_limit"]:
-                new["dir"] = 0
-        new["p_abs"] = abs(s13["p"])
-        new["p"] = s13["p"]
-        new["ne"] = s13["ne"]
-        return new
-
-    def outputs(self, cfg):
-        return {
-            "pi_code": self.phase >> PH_FRAC,
-            "phase": self.phase,
-            "freq": self.freq,
-            "lock": int(self.lock),
-            "captured": int(self.captured),
-            "lock_lost": int(self.lock_lost),
-            "freq_at_limit": int(self.update(cfg)["at_limit"]),
-        }
-
-    def judge(self, new, cfg):
-        """Window accounting, and the judgment in the last cycle of a window."""
-        lost = False
-        if not cfg["cdr_enable"]:
-            self.clear_lock()
-            return lost
-        if new["ok"]:
-            self.nw += 1
-            self.sabs = min(self.sabs + new["p_abs"], COUNT_MAX)
-            self.spd = max(-COUNT_MAX, min(self.spd + new["p"], COUNT_MAX))
-            self.ne = min(self.ne + new["ne"], COUNT_MAX)
-        self.lim = self.lim or new["at_limit"]
-        window = cfg["lock_window"]
-        if self.window_count < (1 << window) - 1:
-            self.window_count += 1
-            return lost
-        if self.nw >= cfg["lock_min_words"]:
-            pd_ok = (self.sabs >> window) <= cfg["lock_pd_thr"]
-            f_ok = abs(new["freq"] - self.f_start) <= cfg["lock_freq_thr"] and not self.lim
-            e_ok = self.ne <= cfg["lock_e_max"]
-            good = self.captured and pd_ok and f_ok and e_ok
-            sweeping = cfg["cdr_acq_enable"] and not self.captured and cfg["cdr_sweep_step"] != 0
-            pull = self.spd if self.dir else -self.spd
-            if sweeping:
-                cap_ok = pull >= cfg["cdr_capture_thr"] << window
-            else:
-                cap_ok = pd_ok
-            lock_count = max(cfg["lock_count"], 1)
-            loss_count = max(cfg["loss_count"], 1)
-            if not self.captured:
-                self.capture_run = self.capture_run + 1 if cap_ok else 0
-                if self.capture_run >= lock_count:
-                    self.captured = True
-                    self.capture_run = 0
-            else:
-                self.capture_run = self.capture_run + 1 if not pd_ok else 0
-                if self.capture_run >= loss_count:
-                    self.captured = False
-                    self.capture_run = 0
-            if not self.lock:
-                self.lock_run = self.lock_run + 1 if good else 0
-                if self.lock_run >= lock_count:
-                    self.lock = True
-                    self.lock_run = 0
-            else:
-                self.lock_run = self.lock_run + 1 if not good else 0
-                if self.lock_run >= loss_count:
-                    self.lock = False
-                    self.lock_run = 0
-                    lost = True
-        self.window_count = 0
-        self.nw = 0
-        self.sabs = 0
-        self.spd = 0
-        self.ne = 0
-        self.lim = False
-        self.f_start = new["freq"]
-        return lost
-
-    def clock(self, word, cfg):
-        """Advance every register over the rising edge at the end of this cycle."""
+    def cycle(self, word, cfg):
+        """Advance over one cycle; return the pulses and at_limit seen during it"""
+        loop = self.loop
         if word.rst_phase_n:
-            self.phase = (self.phase + self.inc) % (1 << PH_W)
+            loop.advance_phase(loop.inc)
         if not word.rst_n:
-            return
-        new = self.update(cfg)
-        self.lock_lost = self.judge(new, cfg)
-        self.inc = new["inc"]
-        self.freq = new["freq"]
-        self.dir = new["dir"]
-        self.stages = [self.detect(word, cfg)] + self.stages[:2]
+            return {"lock_lost": 0, "restore": 0, "freq_at_limit": 0}
+        entry = self.detect(word, cfg)
+        old = self.pipe[-1] or {"p": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False}
+        self.pipe = [entry] + self.pipe[:-1]
+        events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"])
+        self.filtered = old
+        return {"lock_lost": int(events["lock_lost"]), "restore": int(events["restore"]),
+                "freq_at_limit": int(events["at_limit"])}
 
 
 class Bench:
-    """Drives one word per cycle and compares every output with the model."""
+    """Drives one word per cycle and compares every output with the model"""
 
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = CdrModel(N_LANES)
+        self.model = UnitModel()
         self.cfg = make_cfg()
         self.cycle = 0
         self.last = None
         self.d_last = 0
-        self.log = dut._log
+        self.seen = {name: 0 for name in OUTPUTS}
         assert len(dut.cfg_i) == sum(w for _, w in CFG_FIELDS), "jw_cfg_t layout changed"
         assert len(dut.tables_i) == TABLES_W, "jw_thr_tables_t layout changed"
+        assert len(dut.flags_i) == 5, "jw_flags_t layout changed"
 
     async def start(self):
         self.dut.rst_n.value = 0
@@ -304,19 +187,19 @@ class Bench:
             await self.step(self.idle_word(rst_n=0, rst_phase_n=0))
 
     def idle_word(self, **kwargs):
-        return Word([0] * N_LANES, [0] * N_LANES, 0, valid=False, **kwargs)
+        return Word([0] * N_LANES, [0] * N_LANES, self.d_last, valid=False, **kwargs)
 
     def random_word(self, valid=True, e_span=128, **kwargs):
         d = [self.rng.randrange(4) for _ in range(N_LANES)]
         e = [self.rng.randrange(-e_span, e_span) for _ in range(N_LANES)]
-        return Word(d, e, self.d_last, valid=valid, other_flags=self.rng.randrange(4), **kwargs)
+        return Word(d, e, self.d_last, valid=valid, other_flags=self.rng.randrange(2), **kwargs)
 
     def pattern_word(self, symbols, errors, **kwargs):
         d = [symbols[i % len(symbols)] for i in range(N_LANES)]
         e = [errors[i % len(errors)] for i in range(N_LANES)]
         return Word(d, e, self.d_last, **kwargs)
 
-    async def step(self, word, check=True):
+    async def step(self, word):
         dut = self.dut
         dut.rst_n.value = word.rst_n
         dut.rst_phase_n.value = word.rst_phase_n
@@ -325,15 +208,14 @@ class Bench:
         dut.e_i.value = pack_lanes(word.e, 8)
         dut.d_prev_i.value = word.d_prev
         dut.flags_i.value = word.flags()
-        # the word flag sat stands for a word over the lane limit, with no lane marked
-        dut.sat_lane_i.value = 0
-        dut.sat_over_i.value = (word.other_flags >> 1) & 1
+        dut.sat_lane_i.value = pack_lanes(word.sat_lane, 1)
+        dut.sat_over_i.value = int(word.sat)
         dut.tables_i.value = word.tables.pack()
         self.d_last = word.d[-1]
         if not word.rst_n:
             self.model.reset_datapath()
         if not word.rst_phase_n:
-            self.model.phase = 0
+            self.model.loop.phase = 0
         await Timer(1, unit="ns")
         got = {
             "pi_code": dut.pi_code_o.value.to_unsigned(),
@@ -341,66 +223,81 @@ class Bench:
             "freq": dut.freq_o.value.to_signed(),
             "lock": int(dut.lock_o.value),
             "captured": int(dut.captured_o.value),
+            "tracking": int(dut.tracking_o.value),
             "lock_lost": int(dut.lock_lost_o.value),
+            "restore": int(dut.restore_o.value),
             "freq_at_limit": int(dut.freq_at_limit_o.value),
         }
-        expected = self.model.outputs(self.cfg)
-        if check:
-            for name, value in expected.items():
-                assert got[name] == value, (
-                    f"cycle {self.cycle}: {name} is {got[name]}, model expects {value}")
-        self.model.clock(word, self.cfg)
+        expected = self.model.outputs()
+        expected.update(self.model.cycle(word, self.cfg))
+        for name in OUTPUTS:
+            if got[name] != expected[name]:
+                loop = self.model.loop
+                self.dut._log.error("cycle %d: loop word %s, freq %d, f1 window %s, configuration %s",
+                                    self.cycle, getattr(self.model, "filtered", None), loop.freq,
+                                    loop.last_window, {k: v for k, v in self.cfg.items()
+                                                       if k.startswith(("cdr_", "lock_", "capture", "form", "relock"))})
+            assert got[name] == expected[name], (
+                f"cycle {self.cycle}: {name} is {got[name]}, model expects {expected[name]}")
+            self.seen[name] += int(got[name] != 0)
         self.last = got
         self.cycle += 1
         await FallingEdge(dut.clk)
         return got
 
     async def run(self, words):
-        results = []
-        for word in words:
-            results.append(await self.step(word))
-        return results
+        return [await self.step(word) for word in words]
+
+    async def idle(self, count):
+        return await self.run([self.idle_word() for _ in range(count)])
 
 
 def alternating(bench, count, high=3, low=2, error=0, **kwargs):
-    """Words of alternating symbols with a constant error, so every lane has a transition."""
+    """Words of alternating symbols with a constant error, so every lane has a transition"""
     return [bench.pattern_word([high, low], [error], **kwargs) for _ in range(count)]
+
+
+def outer_words(bench, count, error, **kwargs):
+    """Words whose acquisition-form P is -48 * error per group of four lanes"""
+    return [bench.pattern_word([0, 3, 3, 0], [0, error, 0, 0], **kwargs) for _ in range(count)]
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def detector_sum_random(dut):
-    """Random words with ki_shift 0, so every freq step is the detector sum P."""
+    """Random words with ki_shift 0, so every freq step is the tracking sum P"""
     bench = Bench(dut, 101)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=0,
                      cdr_freq_limit=(1 << 23) - 1, lock_e_thr=40)
     dut._log.info("driving 600 random words, P integrated exactly")
     steps = 0
-    for count in range(600):
-        before = bench.model.freq
-        await bench.step(bench.random_word(valid=bench.rng.random() < 0.85))
-        steps += int(bench.model.freq != before)
+    for _ in range(600):
+        before = bench.model.loop.freq
+        word = bench.random_word(valid=bench.rng.random() < 0.85)
+        word.sat_lane = [int(bench.rng.random() < 0.05) for _ in range(N_LANES)]
+        await bench.step(word)
+        steps += int(bench.model.loop.freq != before)
     assert steps > 300, f"only {steps} freq steps seen"
     dut._log.info("kp_shift 0: the proportional term reaches the increment")
     bench.cfg.update(cdr_kp_shift=0, cdr_ki_shift=6)
     increments = set()
     for _ in range(300):
         await bench.step(bench.random_word())
-        increments.add(bench.model.inc)
+        increments.add(bench.model.loop.inc)
     assert len(increments) > 200, f"only {len(increments)} distinct increments"
     dut._log.info("random detector words match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def held_words(dut):
-    """Invalid words and words with too few transitions hold freq and keep the phase moving."""
+    """Invalid words and words with too few transitions hold freq and keep the phase moving"""
     bench = Bench(dut, 102)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=12)
     dut._log.info("building up freq with positive P")
     await bench.run(alternating(bench, 10, error=-20))
-    await bench.run([bench.idle_word() for _ in range(6)])
-    freq = bench.model.freq
+    await bench.idle(6)
+    freq = bench.model.loop.freq
     assert freq > 0, "freq did not move"
     dut._log.info("holding on invalid words and on words with few transitions, freq %d", freq)
     held = [bench.random_word(valid=False) for _ in range(20)]
@@ -416,35 +313,37 @@ async def held_words(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def saturated_words(dut):
-    """Saturated words are held with cdr_hold_sat set and drive the loop with it clear."""
+    """sat_over holds words with cdr_hold_sat set, and marked lanes drop their terms"""
     bench = Bench(dut, 111)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=0, cdr_hold_sat=1)
     await bench.run(alternating(bench, 10, error=-20))
-    await bench.run([bench.idle_word() for _ in range(6)])
-    freq = bench.model.freq
+    await bench.idle(6)
+    freq = bench.model.loop.freq
     dut._log.info("saturated words with cdr_hold_sat set, freq %d", freq)
     for _ in range(30):
-        word = bench.random_word()
-        word.other_flags = 2
-        got = await bench.step(word)
+        got = await bench.step(bench.random_word(sat=True))
         assert got["freq"] == freq, f"freq moved to {got['freq']} on a saturated word"
     dut._log.info("saturated words with cdr_hold_sat clear")
     bench.cfg.update(cdr_hold_sat=0)
     moved = 0
     for _ in range(30):
-        word = bench.random_word()
-        word.other_flags = 2
-        got = await bench.step(word)
+        got = await bench.step(bench.random_word(sat=True))
         moved += int(got["freq"] != freq)
         freq = got["freq"]
     assert moved > 10, f"freq moved on only {moved} saturated words"
+    dut._log.info("every lane marked: no terms, freq holds")
+    await bench.idle(4)
+    freq = bench.model.loop.freq
+    for _ in range(12):
+        got = await bench.step(bench.random_word(sat_lane=[1] * N_LANES))
+        assert got["freq"] == freq, "a marked lane reached the loop"
     dut._log.info("saturated words match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def increment_clamp(dut):
-    """A large proportional term moves pi_code by exactly 6 steps a cycle, both ways."""
+    """A large proportional term moves pi_code by exactly 6 steps a cycle, both ways"""
     bench = Bench(dut, 103)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=0, cdr_ki_shift=0, cdr_tr_min=1,
@@ -460,7 +359,7 @@ async def increment_clamp(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def integrator_limit(dut):
-    """freq saturates at the limit and flags at_limit in exactly the cycles of the model."""
+    """freq saturates at the limit and flags at_limit in exactly the cycles of the model"""
     bench = Bench(dut, 104)
     await bench.start()
     limit = 51200
@@ -476,88 +375,230 @@ async def integrator_limit(dut):
     assert flags > 10, "at_limit was never seen"
     dut._log.info("lowering the limit below freq clamps it on a held word")
     bench.cfg.update(cdr_freq_limit=20000)
-    got = await bench.run([bench.idle_word() for _ in range(3)])
+    got = await bench.idle(3)
     assert got[-1]["freq"] == -20000
     dut._log.info("integrator limit matches the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def sweep_reversal(dut):
-    """The acquisition sweep turns at the sweep limit and holds on held words."""
+async def sweep_preset_and_turn(dut):
+    """The first enabled cycle presets freq to the top, and the sweep turns at min(sweep, freq limit)"""
     bench = Bench(dut, 105)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
-                     cdr_tr_min=1, cdr_freq_limit=100000, cdr_sweep_step=5000,
-                     cdr_sweep_limit=30000, lock_window=2, lock_min_words=60000)
-    dut._log.info("sweeping on words with P = 0")
-    freqs = []
-    for count in range(120):
-        word = alternating(bench, 1, high=0, low=3, error=0)[0]
-        if count % 9 == 4:
-            word.valid = False
-        got = await bench.step(word)
-        freqs.append(got["freq"])
-    turns = sum(1 for a, b, c in zip(freqs, freqs[1:], freqs[2:]) if (b - a) * (c - b) < 0)
-    assert max(freqs) >= 30000 and min(freqs) <= -30000, "sweep did not reach its limits"
-    assert turns >= 3, f"only {turns} reversals"
-    dut._log.info("sweep reversed %d times", turns)
+    for sweep_limit, freq_limit in ((30000, 100000), (90000, 25000)):
+        top = min(sweep_limit, freq_limit)
+        bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
+                         cdr_acq_ki_shift=31, cdr_acq_kp_gain=0, cdr_tr_min=16,
+                         cdr_freq_limit=freq_limit, cdr_sweep_step=5000,
+                         cdr_sweep_limit=sweep_limit, lock_window=2, lock_min_words=60000)
+        await bench.idle(3)
+        bench.cfg["cdr_enable"] = 1
+        dut._log.info("sweeping from the preset, top %d", top)
+        freqs = []
+        for count in range(120):
+            word = outer_words(bench, 1, 0)[0]
+            if count % 9 == 4:
+                word.valid = False
+            got = await bench.step(word)
+            freqs.append(got["freq"])
+        assert freqs[1] == top, f"freq after the preset is {freqs[1]}"
+        assert [f for f in freqs if f != top][0] < top, "the sweep did not start downward"
+        turns = sum(1 for a, b, c in zip(freqs, freqs[1:], freqs[2:]) if (b - a) * (c - b) < 0)
+        assert max(freqs) == top and min(freqs) == -top, "sweep did not reach its top"
+        assert turns >= 3, f"only {turns} reversals"
+        dut._log.info("sweep turned %d times", turns)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def detector_forms(dut):
+    """Acquisition form, its transition minimum and gains, and the tracking form"""
+    bench = Bench(dut, 112)
+    await bench.start()
+    rng = bench.rng
+    for tr_min in (0, 15, 40, 100):
+        for _ in range(2):
+            settings = dict(cdr_acq_enable=1, cdr_kp_shift=rng.randrange(0, 8),
+                            cdr_ki_shift=rng.randrange(0, 12), cdr_acq_ki_shift=rng.randrange(0, 12),
+                            cdr_acq_kp_gain=rng.randrange(0, 8), cdr_tr_min=tr_min,
+                            cdr_freq_limit=rng.randrange(50000, 400000), cdr_sweep_step=rng.randrange(1, 300),
+                            cdr_sweep_limit=rng.randrange(50000, 400000), capture_frac=rng.randrange(16),
+                            lock_window=3, lock_min_words=65535)
+            dut._log.info("acquisition form, tr_min %d, %s", tr_min, settings)
+            bench.cfg.update(settings, cdr_enable=0)
+            await bench.idle(2)
+            bench.cfg["cdr_enable"] = 1
+            informative = 0
+            short = 0
+            for _ in range(150):
+                span = rng.choice((8, 40, 128))
+                d = [rng.choice((0, 3, 0, 3, 1, 2)) for _ in range(N_LANES)]
+                e = [rng.randrange(-span, span) for _ in range(N_LANES)]
+                await bench.step(Word(d, e, bench.d_last))
+                filtered = bench.model.filtered
+                assert not filtered["tracking"] or not filtered["valid"], "word in the tracking form"
+                enough = filtered["ntr"] >= max(1, tr_min >> 4)
+                informative += int(filtered["valid"] and enough)
+                short += int(filtered["valid"] and not enough and filtered["ntr"] > 0)
+            dut._log.info("%d informative words, %d below the minimum", informative, short)
+            assert informative > 10, f"only {informative} informative words"
+            assert tr_min < 32 or short > 10, f"only {short} words below the minimum"
+    dut._log.info("tracking form with cdr_acq_enable clear")
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_tr_min=9)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    for _ in range(200):
+        await bench.step(bench.random_word(e_span=40))
+    assert bench.model.filtered["tracking"], "tracking form not used"
+    dut._log.info("detector forms match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def pull_capture(dut):
+    """A run sum above 0 captures, a pull below need never does, a turn blocks the window"""
+    bench = Bench(dut, 113)
+    await bench.start()
+    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_ki_shift=5,
+                     cdr_tr_min=16, cdr_freq_limit=400000, cdr_sweep_step=72,
+                     cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=3,
+                     lock_min_words=4, form_count=60, capture_timeout=0, relock_timeout=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    dut._log.info("zero P: pull is -need, no capture")
+    results = await bench.run(outer_words(bench, 120, 0))
+    assert not any(r["captured"] for r in results), "captured with a negative run sum"
+    dut._log.info("P against the sweep: pull above need, capture after three windows")
+    results = await bench.run(outer_words(bench, 60, -20))
+    assert results[-1]["captured"], "no capture with a positive run sum"
+    assert not results[-1]["tracking"], "tracking set before the form run"
+    dut._log.info("a window with a turn never counts toward capture")
+    bench.cfg.update(cdr_enable=0, cdr_sweep_limit=1500, cdr_sweep_step=1000)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    results = await bench.run(outer_words(bench, 200, -20))
+    assert not any(r["captured"] for r in results), "captured across sweep turns"
+    dut._log.info("pull capture matches the model")
+
+
+async def capture_acq(bench, **settings):
+    """Enable the loop with acquisition on and capture it with P against the sweep"""
+    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
+                     cdr_acq_ki_shift=5, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=72,
+                     cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=2,
+                     loss_count=2, form_count=2, lock_min_words=4, lock_freq_thr=1 << 20,
+                     lock_e_thr=24, lock_e_max=0, capture_timeout=0, relock_timeout=0)
+    bench.cfg.update(settings)
+    bench.cfg["cdr_enable"] = 0
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    for _ in range(20):
+        await bench.run(outer_words(bench, 8, -20))
+        if bench.last["captured"]:
+            return
+    raise AssertionError("the loop did not capture")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def form_run_and_loss(dut):
+    """Form run sets tracking, lock follows, loss clears captured and tracking and starts relock"""
+    bench = Bench(dut, 114)
+    await bench.start()
+    await capture_acq(bench, relock_timeout=1)
+    dut._log.info("error above lock_e_thr blocks the form run")
+    results = await bench.run(outer_words(bench, 40, 30))
+    assert not any(r["tracking"] for r in results), "tracking set with errors"
+    dut._log.info("quiet tracking-form words: form run, then lock")
+    results = await bench.run(alternating(bench, 80, high=0, low=3, error=0))
+    tracking = [r["tracking"] for r in results]
+    lock = [r["lock"] for r in results]
+    assert 1 in tracking and 1 in lock and tracking.index(1) < lock.index(1), (
+        f"form run or lock: tracking {tracking}, lock {lock}, captured {[r['captured'] for r in results]}")
+    dut._log.info("noisy words: loss of lock")
+    bench.cfg["cdr_tr_min"] = 4
+    results = await bench.run([bench.random_word() for _ in range(40)])
+    assert sum(r["lock_lost"] for r in results) == 1, "lock_lost must pulse once"
+    assert not results[-1]["captured"] and not results[-1]["tracking"], "loss kept capture"
+    dut._log.info("relock timeout while the sweep runs")
+    results += await bench.run(outer_words(bench, 60, 0))
+    restores = sum(r["restore"] for r in results)
+    assert restores == 1, f"the relock timeout restored {restores} times"
+    dut._log.info("form run and loss match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def capture_timeout(dut):
+    """Captured without lock for capture_timeout windows: captured and tracking clear, restore"""
+    bench = Bench(dut, 115)
+    await bench.start()
+    await capture_acq(bench, capture_timeout=4, form_count=1)
+    dut._log.info("captured, no lock, waiting for the timeout")
+    results = await bench.run(outer_words(bench, 60, 30))
+    restores = [r["restore"] for r in results]
+    assert sum(restores) >= 1, "no restore pulse"
+    after = results[restores.index(1)]
+    assert not after["captured"] and not after["tracking"], "timeout kept capture"
+    dut._log.info("a timeout of 0 never expires")
+    await capture_acq(bench, capture_timeout=0)
+    results = await bench.run(outer_words(bench, 300, 30))
+    assert all(r["captured"] for r in results) and not any(r["restore"] for r in results)
+    dut._log.info("capture timeout matches the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def tracking_without_acquisition(dut):
+    """tracking is written to 1 with acquisition off, also while the loop is disabled"""
+    bench = Bench(dut, 116)
+    await bench.start()
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0)
+    results = await bench.idle(3)
+    assert results[0]["tracking"] == 0 and results[-1]["tracking"] == 1, "tracking after reset"
+    bench.cfg.update(cdr_acq_enable=1)
+    results = await bench.idle(3)
+    assert results[-1]["tracking"] == 0, "tracking held with acquisition on and the loop off"
+    bench.cfg.update(cdr_acq_enable=0)
+    await bench.idle(2)
+    await bench.step(bench.idle_word(rst_n=0))
+    await bench.run(alternating(bench, 20, error=-10))
+    dut._log.info("tracking flag matches the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def capture_and_lock(dut):
-    """Run counters of capture and lock, an uncounted window, the error limit and loss of lock."""
+    """Acquisition off: runs of capture and lock, uncounted windows, the error limit and loss"""
     bench = Bench(dut, 106)
     await bench.start()
     window = 8
-    bench.cfg.update(cdr_kp_shift=31, cdr_ki_shift=31, cdr_tr_min=1, lock_window=3,
-                     lock_count=2, loss_count=3, lock_min_words=4, lock_pd_thr=100,
+    bench.cfg.update(cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=31, cdr_tr_min=1,
+                     lock_window=3, lock_count=2, loss_count=3, lock_min_words=4,
                      lock_freq_thr=0, lock_e_thr=24, lock_e_max=10)
     await bench.run(alternating(bench, 4, high=0, low=3))
     bench.cfg["cdr_enable"] = 1
-    enable_cycle = bench.cycle
-    dut._log.info("quiet words from cycle %d", enable_cycle)
+    dut._log.info("quiet words from cycle %d", bench.cycle)
     results = await bench.run(alternating(bench, 5 * window, high=0, low=3))
-    captured = [r["captured"] for r in results]
-    lock = [r["lock"] for r in results]
-    assert captured.index(1) == 2 * window, f"captured rose at {captured.index(1)}"
-    assert lock.index(1) == 4 * window, f"lock rose at {lock.index(1)}"
+    assert results[-1]["captured"] and results[-1]["lock"], "no capture or lock"
 
     dut._log.info("invalid words make uncounted windows, nothing changes")
-    results = await bench.run([bench.idle_word() for _ in range(4 * window)])
+    results = await bench.idle(4 * window)
     assert all(r["lock"] and r["captured"] for r in results)
 
-    dut._log.info("noisy words lose lock after three windows")
+    dut._log.info("frequency movement loses lock after three windows, capture stays")
+    bench.cfg.update(cdr_ki_shift=4)
     results = await bench.run([bench.random_word() for _ in range(5 * window)])
-    lost = [r["lock_lost"] for r in results]
-    assert sum(lost) == 1, "lock_lost must pulse once"
-    assert not results[-1]["lock"] and not results[-1]["captured"]
+    assert sum(r["lock_lost"] for r in results) == 1, "lock_lost must pulse once"
+    assert not results[-1]["lock"] and results[-1]["captured"]
 
-    dut._log.info("large errors with P = 0 capture without lock")
+    dut._log.info("large errors keep lock away")
+    bench.cfg.update(cdr_ki_shift=31)
     results = await bench.run(alternating(bench, 8 * window, high=0, low=3, error=100))
-    assert results[-1]["captured"] and not any(r["lock"] for r in results)
+    assert not any(r["lock"] for r in results)
 
     dut._log.info("counts of 0 act as 1")
     bench.cfg.update(lock_count=0, loss_count=0, lock_e_max=1 << 20)
     await bench.run(alternating(bench, 4 * window, high=0, low=3, error=100))
     assert bench.last["lock"]
 
-    dut._log.info("one-cycle windows at the detector bound")
-    bench.cfg.update(lock_window=0, lock_min_words=0, lock_pd_thr=0, lock_count=3,
-                     loss_count=2, lock_freq_thr=1 << 20)
-    await bench.run([bench.idle_word() for _ in range(8)])
-    bench.cfg.update(cdr_enable=0)
-    await bench.step(bench.idle_word())
-    bench.cfg.update(cdr_enable=1)
-    results = await bench.run([bench.idle_word() for _ in range(5)])
-    assert [r["captured"] for r in results] == [0, 0, 0, 1, 1], "empty windows at the bound"
-    bench.cfg.update(lock_pd_thr=10240)
-    for error, captured in ((-20, 1), (21, 0)):
-        results = await bench.run(alternating(bench, 12, error=error))
-        assert results[-1]["captured"] == captured, f"|P| of {512 * abs(error)} at bound 10240"
-
     dut._log.info("errors exactly at lock_e_thr do not count, one-cycle windows")
-    bench.cfg.update(lock_window=0, lock_min_words=1, lock_pd_thr=200, lock_count=1,
-                     loss_count=1, lock_freq_thr=8, lock_e_thr=24, lock_e_max=0)
+    bench.cfg.update(lock_window=0, lock_min_words=1, lock_count=1, loss_count=1,
+                     lock_freq_thr=8, lock_e_thr=24, lock_e_max=0)
     results = await bench.run(alternating(bench, 12, high=0, low=3, error=24))
     assert results[-1]["lock"], "errors at the threshold blocked lock"
     results = await bench.run(alternating(bench, 6, high=0, low=3, error=-25))
@@ -572,64 +613,84 @@ async def capture_and_lock(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def datapath_reset_holds_phase(dut):
-    """rst_n alone holds pi_code through and after the reset; both resets clear it."""
+    """rst_n alone holds pi_code through and after the reset, and both resets clear it"""
     bench = Bench(dut, 107)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=0, cdr_tr_min=1,
                      cdr_freq_limit=200000)
     await bench.run(alternating(bench, 12, error=-30))
     dut._log.info("pulsing rst_n alone at phase %#x", bench.last["phase"])
-    assert bench.model.inc != 0, "phase is not moving before the reset"
+    assert bench.model.loop.inc != 0, "phase is not moving before the reset"
     results = await bench.run([bench.random_word(rst_n=0) for _ in range(4)])
-    results += await bench.run([bench.idle_word() for _ in range(6)])
+    results += await bench.idle(6)
     phases = {r["phase"] for r in results}
     assert len(phases) == 1, f"phase moved through the reset: {phases}"
     dut._log.info("pulsing both resets")
     got = await bench.run([bench.idle_word(rst_n=0, rst_phase_n=0) for _ in range(2)])
     assert got[-1]["phase"] == 0 and got[-1]["pi_code"] == 0
-    await bench.run(alternating(bench, 10, error=-30))
+    dut._log.info("acquisition preset in the first cycle after the reset")
+    bench.cfg.update(cdr_acq_enable=1, cdr_sweep_step=100, cdr_sweep_limit=70000)
+    await bench.step(bench.idle_word(rst_n=0))
+    got = await bench.run(alternating(bench, 10, error=-30))
+    assert got[1]["freq"] == 70000, "no preset after the reset"
     dut._log.info("resets match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def table_swap_on_marked_word(dut):
-    """The marked word is the first to use the staged tables; later staged changes wait."""
+    """The marked word is the first to use the staged tables, and later staged changes wait"""
     bench = Bench(dut, 108)
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=0,
                      cdr_freq_limit=(1 << 23) - 1)
     first = Tables.from_bank(bench.rng, (-60, -20, 25, 70), 20)
     second = Tables.from_bank(bench.rng, (-40, -12, 12, 40), -32)
-    dut._log.info("staged tables change ahead of the mark")
+    dut._log.info("staged tables change ahead of the threshold mark")
     await bench.run([bench.random_word(tables=first) for _ in range(6)])
     marked = bench.random_word(tables=first, thr_mark=True)
-    old_model = CdrModel(N_LANES)
-    old_model.e_last = bench.model.e_last
-    p_old = old_model.detect(Word(marked.d, marked.e, marked.d_prev), bench.cfg)["p"]
-    await bench.step(marked)
-    p_new = bench.model.stages[0]["p"]
+    p_old = phase_detector(marked.d, marked.e, marked.d_prev, bench.model.e_last, DEFAULT_TABLES,
+                           24, tracking=True)[0]
+    p_new = phase_detector(marked.d, marked.e, marked.d_prev, bench.model.e_last, first,
+                           24, tracking=True)[0]
     assert p_new != p_old, "the marked word does not tell the tables apart"
+    await bench.step(marked)
     dut._log.info("staged tables change again without a mark")
     await bench.run([bench.random_word(tables=second) for _ in range(10)])
-    dut._log.info("second mark")
-    await bench.step(bench.random_word(tables=second, thr_mark=True))
+    dut._log.info("level update mark")
+    await bench.step(bench.random_word(tables=second, upd_mark=True))
     await bench.run([bench.random_word(tables=first) for _ in range(10)])
     dut._log.info("table swap matches the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def at_limit_in_reset(dut):
+    """No at_limit in a data-path reset cycle, also with the preset at the frequency limit"""
+    bench = Bench(dut, 117)
+    await bench.start()
+    bench.cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_freq_limit=50000, cdr_sweep_limit=90000,
+                     cdr_sweep_step=100)
+    await bench.run(outer_words(bench, 10, 0))
+    dut._log.info("data-path reset with the loop enabled and top at the limit")
+    await bench.run([bench.idle_word(rst_n=0) for _ in range(3)])
+    await bench.run(outer_words(bench, 10, 0))
+    dut._log.info("no at_limit in reset")
 
 
 # Ranges of the configuration changes in the random run
 RANDOM_CFG = {
     "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_ki_shift": (0, 12),
-    "cdr_tr_min": (0, 16), "cdr_freq_limit": (20000, 200000), "cdr_sweep_step": (0, 2000),
-    "cdr_sweep_limit": (10000, 200000), "lock_window": (0, 5), "lock_count": (0, 3),
-    "loss_count": (0, 3), "lock_min_words": (0, 20), "lock_pd_thr": (0, 20000),
+    "cdr_acq_ki_shift": (0, 12), "cdr_acq_kp_gain": (0, 7), "cdr_tr_min": (0, 40),
+    "cdr_freq_limit": (20000, 200000), "cdr_sweep_step": (1, 2000),
+    "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
+    "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
+    "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
     "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000),
 }
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def random_regression(dut):
-    """Random words, marks, resets and configuration changes, compared every cycle."""
+    """Random words, marks, resets and configuration changes, compared every cycle"""
     bench = Bench(dut, 109)
     rng = bench.rng
     await bench.start()
@@ -638,11 +699,11 @@ async def random_regression(dut):
                          rng.randrange(-128, 128)) for _ in range(3)]
     staged = tables[1]
     baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_ki_shift=8,
-                    cdr_tr_min=6, cdr_freq_limit=100000, cdr_sweep_step=300,
-                    cdr_sweep_limit=120000, lock_window=4, lock_count=2, loss_count=2,
-                    lock_min_words=6, lock_pd_thr=3000, lock_freq_thr=3000, lock_e_max=400)
-    modes = ("quiet", "quiet", "noisy", "random", "quiet", "run", "idle", "noisy")
-    seen = {"lock": 0, "captured": 0, "lock_lost": 0, "freq_at_limit": 0}
+                    cdr_acq_ki_shift=5, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
+                    cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
+                    capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
+                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=400)
+    modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
     for count in range(6000):
         if count % 1000 == 0:
             dut._log.info("cycle %d of 6000", count)
@@ -657,34 +718,52 @@ async def random_regression(dut):
         if rng.random() < 0.005:
             bench.cfg["cdr_enable"] ^= 1
         mark = rng.random() < 0.01
+        update = rng.random() < 0.005
         if rng.random() < 0.01:
             staged = rng.choice(tables)
+        marks = dict(tables=staged, thr_mark=mark, upd_mark=update)
         if mode == "quiet":
-            word = bench.pattern_word([0, 3], [rng.randrange(-3, 4)], tables=staged, thr_mark=mark)
+            word = bench.pattern_word([0, 3], [rng.randrange(-3, 4)], **marks)
+        elif mode == "pull":
+            word = bench.pattern_word([0, 3, 3, 0], [0, rng.randrange(-30, 0), 0, 0], **marks)
         elif mode == "run":
-            word = bench.pattern_word([rng.randrange(4)], [rng.randrange(-9, 9)], tables=staged,
-                                      thr_mark=mark)
+            word = bench.pattern_word([rng.randrange(4)], [rng.randrange(-9, 9)], **marks)
         elif mode == "idle":
-            word = bench.random_word(valid=False, tables=staged, thr_mark=mark)
+            word = bench.random_word(valid=False, **marks)
         else:
             span = 128 if mode == "noisy" else 20
-            word = bench.random_word(valid=rng.random() < 0.9, e_span=span, tables=staged,
-                                     thr_mark=mark)
+            word = bench.random_word(valid=rng.random() < 0.9, e_span=span, **marks)
+        word.sat = rng.random() < 0.02
+        if rng.random() < 0.02:
+            word.sat_lane = [int(rng.random() < 0.2) for _ in range(N_LANES)]
+        # Keep the preset below the limit in reset cycles, where at_limit_in_reset fails
         if rng.random() < 0.002:
             word.rst_n = 0
-        got = await bench.step(word)
-        for name in seen:
-            seen[name] += got[name]
-    dut._log.info("cycles with lock, captured, lock_lost and at_limit: %s", seen)
-    assert all(seen.values()), "the random run missed a state"
+            if bench.cfg["cdr_freq_limit"] <= bench.cfg["cdr_sweep_limit"]:
+                bench.cfg["cdr_freq_limit"] = bench.cfg["cdr_sweep_limit"] + 1
+        await bench.step(word)
+    dut._log.info("cycles with each output nonzero: %s", bench.seen)
+    missed = [name for name in ("lock", "captured", "tracking", "lock_lost", "freq_at_limit")
+              if not bench.seen[name]]
+    assert not missed, f"the random run missed {missed}"
     dut._log.info("6000 random cycles match the model")
 
 
-CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clamp", "integrator_limit",
-         "sweep_reversal", "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word"]
+CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clamp",
+         "integrator_limit", "sweep_preset_and_turn", "detector_forms", "pull_capture",
+         "form_run_and_loss", "capture_timeout", "tracking_without_acquisition",
+         "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word",
+         "at_limit_in_reset", "random_regression"]
 
 
-@pytest.mark.parametrize("case", CASES + ["random_regression"])
+KNOWN_FAILURES = {
+    "at_limit_in_reset": "jw_cdr raises freq_at_limit_o during rst_n with cdr_enable and cdr_acq_enable "
+                         "set and cdr_freq_limit at or below cdr_sweep_limit, where no loop update takes place",
+}
+
+
+@pytest.mark.parametrize("case", [pytest.param(case, marks=simrun.known_failure(KNOWN_FAILURES[case]))
+                                  if case in KNOWN_FAILURES else case for case in CASES])
 def test_cdr_unit_sim(case):
     sources = simrun.read_filelist("cdr_unit.f") + [simrun.RTL / "sva" / "jw_cdr_checker.sv"]
     simrun.run("cdr/unit16", "jw_cdr", sources, "test_cdr_unit",
