@@ -220,8 +220,10 @@ Targets not met or not measured
        job of two cores for part of the time
    * - Mutants
      - ``dv/mutants.tsv`` holds 41 mutants over every unit, and
-       ``dv/mutants_known.tsv`` lists the four that are neither killed nor
-       proved. Mutants 49, 50 and 52 in ``jw_level_adapt.sv`` survive the
+       ``dv/mutants_known.tsv`` lists the five that are neither killed nor
+       proved. Mutant 12 in ``jw_cdr_detector.sv`` adds one pass past the
+       last lane group and survives every case of ``test_cdr_unit.py``. It
+       has not been analysed or proved. Mutants 49, 50 and 52 in ``jw_level_adapt.sv`` survive the
        cold-start case and have no sharper test or proof yet. Mutants 49
        and 52 change the count of saturated lanes, which only matters on
        words with saturated lanes, and the case has none. Mutant 50 negates
