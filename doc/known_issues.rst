@@ -219,22 +219,21 @@ Targets not met or not measured
        empty HOME (160 CPU minutes), on a machine that also ran one mutant
        job of two cores for part of the time
    * - Mutants
-     - ``dv/mutants.tsv`` holds 43 mutants over every unit, and
+     - ``dv/mutants.tsv`` holds 41 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the two that are neither killed nor
-       proved. Mutant 29 is waived, because its extra loop iteration reads
-       one element past an array, which Verilator reads as 0 and synthesis
-       leaves undefined, so no simulation can catch it and eqy finds it not
-       equivalent. Mutant 10 is equivalent by the argument in the list but
-       not proved: its eqy run (``dv/eqy/mutant_10.eqy``) was stopped
-       unfinished, and a variant with more registers matched reported a
-       difference that the argument excludes and that was not examined
-       further. Eight mutants are proved equivalent by the eqy configs in
+       proved. Mutant 12 in ``jw_cdr_detector.sv`` adds one pass past the
+       last lane group and survives every case of ``test_cdr_unit.py``. It
+       has not been analysed or proved. Mutant 29 is waived, because its
+       extra loop iteration reads one element past an array, which Verilator
+       reads as 0 and synthesis leaves undefined, so no simulation can catch
+       it and eqy finds it not equivalent. Eight mutants are proved equivalent by the eqy configs in
        ``dv/eqy/``, which ``make mutant-proofs`` runs and CI does not.
        Mutants 44, 51 and 52 left the table when the clamps and the
        lane-group adder trees moved into the package function ``jw_clamp``
        and the module ``jw_add_tree``, because their lines no longer exist
        in the files they were drawn on, and no mutant has been drawn on that
-       shared code. The line numbers of 15 other rows no longer point at
+       shared code. Mutants 10 and 11 left the table when the CDR lock
+       detector was rewritten for the acquisition, for the same reason. The line numbers of 15 other rows no longer point at
        their text, and the runner finds those lines by the text nearest the
        number. ``make mutants`` took 6.3 minutes on 8 cores in the run of
        the README, with 46 mutants, above its 6-minute aim, and the whole

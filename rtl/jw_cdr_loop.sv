@@ -160,7 +160,9 @@ module jw_cdr_loop
     end
   end
 
-  assign at_limit_o = enable_i && (limit_high || limit_low);
+  // No update takes place during the data-path reset, whose synchronized pin is a flop output,
+  // so it can gate the flag that sets the sticky limit status.
+  assign at_limit_o = rst_n && enable_i && (limit_high || limit_low);
 
   // Turn the sweep
   logic turn_high;

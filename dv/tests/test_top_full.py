@@ -9,7 +9,7 @@ import cocotb
 
 import simrun
 from rxenv import RxEnv, config_writes
-from model.channel import Channel, ChannelConfig, PulseShape
+from model.channel import TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig
 from model import cdr_linear, floatrx
 
 N_LANES = 144
@@ -21,8 +21,8 @@ JITTER_DB = 1.0
 WATCHDOG_US = 20_000
 KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
 
-SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
-AMPLITUDE = 5.5
+SHAPE = TESTBENCH_CTLE_SHAPE
+AMPLITUDE = TESTBENCH_CTLE_AMPLITUDE
 DESIGN_SNR = 23.0
 CDR_DEFAULTS = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
                     lock_window=7, lock_count=3, loss_count=4, lock_min_words=64,
