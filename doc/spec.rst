@@ -1037,9 +1037,18 @@ block as follows:
 #. Keep the reset values of ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2),
    ``ADAPT_FREEZE`` (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
    ``alpha_shift`` = 10), or choose your own within the rules below.
-#. Enable the CDR with acquisition, then set ``ADAPT_CTRL`` bits 0 to 2. The
-   levels start at once, and the taps and ``alpha`` start when the CDR reports
-   capture.
+#. Enable the CDR with acquisition: write ``CDR_CTRL`` with
+   ``cdr_acq_enable`` alone first, then with ``cdr_enable`` as well, so that a
+   disabled cycle with acquisition on clears the detector form flag. Then set
+   ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
+   ``alpha`` start when the CDR reports capture.
+
+On the testbench profile behind its CTLE the tracking form has no zero near
+the acquisition zero while ``c[3]`` is held at 0, so the cold-start cases
+program the main cursor ``c[4]`` = 176 and hold ``c[3]`` at -29, the values
+of the designed taps of that profile, through ``ADAPT_ANCHOR`` and the tap
+shadow. A start without that knowledge of the channel is not yet shown to
+lock (see :doc:`known_issues`).
 
 The levels must move at least as fast as the taps, so keep ``level_shift`` at
 or below ``s``. One sign moves a level by ``2**-level_shift`` and a tap by
@@ -1434,6 +1443,55 @@ Level adaptation and table updates).
 A bank restore returns the taps, the levels and ``alpha`` to their committed
 banks, because they adapted on a slipping phase. The register block takes it
 as described in Banks and swaps.
+
+Start-up budget
+~~~~~~~~~~~~~~~
+
+Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
+at any offset up to 200 ppm. One ppm is 1,208 units of ``freq`` at 144 lanes,
+so 200 ppm is 241,592 units, and the top of the sweep at the reset values is
+``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top
+and moves down, so the offset at the far end of the range is reached last.
+The table gives the parts of the start at the reset values, where a window
+is 128 cycles (18,432 UI).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Rule
+     - UI
+   * - Sweep across the range
+     - 491,448 units at 72 per informative word, about 94 % of the words
+       informative at the cold start
+     - about 1,050,000 at the nominal rate
+   * - Capture confirmation
+     - ``lock_count`` windows with a run sum above 0
+     - 55,296
+   * - Adaptation to the form change
+     - ``form_count`` windows that pass the error count, after the taps and
+       ``alpha`` have opened the eye
+     - at least 36,864
+   * - Lock windows
+     - ``lock_count`` good windows in the tracking form
+     - 55,296
+
+The sweep moves more slowly than its nominal rate, because a slipping loop
+pulls against it for part of every beat. On the cycle-accurate model alone
+in closed loop with the testbench profile behind its CTLE at 23 dB, from
+twelve starts at -200 to +200 ppm, the sweep averaged about 46 units per
+cycle, and lock came at 221,040 to 257,904 UI at the near end of the range
+and at 1,603,440 to 1,677,168 UI at the far end, of which 1.49 to 1.57
+million UI were sweep. The worst of these starts leaves 16 % of the budget.
+A false capture costs ``capture_timeout`` windows (1.77 million UI at the
+reset values) before the sweep resumes, so the budget holds only with capture
+on the first pass.
+
+The loop gains of both forms follow from the linearized loop with the whole
+loop delay (``dv/model/cdr_linear.py``). For a detector gain of 250 to 350
+per step per word, the tracking form at ``kp_shift`` 0 and ``ki_shift`` 6 has
+a phase margin of about 20 degrees and 9 dB of peaking, and the acquisition
+form at ``acq_kp_gain`` 2 and ``acq_ki_shift`` 5 about 50 degrees and 3 dB.
 
 Windowed MLSE (jw_mlse)
 -----------------------
