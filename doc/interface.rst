@@ -373,7 +373,9 @@ writes.
      - RO
      - 0 cdr_lock, 1 captured, 2 frequency integrator at its limit in this
        cycle, 3 PRBS in sync, 4 tracking (the detector form, 1 for the
-       tracking form and 0 for the acquisition form)
+       tracking form and 0 for the acquisition form; 0 during the data-path
+       reset and in the cycle after it, and then 1 while cdr_acq_enable is
+       clear)
    * - 0x020
      - ``SWAP``
      - CMD

@@ -44,7 +44,7 @@ CFG_FIELDS = [
     ("agc_enable", 1), ("agc_freeze", 1), ("agc_hold_sat", 1), ("agc_window", 4), ("agc_step", 3),
     ("agc_target", 6), ("agc_tolerance", 6), ("agc_overload_run", 16), ("bl_enable", 1), ("bl_freeze", 1),
     ("bl_hold_sat", 1), ("bl_shift", 4), ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
-    ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_acq_ki_shift", 5), ("cdr_tr_min", 8), ("cdr_freq_limit", 23),
+    ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_acq_ki_shift", 5), ("cdr_acq_kp_gain", 3), ("cdr_tr_min", 8), ("cdr_freq_limit", 23),
     ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("capture_frac", 4), ("form_count", 8),
     ("capture_timeout", 8), ("relock_timeout", 8), ("lock_window", 5), ("lock_count", 8),
     ("loss_count", 8), ("lock_min_words", 16), ("lock_freq_thr", 24),
