@@ -15,8 +15,16 @@ Features not built
 
    * - Item
      - Reason
-   * - ``make coverage``, ``make formal``, ``make pnr``
-     - not written; no layout has been run, and no gate-level test exists
+   * - ``make coverage``, ``make formal``
+     - not written
+   * - Layout of every unit (``make pnr``)
+     - ``jw_cdr`` at 16 lanes and ``jw_output`` at 144 lanes are laid out,
+       ``jw_apb_regs`` at 144 lanes is in progress; ``jw_dfe``, ``jw_adc_front``, ``jw_ffe_adapt``,
+       ``jw_agc_baseline``, ``jw_level_est``, ``jw_front_est``,
+       ``jw_monitor``, an FFE sub-filter and an MLSE add-compare-select step
+       are not, the units for lack of time and the last two because they have
+       no flops and need a register wrapper that does not exist (see
+       :doc:`synthesis`)
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the 144-lane cases of ``test_top_adapt.py`` and ``test_top_full.py``
        run on the ``MLSE_EN`` = 0 build in ``make test`` and on the
@@ -166,10 +174,18 @@ Targets not met or not measured
        RTL and before the skew window was divided by its length, the trim
        case left 0.005 UI at most and 0.0019 UI rms after 24,000 cycles, with
        the lane mean of ``adc_skew_est`` within 0.07 LSB
+   * - Whole top at 144 lanes
+     - timed hierarchically at the slow corner with every unit, the MLSE
+       window and the FFE sub-filters as timing models (see :doc:`synthesis`).
+       66 endpoints fail, all from the APB reset synchronizer
+       ``rst_apb_n_reg``, which ``jw_apb_regs`` reads as data: -1,099 ps to
+       ``dp_regs_status[125]_reg`` and -1,476 ps to ``prdata[18]``, because
+       the model of ``jw_apb_regs`` keeps the unbuffered load of its reset
+       pins (754 fF); a layout or a model with a buffered reset pin has not
+       confirmed or removed the failure, and the fast corner was not timed
    * - ``make synth`` at full size
-     - the whole top is timed at 16 lanes only, because its 144-lane netlist
-       does not fit one job's share of memory (see :doc:`synthesis`); the
-       144-lane FFE is timed with its sub-filters as timing models, not flat;
+     - the 144-lane FFE is timed with its sub-filters as timing models, not
+       flat;
        ``make synth`` has not run as a whole on this revision, and four of
        its rows come from the revision before the adaptation, estimator and
        monitor units were merged; the figures are for an unplaced netlist

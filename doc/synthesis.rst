@@ -326,20 +326,311 @@ the level adaptation, from ``e_i`` to the group sums
 each group of 16 lane signs was added as a chain. The group sums are now
 balanced trees in the same stage, and the path has +894 ps.
 
+Layout
+------
+
+The units are laid out one at a time with the stock OpenROAD flow (ORFS)
+from one flow configuration, ``syn/pnr/config.mk``, and one constraint file,
+``syn/pnr/constraints.sdc``. ``FLOW_HOME`` must point at the flow scripts.
+Then run:
+
+.. code-block:: text
+
+   make pnr
+
+The target runs the flow on every word of ``PNR_UNITS`` in turn. A word is a
+module and its top-level parameters joined by colons, for example
+``jw_cdr:N_LANES=16``, and you can pass your own list on the command line.
+The flow works in ``build/pnr/``, with one folder per unit and size under
+``logs/``, ``reports/`` and ``results/``, and one log per unit
+(``build/pnr/jw_cdr-nlanes16.log``). ``PNR_CORES`` sets the threads of each
+step (default 2). At the end ``syn/pnr/report.py`` prints one line per unit
+and fails when a unit has a missing report, a line it cannot read, a router
+DRC violation, an unrouted net or a negative slack. ``make pnr-report``
+prints the table again from the reports on disk. The target is not part of
+CI, because a unit takes 20 to 50 minutes (see Results below).
+
+The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
+(``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
+and maps them at the slow corner. Every step then times both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Libraries
+     - Supply and temperature
+   * - ``WC`` (slow)
+     - ASAP7 RVT, SS
+     - 0.63 V, 100 °C
+   * - ``BC`` (fast)
+     - ASAP7 RVT, FF
+     - 0.77 V, 25 °C
+
+The core is placed at 40% utilization with a placement density of 0.6. Hold
+is repaired to 30 ps above zero, because extraction after detailed routing
+moved the hold slack of a ``jw_output`` port by 20 ps against the estimate of
+global routing, which left -19.6 ps at the fast corner in a run without the
+margin.
+After the final report, ``syn/pnr/corners.tcl`` writes
+``6_corners.rpt`` with the worst setup and hold slack of each corner on the
+extracted parasitics and the number of signal nets without a routed wire.
+The DRC count is the number of violations in the router's
+``5_route_drc.rpt``, checked against the router's own metric.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+The clock ``clk`` has a period of 2,710 ps. Every other port has a maximum
+and a minimum delay, and no path has a timing exception. The resets come
+from the synchronizer flops of the top, so they are timed as data, with
+recovery and removal checks.
+
+Each side of a unit boundary gets a fifth of the cycle (540 ps), as in the
+synthesis runs. The neighbouring unit launches and captures on its own clock
+tree, which the ports of a unit cannot see, because the real clock is
+propagated only inside the unit. Every port delay therefore includes 100 ps
+for that tree, three buffer levels of about 30 ps at the fast corner as in
+the unit trees. Without it every input would arrive ahead of the whole tree
+of the unit. The first run of ``jw_output`` failed this way, with 537
+endpoints down to -150 ps of hold slack at the slow corner, until the repair
+stopped at its buffer limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Reason for the minimum
+   * - Inputs, resets included
+     - 640 (540 + 100)
+     - 100
+     - a neighbour flop with no logic after it
+   * - Outputs
+     - 440 (540 - 100)
+     - -150 (-50 - 100)
+     - the hold time of the receiving flop at the fast corner (under 10 ps)
+       and 40 ps of clock skew between units
+
+Inputs are driven by a ``BUFx2`` cell and every output drives 2 fF.
+
+Unit sizes
+~~~~~~~~~~
+
+A unit of up to 40,000 cells at full size, the limit of the project, is laid
+out whole, and a larger one at 16 lanes. The 16-lane build keeps every pipeline stage and every per-lane
+block of the unit, but its trees over the lanes are shallower than at 144
+lanes, so a path through a lane sum is shorter there than in the block.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make pnr`` on the RTL of this revision,
+and the table is the output of ``syn/pnr/report.py``. Cells and area are the
+standard cells of the final layout, fill and tap cells excluded. Slacks are
+in picoseconds on the parasitics extracted after detailed routing. The run
+times and peak memory are those of the flow's own log with ``PNR_CORES=3``
+on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um²)
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - DRC
+     - Unrouted
+     - Run time, peak memory
+   * - ``jw_cdr``
+     - N_LANES = 16
+     - 19,541
+     - 2,231
+     - +67.8
+     - +60.3
+     - +919.4
+     - +3.7
+     - 0
+     - 0
+     - 48 min, 5.9 GB
+   * - ``jw_output``
+     - N_LANES = 144
+     - 7,822
+     - 1,038
+     - +1,485.5
+     - +46.2
+     - +1,816.5
+     - +8.7
+     - 0
+     - 0
+     - 19 min, 3.9 GB
+
+The worst setup path of ``jw_cdr`` at the slow corner runs from the
+configuration input ``cfg_i[178]`` straight through the lock logic to the
+output ``freq_at_limit_o``, so it spends both port budgets in one cycle. In
+the block, the configuration comes from the register unit and the flag goes
+to the status flops of the top, and the whole-top timing below finds no
+failing path there. The worst fast hold path, +3.7 ps, is the output
+``pi_code_o[3]`` against its -150 ps minimum delay.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+Each layout ran alone, because the machine is shared and detailed routing of
+``jw_cdr`` took 5.9 GB. The units below were not laid out in the working
+session that built the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size for layout
+     - Reason
+   * - ``jw_dfe``, ``jw_adc_front``, ``jw_ffe_adapt``
+     - 16 lanes (122,023, 223,956 and 92,376 cells at 144 lanes)
+     - not run for lack of time
+   * - ``jw_agc_baseline``, ``jw_level_est``, ``jw_front_est``
+     - whole (29,312, 25,601 and 19,637 cells)
+     - not run for lack of time
+   * - ``jw_monitor``
+     - 16 lanes (141,189 cells at 144 lanes)
+     - not run for lack of time
+   * - ``jw_ffe``
+     - one sub-filter (about 3,300 cells), because the 16-lane FFE has
+       101,924 cells
+     - ``jw_ffe_subfilter`` has no clock or flops, so it needs a register
+       wrapper for the flow, which does not exist
+   * - ``jw_mlse``
+     - one add-compare-select step (about 3,500 cells), because one window
+       has 166,035 cells before buffering
+     - ``jw_mlse_acs`` has no clock or flops, so it needs a register wrapper
+       for the flow, which does not exist
+
+Gate-level simulation
+---------------------
+
+``make gate`` maps the 16-lane block with ``MLSE_EN`` = 1 and
+``MON_EN`` = 0 through ``syn/synth.tcl`` (the Yosys script of ``make synth``,
+without the OpenROAD buffering), compiles the netlist in Icarus Verilog 13
+with the ASAP7 RVT cell models (``*RVT*.v`` and ``empty.v`` of the
+platform's ``verilog/stdcell``) and runs the two cocotb cases of
+``dv/gate/test_gate.py``. The netlist is written to ``build/gate/`` and is
+not committed. Icarus starts every flop at X, and no initial value is
+loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``reset_from_x``
+     - Before reset some control outputs must be X, which shows that the run
+       starts from X. Both resets are then held for four cycles and released,
+       and random ADC words flow from cycle 12. In every cycle from the
+       release to cycle 99, ``out_valid``, ``pready``, ``pslverr``,
+       ``cdr_lock``, ``irq``, ``pi_code`` and ``afe_gain_code`` must be
+       known, and the last word must be valid and known.
+   * - ``stream_against_model``
+     - Closed-loop traffic on the testbench channel (+150 ppm), with the 24
+       taps loaded and swapped, the CDR started, precoding switched on and
+       reads of ``STATUS``, ``CDR_FREQ`` and ``ADC_SAT_CNT``, for 320
+       cycles. The top-level environment of the RTL tests scores every port
+       against the model on every cycle. A port read with an X or Z bit in a
+       compared cycle fails the case, except ``out_data`` in a cycle without
+       ``out_valid``.
+
+``make gate`` passed both cases on this revision. The netlist has 365,170
+cells and 48,731 um² at the slow corner, Yosys took 159 s, and Icarus compiled
+it in 53 s. The netlist ran fast enough, so the ``MLSE_EN`` = 1 build was
+kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Run time
+   * - ``reset_from_x``
+     - ``out_valid``, ``cdr_lock``, ``irq``, ``pi_code`` and
+       ``afe_gain_code`` were X before reset (``pready`` and ``pslverr``
+       already known), and every control output was known from the first
+       cycle of reset to cycle 99
+     - 190 s
+   * - ``stream_against_model``
+     - 320 cycles, 248 valid words and 31 APB accesses with no mismatch and
+       no unknown bit; ``pi_code`` stayed at 0 over the run, so the case
+       checks the data path, the registers and the loop state, not a moving
+       phase
+     - 603 s
+
 Whole top
 ---------
 
-The whole top at 144 lanes is not synthesized. After buffering its flat
-netlist would hold about 2.9 million cells (the FFE 0.85 million, nine
-windows about 1.5 million and the other units about 0.58 million without the
-monitors). A flat run of the 144-lane FFE held 3.3 GB in OpenROAD before
-buffering had finished, when it was stopped to keep to three runs at once. At
-that rate the whole top needs more than 12 GB, the share of one job on the
-shared 24 GB machine, and several hours. Timing the top with the windows and
-the sub-filters as models would fit, but it was not run.
+The whole top at 144 lanes (``MLSE_EN`` = 1, ``MON_EN`` = 0) was synthesized
+hierarchically and timed whole at the slow corner with this command:
 
-The top is timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on this
-revision and without them on the earlier one. The paths between units
+.. code-block:: text
+
+   SYN_KEEP='jw_adc_front$* jw_front_est$* jw_agc_baseline$* jw_ffe_adapt$*
+     jw_level_est$* jw_dfe$* jw_cdr$* jw_mlse_window$* jw_output$* jw_apb_regs$*
+     jw_ffe_subfilter$* jw_mlse_acs$*'
+   SYN_MODELS='jw_adc_front$* jw_front_est$* jw_agc_baseline$* jw_ffe_adapt$*
+     jw_level_est$* jw_dfe$* jw_cdr$* jw_mlse_window$* jw_output$* jw_apb_regs$*
+     jw_ffe_subfilter$*'
+   syn/synth.sh jw_rxdsp rtl/jw_rxdsp.f N_LANES=144 MLSE_EN=1 MON_EN=0
+
+Each unit, the MLSE window and the three kinds of FFE sub-filter are kept as
+a block and mapped once, so the nine windows share one netlist and the 217
+sub-filters three. Each block is then buffered on its own and written as a
+timing model (``syn/model.tcl``), and OpenSTA times the top, with the FFE
+and MLSE shells flat and every block as its model, against
+``syn/constraints.sdc`` (``syn/repair.tcl``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Yosys
+     - 2,179 s, 2,829,609 cells before buffering
+   * - Block models and top timing
+     - 2,034 s
+   * - Whole run
+     - 70 minutes, largest process 3.9 GB
+   * - Cells after buffering, model contents included
+     - 3,104,240
+   * - Flops
+     - 160,892
+   * - Area
+     - 418,698 um²
+   * - Worst input to register
+     - +1,219 ps
+   * - Worst register to register
+     - -1,099 ps, ``rst_apb_n_reg`` to ``dp_regs_status[125]_reg``
+   * - Worst register to output
+     - -1,476 ps, ``rst_apb_n_reg`` to ``prdata[18]``
+
+66 endpoints fail, and the worst path of every one of them starts at
+``rst_apb_n_reg``, the synchronizer flop of the APB reset, which
+``jw_apb_regs`` also reads as data. This count comes from a second OpenROAD
+run of ``syn/repair.tcl`` on the same netlist and models, with its reports
+replaced by ``find_timing_paths -slack_max 0`` grouped by startpoint. Every
+other endpoint of the top has positive slack at the slow corner. The net of
+``rst_apb_n_reg`` has 754 fF of load and a slew of 589 ps, because the model
+keeps the unbuffered input load of every reset pin inside ``jw_apb_regs``,
+and the arc of the model to ``cmd_o[10]`` then takes 3,309 ps. A layout
+builds a reset tree inside the unit, so the failure is most likely a limit
+of the models on a high-fanout pin rather than of the design, but this was
+not confirmed. The top was not placed, so wires count as zero
+length, and the fast corner was not timed.
+
+The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
+this revision and without them on the earlier one. The paths between units
 (configuration, swap and update marks, tables, the loop feedback and the
 monitor inputs) have the same depth at every lane count, so these runs cover
 them. With the monitors, the worst register-to-register path of the top is
