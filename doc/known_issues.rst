@@ -18,13 +18,13 @@ Features not built
    * - ``make coverage``, ``make formal``
      - not written
    * - Layout of every unit (``make pnr``)
-     - ``jw_cdr`` at 16 lanes and ``jw_output`` at 144 lanes are laid out,
-       ``jw_apb_regs`` at 144 lanes is in progress; ``jw_dfe``, ``jw_adc_front``, ``jw_ffe_adapt``,
-       ``jw_agc_baseline``, ``jw_level_est``, ``jw_front_est``,
-       ``jw_monitor``, an FFE sub-filter and an MLSE add-compare-select step
-       are not, the units for lack of time and the last two because they have
-       no flops and need a register wrapper that does not exist (see
-       :doc:`synthesis`)
+     - ``jw_cdr`` at 16 lanes, ``jw_output`` and ``jw_apb_regs`` at 144
+       lanes are laid out and clean; ``jw_dfe``, ``jw_adc_front``,
+       ``jw_ffe_adapt``, ``jw_agc_baseline``, ``jw_level_est``,
+       ``jw_front_est``, ``jw_monitor``, an FFE sub-filter and an MLSE
+       add-compare-select step are not, the units for lack of time and the
+       last two because they have no flops and need a register wrapper that
+       does not exist (see :doc:`synthesis`)
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the 144-lane cases of ``test_top_adapt.py`` and ``test_top_full.py``
        run on the ``MLSE_EN`` = 0 build in ``make test`` and on the
@@ -181,8 +181,9 @@ Targets not met or not measured
        ``rst_apb_n_reg``, which ``jw_apb_regs`` reads as data: -1,099 ps to
        ``dp_regs_status[125]_reg`` and -1,476 ps to ``prdata[18]``, because
        the model of ``jw_apb_regs`` keeps the unbuffered load of its reset
-       pins (754 fF); a layout or a model with a buffered reset pin has not
-       confirmed or removed the failure, and the fast corner was not timed
+       pins (754 fF); the layout of ``jw_apb_regs``, with its reset pins
+       buffered, has +865 ps or more on every path, but no layout of the top
+       has confirmed or removed the failure, and the fast corner was not timed
    * - ``make synth`` at full size
      - the 144-lane FFE is timed with its sub-filters as timing models, not
        flat;

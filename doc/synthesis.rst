@@ -422,6 +422,8 @@ A unit of up to 40,000 cells at full size, the limit of the project, is laid
 out whole, and a larger one at 16 lanes. The 16-lane build keeps every pipeline stage and every per-lane
 block of the unit, but its trees over the lanes are shallower than at 144
 lanes, so a path through a lane sum is shorter there than in the block.
+``jw_apb_regs`` runs with ``MON_EN`` = 1, which adds the decode of the
+monitor window.
 
 Results
 ~~~~~~~
@@ -469,6 +471,17 @@ on the shared machine.
      - 0
      - 0
      - 19 min, 3.9 GB
+   * - ``jw_apb_regs``
+     - N_LANES = 144, MON_EN = 1
+     - 12,716
+     - 1,412
+     - +865.2
+     - +49.2
+     - +1,247.0
+     - +5.8
+     - 0
+     - 0
+     - 37 min, 4.5 GB
 
 The worst setup path of ``jw_cdr`` at the slow corner runs from the
 configuration input ``cfg_i[178]`` straight through the lock logic to the
@@ -626,7 +639,10 @@ keeps the unbuffered input load of every reset pin inside ``jw_apb_regs``,
 and the arc of the model to ``cmd_o[10]`` then takes 3,309 ps. A layout
 builds a reset tree inside the unit, so the failure is most likely a limit
 of the models on a high-fanout pin rather than of the design, but this was
-not confirmed. The top was not placed, so wires count as zero
+not confirmed by a layout of the top. In the layout of ``jw_apb_regs`` at 144
+lanes, where the flow buffers the reset pins, no path of the unit has less
+than +865 ps of setup slack at the slow corner with the 640 ps input budget,
+the paths from ``rst_apb_n`` included. The top was not placed, so wires count as zero
 length, and the fast corner was not timed.
 
 The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
