@@ -428,8 +428,9 @@ monitor window.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make pnr`` on the RTL of this revision,
-and the table is the output of ``syn/pnr/report.py``. Cells and area are the
+The figures below were measured by ``make pnr PNR_CORES=3`` on the RTL of
+this revision, with ``PNR_UNITS`` set to the three units of the table, and
+they are the output of ``make pnr-report`` (``syn/pnr/report.py``). Cells and area are the
 standard cells of the final layout, fill and tap cells excluded. Slacks are
 in picoseconds on the parasitics extracted after detailed routing. The run
 times and peak memory are those of the flow's own log with ``PNR_CORES=3``
