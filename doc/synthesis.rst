@@ -496,8 +496,7 @@ Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
 Each layout ran alone, because the machine is shared and detailed routing of
-``jw_cdr`` took 5.9 GB. The units below were not laid out in the working
-session that built the flow.
+``jw_cdr`` took 5.9 GB. The units below were not laid out on this revision.
 
 .. list-table::
    :header-rows: 1
