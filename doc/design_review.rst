@@ -381,26 +381,30 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the acquisition form stays in use after capture, and ``tracking``
        sets only after ``form_count`` windows pass the error count
-     - ``test_top_cdr.py`` ``cold_start_lock`` (form change logged),
-       ``form_change_jitter``, ``form_change_single_level``
+     - ``test_top_cdr.py`` ``cold_start_minus_200``, ``cold_start_plus_200``,
+       ``cold_start_other_offsets`` (form change logged), ``form_change_jitter``,
+       ``form_change_single_level``
    * - C2. A sweep turn in the middle of a window passes a net-movement
        capture test
      - high
      - capture is judged from the integral term before the clamp, as a
        share of the sweep that it cancels; windows with a turn never count
-     - ``test_top_cdr.py`` ``turn_mid_window``; ``test_cdr_unit.py``
+     - ``test_top_cdr.py`` ``exact_turn_mid_window`` (16 lanes, bit-exact);
+       ``test_cdr_unit.py`` ``pull_capture``
    * - C3. The lock budget has no room for a missed pass or a false capture
      - high
      - the integrator is preset to the top of the sweep, so one downward
        pass covers every offset; the start-up budget is in the
        specification
-     - ``test_top_cdr.py`` ``cold_start_lock`` (lock time against the budget)
+     - ``test_top_cdr.py`` cold starts (lock time against the budget)
    * - C4. Loss of lock never returns to the sweep
      - high
      - loss of lock clears ``captured`` and ``tracking`` and resumes the
        sweep from the present frequency; a dropped capture or a relock
        timeout restores the committed banks
-     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout``
+     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout``,
+       ``exact_acquisition`` (16 lanes, bit-exact); ``test_cdr_unit.py``
+       ``form_run_and_loss``, ``capture_timeout``
    * - C5. The integrator limit with jitter blocks lock
      - medium
      - the limit is a sticky status and no criterion of capture or lock
@@ -413,7 +417,7 @@ covering test does not exist yet or does not pass says so in the last column.
      - capture needs the summed ``res`` of ``lock_count`` windows above 0,
        ``capture_frac`` resets to 12 sixteenths, and the gain difference
        is bounded in the start-up budget
-     - ``test_top_cdr.py`` ``cold_start_lock``; ``test_cdr_unit.py``
+     - ``test_top_cdr.py`` cold starts; ``test_cdr_unit.py`` ``pull_capture``
    * - K2. Jitter makes single windows of a tracking loop fail, and
        windows at the limit never count, so the loop never captures and no
        timer runs
@@ -427,7 +431,7 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - start-up budget measured on the model and written in the
        specification
-     - ``test_top_cdr.py`` ``cold_start_lock``
+     - ``test_top_cdr.py`` cold starts
    * - K4. Setting ``cdr_acq_enable`` on a locked loop flips the detector
        form, and loss of lock and the form run meet in one judging cycle
      - medium
@@ -464,7 +468,7 @@ covering test does not exist yet or does not pass says so in the last column.
    * - K10. At -200 ppm the integrator passes the turn point before capture
      - low
      - counted in the start-up budget
-     - ``test_top_cdr.py`` ``cold_start_lock`` at -200 ppm
+     - ``test_top_cdr.py`` ``cold_start_minus_200``
    * - M1. After a loss of lock on the adapted state, the slip bias of the
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop

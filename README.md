@@ -33,7 +33,7 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
 | Level tables, level and alpha adaptation with table updates | `jw_level_est`, `jw_level_adapt` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR with sweep, capture and lock detection | `jw_cdr` | built |
+| Mueller-Muller CDR with an acquisition detector form, a preset downward sweep, capture from the integral term, a form change to the tracking detector, lock detection and a bank restore on a dropped capture | `jw_cdr` | built |
 | Windowed 4-state MLSE started from the DFE decision (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
@@ -146,6 +146,7 @@ and the error rate with sub-ADC mismatch present from the cold start.
 | `doc/interface.rst` | ports, resets, APB behaviour and the register map |
 | `doc/ffe.rst` | FFE structure and the direct against fast-FIR comparison |
 | `doc/mlse.rst` | MLSE window lengths, metric widths and area candidates |
+| `doc/cdr.rst` | channel profiles behind their CTLE and the sweeps of the CDR detector forms |
 | `doc/synthesis.rst` | synthesis flow and timing of every module |
 | `doc/formal.rst` | formal proofs, their sizes, depths and run times |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
