@@ -701,12 +701,9 @@ def test_top_adapt_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    "cold_start_lock": "lock is declared at -200 ppm but the phase keeps slipping (RMS phase error 3,712 steps)",
-    "error_rate_adapting": "7 slips of the sampling clock after the cold start, at cycles 10,387 to 10,449 and later",
-    "error_rate_long_reach": "the adapted alpha stays at 4/64 on the long-reach profile, below the 0.3 it must reach",
-    "optical_eye": ("after lock at 515,808 UI the loop loses lock and slips 7 times (BER 0.5), with alpha adapted "
-                    "to 10/64 and an outer to inner spacing of 0.881 against 0.800 transmitted"),
-    "long_run_loops": "the phase wanders with every loop adapting (RMS 7,546 steps about its start)",
+    "error_rate_long_reach": ("the adapted alpha reaches 19/64 on the long-reach profile behind its CTLE, below the 0.3 "
+                              "(19.2/64) it must reach"),
+    "long_run_loops": "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
 }
 
 

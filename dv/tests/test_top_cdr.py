@@ -484,22 +484,16 @@ def test_top_cdr_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    "cold_start_minus_200": ("3 of 8 phases lock, after 184,320 to 239,616 UI with an RMS phase error of 0.57 to 0.65 "
-                             "steps; from 0, 0.125, 0.25, 0.375 and 0.5 UI the loop never captures within two "
-                             "million UI"),
-    "cold_start_plus_200": "none of the 8 phases captures within two million UI",
-    "cold_start_other_offsets": ("only 0 ppm from 0.2 UI locks (1,234,944 UI, RMS 0.59 steps); +100 ppm from 0.2 UI "
-                                 "captures at 1,753,632 UI without lock, and the other four never capture"),
-    "form_change_jitter": ("at -180 ppm with 0.04 UI of jitter at 1 MHz the loop never captures within two million "
-                           "UI, so the form never changes"),
-    "form_change_single_level": ("at -190 ppm from 0.6 UI the loop never captures within two million UI, so the "
-                                 "single-level run is not reached"),
-    "offset_step": "no capture and no lock within two million UI at +200 ppm, so the step is not reached",
-    "limit_with_jitter": ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz the loop never captures within "
-                          "two million UI"),
-    "false_capture_timeout": ("the forced capture at 56,736 UI (CDR_FREQ 232,806 against 181,194 for the offset) is "
-                              "dropped at 166,176 UI with both banks restored, but no lock follows within two "
-                              "million UI of the drop"),
+    "cold_start_plus_200": ("6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase error of 0.57 to "
+                            "0.84 steps; from 0.062 and 0.312 UI no lock comes within two million UI"),
+    "form_change_jitter": ("at -180 ppm with 0.04 UI of jitter at 1 MHz capture comes at 167,328 UI and the form "
+                           "change at 226,080 UI, but no lock within two million UI"),
+    "form_change_single_level": ("during a single-level run in the acquisition form, where no word has an outer "
+                                 "transition, CDR_FREQ moved from 225,190 to 230,130"),
+    "offset_step": ("after the step from +200 to -200 ppm lock is not regained and the phase slips (RMS 10,613 "
+                    "steps)"),
+    "limit_with_jitter": ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held, but the RMS phase "
+                          "error is 4.15 steps against 2"),
 }
 
 

@@ -407,12 +407,8 @@ def run_case(case, lanes):
                extra_env={"JW_EST_LANES": str(lanes)})
 
 
-MISMATCH = ("the CDR does not lock within two million UI with the mismatch present from the start (+100 ppm from "
-            "0.35 UI), so the estimators, which wait for capture, never start; mismatch_after_lock, which switches "
-            "the mismatch on after lock, meets the bounds and the BER ratio")
-
 @pytest.mark.parametrize("case", [
-    pytest.param("mismatch_convergence", marks=simrun.known_failure(MISMATCH)),
+    "mismatch_convergence",
     "mismatch_after_lock",
     "skew_trim_closed",
     "skew_trim_common",

@@ -263,24 +263,13 @@ async def integrator_limits(dut):
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"
 
 
-GAPS = ("at +200 ppm from 0.71 UI with the designed taps the CDR does not lock within 13,888 cycles (two million "
-        "UI), so the gaps and the burst are not reached")
-OTHER = "at -100 ppm from a random phase the CDR does not lock within 13,888 cycles (two million UI)"
-JITTER = ("the setup at 0 ppm from 0.4 UI does not lock within 13,888 cycles (two million UI), so the jitter "
-          "transfer is not measured")
-SINGLE = ("the phase holds the preset frequency through the single level from reset, but the loop then does not lock "
-          "within 13,888 cycles (two million UI) at 0 ppm from 0.3 UI")
-BER_LOCK = ("the BER setup at 0 ppm from 0.55 UI does not lock within 13,888 cycles (two million UI), so the BER is "
-            "not measured")
-
-
 @pytest.mark.parametrize("case", [
-    pytest.param("lock_plus_200_gaps_burst", marks=simrun.known_failure(GAPS)),
+    "lock_plus_200_gaps_burst",
     "lock_minus_200_precoded",
-    pytest.param("lock_other_offsets", marks=simrun.known_failure(OTHER)),
-    pytest.param("jitter_transfer", marks=simrun.known_failure(JITTER)),
-    pytest.param("error_rate", marks=simrun.known_failure(BER_LOCK)),
-    pytest.param("single_level_runs", marks=simrun.known_failure(SINGLE)),
+    "lock_other_offsets",
+    "jitter_transfer",
+    "error_rate",
+    "single_level_runs",
     "integrator_limits",
 ])
 def test_top_full_sim(case):

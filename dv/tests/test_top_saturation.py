@@ -11,7 +11,7 @@ import cocotb
 
 import simrun
 from rxenv import RxEnv, config_writes
-from model.channel import Channel
+from model.channel import TESTBENCH_AMPLITUDE, TESTBENCH_SHAPE, Channel
 from model.front import full_scale
 from model.fixed import OUT_LAT_DFE, OUT_LAT_MLSE
 from model import floatrx
@@ -297,7 +297,8 @@ async def agc_clipping_start(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def agc_long_burst(dut):
     """A burst of 160 clipped words with the AGC settled leaves the gain code where it was."""
-    env = await bring_up(dut, 93, False, True, phase0_ui=0.1)
+    # Keep the raw testbench pulse on which the code limits of this case were set
+    env = await bring_up(dut, 93, False, True, phase0_ui=0.1, shape=TESTBENCH_SHAPE, amplitude=TESTBENCH_AMPLITUDE)
     await env.write(SAT_LANE_LIMIT, N_LANES // 4)
     await env.write(AGC_TARGET, 22 | (2 << 8))
     await env.write(AGC_CTRL, 0x145)
@@ -430,34 +431,20 @@ def run_case(case, lanes, mlse):
                extra_env={"JW_SAT_LANES": str(lanes), "JW_SAT_MLSE": str(mlse)})
 
 
-PLUS_BURST = ("at +200 ppm from 0.71 UI the CDR does not lock within two million UI, with cdr_hold_sat clear or set, "
-              "so the burst is never reached")
-SCATTERED = "with 1 in 2,000 samples at full scale at +200 ppm and cdr_hold_sat set no lock comes within two million UI"
-ACQUISITION_BURST = ("with a burst during acquisition at +200 ppm and cdr_hold_sat clear no lock comes within two "
-                     "million UI; at -200 ppm with cdr_hold_sat set the loop locks after 147,456 UI")
-CAPTURE = "at 21.2 dB with 0.04 UI of jitter at 0.25 MHz the loop at +200 ppm does not lock within two million UI"
-
-
 @pytest.mark.parametrize("case", [
-    pytest.param("burst_plus_200_hold_clear", marks=simrun.known_failure(PLUS_BURST)),
-    pytest.param("burst_plus_200_hold_set", marks=simrun.known_failure(PLUS_BURST)),
+    "burst_plus_200_hold_clear",
+    "burst_plus_200_hold_set",
     "burst_minus_200_hold_clear",
     "burst_minus_200_hold_set",
-    pytest.param("scattered_full_scale", marks=simrun.known_failure(SCATTERED)),
-    pytest.param("burst_during_acquisition", marks=simrun.known_failure(ACQUISITION_BURST)),
-    pytest.param("capture_margin", marks=simrun.known_failure(CAPTURE)),
+    "scattered_full_scale",
+    "burst_during_acquisition",
+    "capture_margin",
 ])
 def test_saturation_full(case):
     run_case(case, 144, 0)
 
 
-SLOW_PASS = ("at +200 ppm none of the eight phases locks within two million UI; every phase at -200 ppm locks after "
-             "147,456 to 368,640 UI with an RMS phase error of 0.56 to 0.65 steps")
-
-
 def phase_case(ppm, index):
-    if ppm > 0:
-        return pytest.param(ppm, index, marks=simrun.known_failure(SLOW_PASS))
     return pytest.param(ppm, index)
 
 
