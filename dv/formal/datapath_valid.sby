@@ -27,6 +27,8 @@ dfe: read_slang --top jw_rxdsp_formal -G MLSE_EN=0 -F rtl/jw_rxdsp.f jw_rxdsp_fo
 mlse: read_slang --top jw_rxdsp_formal -G MLSE_EN=1 -F rtl/jw_rxdsp.f jw_rxdsp_formal.sv
 select -assert-count 1 w:u_rxdsp.u_level_est.issue
 cutpoint w:u_rxdsp.u_level_est.issue
+select -assert-count 1 w:u_rxdsp.cdr_regs_restore
+cutpoint w:u_rxdsp.cdr_regs_restore
 delete t:* t:$check %ci* %d
 prep -top jw_rxdsp_formal
 

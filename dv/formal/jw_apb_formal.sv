@@ -75,6 +75,7 @@ module jw_apb_formal
       .thr_pending_o  (apb_formal_thr_pending),
       .level_cfg_o    (apb_formal_level_cfg),
       .tap_swap_done_i(tap_swap_done_i),
+      .restore_i      (1'b0),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_active_i   (tap_active_i),
       .thr_active_i   (thr_active_i),
@@ -130,7 +131,8 @@ module jw_apb_formal
     if (word >= 'h280 && word <= 'h2A4) return 2'b11;
     if (word >= 'h300 && word <= 'h31C) return 2'b10;
     if (word == 'h430 || word == 'h434) return 2'b11;
-    if (word >= 'h400 && word <= 'h438) return 2'b10;
+    if (word == 'h420) return 2'b00;
+    if (word >= 'h400 && word <= 'h43C) return 2'b10;
     if (word >= 'h500 && word <= 'h50C) return 2'b10;
     if (MON_EN) begin
       if (word >= 'h700 && word <= 'h714) return 2'b10;
@@ -200,6 +202,13 @@ module jw_apb_formal
       ready_expected = wait_q == 7'd2;
     end else if (|(swap_request &{thr_inflight_q, tap_inflight_q})) begin
       ready_expected = 1'b0;
+    end
+  end
+
+  // Restores are left out of this proof, so no restore is ever pending
+  always_comb begin
+    if (started_q) begin
+      assert (!u_regs.u_shadow.u_banks.tap_pending_q && !u_regs.u_shadow.u_banks.thr_pending_q);
     end
   end
 

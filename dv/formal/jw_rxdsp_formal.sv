@@ -67,6 +67,11 @@ module jw_rxdsp_formal
     end
   end
 
+  // Leave the CDR bank restores out, so that the CDR stays outside the cone of the proof
+  always_comb begin
+    assume (!u_rxdsp.cdr_regs_restore);
+  end
+
   // Synchronize the data-path reset as the reset rules state
   // Both pins low act at once, and rst_n alone acts and ends at the second rising edge.
   logic       both_low;

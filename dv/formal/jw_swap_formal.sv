@@ -77,6 +77,7 @@ module jw_swap_formal
       .thr_pending_o  (swap_formal_thr_pending),
       .level_cfg_o    (swap_formal_level_cfg),
       .tap_swap_done_i(tap_swap_done_i),
+      .restore_i      (1'b0),
       .thr_swap_done_i(thr_swap_done_i),
       .tap_active_i   (tap_active_i),
       .thr_active_i   (thr_active_i),
@@ -206,6 +207,13 @@ module jw_swap_formal
 
   assign thr_request_waits = psel && penable && rst_apb_n && !swap_formal_pready && pwrite
       && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020 && pwdata[1] && pstrb[0];
+
+  // Restores are left out of this proof, so no restore is ever pending
+  always_comb begin
+    if (started_q) begin
+      assert (!u_regs.u_shadow.u_banks.tap_pending_q && !u_regs.u_shadow.u_banks.thr_pending_q);
+    end
+  end
 
   always_comb begin
     if (started_q) begin

@@ -11,7 +11,7 @@ import cocotb
 
 import simrun
 from rxenv import RxEnv, config_writes
-from model.channel import TESTBENCH_AMPLITUDE, TESTBENCH_SHAPE, Channel
+from model.channel import Channel
 from model.front import full_scale
 from model.fixed import OUT_LAT_DFE, OUT_LAT_MLSE
 from model import floatrx
@@ -297,12 +297,17 @@ async def agc_clipping_start(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def agc_long_burst(dut):
     """A burst of 160 clipped words with the AGC settled leaves the gain code where it was."""
-    # Keep the raw testbench pulse on which the code limits of this case were set
-    env = await bring_up(dut, 93, False, True, phase0_ui=0.1, shape=TESTBENCH_SHAPE, amplitude=TESTBENCH_AMPLITUDE)
+    env = await bring_up(dut, 93, False, True, phase0_ui=0.1)
+
+    # Track from 0 ppm without the sweep, which at the 144-lane defaults runs the phase of the
+    # reduced build through the whole UI, so that the measured amplitude stays put
+    await env.write(CDR_CTRL, 0)
+    await env.write(CDR_CTRL, 1)
     await env.write(SAT_LANE_LIMIT, N_LANES // 4)
     await env.write(AGC_TARGET, 22 | (2 << 8))
     await env.write(AGC_CTRL, 0x145)
     await env.cycles(1500)
+
 
     # a burst of ten AGC windows of clipped words
     burst_words = 160
@@ -318,6 +323,9 @@ async def agc_long_burst(dut):
     env.log.info("AGC long burst: %d of %d words over the lane limit, afe_gain_code %d to %d before, %d to %d "
                  "during, %d to %d after", clipped, burst_words, before.min(), before.max(), during.min(),
                  during.max(), after.min(), after.max())
+    lock = np.asarray(env.trace_lock)
+    env.log.info("cdr_lock in %d of the 200 cycles before the burst and in %d of the %d cycles after it",
+                 int(lock[burst - 200:burst].sum()), int(lock[burst + burst_words + 8:].sum()), len(after))
     env.assert_clean()
     assert clipped >= burst_words - 2, "the burst did not clip"
     assert during.min() >= before.min() - 1, "the burst stepped the gain down"
