@@ -261,3 +261,13 @@ does not cover the other half of that rule: that a lane, ``AGC_CODE`` or
 counter write during the data-path reset is lost is left to the data-path
 units' own reset. The assumptions of the DFE and swap proofs are checked in
 simulation only, by the assertions named above.
+
+The bank restores that the CDR requests are left out of the APB, swap and
+data-path proofs. The APB and swap harnesses tie ``restore_i`` to 0 and
+assert, as a lemma for the induction, that no restore is then pending. The
+data-path script cuts the restore wire of the block and assumes it low,
+which keeps the CDR outside the cone of the proof. Without that cut the
+induction did not close within 10 minutes. The restore rules are checked in
+simulation by ``jw_swap_checker`` and by the exact cases of
+``test_top_cdr.py``, which compare the block with the model while restores
+meet swap requests.
