@@ -40,116 +40,60 @@ Targets not met or not measured
 
    * - Item
      - Reason
-   * - 144-lane adaptation cases with the cold-start usage
-     - ``test_top_adapt.py`` starts every 144-lane case as the
-       specification's usage says (reset values of ``ADAPT_CTRL``,
-       ``ADAPT_FREEZE`` and ``LEVEL_CTRL``, levels adapting during the
-       sweep), now on the profiles behind their CTLE with ``c[4]`` and the
-       held ``c[3]`` of their designed taps. These cases have not been run
-       since the CDR acquisition change, and ``adaptation_target`` now also
-       asserts lock and bounds the converged MSE against the float receiver
-       at the phase the CDR settles on. The figures in the rows below come
-       from the revision before that change; those after the first sentence
-       of each row come from the earlier settings (``s`` = 8,
-       ``level_shift`` = 12, ``c[5]`` free)
-   * - Adaptation target (``test_top_adapt.py`` ``adaptation_target``)
-     - the case passes but does not check the target: in a run on this
-       revision no tap moved in 4.3 million UI (``c[3]`` 0, ``c[4]`` 128,
-       ``c[5]`` 0, ``alpha`` 0, no lock at every snapshot) and the MSE stayed
-       near 18.7 dB from start to end, because the taps and ``alpha`` wait for
-       capture and the CDR never captured; the case asserts neither lock nor a
-       converged MSE against an independent figure
-   * - Cold-start lock with every loop adapting (``test_top_adapt.py``
-       ``cold_start_lock``, expected failure)
-     - no lock within two million UI at -200 ppm; with the earlier settings
-       lock was declared but the phase kept slipping (RMS phase error 3,712
-       steps); from a
-       main-cursor-only start the eye is closed and the decision-directed
-       phase detector has no zero: with ``c[4]`` alone on the testbench
-       channel at 26 dB, a slicer at levels matched to the eye makes 35 % to
-       58 % symbol errors over the UI, and the mean ``P`` is between -2,900
-       and -5,500 per word at every phase from -0.5 to +0.5 UI (a floating
-       point sweep of the detector with ``tau`` = 0), near the 4,608 that
-       cancels the sweep, so the CDR captures on this bias; on the integer
-       model with ``c[4]`` = 184, the default
-       levels and no adaptation, the loop at 0 ppm declares capture after
-       about 1,000 cycles and its frequency then runs to -2.1 steps per
-       cycle by cycle 3,000, and with ``c[4]`` = 128 and the levels adapting
-       it tracks the sweep at 0 ppm without capture on the first pass (phase
-       lag 693 steps after 1,900 cycles)
-   * - Error rate with everything adapting (``error_rate_adapting``,
+   * - Cold start without knowledge of the channel
+     - every 144-lane cold start programs the main cursor ``c[4]`` = 176
+       and holds ``c[3]`` at -29, the values of the designed taps of the
+       testbench profile behind its CTLE, through ``ADAPT_ANCHOR`` and the
+       tap shadow, because the tracking form has no zero near the
+       acquisition zero while ``c[3]`` is held at 0 on that profile. A start
+       from ``c[4]`` = 128 with ``c[3]`` held at 0 is not shown to lock, and
+       on the model at ``c[4]`` = 128 the default ``lock_e_thr`` of 12 let
+       lock be declared on a slipping loop
+   * - Cold start at +200 ppm (``test_top_cdr.py`` ``cold_start_plus_200``,
        expected failure)
-     - no lock within two million UI; with the earlier settings the
-       sampling clock slipped 7 times after the cold start (from cycle 10,387
-       on), and a slip counts as errors
-   * - Long-reach profile (``error_rate_long_reach``, expected failure)
-     - no lock within two million UI; the adapted ``alpha`` stayed at 4/64,
-       below the 0.3 the profile needs,
-       with ``c[5]`` free; ``c[5]`` now holds while ``alpha`` adapts, and
-       the 144-lane model at a fixed phase reaches 34/64 with it held and
-       22/64 with it free after 5,000 words; the case needs lock from the
-       cold start and has not passed on the block
-   * - Optical eye (``optical_eye``, expected failure)
-     - no lock within two million UI; with the earlier settings the loop
-       locked at 515,808 UI, then lost lock and slipped 7 times (BER
-       0.5); the levels follow the eye (outer to inner spacing 0.881 against
-       0.800 transmitted) and ``alpha`` adapts to 10/64
-   * - Loops over a long run (``long_run_loops``, expected failure)
-     - no lock within two million UI; with the earlier settings the phase
-       wandered (RMS 7,546 steps about its start), so R7 and R8 are not shown
-       at the top level
-   * - Cold-start acquisition at 144 lanes (``test_top_cdr.py``)
-     - with every CDR register at reset, ``c[4]`` = 176 and ``c[3]`` held at
-       -29 on the testbench profile behind its CTLE at 23 dB, the loop locks
-       at 3 of 8 phases at -200 ppm (184,320 to 239,616 UI, RMS phase error
-       0.57 to 0.65 steps) and at 0 ppm from 0.2 UI (1,234,944 UI), and
-       never captures within two million UI at the other phases of -200 ppm,
-       at every phase of +200 ppm, at -100 ppm and at +100 ppm. The form
-       change under jitter, the single-level run, the offset step and the
-       integrator limit with jitter are therefore not reached, and the
-       capture forced with ``capture_frac`` = 0 is dropped with both banks
-       restored but not followed by lock. Each case is an expected failure
-       with its figures. The block measured here does not yet scale the
-       proportional term of the acquisition form by ``2**acq_kp_gain``,
-       which the specification now requires, and these cases have not been
-       run since
-   * - Lock at other offsets, jitter transfer, error rate and gaps
-       (``test_top_full.py`` ``lock_other_offsets``, ``jitter_transfer``,
-       ``error_rate`` and ``lock_plus_200_gaps_burst``, expected failures)
-     - with the designed taps the loop locks at -200 ppm near the preset
-       (``lock_minus_200_precoded`` passes, bit-exact), but it does not lock
-       within 13,888 cycles at -100 ppm, at 0 ppm from 0.4 UI (jitter setup)
-       and 0.55 UI (BER setup) or at +200 ppm from 0.71 UI, so the jitter
-       transfer, the BER and the gaps are not measured on this revision.
-       ``lock_other_offsets`` passed before the acquisition change. These
-       runs also predate ``acq_kp_gain`` in the block
-   * - Capture test on block sums of the integrator input
-     - a capture and lock test on 8-cycle block sums of the integrator input
-       was specified and built as a replacement for the signed test, but it
-       is not part of this revision, because after buffering ``jw_cdr`` at
-       144 lanes failed by -1,850 ps (register to register) and -2,514 ps
-       (configuration input to register) on its one-cycle block total, and
-       review found that tracked jitter of 0.04 UI at 1 MHz and above blocks
-       its capture and drops ``cdr_lock`` (review findings G1 to G4 and G11)
-   * - Lock from any phase at +200 ppm (``test_top_saturation.py``
-       ``test_lock_eight_phases``, the +200 ppm phases expected to fail)
-     - with the designed taps on the testbench profile none of the eight
-       phases at +200 ppm locks within two million UI, while every phase at
-       -200 ppm locks after 147,456 to 368,640 UI with an RMS phase error of
-       0.56 to 0.65 steps. Before the acquisition change six of the eight
-       phases at +200 ppm locked
-   * - Saturation cases at +200 ppm (``test_top_saturation.py``
-       ``burst_plus_200_hold_clear``, ``burst_plus_200_hold_set``,
-       ``scattered_full_scale``, ``burst_during_acquisition`` and
-       ``capture_margin``, expected failures)
-     - at +200 ppm the CDR does not lock within two million UI, so the
-       bursts are never reached; this holds with ``cdr_hold_sat`` clear and
-       set, with 1 in 2,000 samples at full scale, with a burst during the
-       sweep and at 21.2 dB with 0.04 UI of jitter at 0.25 MHz. The -200 ppm
-       bursts pass with both ``cdr_hold_sat`` settings, and a burst during
-       the sweep at -200 ppm locks after 147,456 UI.
-       ``burst_plus_200_hold_clear`` and ``burst_during_acquisition`` passed
-       before the acquisition change
+     - 6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase
+       error of 0.57 to 0.84 steps; from 0.062 and 0.312 UI no lock comes
+       within two million UI. +200 ppm is the far end of the downward sweep,
+       which alone takes about 1.5 million UI (see the start-up budget in
+       :doc:`spec`). The MLSE_EN = 1 cold start (``cold_start_mlse``) runs
+       only with ``JW_FULL_MLSE=1`` and was not run
+   * - Form change under jitter (``test_top_cdr.py``
+       ``form_change_jitter``, expected failure)
+     - at -180 ppm with 0.04 UI of jitter at 1 MHz, capture comes at 167,328
+       UI and the change to the tracking form at 226,080 UI, but no lock
+       follows within two million UI
+   * - Single-level run in the acquisition form (``test_top_cdr.py``
+       ``form_change_single_level``, expected failure)
+     - during a run of one level in the acquisition form, where no word
+       should have an outer transition and every word should be held,
+       ``CDR_FREQ`` moved from 225,190 to 230,130; not analysed
+   * - Offset step from +200 to -200 ppm (``test_top_cdr.py``
+       ``offset_step``, expected failure)
+     - after the step, lock is not regained and the phase slips (RMS 10,613
+       steps). Review finding M1 (the slip bias of the acquisition form on
+       the adapted state exceeds the pull margin until the banks are
+       restored) is the likely cause and is not fixed
+   * - Integrator limit with jitter (``test_top_cdr.py``
+       ``limit_with_jitter``, expected failure)
+     - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz, lock is held
+       with the limit flag set, but the RMS phase error is 4.15 steps
+       against 2
+   * - Long-reach profile (``test_top_adapt.py`` ``error_rate_long_reach``,
+       expected failure)
+     - after a cold start on the long-reach profile behind its CTLE the
+       adapted ``alpha`` reaches 19/64, just below the 0.3 (19.2/64) that the
+       profile must reach, so the BER is not compared. The floating-point
+       receiver at ``alpha`` 32/64 and 19.81 dB gives 3.32e-4 with the slicer,
+       1.08e-4 with the DFE and 1.6e-5 with the Viterbi detector (500,000
+       symbols, a one-off run of ``dv/model/floatrx.py``)
+   * - Loops over a long run (``test_top_adapt.py`` ``long_run_loops``,
+       expected failure)
+     - with every loop adapting the phase wanders by an RMS 3.03 steps about
+       its start, against 2, so R7 and R8 are not shown at the top level
+   * - Timing of ``jw_cdr`` at 144 lanes
+     - the synthesis figures of ``jw_cdr`` in :doc:`synthesis` were measured
+       on the CDR rewrite before the proportional gain of the acquisition
+       form and the gating of the limit flag in reset were added
    * - Acquisition detector on the testbench profile with its CTLE
        (``test_cdr_sweep.py`` ``test_acquisition_sweep[testbench]``,
        expected failure)
@@ -178,23 +122,6 @@ Targets not met or not measured
        phase (the sweep at 2^20 finds one at step -40.2 with a largest ``P``
        of 14 per word), so the phase keeps moving early while ``alpha``
        adapts (see :doc:`cdr`)
-   * - Single-level runs (``test_top_full.py`` ``single_level_runs``,
-       expected failure)
-     - the phase moves at exactly the preset frequency through the single
-       level from reset and no lock is declared, but the loop then does not
-       lock within 13,888 cycles at 0 ppm, so the run of one level after
-       lock is not reached
-   * - Error rate with sub-ADC mismatch from the start
-       (``test_top_front_est.py`` ``mismatch_convergence``, expected
-       failure)
-     - the CDR does not lock within two million UI with offsets up to 3 LSB,
-       gains up to 5 % and skews up to 0.03 UI in the channel, at +100 ppm
-       from 0.35 UI and at -150 ppm from 0.5 UI, and the code trace is the
-       same with the estimators off, so the estimators, which wait for
-       capture, never start; after the acquisition change it still does not
-       lock at +100 ppm from 0.35 UI. With the same mismatch switched on after lock
-       (``mismatch_after_lock``), the case meets its bounds and the error
-       rate target
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
        and ``skew_trim_long_window``)
@@ -335,6 +262,34 @@ Weaknesses found by review or by the tests
      - ``make formal`` proves the DFE at 16 lanes and its prefix network at
        32; the prefix proof did not finish within 15 minutes at 48 or 144
        lanes, so the 144-lane network is checked by simulation only
+   * - Uneven outer levels in the acquisition form (review finding M3)
+     - the acquisition form is biased by about ``-s**2/2`` per outer
+       transition, where ``s`` is ``level[0] + level[3]``; the level mean is 0
+       at reset, so ``s`` stays near 0 unless software programs another mean
+   * - Floor of the integral shift (review finding M4)
+     - the integral term rounds toward minus infinity, which moves the
+       balance point of the loop by half an integral unit per word; on the
+       long-reach profile this removes the marginal zero of the acquisition
+       form on the adapted state
+   * - Order of the CDR enable bits
+     - a single write that sets ``cdr_acq_enable`` and ``cdr_enable``
+       together leaves the detector in the tracking form, because the form
+       flag reads 1 while acquisition is off and only a disabled cycle with
+       acquisition on clears it; the specification asks for the two writes
+       in order, and the tests follow it
+   * - AGC amplitude while the CDR sweeps
+     - the AGC measures the samples at the phase that the CDR selects, so
+       while the sweep runs the phase through the UI the measured amplitude
+       moves with it. At 16 lanes with the 144-lane CDR defaults, whose
+       sweep never captures there, the code moved from 29 to 31 after the
+       160-word burst of ``agc_long_burst``; the case now tracks from 0 ppm
+       without the sweep, as the loop did before the preset
+   * - Designed taps on the raw testbench pulse
+     - on the model, designed taps on the raw testbench pulse (without its
+       CTLE) capture falsely at -100, 0 and +200 ppm and never lock with the
+       acquisition form; the top-level lock cases therefore run on the
+       profile behind its CTLE, which the channel model states as the
+       signal at the ADC
    * - Both-resets detection
      - ``rst_n | presetn`` is formed from the two asynchronous pins without a
        synchronizer, so a glitch where one pin rises as the other falls can
