@@ -381,9 +381,10 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the acquisition form stays in use after capture, and ``tracking``
        sets only after ``form_count`` windows pass the error count
-     - ``test_top_cdr.py`` ``cold_start_minus_200``, ``cold_start_plus_200``,
-       ``cold_start_other_offsets`` (form change logged), ``form_change_jitter``,
-       ``form_change_single_level``
+     - ``test_top_cdr.py`` ``cold_start_minus_200`` and
+       ``cold_start_other_offsets`` (form change logged); ``cold_start_plus_200``,
+       ``form_change_jitter`` and ``form_change_single_level`` are expected
+       failures
    * - C2. A sweep turn in the middle of a window passes a net-movement
        capture test
      - high
@@ -402,14 +403,16 @@ covering test does not exist yet or does not pass says so in the last column.
      - loss of lock clears ``captured`` and ``tracking`` and resumes the
        sweep from the present frequency; a dropped capture or a relock
        timeout restores the committed banks
-     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout``,
+     - ``test_top_cdr.py`` ``false_capture_timeout``,
        ``exact_acquisition`` (16 lanes, bit-exact); ``test_cdr_unit.py``
-       ``form_run_and_loss``, ``capture_timeout``
+       ``form_run_and_loss``, ``capture_timeout``; the offset step
+       (``offset_step``) is an expected failure
    * - C5. The integrator limit with jitter blocks lock
      - medium
      - the limit is a sticky status and no criterion of capture or lock
-     - ``test_top_cdr.py`` ``limit_with_jitter``, ``limit_below_offset``;
-       ``test_top_full.py`` ``integrator_limits``
+     - ``test_top_cdr.py`` ``limit_below_offset``; ``test_top_full.py``
+       ``integrator_limits``; ``limit_with_jitter`` holds lock with the flag
+       but is an expected failure on its RMS phase error
    * - K1. A slipping loop beyond the lock-in edge pulls against the sweep
        for part of every beat, and one 128-cycle window is shorter than the
        beat at the lock-in edge, so a per-window test captures falsely
@@ -424,8 +427,8 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the run sum replaces the per-window test, and the limit is no
        capture criterion
-     - ``test_top_cdr.py`` ``limit_with_jitter``; ``test_top_full.py``
-       ``jitter_transfer``
+     - ``test_top_full.py`` ``jitter_transfer``; ``test_top_cdr.py``
+       ``limit_with_jitter`` (expected failure on its RMS phase error)
    * - K3. The lock budget does not close at -200 ppm with the default
        registers
      - high
@@ -455,7 +458,7 @@ covering test does not exist yet or does not pass says so in the last column.
      - low
      - the relock timer stops when ``captured`` sets, and
        ``relock_timeout`` resets to 96 windows
-     - ``test_top_cdr.py`` ``offset_step``
+     - ``test_top_cdr.py`` ``offset_step``, an expected failure
    * - K8. With ``sweep_step`` 0 a zero run sum captures any loop
      - low
      - capture needs a run sum above 0, and the interface states that the
