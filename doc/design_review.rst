@@ -441,12 +441,14 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``tracking`` is written to 1 while ``cdr_acq_enable`` is clear, loss
        of lock takes precedence, and the interface asks software to change
        ``cdr_acq_enable`` only with ``cdr_enable`` clear
-     - ``test_cdr_unit.py``
+     - ``test_cdr_unit.py`` ``tracking_without_acquisition`` and
+       ``form_run_and_loss``
    * - K5. ``presetn`` during a pending restore leaves the outcome open
      - medium
      - ``presetn`` leaves the pending bits and the in-flight state, and the
        restore copies the committed banks as that reset left them
-     - ``test_cdr_unit.py`` and the register model; no top-level test
+     - not covered by a test; no case drives ``presetn`` while a restore is
+       pending
    * - K6. The acquisition form is blind on words without outer transitions
        that still count as informative, so the sweep runs on
      - medium
@@ -467,7 +469,7 @@ covering test does not exist yet or does not pass says so in the last column.
    * - K9. The pull of a held word is ambiguous
      - low
      - ``pull`` is 0 on a word that is not informative
-     - ``test_cdr_unit.py``
+     - ``test_cdr_unit.py`` ``pull_capture`` and ``held_words``
    * - K10. At -200 ppm the integrator passes the turn point before capture
      - low
      - counted in the start-up budget
@@ -508,7 +510,7 @@ covering test does not exist yet or does not pass says so in the last column.
        words without outer transitions drive the sweep blind
      - low
      - the acquisition minimum is at least 1
-     - ``test_cdr_unit.py``
+     - ``test_cdr_unit.py`` ``detector_forms``
    * - M7. The minimum of the three words in flight at a form change was
        undefined
      - low
