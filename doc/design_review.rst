@@ -453,8 +453,8 @@ covering test does not exist yet or does not pass says so in the last column.
        that still count as informative, so the sweep runs on
      - medium
      - in the acquisition form ``NTR`` counts outer transitions against
-       ``cdr_tr_min >> 2``
-     - ``test_cdr_unit.py``
+       the larger of 1 and ``cdr_tr_min >> 4`` (row M6)
+     - ``test_cdr_unit.py`` ``detector_forms``
    * - K7. The relock timeout is shorter than the worst resumed sweep, and
        runs on after a recapture
      - low
