@@ -49,6 +49,13 @@ Targets not met or not measured
        from ``c[4]`` = 128 with ``c[3]`` held at 0 is not shown to lock, and
        on the model at ``c[4]`` = 128 the default ``lock_e_thr`` of 12 let
        lock be declared on a slipping loop
+   * - Adaptation target at one million UI (``test_top_adapt.py``
+       ``adaptation_target``)
+     - the case passes, but it samples the MSE every 157,536 UI and checks
+       the first sample past 1,000,000 UI: 9.89 dB at 1,102,752 UI against
+       9.87 dB converged, while the sample at 945,216 UI was 20.30 dB, so
+       the 0.5 dB target is shown at 1.10 million UI and not at 1.0 million.
+       Lock came at 1,104,768 UI at +50 ppm
    * - Cold start at +200 ppm (``test_top_cdr.py`` ``cold_start_plus_200``,
        expected failure)
      - 6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase
