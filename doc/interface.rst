@@ -557,7 +557,11 @@ The CDR defaults suit 144 lanes on the testbench channel: the detector gain
 grows with the lane count, so a reduced build needs a larger ``ki_shift``.
 You must change ``cdr_acq_enable`` only while ``cdr_enable`` is clear,
 because setting it on a locked loop returns the detector to the acquisition
-form. With ``cdr_acq_enable`` set, ``sweep_step`` must not be 0, because the
+form. To start an acquisition, write ``CDR_CTRL`` with ``cdr_acq_enable``
+alone and then with ``cdr_enable`` as well. A single write that sets both
+leaves the detector in the tracking form, because the form flag reads 1
+while acquisition is off and only a disabled cycle with acquisition on
+clears it. With ``cdr_acq_enable`` set, ``sweep_step`` must not be 0, because the
 loop then never captures.
 
 .. list-table:: CDR
