@@ -190,6 +190,14 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +2,064
      - +1,583
      - +1,616
+   * - ``jw_cdr``
+     - N_LANES = 16
+     - 18,842
+     - 782
+     - 2,365
+     - +114
+     - +122
+     - +163
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -214,6 +222,14 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +218
      - +1,395
      - +161
+
+The ``jw_cdr`` row was measured at 16 lanes with ``syn/synth.sh jw_cdr
+rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run of the same revision had not
+finished its ``abc`` mapping after 60 minutes on the shared machine and was
+not measured. The loop and the lock detector do not depend on the lane
+count, so the 16-lane run covers them, but the word sum of the phase
+detector at S12 adds nine group sums at 144 lanes and one at 16, so that
+stage is not covered.
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -320,7 +336,11 @@ the module, which bounds the named path.
 Failing paths
 -------------
 
-No measured path fails after buffering on this revision. The input path of
+No measured path fails after buffering on this revision. The 16-lane run of
+``jw_cdr`` first had -207 ps from ``sweep_step`` to the frequency integrator,
+because the negated step of a downward sweep was a carry chain ahead of the
+integrator sums. The step now enters those sums inverted with a carry, and
+the path has +122 ps. The input path of
 the level adaptation, from ``e_i`` to the group sums
 (``u_adapt.group_sum_s11``), had -325 ps against the 540 ps input budget while
 each group of 16 lane signs was added as a chain. The group sums are now
