@@ -105,6 +105,10 @@ def parse_interface(n_lanes, mlse_en, mon_en=False):
             regs[base] = Register(name, base, kind, 0, build)
         elif name == "LANES":
             regs[base] = Register(name, base, kind, 0, n_lanes)
+        elif name == "STATUS":
+            # the detector form flag reads 1 from the second cycle after the data-path reset while
+            # acquisition is off, as the STATUS row states
+            regs[base] = Register(name, base, kind, mask, 0x10, True)
         elif name == "ID":
             regs[base] = Register(name, base, kind, 0, int(re.search(r"0x[0-9A-F]+", fields_text).group(0), 16))
         else:
