@@ -161,14 +161,13 @@ Targets not met or not measured
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
    * - CI run time
-     - the whole ``.ci/run`` has not been timed on two cores since the model
-       builds were changed. From its steps it comes to about 80 to 85
-       minutes on two cores (the table in the README), within the 100-minute
-       aim but not shown by a run. An earlier clean clone pinned to two cores
-       was stopped at 100 minutes with 37 of the 145 tests done. On 8 cores
-       ``.ci/run`` of this revision took 28 minutes in a clean clone with an
-       empty HOME (160 CPU minutes), on a machine that also ran one mutant
-       job of two cores for part of the time
+     - the whole ``.ci/run`` has not been timed on two cores, so the
+       100-minute aim there is not shown. On 8 cores, in a clean clone on a
+       machine that also ran other simulations, lint, elaboration, the proofs
+       and the tests took about 29 minutes, and ``make mutants`` took 263 s
+       more in a separate run with a filled object cache (the README gives
+       each step), so the whole run is likely above the 30-minute aim on 8
+       cores as well
    * - Mutants
      - ``dv/mutants.tsv`` holds 41 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the two that are neither killed nor

@@ -49,7 +49,7 @@ lists them.
 The machine image provides Verilator 5.052, slang, Yosys with `read_slang`,
 OpenROAD and Python 3.11. The Python packages are listed in
 `dv/requirements.txt`. `.ci/run` checks the tools, installs the packages in a
-fresh virtual environment and runs the targets below in that order.
+fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `make test` and `make mutants` in that order. The mutants run after the tests, so that their builds start from the filled object cache.
 
 | Target | What it runs |
 | --- | --- |
@@ -79,30 +79,25 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-In a clean clone on 8 cores with an empty HOME, `.ci/run` of this revision
-took 28 minutes (`make lint` 2.4, `make elab` 3.0, `make mutants` 6.3 and
-`make test` 15.8, of which the model builds took 7.4; 148 passed and 16
-expected failures; 160 CPU minutes in all). The whole run has not yet been
-timed on two cores.
-The table gives each step on two cores. The earlier figures are wall times of
-a clean clone pinned with `taskset -c 0,1`. The later ones were measured in CPU
-seconds, pinned to the same two cores of a shared machine whose load made wall
-times meaningless, and are converted to minutes on two idle cores.
+The table gives every figure measured for the CI steps, with the command
+that measured it. The 8-core figures come from `.ci/run` in a clean clone
+with an empty HOME (`HOME=$(mktemp -d) CI=true bash .ci/run`) of the commit
+before the last fixes of `test_top_regs.py` and `rxenv.py`, on a machine
+that ran four 144-lane simulations and a synthesis run at the same time. That
+run stopped after `make test` on the two register cases that those fixes
+address, so its mutant step did not run. The whole run has not been timed on
+two cores.
 
-| Step | Earlier, minutes | Now, CPU seconds measured | Now, minutes on two cores |
-| --- | --- | --- | --- |
-| Tools and Python packages | not measured | not measured | about 2, not measured |
-| `make lint` | 17.5 | 700 (`LINT_JOBS=2 make lint`) | about 6 |
-| `make elab` | 5.7 | not run again, unchanged | 5.7 |
-| `make formal` | not written | 129 (`time taskset -c 0,1 make formal`, 75 s wall) | about 1.2 |
-| `make mutants` | 17.3 | about 2,700 for the 46 mutants of the table at the time, in parts (`scripts/mutants.py run --jobs 2`): 1,795 for 33 of them and 834 for the ten adaptation mutants, on cores shared with the eqy proofs and partly before the build changes; after the clamp and adder-tree sharing, 641 (6.4 minutes wall on three cores) for the 14 front, estimator, adaptation and level mutants, all 11 simulated ones killed (`scripts/mutants.py run --jobs 2 --units front,front_est,adapt,level`), the 3 proofs run apart | about 23 |
-| Model builds (`dv/tests/simrun.py`) | about 35 | 2,600 in an empty build folder with an empty cache | about 22 |
-| Tests of `make test` | stopped at 100 with 37 of 145 done | not run whole, 40 to 55 CPU minutes from the 8-core runs less their builds | about 20 to 25 |
-| Whole run | more than 100 | | about 80 to 85 before `make formal` was added, an estimate |
-
-On the `-O1` model the 144-lane case `lock_minus_200_precoded` of
-`test_top_full.py` took 52 CPU seconds against 55 on the `-Os` model, and
-`burst_plus_200_hold_clear` of `test_top_saturation.py` took 100.
+| Step | Command | Measured |
+| --- | --- | --- |
+| `make lint` | `.ci/run`, 8 cores | 270 s |
+| `make elab` | `.ci/run`, 8 cores | 100 s |
+| `make formal` | `.ci/run`, 8 cores | 60 s |
+| `make formal` | `time taskset -c 0,1 make formal`, two cores | 75 s wall, 129 CPU s |
+| Tests of `make test` after the model builds | `.ci/run`, 8 cores (pytest's own figure) | 629.5 s, 198 passed, 2 failed (the register cases fixed since), 1 skipped (`cold_start_mlse`, which needs `JW_FULL_MLSE=1`), 14 expected failures |
+| `make mutants` | `time make mutants` in the working tree after that run, with the object cache of its builds, 8 cores | 263 s wall, 1,620 CPU s, 31 killed, 8 proofs listed and not run, 2 known survivors (12 and 29) |
+| Model builds of `make test` | `python3 dv/tests/simrun.py` pinned to two cores with an empty object cache | 2,128 CPU s for the 21 configurations |
+| `scripts/elab.sh` | `ELAB_JOBS=2 scripts/elab.sh` pinned to two cores | 341 CPU s |
 
 ## Measured results
 
