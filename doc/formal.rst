@@ -180,7 +180,8 @@ The APB and swap harnesses assume the APB4 master rules (module
 the address, direction, data and strobes hold until the access completes. The
 master has no reset, so the rules hold across ``presetn``. The map of mapped
 and read-only addresses is written out from the register tables of
-:doc:`interface`. Lemmas tie the decode registered in the setup phase, the
+:doc:`interface` once, in the package ``jw_apb_map_pkg``, which the APB
+checker uses as well. Lemmas tie the decode registered in the setup phase, the
 flag of a transfer that met ``presetn``, the lane-read step counter, the
 committed copies, the pending threshold request and the in-flight flags to
 the model, because an access phase can wait for

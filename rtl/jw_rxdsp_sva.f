@@ -1,4 +1,5 @@
 // Bound assertion checkers, compiled with the design in simulation
+sva/jw_apb_map_pkg.sv
 sva/jw_apb_checker.sv
 sva/jw_swap_checker.sv
 sva/jw_front_checker.sv

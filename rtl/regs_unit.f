@@ -8,5 +8,6 @@ jw_reg_status.sv
 jw_reg_shadow.sv
 jw_reg_lane.sv
 jw_apb_regs.sv
+sva/jw_apb_map_pkg.sv
 sva/jw_apb_checker.sv
 sva/jw_swap_checker.sv

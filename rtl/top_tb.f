@@ -43,6 +43,7 @@ jw_reg_shadow.sv
 jw_reg_status.sv
 jw_reset_sync.sv
 jw_rxdsp.sv
+sva/jw_apb_map_pkg.sv
 sva/jw_apb_checker.sv
 sva/jw_cdr_checker.sv
 sva/jw_dfe_checker.sv

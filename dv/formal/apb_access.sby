@@ -19,8 +19,8 @@ cover: depth 12
 smtbmc yices
 
 [script]
-mon0: read_slang --top jw_apb_formal -G MON_EN=0 rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv jw_apb_formal.sv
-mon1: read_slang --top jw_apb_formal -G MON_EN=1 rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv jw_apb_formal.sv
+mon0: read_slang --top jw_apb_formal -G MON_EN=0 rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv rtl/sva/jw_apb_map_pkg.sv jw_apb_formal.sv
+mon1: read_slang --top jw_apb_formal -G MON_EN=1 rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv rtl/sva/jw_apb_map_pkg.sv jw_apb_formal.sv
 prep -top jw_apb_formal
 
 [files]

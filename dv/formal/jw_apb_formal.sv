@@ -3,6 +3,7 @@
 module jw_apb_formal
   import jw_rxdsp_pkg::*;
   import jw_reg_pkg::*;
+  import jw_apb_map_pkg::*;
 #(
     parameter int N_LANES = 16,
     parameter bit MON_EN  = 1'b0
@@ -114,34 +115,6 @@ module jw_apb_formal
     end
   end
 
-  // Map the address as the register tables list it: {mapped, read-only}
-  function automatic logic [1:0] map_kind(input logic [APB_ADDR_W-1:0] address);
-    int word;
-    word = int'({address[APB_ADDR_W-1:2], 2'b00});
-    if (word >= 'h2000) begin
-      return {word[12:11] != 2'd3 && int'(word[10:2]) < N_LANES, 1'b0};
-    end
-    if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
-    if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
-    if (word == 'h054) return 2'b11;
-    if (word >= 'h040 && word <= 'h074) return 2'b10;
-    if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
-    if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
-    if (word >= 'h200 && word <= 'h224) return 2'b10;
-    if (word >= 'h280 && word <= 'h2A4) return 2'b11;
-    if (word >= 'h300 && word <= 'h31C) return 2'b10;
-    if (word == 'h430 || word == 'h434) return 2'b11;
-    if (word == 'h420) return 2'b00;
-    if (word >= 'h400 && word <= 'h43C) return 2'b10;
-    if (word >= 'h500 && word <= 'h50C) return 2'b10;
-    if (MON_EN) begin
-      if (word >= 'h700 && word <= 'h714) return 2'b10;
-      if (word == 'h718) return 2'b11;
-      if (word >= 'h720 && word <= 'h748) return 2'b11;
-      if (word == 'h760 || word == 'h764) return 2'b10;
-    end
-    return 2'b00;
-  endfunction
 
   // Flag a transfer that met presetn in its setup phase or any access cycle
   logic met_q;
@@ -160,7 +133,7 @@ module jw_apb_formal
   logic [1:0] swap_request;
 
   assign access = psel && penable;
-  assign kind = map_kind(paddr);
+  assign kind = jw_apb_map_kind(paddr, N_LANES, MON_EN);
   assign swap_write = pwrite && {paddr[13:2], 2'b00} == 14'h020;
   assign error = !kind[1] || (pwrite && kind[0]) || (swap_write && met_q);
   assign lane_wait = !error && paddr[13] && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));

@@ -3,6 +3,7 @@
 module jw_apb_checker
   import jw_rxdsp_pkg::*;
   import jw_reg_pkg::*;
+  import jw_apb_map_pkg::*;
 #(
     parameter int WAIT_MAX = OUT_LAT_MLSE + 8,
     parameter int N_LANES  = N_LANES_DEFAULT,
@@ -163,34 +164,6 @@ module jw_apb_checker
   assert property (p_access_after_setup);
 `endif
 
-  // Map the address as the register tables list it: {mapped, read-only}
-  function automatic logic [1:0] map_kind(input logic [APB_ADDR_W-1:0] address);
-    int word;
-    word = int'({address[APB_ADDR_W-1:2], 2'b00});
-    if (word >= 'h2000) begin
-      return {word[12:11] != 2'd3 && int'(word[10:2]) < N_LANES, 1'b0};
-    end
-    if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
-    if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
-    if (word == 'h054) return 2'b11;
-    if (word >= 'h040 && word <= 'h074) return 2'b10;
-    if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
-    if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
-    if (word >= 'h200 && word <= 'h224) return 2'b10;
-    if (word >= 'h280 && word <= 'h2A4) return 2'b11;
-    if (word >= 'h300 && word <= 'h31C) return 2'b10;
-    if (word == 'h430 || word == 'h434) return 2'b11;
-    if (word == 'h420) return 2'b00;
-    if (word >= 'h400 && word <= 'h43C) return 2'b10;
-    if (word >= 'h500 && word <= 'h50C) return 2'b10;
-    if (MON_EN) begin
-      if (word >= 'h700 && word <= 'h714) return 2'b10;
-      if (word == 'h718) return 2'b11;
-      if (word >= 'h720 && word <= 'h748) return 2'b11;
-      if (word == 'h760 || word == 'h764) return 2'b10;
-    end
-    return 2'b00;
-  endfunction
 
   // Flag a transfer that met presetn in its setup phase or any access cycle
   logic model_met;
@@ -210,7 +183,7 @@ module jw_apb_checker
   logic [1:0] swap_done;
 
   assign access = psel && penable;
-  assign model_kind = map_kind(paddr);
+  assign model_kind = jw_apb_map_kind(paddr, N_LANES, MON_EN);
   assign model_swap_write = pwrite && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020;
   assign model_error = !model_kind[1] || (pwrite && model_kind[0])
       || (model_swap_write && model_met);

@@ -1,0 +1,36 @@
+// APB address map of the checkers
+
+package jw_apb_map_pkg;
+  import jw_rxdsp_pkg::*;
+
+  // Map the address as the register tables list it: {mapped, read-only}
+  function automatic logic [1:0] jw_apb_map_kind(input logic [APB_ADDR_W-1:0] address, input int n_lanes,
+                                                 input bit mon_en);
+    int word;
+    word = int'({address[APB_ADDR_W-1:2], 2'b00});
+    if (word >= 'h2000) begin
+      return {word[12:11] != 2'd3 && int'(word[10:2]) < n_lanes, 1'b0};
+    end
+    if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
+    if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
+    if (word == 'h054) return 2'b11;
+    if (word >= 'h040 && word <= 'h074) return 2'b10;
+    if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;
+    if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 2'b11;
+    if (word >= 'h200 && word <= 'h224) return 2'b10;
+    if (word >= 'h280 && word <= 'h2A4) return 2'b11;
+    if (word >= 'h300 && word <= 'h31C) return 2'b10;
+    if (word == 'h430 || word == 'h434) return 2'b11;
+    if (word == 'h420) return 2'b00;
+    if (word >= 'h400 && word <= 'h43C) return 2'b10;
+    if (word >= 'h500 && word <= 'h50C) return 2'b10;
+    if (mon_en) begin
+      if (word >= 'h700 && word <= 'h714) return 2'b10;
+      if (word == 'h718) return 2'b11;
+      if (word >= 'h720 && word <= 'h748) return 2'b11;
+      if (word == 'h760 || word == 'h764) return 2'b10;
+    end
+    return 2'b00;
+  endfunction
+
+endpackage
