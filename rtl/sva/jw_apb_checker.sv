@@ -354,6 +354,52 @@ module jw_apb_checker
   ast_irq_matches_status :
   assert property (@(posedge clk) irq_o == |(irq_status & irq_enable));
 
+  // Each PSLVERR case of the access rules
+  logic error_done;
+  logic lane_beyond;
+  logic monitor_absent;
+  logic unmapped;
+
+  assign error_done = rst_apb_n && pready && pslverr;
+  assign lane_beyond = paddr[13] && (paddr[12:11] != 2'd3);
+  assign monitor_absent = !MON_EN && (paddr[13:8] == 6'h07);
+  assign unmapped = !model_kind[1] && !lane_beyond && !monitor_absent;
+
+  c_pslverr_unmapped_read :
+  cover property (@(posedge clk) error_done && !pwrite && unmapped);
+
+  c_pslverr_unmapped_write :
+  cover property (@(posedge clk) error_done && pwrite && unmapped);
+
+  c_pslverr_lane_index :
+  cover property (@(posedge clk) error_done && lane_beyond);
+
+  c_pslverr_monitor_absent :
+  cover property (@(posedge clk) error_done && monitor_absent);
+
+  c_pslverr_read_only :
+  cover property (@(posedge clk) error_done && pwrite && model_kind == 2'b11);
+
+  c_pslverr_swap_after_reset :
+  cover property (@(posedge clk) error_done && model_swap_write && model_met && model_kind[1]);
+
+  // Each interrupt source sets its status bit and raises irq
+  c_irq_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_apb_n)
+      !irq_status[0] ##1 irq_status[0] && irq_enable[0] && irq_o);
+
+  c_irq_freq_limit :
+  cover property (@(posedge clk) disable iff (!rst_apb_n)
+      !irq_status[1] ##1 irq_status[1] && irq_enable[1] && irq_o);
+
+  c_irq_prbs_los :
+  cover property (@(posedge clk) disable iff (!rst_apb_n)
+      !irq_status[2] ##1 irq_status[2] && irq_enable[2] && irq_o);
+
+  c_irq_agc_overload :
+  cover property (@(posedge clk) disable iff (!rst_apb_n)
+      !irq_status[3] ##1 irq_status[3] && irq_enable[3] && irq_o);
+
 endmodule
 
 bind jw_apb_regs jw_apb_checker #(

@@ -2,19 +2,27 @@
 
 module jw_cdr_checker
   import jw_rxdsp_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     rst_phase_n,
-    input logic                     enable_i,
-    input logic        [FREQ_W-2:0] freq_limit_i,
-    input logic        [  PI_W-1:0] pi_code_i,
-    input logic signed [FREQ_W-1:0] freq_i,
-    input logic signed [  PH_W-1:0] inc_i,
-    input logic        [  PH_W-1:0] phase_i,
-    input logic                     lock_i,
-    input logic                     captured_i,
-    input logic                     lock_lost_i
+#(
+    parameter int N_LANES = N_LANES_DEFAULT,
+    parameter int LANE_COUNT_W = $clog2(N_LANES + 1)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rst_phase_n,
+    input logic                           enable_i,
+    input logic        [      FREQ_W-2:0] freq_limit_i,
+    input logic        [        PI_W-1:0] pi_code_i,
+    input logic signed [      FREQ_W-1:0] freq_i,
+    input logic signed [        PH_W-1:0] inc_i,
+    input logic        [        PH_W-1:0] phase_i,
+    input logic                           lock_i,
+    input logic                           captured_i,
+    input logic                           lock_lost_i,
+    input logic                           at_limit_i,
+    input logic                           valid_s13,
+    input logic                           ok_s13,
+    input logic signed [        PD_W-1:0] pd_s13,
+    input logic        [LANE_COUNT_W-1:0] tr_count_s13
 );
 
   // Keep the previous code, phase, limit and lock
@@ -84,11 +92,47 @@ module jw_cdr_checker
   a_lock_lost_on_fall :
   assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i |-> (lock_q && !lock_i));
 
+
+  // Count valid words without a transition while the integrator stands still
+  // A run of 256 words is well past the loop delay and the lock window at the reset values.
+  localparam int HOLD_WORDS = 256;
+  localparam int HOLD_W = $clog2(HOLD_WORDS + 1);
+
+  logic signed [FREQ_W-1:0] freq_q;
+  logic [HOLD_W-1:0] hold_run_q;
+  logic hold_word;
+
+  assign hold_word = enable_i && valid_s13 && (tr_count_s13 == '0) && (freq_i == freq_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q     <= '0;
+      hold_run_q <= '0;
+    end else begin
+      freq_q <= freq_i;
+      if (!hold_word) begin
+        hold_run_q <= '0;
+      end else if (hold_run_q != HOLD_W'(HOLD_WORDS)) begin
+        hold_run_q <= hold_run_q + 1'b1;
+      end
+    end
+  end
+
+  c_single_level_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hold_word && hold_run_q == HOLD_W'(HOLD_WORDS - 1));
+
+  // Integrator at its limit while the detector still drives the proportional term
+  c_limit_with_jitter :
+  cover property (@(posedge clk) disable iff (!rst_n) enable_i && at_limit_i && ok_s13 && (pd_s13 != '0));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
-bind jw_cdr jw_cdr_checker u_checker (
+bind jw_cdr jw_cdr_checker #(
+    .N_LANES(N_LANES)
+) u_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .rst_phase_n (rst_phase_n),
@@ -100,5 +144,10 @@ bind jw_cdr jw_cdr_checker u_checker (
     .phase_i     (phase_o),
     .lock_i      (lock_o),
     .captured_i  (captured_o),
-    .lock_lost_i (lock_lost_o)
+    .lock_lost_i (lock_lost_o),
+    .at_limit_i  (freq_at_limit_o),
+    .valid_s13   (detector_loop_valid_s13),
+    .ok_s13      (loop_ok_s13),
+    .pd_s13      (detector_loop_pd_s13),
+    .tr_count_s13(detector_loop_tr_count_s13)
 );

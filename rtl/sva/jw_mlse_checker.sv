@@ -2,11 +2,15 @@
 
 module jw_mlse_checker
   import jw_rxdsp_pkg::*;
-(
+#(
+    parameter int N_LANES = N_LANES_DEFAULT
+) (
     input logic                       clk,
     input logic                       rst_n,
     input jw_flags_t                  flags_i,
     input jw_flags_t                  flags_o,
+    input jw_d_t     [   N_LANES-1:0] d_i,
+    input jw_d_t     [   N_LANES-1:0] d_o,
     input logic                       epoch_s11,
     input logic      [MLSE_STEPS-2:1] step_epoch_q
 );
@@ -67,13 +71,29 @@ module jw_mlse_checker
       flags_i.thr_mark || flags_i.upd_mark |-> step_epoch_q == {(MLSE_STEPS - 2) {epoch_s11}})
   else $error("threshold mark arrived while an older table was still in use");
 
+  // Keep the DFE decisions of the words in flight
+  jw_d_t [MLSE_LAT:1][N_LANES-1:0] dfe_history;
+
+  always_ff @(posedge clk) begin
+    dfe_history <= {dfe_history[MLSE_LAT-1:1], d_i};
+  end
+
+  // A word with a full-scale sample on which the trellis left the DFE path
+  c_sat_burst_other_path :
+  cover property (@(posedge clk) run_cycles == COUNT_W'(FILLED) && flags_o.valid && flags_o.sat
+      && (d_o != dfe_history[MLSE_LAT]));
+
 endmodule
 
-bind jw_mlse jw_mlse_checker u_mlse_checker (
+bind jw_mlse jw_mlse_checker #(
+    .N_LANES(N_LANES)
+) u_mlse_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .flags_i     (flags_i),
     .flags_o     (flags_o),
+    .d_i         (d_i),
+    .d_o         (d_o),
     .epoch_s11   (epoch_s11),
     .step_epoch_q(step_epoch_q[MLSE_STEPS-2:1])
 );

@@ -128,6 +128,15 @@ module jw_output_checker
   )) + 33'(2 * N_LANES)))
   else $error("PRBS_ERR_CNT stepped by more than a word");
 
+  // Precoding switched between two valid words, with no reset
+  c_precode_on_in_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flags_i.valid && !cfg_i.precode_enable ##1 flags_i.valid && cfg_i.precode_enable);
+
+  c_precode_off_in_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flags_i.valid && cfg_i.precode_enable ##1 flags_i.valid && !cfg_i.precode_enable);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -6,21 +6,35 @@ module jw_rxdsp_checker
     parameter int N_LANES = N_LANES_DEFAULT,
     parameter bit MLSE_EN = 1'b1
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          presetn,
-    input logic          rst_dp_n,
-    input logic          adc_valid,
-    input logic          out_valid,
-    input logic          tap_swap,
-    input logic          thr_swap,
-    input logic          thr_update,
-    input logic          tap_done,
-    input logic          thr_done,
-    input logic          thr_busy,
-    input logic          thr_pending,
-    input logic          dp_running,
-    input jw_level_cfg_t level_cfg
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             presetn,
+    input logic                             rst_dp_n,
+    input logic                             rst_apb_n,
+    input logic                             psel,
+    input logic                             penable,
+    input logic                             pwrite,
+    input logic          [  APB_ADDR_W-1:0] paddr,
+    input logic          [  APB_DATA_W-1:0] pwdata,
+    input logic          [APB_DATA_W/8-1:0] pstrb,
+    input logic                             pready,
+    input logic                             pslverr,
+    input logic                             adc_valid,
+    input logic                             out_valid,
+    input logic                             tap_swap,
+    input logic                             thr_swap,
+    input logic                             thr_update,
+    input logic                             tap_done,
+    input logic                             thr_done,
+    input logic                             thr_busy,
+    input logic                             thr_pending,
+    input logic                             dp_running,
+    input jw_level_cfg_t                    level_cfg,
+    input jw_level_t     [    N_LEVELS-1:0] cand_level,
+    input logic          [     ALPHA_W-1:0] cand_alpha,
+    input logic                             cand_epoch,
+    input logic                             table_epoch,
+    input jw_thr_bank_t                     table_bank
 );
 
   localparam int OUT_LAT = MLSE_EN ? OUT_LAT_MLSE : OUT_LAT_DFE;
@@ -95,6 +109,86 @@ module jw_rxdsp_checker
       && !thr_pending && (level_cfg.level_enable || level_cfg.alpha_enable))
   else $error("level update issued against the threshold bank handshake");
 
+  // Count the invalid cycles since the last accepted word
+  localparam int GAP_W = 8;
+
+  logic             word_seen_q;
+  logic [GAP_W-1:0] gap_q;
+
+  always_ff @(posedge clk or negedge rst_dp_n) begin
+    if (!rst_dp_n) begin
+      word_seen_q <= 1'b0;
+      gap_q       <= '0;
+    end else if (adc_valid) begin
+      word_seen_q <= 1'b1;
+      gap_q       <= '0;
+    end else if (word_seen_q && gap_q != '1) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  c_gap_1 :
+  cover property (@(posedge clk) disable iff (!rst_dp_n) adc_valid && word_seen_q && gap_q == GAP_W'(1));
+
+  c_gap_20 :
+  cover property (@(posedge clk) disable iff (!rst_dp_n) adc_valid && word_seen_q && gap_q == GAP_W'(20));
+
+  c_gap_200 :
+  cover property (@(posedge clk) disable iff (!rst_dp_n) adc_valid && word_seen_q && gap_q == GAP_W'(200));
+
+  // Each reset alone while words flow, and the first cycle after it
+  c_dp_reset_in_traffic :
+  cover property (@(posedge clk) rst_dp_n && rst_apb_n && adc_valid && out_valid ##1 !rst_dp_n && rst_apb_n);
+
+  c_apb_reset_in_traffic :
+  cover property (@(posedge clk) rst_apb_n && rst_dp_n && adc_valid && out_valid
+      ##1 !rst_apb_n && rst_dp_n && out_valid);
+
+  c_access_after_dp_reset :
+  cover property (@(posedge clk) !rst_dp_n && rst_apb_n ##1 rst_dp_n && psel && penable && pready);
+
+  c_word_after_dp_reset :
+  cover property (@(posedge clk) !rst_dp_n && rst_apb_n ##1 rst_dp_n && adc_valid);
+
+  c_access_after_apb_reset :
+  cover property (@(posedge clk) !rst_apb_n && rst_dp_n ##1 rst_apb_n && psel && penable && pready);
+
+  c_setup_after_apb_reset :
+  cover property (@(posedge clk) !rst_apb_n && rst_dp_n ##1 rst_apb_n && psel && !penable);
+
+  // Swap requests that complete while every word in the pipeline is valid
+  logic       swap_address;
+  logic       full_traffic;
+  logic [1:0] swap_request;
+
+  assign swap_address = {paddr[APB_ADDR_W-1:2], 2'b00} == APB_ADDR_W'('h020);
+  assign full_traffic = rst_dp_n && adc_valid && out_valid && (&word_q);
+  assign swap_request = (psel && penable && pready && !pslverr && pwrite && swap_address && pstrb[0])
+      ? pwdata[1:0] : 2'b00;
+
+  c_tap_swap_full_traffic :
+  cover property (@(posedge clk) full_traffic && swap_request == 2'b01);
+
+  c_thr_swap_full_traffic :
+  cover property (@(posedge clk) full_traffic && swap_request == 2'b10);
+
+  c_both_swap_full_traffic :
+  cover property (@(posedge clk) full_traffic && swap_request == 2'b11);
+
+  // A threshold request in its access phase in the cycle a level update would issue
+  logic thr_request_access;
+  logic update_ready;
+
+  assign thr_request_access = rst_apb_n && psel && penable && pwrite && swap_address && pwdata[1]
+      && pstrb[0];
+  assign update_ready = (level_cfg.level_enable || level_cfg.alpha_enable) && !thr_busy
+      && (cand_epoch == table_epoch)
+      && ((cand_level != table_bank.level) || (cand_alpha != table_bank.alpha));
+
+  c_swap_meets_update :
+  cover property (@(posedge clk) disable iff (!rst_dp_n)
+      thr_request_access && thr_pending && update_ready && full_traffic);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -107,6 +201,15 @@ bind jw_rxdsp jw_rxdsp_checker #(
     .rst_n      (rst_n),
     .presetn    (presetn),
     .rst_dp_n   (rst_dp_n),
+    .rst_apb_n  (u_apb_regs.rst_apb_n),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .pready     (pready),
+    .pslverr    (pslverr),
     .adc_valid  (adc_valid),
     .out_valid  (out_valid),
     .tap_swap   (u_apb_regs.tap_swap_o),
@@ -117,5 +220,10 @@ bind jw_rxdsp jw_rxdsp_checker #(
     .thr_busy   (regs_level_thr_busy),
     .thr_pending(regs_level_thr_pending),
     .dp_running (u_apb_regs.u_shadow.u_banks.dp_running_q),
-    .level_cfg  (regs_level_cfg)
+    .level_cfg  (regs_level_cfg),
+    .cand_level (u_level_est.u_adapt.cand_level_o),
+    .cand_alpha (u_level_est.u_adapt.cand_alpha_o),
+    .cand_epoch (u_level_est.cand_epoch),
+    .table_epoch(u_level_est.table_epoch_q),
+    .table_bank (u_level_est.table_bank)
 );
