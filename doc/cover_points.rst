@@ -152,8 +152,7 @@ Register errors and interrupts
      - ``test_top_cover.py`` ``lock_loss_irq``, ``test_apb_regs.py``
    * - ``PRBS_LOS`` sets its status bit and raises ``irq``
      - ``c_irq_prbs_los`` (``jw_apb_checker``)
-     - ``test_top_cover.py`` ``prbs_loss_irq`` (expected failure, see
-       :doc:`known_issues`), ``test_apb_regs.py``
+     - ``test_top_cover.py`` ``prbs_loss_irq``, ``test_apb_regs.py``
    * - ``AGC_OVERLOAD`` sets its status bit and raises ``irq``
      - ``c_irq_agc_overload`` (``jw_apb_checker``)
      - ``test_top_saturation.py`` ``agc_overload_step``,

@@ -219,16 +219,6 @@ Weaknesses found by review or by the tests
        same setup at 16 lanes (``MLSE_EN`` = 0, a model run outside the
        suite) issued 1 update in cycles 3,000 to 8,000, against 457 before
        the in-flight hold, the zero votes and the update band
-   * - ``PRBS_LOS`` a cycle late (``test_top_cover.py`` ``prbs_loss_irq``,
-       expected failure)
-     - on PRBS31 data at 16 lanes with ``PRBS_LOS_THR`` at 4, each of the
-       three losses of sync in the case raises ``irq`` one cycle after the
-       model does. ``PRBS_LOS_CNT``
-       and the sync bit of ``STATUS`` change at the end of cycle Sdet + 3 as
-       specified, but the ``IRQ_STATUS`` bit and ``irq`` follow a cycle later
-       (first seen in cycle 331, ``irq`` 0 against 1), so a read in the cycle
-       after the loss finds the counter stepped and the status bit still
-       clear
    * - Swap requests before a ready level update
      - ``test_top_adapt.py`` ``swap_against_update_exact`` sweeps the second
        request cycle by cycle, but the level accumulators hold while a mark

@@ -115,12 +115,13 @@ module jw_prbs_check
   assign word_lost  = check_det3 && (32'(word_errors_det3) > 32'(los_thr_det3));
   assign word_clean = check_det3 && (word_errors_det3 == '0);
 
+  // Flag the loss in the cycle the sync bit drops, so that PRBS_LOS is set with the counter
+  assign sync_lost_o = word_lost && sync_o;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_o      <= 1'b0;
-      sync_lost_o <= 1'b0;
+      sync_o <= 1'b0;
     end else begin
-      sync_lost_o <= word_lost & sync_o;
       if (word_lost) begin
         sync_o <= 1'b0;
       end else if (word_clean) begin

@@ -118,6 +118,9 @@ class OutputModel:
         self.words_loaded = 0
 
     def visible(self):
+        # The loss flag is combinational in the cycle that judges the word
+        result = self.pending.get(self.cycle)
+        self.sync_lost = int(result is not None and result[0] > result[1] and bool(self.sync))
         return {
             "out_valid": self.out_flags >> 3,
             "out_flags": self.out_flags,
@@ -149,13 +152,11 @@ class OutputModel:
     def step(self, inputs):
         """Apply the end of the current cycle."""
         # counters and sync
-        self.sync_lost = 0
         result = self.pending.pop(self.cycle, None)
         if result is not None:
             errors, los_thr = result
             if errors > los_thr:
                 if self.sync:
-                    self.sync_lost = 1
                     if not inputs.clear_los:
                         self.los_count = min(self.los_count + 1, 2**32 - 1)
                 self.sync = 0

@@ -223,16 +223,11 @@ async def prbs_loss_irq(dut):
     env.assert_clean()
 
 
-KNOWN_FAILURES = {
-    "prbs_loss_irq": ("IRQ_STATUS bit PRBS_LOS and irq rise one cycle after PRBS_LOS_CNT and the sync bit change, "
-                      "where the specification changes all three at the end of cycle Sdet + 3"),
-}
-
 CASES = [
     ("single_level_hold", 1),
     ("limit_with_jitter", 0),
     ("lock_loss_irq", 0),
-    pytest.param("prbs_loss_irq", 0, marks=simrun.known_failure(KNOWN_FAILURES["prbs_loss_irq"])),
+    ("prbs_loss_irq", 0),
 ]
 
 

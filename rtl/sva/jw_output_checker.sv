@@ -97,9 +97,7 @@ module jw_output_checker
   // Checker status
   a_sync_lost_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (settle_q >= 2'd1) && prbs_sync_lost_o |-> !prbs_sync_o && $past(
-      prbs_sync_o
-  ))
+      (settle_q >= 2'd1) && prbs_sync_lost_o |-> prbs_sync_o ##1 !prbs_sync_o)
   else $error("prbs_sync_lost without a drop of prbs_sync");
 
   a_los_count_step :
@@ -107,7 +105,7 @@ module jw_output_checker
       clear_los_i
   ) && (prbs_los_count_o != $past(
       prbs_los_count_o
-  )) |-> prbs_sync_lost_o && (prbs_los_count_o == $past(
+  )) |-> $past(prbs_sync_lost_o) && (prbs_los_count_o == $past(
       prbs_los_count_o
   ) + 1'b1))
   else $error("PRBS_LOS_CNT changed without a loss of sync");
