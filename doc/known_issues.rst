@@ -25,12 +25,6 @@ Features not built
        add-compare-select step are not, the units for lack of time and the
        last two because they have no flops and need a register wrapper that
        does not exist (see :doc:`synthesis`)
-   * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
-     - the 144-lane cases of ``test_top_adapt.py`` and ``test_top_full.py``
-       run on the ``MLSE_EN`` = 0 build in ``make test`` and on the
-       ``MLSE_EN`` = 1 build only with ``JW_FULL_MLSE=1``, so the BER against
-       the floating-point Viterbi receiver is not measured
-
 Targets not met or not measured
 -------------------------------
 
@@ -40,6 +34,31 @@ Targets not met or not measured
 
    * - Item
      - Reason
+   * - Lock and adaptation on the 144-lane ``MLSE_EN`` = 1 build
+     - ``make test`` runs the 144-lane cases of ``test_top_full.py``,
+       ``test_top_adapt.py`` and ``test_top_cdr.py`` on the ``MLSE_EN`` = 0
+       build. On the ``MLSE_EN`` = 1 build (``JW_FULL_MLSE=1 python3 -m
+       pytest -n 2 --runxfail dv/tests/test_top_full.py
+       dv/tests/test_top_adapt.py dv/tests/test_top_cdr.py -k full_sim``,
+       outside ``make test``) 9 of 23 cases pass: ``error_rate``,
+       ``jitter_transfer``, ``lock_other_offsets``, ``integrator_limits``,
+       ``lock_minus_200_precoded``, ``single_level_runs``,
+       ``cold_start_lock``, ``steady_tables`` and ``limit_below_offset``.
+       Cold start at -200 ppm locks from 3 of 8 phases, and the other five
+       capture and change form at 167,328 to 186,912 UI but do not lock
+       within 2,000,000 UI. At +200 ppm 6 of 8 lock, at 0 ppm 1 of 2, and
+       at -100 and +100 ppm 2 of 2. ``error_rate_adapting``, ``optical_eye``
+       and ``error_rate_long_reach`` reach BER ratios of 1.25, 1.37 and 1.28
+       against the floating-point Viterbi receiver, but lock comes late
+       (570,240 to 1,233,792 UI), so their windows hold 3,989,088 bits
+       against the 4,000,000 the cases require. ``adaptation_target`` has
+       17.67 dB at 1,000,000 UI against 9.86 dB converged (lock at
+       1,233,792 UI). ``long_run_loops`` has an RMS wander of 2.97 steps,
+       ``lock_plus_200_gaps_burst`` sees no detector disturbance from the
+       burst, and ``form_change_jitter``, ``form_change_single_level``,
+       ``offset_step``, ``false_capture_timeout`` and ``limit_with_jitter``
+       fail as on the other build or do not relock. The cause of the
+       failed locks after the form change was not analysed
    * - Cold start without knowledge of the channel
      - every 144-lane cold start programs the main cursor ``c[4]`` = 176
        and holds ``c[3]`` at -29, the values of the designed taps of the
@@ -62,8 +81,10 @@ Targets not met or not measured
        error of 0.57 to 0.84 steps; from 0.062 and 0.312 UI no lock comes
        within two million UI. +200 ppm is the far end of the downward sweep,
        which alone takes about 1.5 million UI (see the start-up budget in
-       :doc:`spec`). The MLSE_EN = 1 cold start (``cold_start_mlse``) runs
-       only with ``JW_FULL_MLSE=1`` and was not run
+       :doc:`spec`). The ``MLSE_EN`` = 1 cold
+       start (``cold_start_mlse``) runs only with ``JW_FULL_MLSE=1`` and was
+       not run; the cold starts of ``test_top_cdr_full_sim`` were run on that
+       build (see the ``MLSE_EN`` = 1 line above)
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz, capture comes at 167,328
