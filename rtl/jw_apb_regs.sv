@@ -9,12 +9,12 @@ module jw_apb_regs
     parameter bit MON_EN  = 1'b0
 ) (
     input  logic                             clk,
-    /* verilator lint_off SYNCASYNCNET */
-    // Both synchronized resets also gate PREADY and the swap marks as data, because the first
-    // cycle after a release must already respond. Each comes straight from a synchronizer flop.
     input  logic                             rst_apb_n,
     input  logic                             rst_dp_n,
-    /* verilator lint_on SYNCASYNCNET */
+    // Copies of the two resets from their own synchronizer flops. They gate PREADY and the swap
+    // marks as data, because the first cycle after a release must already respond.
+    input  logic                             apb_released_i,
+    input  logic                             dp_released_i,
     input  logic                             psel,
     input  logic                             penable,
     input  logic                             pwrite,
@@ -85,6 +85,7 @@ module jw_apb_regs
   ) u_access (
       .clk           (clk),
       .rst_apb_n     (rst_apb_n),
+      .apb_released_i(apb_released_i),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
@@ -153,6 +154,7 @@ module jw_apb_regs
       .clk            (clk),
       .rst_apb_n      (rst_apb_n),
       .rst_dp_n       (rst_dp_n),
+      .dp_released_i  (dp_released_i),
       .write_done     (write_done),
       .pwrite         (pwrite),
       .pwdata         (pwdata),
@@ -184,6 +186,7 @@ module jw_apb_regs
   jw_reg_lane u_lane (
       .clk         (clk),
       .rst_apb_n   (rst_apb_n),
+      .apb_released_i(apb_released_i),
       .access      (access),
       .write_done  (write_done),
       .pwrite      (pwrite),

@@ -8,6 +8,7 @@ module jw_cdr
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         rst_phase_n,
+    input  logic                         dp_released_i,
     // The unit reads only the CDR and lock fields of the configuration.
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_cfg_t                      cfg_i,
@@ -91,6 +92,7 @@ module jw_cdr
   ) u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
+      .released_i      (dp_released_i),
       .enable_i        (cfg_i.cdr_enable),
       .acq_enable_i    (cfg_i.cdr_acq_enable),
       .kp_shift_i      (cfg_i.cdr_kp_shift),

@@ -7,6 +7,7 @@ module jw_cdr_loop
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           released_i,
     input  logic                           enable_i,
     input  logic                           acq_enable_i,
     input  logic        [             4:0] kp_shift_i,
@@ -160,9 +161,8 @@ module jw_cdr_loop
     end
   end
 
-  // No update takes place during the data-path reset, whose synchronized pin is a flop output,
-  // so it can gate the flag that sets the sticky limit status.
-  assign at_limit_o = rst_n && enable_i && (limit_high || limit_low);
+  // Keep the sticky limit status quiet during the data-path reset
+  assign at_limit_o = released_i && enable_i && (limit_high || limit_low);
 
   // Turn the sweep
   logic turn_high;

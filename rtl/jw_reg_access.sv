@@ -10,6 +10,7 @@ module jw_reg_access
 ) (
     input  logic                           clk,
     input  logic                           rst_apb_n,
+    input  logic                           apb_released_i,
     input  logic                           psel,
     input  logic                           penable,
     input  logic                           pwrite,
@@ -187,7 +188,7 @@ module jw_reg_access
 
   // Hold PREADY for per-lane reads and for swaps of a bank in flight
   assign access = psel && penable;
-  assign pready = rst_apb_n && access && (access_error || !(lane_wait || swap_wait));
+  assign pready = apb_released_i && access && (access_error || !(lane_wait || swap_wait));
   assign pslverr = pready && access_error;
   assign write_done = pready && pwrite && !access_error;
   assign read_done = pready && !pwrite && !access_error;

@@ -6,6 +6,7 @@ module jw_reg_banks
     input  logic         clk,
     input  logic         rst_apb_n,
     input  logic         rst_dp_n,
+    input  logic         dp_released_i,
     input  jw_taps_t     tap_shadow_i,
     input  jw_thr_bank_t thr_shadow_i,
     input  logic         tap_request_i,
@@ -48,13 +49,12 @@ module jw_reg_banks
     end
   end
 
-  // The synchronized reset is a flop output, so it is safe to use as data here. It keeps the
-  // release load and the swap pulses quiet while the staging copies are held in reset.
-  assign release_load = rst_dp_n && !dp_running_q;
+  // Keep the release load and the swap pulses quiet while the staging copies are held in reset
+  assign release_load = dp_released_i && !dp_running_q;
   assign tap_restore = tap_pending_q && !tap_inflight_q && !swap_waiting_i[0];
   assign thr_restore = thr_pending_q && !thr_inflight_q && !swap_waiting_i[1];
-  assign tap_load = rst_dp_n && (tap_request_i || release_load || tap_restore);
-  assign thr_load = rst_dp_n && (thr_request_i || release_load || thr_restore);
+  assign tap_load = dp_released_i && (tap_request_i || release_load || tap_restore);
+  assign thr_load = dp_released_i && (thr_request_i || release_load || thr_restore);
 
   // Hold a bank restore until the bank is idle
   // A swap request of the bank in its access phase also holds it, because a restore taken

@@ -6,6 +6,7 @@ module jw_reg_lane
 (
     input  logic                        clk,
     input  logic                        rst_apb_n,
+    input  logic                        apb_released_i,
     input  logic                        access,
     input  logic                        write_done,
     input  logic                        pwrite,
@@ -52,7 +53,7 @@ module jw_reg_lane
   // Per-lane port
   assign lane_sel_o = lane_array_q;
   assign lane_index_o = lane_index_q;
-  assign lane_rd_o = rst_apb_n && access && lane_read_needed && lane_step_q == '0;
+  assign lane_rd_o = apb_released_i && access && lane_read_needed && lane_step_q == '0;
 
   // Extend the returned field to a word
   always_comb begin

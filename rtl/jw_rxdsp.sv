@@ -41,28 +41,37 @@ module jw_rxdsp
   logic rst_dp_n;
   logic rst_apb_n;
   logic rst_phase_n;
+  logic dp_released;
+  logic apb_released;
+  // The phase reset is never read as data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic phase_released;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign both_resets_n = rst_n | presetn;
 
   jw_reset_sync u_dp_reset_sync (
       .clk       (clk),
-      .rst_pin_n (rst_n),
-      .por_n     (both_resets_n),
-      .rst_sync_n(rst_dp_n)
+      .rst_pin_n   (rst_n),
+      .por_n       (both_resets_n),
+      .rst_sync_n  (rst_dp_n),
+      .rst_released(dp_released)
   );
 
   jw_reset_sync u_apb_reset_sync (
       .clk       (clk),
-      .rst_pin_n (presetn),
-      .por_n     (both_resets_n),
-      .rst_sync_n(rst_apb_n)
+      .rst_pin_n   (presetn),
+      .por_n       (both_resets_n),
+      .rst_sync_n  (rst_apb_n),
+      .rst_released(apb_released)
   );
 
   jw_reset_sync u_phase_reset_sync (
       .clk       (clk),
-      .rst_pin_n (1'b1),
-      .por_n     (both_resets_n),
-      .rst_sync_n(rst_phase_n)
+      .rst_pin_n   (1'b1),
+      .por_n       (both_resets_n),
+      .rst_sync_n  (rst_phase_n),
+      .rst_released(phase_released)
   );
 
   // Register block
@@ -106,6 +115,8 @@ module jw_rxdsp
       .clk            (clk),
       .rst_apb_n      (rst_apb_n),
       .rst_dp_n       (rst_dp_n),
+      .apb_released_i (apb_released),
+      .dp_released_i  (dp_released),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),
@@ -327,6 +338,7 @@ module jw_rxdsp
       .clk            (clk),
       .rst_n          (rst_dp_n),
       .rst_phase_n    (rst_phase_n),
+      .dp_released_i  (dp_released),
       .cfg_i          (regs_dp_cfg),
       .d_i            (dfe_dp_d_s10),
       .e_i            (dfe_dp_e_s10),

@@ -30,6 +30,7 @@ module jw_cdr_formal
       .clk            (clk),
       .rst_n          (rst_n),
       .rst_phase_n    (rst_phase_n),
+      .dp_released_i  (rst_n),
       .cfg_i          (cfg_i),
       .d_i            (d_i),
       .e_i            (e_i),

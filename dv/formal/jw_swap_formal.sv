@@ -53,6 +53,8 @@ module jw_swap_formal
       .clk            (clk),
       .rst_apb_n      (rst_apb_n),
       .rst_dp_n       (rst_dp_n),
+      .apb_released_i (rst_apb_n),
+      .dp_released_i  (rst_dp_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),

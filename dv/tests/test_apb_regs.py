@@ -470,7 +470,9 @@ class RegisterBench:
     async def start(self):
         dut = self.dut
         dut.rst_apb_n.value = 0
+        dut.apb_released_i.value = 0
         dut.rst_dp_n.value = 0
+        dut.dp_released_i.value = 0
         dut.psel.value = 0
         dut.penable.value = 0
         dut.pwrite.value = 0
@@ -492,7 +494,9 @@ class RegisterBench:
         for _ in range(4):
             await RisingEdge(dut.clk)
         dut.rst_apb_n.value = 1
+        dut.apb_released_i.value = 1
         dut.rst_dp_n.value = 1
+        dut.dp_released_i.value = 1
         self.reset_end = self.cycle()
         dut._log.info("reset released, first cycle %d", self.reset_end)
 
@@ -1134,11 +1138,13 @@ async def test_dp_reset_in_flight(dut):
 
     # Reset while the mark is in flight
     dut.rst_dp_n.value = 0
+    dut.dp_released_i.value = 0
     await tb.cycles(1)
     assert await tb.read_value(swap) == 0, "in-flight bits survived rst_dp_n"
     assert (await tb.tap_stage()) == DEFAULT_TAPS
     assert await tb.read_value(HDR.reg("TAP_SHADOW", 0)) == taps_a[0] & 0x1FF
     dut.rst_dp_n.value = 1
+    dut.dp_released_i.value = 1
     release = tb.cycle()
     await FallingEdge(dut.clk)
     assert int(dut.tap_swap_o.value) and int(dut.thr_swap_o.value)
@@ -1166,11 +1172,13 @@ async def test_dp_reset_in_flight(dut):
     await tb.cycles(5)
     assert not task.done()
     dut.rst_dp_n.value = 0
+    dut.dp_released_i.value = 0
     await tb.cycles(3)
     assert task.done()
     result = task.result()
     assert not tb.events("tap_swap", result.first, result.done + 1)
     dut.rst_dp_n.value = 1
+    dut.dp_released_i.value = 1
     await tb.cycles(1)
     assert (await tb.tap_stage()) == taps_c, "release load missed the swap committed during reset"
     await tb.wait_idle()
@@ -1194,11 +1202,13 @@ async def test_apb_reset_in_flight(dut):
 
     # Start an access during the reset, its access phase in the first cycle after it
     dut.rst_apb_n.value = 0
+    dut.apb_released_i.value = 0
     await tb.cycles(3)
     assert (await tb.tap_stage()) == taps_a and (await tb.thr_stage()) == bank_a
     task = cocotb.start_soon(tb.transfer(HDR.reg("SCRATCH"), False))
     await RisingEdge(dut.clk)
     dut.rst_apb_n.value = 1
+    dut.apb_released_i.value = 1
     first = tb.cycle()
     await task
     result = task.result()
@@ -1224,8 +1234,10 @@ async def test_apb_reset_in_flight(dut):
     task = cocotb.start_soon(tb.transfer(HDR.reg("SKEW", 1), False))
     await tb.cycles(2)
     dut.rst_apb_n.value = 0
+    dut.apb_released_i.value = 0
     await tb.cycles(2)
     dut.rst_apb_n.value = 1
+    dut.apb_released_i.value = 1
     end = tb.cycle()
     await task
     result = task.result()
@@ -1236,8 +1248,10 @@ async def test_apb_reset_in_flight(dut):
     task = cocotb.start_soon(tb.write(HDR.reg("SCRATCH"), 0x0000BEEF))
     await RisingEdge(dut.clk)
     dut.rst_apb_n.value = 0
+    dut.apb_released_i.value = 0
     await tb.cycles(3)
     dut.rst_apb_n.value = 1
+    dut.apb_released_i.value = 1
     end = tb.cycle()
     await task
     assert task.result().done == end, "access held over presetn did not complete after it"
@@ -1290,10 +1304,12 @@ async def test_swap_at_release(dut):
 
     # Setup phase in the last reset cycle, access phase in the first cycle after it
     dut.rst_dp_n.value = 0
+    dut.dp_released_i.value = 0
     await tb.cycles(3)
     task = cocotb.start_soon(tb.write(HDR.reg("SWAP"), 0b01))
     await RisingEdge(dut.clk)
     dut.rst_dp_n.value = 1
+    dut.dp_released_i.value = 1
     release = tb.cycle()
     await task
     result = task.result()
@@ -1329,10 +1345,12 @@ async def test_first_cycle_after_reset(dut):
 
     # A read phase in the first cycle after rst_dp_n, and a lane read
     dut.rst_dp_n.value = 0
+    dut.dp_released_i.value = 0
     await tb.cycles(2)
     task = cocotb.start_soon(tb.transfer(HDR.reg("GAIN", 4), False))
     await RisingEdge(dut.clk)
     dut.rst_dp_n.value = 1
+    dut.dp_released_i.value = 1
     first = tb.cycle()
     await task
     result = task.result()
@@ -1491,8 +1509,10 @@ async def test_swap_meets_presetn(dut):
         assert not task.done(), "the second request did not wait"
         start = tb.cycle()
         dut.rst_apb_n.value = 0
+        dut.apb_released_i.value = 0
         await tb.cycles(3)
         dut.rst_apb_n.value = 1
+        dut.apb_released_i.value = 1
         end = tb.cycle()
         await ReadWrite()
         pending = int(dut.thr_pending_o.value)
@@ -1510,10 +1530,12 @@ async def test_swap_meets_presetn(dut):
     # setup phase in the last cycle of the reset, access phase in the first cycle after it
     await tb.write_bank(random_bank(tb.rng))
     dut.rst_apb_n.value = 0
+    dut.apb_released_i.value = 0
     await tb.cycles(3)
     task = cocotb.start_soon(tb.transfer(swap, True, 0b10))
     await RisingEdge(dut.clk)
     dut.rst_apb_n.value = 1
+    dut.apb_released_i.value = 1
     first = tb.cycle()
     await task
     result = task.result()
@@ -1524,8 +1546,10 @@ async def test_swap_meets_presetn(dut):
 
     # setup phase in the first cycle after the reset completes normally
     dut.rst_apb_n.value = 0
+    dut.apb_released_i.value = 0
     await tb.cycles(3)
     dut.rst_apb_n.value = 1
+    dut.apb_released_i.value = 1
     first = tb.cycle()
     result = await tb.write(swap, 0b10)
     dut._log.info("SWAP set up in the first cycle after the reset (%d): done %d", first, result.done)
@@ -1626,38 +1650,46 @@ async def test_identity(dut):
     tb.check_clean()
 
 
+def synchronized(dut):
+    """Reads the synchronized reset and checks that its data copy agrees"""
+    value = int(dut.rst_sync_n.value)
+    copy = int(dut.rst_released.value)
+    assert copy == value, f"rst_released {copy} differs from rst_sync_n {value}"
+    return value
+
+
 @cocotb.test(timeout_time=10, timeout_unit="us", skip=not SYNC_TOP)
 async def test_reset_sync(dut):
-    """The synchronizer asserts and releases at the second edge, por_n clears at once."""
+    """The synchronizer and its data copy assert and release at the second edge, por_n clears at once."""
     dut.por_n.value = 0
     dut.rst_pin_n.value = 0
     cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
-    assert int(dut.rst_sync_n.value) == 0
+    assert synchronized(dut) == 0
     dut.por_n.value = 1
     dut.rst_pin_n.value = 1
     history = []
     for _ in range(4):
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
-        history.append(int(dut.rst_sync_n.value))
+        history.append(synchronized(dut))
     assert history == [0, 1, 1, 1], f"release after {history}"
     dut.rst_pin_n.value = 0
     history = []
     for _ in range(3):
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
-        history.append(int(dut.rst_sync_n.value))
+        history.append(synchronized(dut))
     assert history == [1, 0, 0], f"assertion after {history}"
     dut.rst_pin_n.value = 1
     for _ in range(3):
         await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
-    assert int(dut.rst_sync_n.value) == 1
+    assert synchronized(dut) == 1
     dut.por_n.value = 0
     await cocotb.triggers.Timer(1, unit="ns")
-    assert int(dut.rst_sync_n.value) == 0, "por_n must clear the output without a clock"
+    assert synchronized(dut) == 0, "por_n must clear the output without a clock"
     dut._log.info("reset synchronizer checked")
 
 

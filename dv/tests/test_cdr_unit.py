@@ -179,6 +179,7 @@ class Bench:
 
     async def start(self):
         self.dut.rst_n.value = 0
+        self.dut.dp_released_i.value = 0
         self.dut.rst_phase_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -202,6 +203,7 @@ class Bench:
     async def step(self, word):
         dut = self.dut
         dut.rst_n.value = word.rst_n
+        dut.dp_released_i.value = word.rst_n
         dut.rst_phase_n.value = word.rst_phase_n
         dut.cfg_i.value = pack_cfg(self.cfg)
         dut.d_i.value = pack_lanes(word.d, 2)
