@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 import simrun
@@ -488,6 +488,9 @@ class RegisterBench:
         dut.tap_active_i.value = taps_word(DEFAULT_TAPS)
         dut.thr_active_i.value = thr_word(DEFAULT_BANK)
         self.set_status(agc_code=32)
+        # Settle the resets and their copies before the first edge. The checkers sample the
+        # random start values there, and the bench drives the two as separate ports.
+        await Timer(1, unit="ns")
         self.clock_start = get_sim_time("ns")
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         cocotb.start_soon(self._fake_datapath())
@@ -660,14 +663,22 @@ class RegisterBench:
 
     async def pulse_reset(self, name, cycles=3):
         """Assert a synchronized reset right after a clock edge and release it the same way."""
-        signal = getattr(self.dut, name)
-        signal.value = 0
+        drive_reset(self.dut, name, 0)
         await self.cycles(cycles)
-        signal.value = 1
+        drive_reset(self.dut, name, 1)
         return self.cycle()
 
     def events(self, key, start, end):
         return [c for c in range(start, end) if self.log.get(c, {}).get(key)]
+
+
+# The synchronizer gives every reset a data copy from its own flop, and the two are always equal
+RELEASED = {"rst_apb_n": "apb_released_i", "rst_dp_n": "dp_released_i"}
+
+
+def drive_reset(dut, name, value):
+    getattr(dut, name).value = value
+    getattr(dut, RELEASED[name]).value = value
 
 
 async def start_tb(dut, seed):
@@ -1330,12 +1341,12 @@ async def test_first_cycle_after_reset(dut):
     await tb.wait_idle()
     for resets in (("rst_apb_n",), ("rst_dp_n",), ("rst_apb_n", "rst_dp_n")):
         for signal in resets:
-            getattr(dut, signal).value = 0
+            drive_reset(dut, signal, 0)
         await tb.cycles(3)
         task = cocotb.start_soon(tb.write(HDR.reg("SCRATCH"), 0x600D0000 + len(resets)))
         await RisingEdge(dut.clk)
         for signal in resets:
-            getattr(dut, signal).value = 1
+            drive_reset(dut, signal, 1)
         first = tb.cycle()
         await task
         assert task.result().done == first, f"write after {resets} waited"
