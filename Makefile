@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab formal test synth pnr pnr-report gate mutants mutant-proofs clean
+.PHONY: all lint elab formal test coverage synth pnr pnr-report gate mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -23,6 +23,10 @@ formal:
 test:
 	$(PYTHON) dv/tests/simrun.py
 	$(PYTHON) -m pytest -v -n $(TEST_JOBS) --maxschedchunk 1 --durations 30 dv/tests
+
+# Merge the coverage files of the last make test, then check every module and cover point
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 synth:
 	syn/synth_all.sh

@@ -2,6 +2,7 @@
 
 import argparse
 import fcntl
+import itertools
 import os
 import shutil
 import sys
@@ -23,6 +24,11 @@ MAKE_JOBS = min(CORES, 4)
 # Every build and every mutant copy compiles through one object cache in the main build folder
 CCACHE = shutil.which("ccache")
 os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
+# Coverage of make test; the mutant runs set JW_COVERAGE=0
+COVERAGE = os.environ.get("JW_COVERAGE", "1") != "0"
+LINE_COVERAGE_MAX_LANES = 32
+RUN_NUMBERS = itertools.count()
 
 
 class TopPortsVerilator(Verilator):
@@ -57,6 +63,16 @@ def read_filelist(name):
     return sources
 
 
+def coverage_args(parameters):
+    """Return the coverage options of one build: line and branch points up to 32 lanes, cover
+    properties only above, where line points would slow the longest tests."""
+    if not COVERAGE:
+        return []
+    if (parameters or {}).get("N_LANES", 0) > LINE_COVERAGE_MAX_LANES:
+        return ["--coverage-user"]
+    return ["--coverage-line", "--coverage-user"]
+
+
 def build(build_name, toplevel, sources, parameters=None, extra_build_args=()):
     """Build one configuration under build/, or find it up to date; returns the runner and folder."""
     runner = TopPortsVerilator()
@@ -78,6 +94,7 @@ def build(build_name, toplevel, sources, parameters=None, extra_build_args=()):
         "--x-initial", "unique",
         "-O2",
         "--threads", "1",
+        *coverage_args(parameters),
         *extra_build_args,
     ]
     # Serialize builds of one folder, because parallel pytest workers share it
@@ -105,6 +122,10 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
         env.update(extra_env)
     test_dir = build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}"
     results = test_dir / "results.xml"
+
+    # Give every run its own coverage file, because two runs may share a folder
+    coverage_file = test_dir / f"coverage_{os.getpid()}_{next(RUN_NUMBERS)}.dat"
+    coverage_plusargs = [f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []
     try:
         runner.test(
             test_module=test_module,
@@ -114,7 +135,7 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
             build_dir=build_dir,
             test_dir=test_dir,
             results_xml=str(results),
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *coverage_plusargs, *plusargs],
             extra_env=env,
         )
     except SystemExit as stop:
@@ -205,10 +226,19 @@ def build_all(jobs):
         return [name for name in pool.map(build_one, BUILDS) if name]
 
 
+def clear_coverage():
+    """Delete the coverage files of earlier runs, so that make coverage reads this run only."""
+    stale = [path for path in BUILD.glob("**/run_*/coverage_*.dat")]
+    for path in stale:
+        path.unlink()
+    print(f"prebuild: {len(stale)} coverage files of earlier runs deleted", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build every simulated configuration before the tests.")
     parser.add_argument("--jobs", type=int, default=MAKE_JOBS)
     args = parser.parse_args()
+    clear_coverage()
     failed = build_all(max(args.jobs, 1))
     if failed:
         print(f"prebuild: FAILED for {failed}")
