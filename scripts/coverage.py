@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import math
 import re
 import subprocess
 import sys
@@ -59,19 +60,32 @@ def merge(files):
     """Merge the files with verilator_coverage into one data file and one lcov file."""
     OUT.mkdir(parents=True, exist_ok=True)
     merged, info = OUT / "merged.dat", OUT / "merged.info"
-    listing = OUT / "inputs.txt"
-    listing.write_text("".join(f"{path}\n" for path in files))
+    merged.unlink(missing_ok=True)
+    info.unlink(missing_ok=True)
     command = ["verilator_coverage", "--annotate-min", "1",
                "--write", str(merged), "--write-info", str(info), *map(str, files)]
-    subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
-    return merged, info
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except OSError as error:
+        return None, None, f"verilator_coverage did not start: {error}"
+    if result.returncode != 0 or not merged.is_file() or not info.is_file():
+        return None, None, f"verilator_coverage failed (exit {result.returncode}): {result.stderr.strip()}"
+    return merged, info, None
 
 
-def read_info(info, errors):
-    """Return per source file its line counts and branch counts from the lcov file."""
+def read_points(merged):
+    """Return every point of the merged data as its key fields and count."""
+    points = []
+    for text in merged.read_text().splitlines():
+        if text.startswith("C '"):
+            key, _, count = text[3:].rpartition("' ")
+            points.append((dict(KEY_FIELD.findall(key)), int(count)))
+    return points
+
+
+def read_lines(info, errors):
+    """Return per source file the count of every line from the lcov file."""
     lines = defaultdict(dict)
-    branches = defaultdict(list)
-    totals = {}
     source = None
     for number, text in enumerate(info.read_text().splitlines(), start=1):
         kind, _, value = text.partition(":")
@@ -80,20 +94,22 @@ def read_info(info, errors):
         elif kind == "DA":
             line, count = value.split(",")[:2]
             lines[source][int(line)] = max(int(count), lines[source].get(int(line), 0))
-        elif kind == "BRDA":
-            line, _, _, count = value.split(",")
-            branches[source].append((int(line), 0 if count == "-" else int(count)))
-        elif kind in ("BRF", "BRH"):
-            totals[(source, kind)] = int(value)
-        elif kind not in ("TN", "end_of_record"):
+        elif kind not in ("TN", "BRDA", "BRF", "BRH", "end_of_record"):
             errors.append(f"unparsed line {number} of {info.name}: {text}")
+    return lines
 
-    # Check the branch sums against the tool's own
-    for source, found in branches.items():
-        hit = sum(1 for _, count in found if count > 0)
-        if totals.get((source, "BRF")) != len(found) or totals.get((source, "BRH")) != hit:
-            errors.append(f"branch sums of {source.name} differ from BRF and BRH")
-    return lines, branches
+
+def read_branches(points):
+    """Return per source file the count of every branch arm, summed over builds and instances.
+
+    The lcov file lists an arm once per parameter set and hierarchy, so an arm that one
+    instance never takes would count as missed although the source arm was taken."""
+    arms = defaultdict(lambda: defaultdict(int))
+    for fields, count in points:
+        if fields.get("t") == "branch":
+            arm = (int(fields["l"]), fields.get("n"), fields.get("o"))
+            arms[Path(fields["f"]).resolve()][arm] += count
+    return {source: [(arm[0], count) for arm, count in found.items()] for source, found in arms.items()}
 
 
 def read_exclusions(errors):
@@ -148,7 +164,8 @@ def module_figures(lines, branches, excluded, errors):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    """Return the share in percent, rounded down to 0.1, so that no miss prints as 90.0."""
+    return math.floor(1000.0 * hit / total) / 10 if total else 100.0
 
 
 def format_table(figures):
@@ -169,22 +186,18 @@ def format_table(figures):
     return "\n".join(rows) + "\n", sums
 
 
-def cover_points(merged):
+def cover_points(points):
     """Return the summed count of every cover property and covergroup bin, by file, line and name."""
-    points = defaultdict(int)
-    for text in merged.read_text().splitlines():
-        if not text.startswith("C '"):
-            continue
-        key, _, count = text[3:].rpartition("' ")
-        fields = dict(KEY_FIELD.findall(key))
+    found = defaultdict(int)
+    for fields, count in points:
         if fields.get("t") == "user":
             name = fields.get("o", "?")
         elif fields.get("t") == "covergroup":
             name = fields.get("h", "?")
         else:
             continue
-        points[(Path(fields.get("f", "?")).name, int(fields.get("l", 0)), name)] += int(count)
-    return points
+        found[(Path(fields.get("f", "?")).name, int(fields.get("l", 0)), name)] += count
+    return found
 
 
 def main():
@@ -200,11 +213,16 @@ def main():
         for error in errors:
             print(f"coverage: {error}")
         return 1
-    merged, info = merge(files)
+    merged, info, failure = merge(files)
+    if failure:
+        print(f"coverage: FAILED, {failure}")
+        return 1
     print(f"coverage: merged into {merged.relative_to(ROOT)} and {info.relative_to(ROOT)}")
 
     # Sum lines and branches per module
-    lines, branches = read_info(info, errors)
+    points = read_points(merged)
+    lines = read_lines(info, errors)
+    branches = read_branches(points)
     excluded = read_exclusions(errors)
     figures = module_figures(lines, branches, excluded, errors)
     table, sums = format_table(figures)
@@ -212,11 +230,11 @@ def main():
     (OUT / "table.txt").write_text(table)
 
     # List the cover points of the checkers
-    points = cover_points(merged)
-    print(f"coverage: {len(points)} cover points")
-    for (source, line, name), count in sorted(points.items()):
+    covers = cover_points(points)
+    print(f"coverage: {len(covers)} cover points")
+    for (source, line, name), count in sorted(covers.items()):
         print(f"  {source}:{line} {name} {count}")
-    if not points:
+    if not covers:
         errors.append("no cover points in the data (built without --coverage-user?)")
 
     # Name every miss
@@ -232,7 +250,7 @@ def main():
         errors.append(f"total: lines {percent(sums[0], sums[1]):.1f} % below {TARGET:.0f} %")
     if percent(sums[2], sums[3]) < TARGET:
         errors.append(f"total: branches {percent(sums[2], sums[3]):.1f} % below {TARGET:.0f} %")
-    for (source, line, name), count in sorted(points.items()):
+    for (source, line, name), count in sorted(covers.items()):
         if count == 0:
             errors.append(f"cover point {name} ({source}:{line}) never hit")
 
