@@ -45,12 +45,12 @@ def find_data(errors):
             with path.open() as handle:
                 first = handle.readline().strip()
         except OSError as error:
-            errors.append(f"cannot read {path.relative_to(ROOT)}: {error}")
+            errors.append(f"cannot read build/{path.relative_to(BUILD)}: {error}")
             continue
         if first != HEADER:
-            errors.append(f"cannot read {path.relative_to(ROOT)}: not a Verilator coverage file")
+            errors.append(f"cannot read build/{path.relative_to(BUILD)}: not a Verilator coverage file")
         elif path.stat().st_mtime < newest_source:
-            errors.append(f"stale {path.relative_to(ROOT)}: older than the RTL, run make test again")
+            errors.append(f"stale build/{path.relative_to(BUILD)}: older than the RTL, run make test again")
         else:
             readable.append(path)
     return readable
@@ -217,7 +217,7 @@ def main():
     if failure:
         print(f"coverage: FAILED, {failure}")
         return 1
-    print(f"coverage: merged into {merged.relative_to(ROOT)} and {info.relative_to(ROOT)}")
+    print(f"coverage: merged into {merged} and {info}")
 
     # Sum lines and branches per module
     points = read_points(merged)
