@@ -15,8 +15,6 @@ Features not built
 
    * - Item
      - Reason
-   * - ``make coverage``
-     - not written; the formal proofs run in ``make formal`` (see :doc:`formal`)
    * - Layout of every unit (``make pnr``)
      - ``jw_cdr`` at 16 lanes, ``jw_output`` and ``jw_apb_regs`` at 144
        lanes are laid out and clean; ``jw_dfe``, ``jw_adc_front``,
@@ -191,6 +189,29 @@ Targets not met or not measured
        run --jobs 2 --units front,front_est,adapt,level`` killed the 11
        simulated mutants of those units, and ``scripts/mutants.py run
        --prove --ids 6,7,8`` proved the other three
+   * - Branch coverage of ``jw_front_est`` (``make coverage``)
+     - 25 of 28 arms (89.2 %). The three missed arms are the ``return`` arms
+       of ``term_code``, which Verilator 5.052 never counts (see
+       :doc:`coverage`)
+   * - Branch coverage of ``jw_cdr_lock`` (``make coverage``)
+     - 41 of 46 arms (89.1 %), lines 121 of 123. Missed are the two
+       ``return`` arms of ``saturate`` with their lines, which Verilator
+       5.052 never counts, the saturation of the error total, and both
+       clamps of the run sum (``res_sum`` above ``RES_MAX`` or below
+       ``RES_MIN``)
+   * - Branch coverage of ``jw_prbs_check`` (``make coverage``)
+     - 16 of 18 arms (88.8 %). The saturation arms of the error and
+       loss-of-sync counters are never reached
+   * - Branch coverage of ``jw_mon_hist`` (``make coverage``)
+     - 7 of 8 arms (87.5 %). The saturation arm of the bin counters is never
+       reached
+   * - Branch coverage of ``jw_mon_det`` (``make coverage``)
+     - 7 of 8 arms (87.5 %). The saturation arm of the error counter is never
+       reached
+   * - Branch coverage of ``jw_monitor`` (``make coverage``)
+     - 21 of 24 arms (87.5 %). The saturation arms of the accumulator and
+       counter sums are never reached, nor is a ``MON_HIST_SEL`` write with
+       ``PSTRB[0]`` low
 
 Weaknesses found by review or by the tests
 ------------------------------------------
@@ -201,6 +222,21 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
+   * - Coverage of ``return`` arms
+     - Verilator 5.052 never counts an ``if`` arm that ends in ``return``
+       inside a function, nor the lines of that arm, so the clamps of
+       ``jw_cdr_lock`` and ``jw_level_est`` and the codes of ``jw_front_est``
+       read as missed whether or not a run reached them (see :doc:`coverage`)
+   * - Coverage of the one-word tail register of ``jw_ffe_adapt``
+     - the one-word tail register of ``jw_ffe_adapt`` (``g_tail_word``) is
+       elaborated only from 19 lanes up, and the 144-lane builds carry cover
+       properties only, so ``make coverage`` does not measure that line. The
+       144-lane runs reached it in a run with line points in every build
+   * - CI time with coverage
+     - ``make test`` with coverage has been timed only on a loaded machine
+       (see :doc:`coverage`), and the extra time of the mutant builds, which
+       no longer find the objects of the instrumented test builds in the
+       object cache, has not been measured
    * - Lock error count beside a saturated lane
      - ``e[i]`` is formed with ``d[i-1]``, but the CDR lock error count
        ``NE`` leaves out lane ``i`` only when lane ``i`` itself is marked

@@ -1,0 +1,339 @@
+Coverage
+========
+
+Every simulation model that ``make test`` builds is compiled with Verilator
+coverage, and every simulation run writes its own data file into its run
+folder (``build/<build>/run_<module>_<case>/coverage_<pid>_<n>.dat``), so the
+tests run once for both targets. ``make coverage`` then merges all data files
+with ``verilator_coverage`` and prints the line and branch coverage of every
+shipped module, the total, and the count of every
+cover property and covergroup bin of the bound checkers.
+
+Running coverage
+----------------
+
+You run the tests first and then the target::
+
+   make test
+   make coverage
+
+``make coverage`` runs ``scripts/coverage.py``. It reads every data file
+under ``build/`` except the mutant copies in ``build/mutants``, and it writes
+the merged data (``build/coverage/merged.dat``), the lcov file
+(``build/coverage/merged.info``) and the table (``build/coverage/table.txt``).
+To see which lines were missed, annotate the sources from the merged data::
+
+   verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat
+
+A line that no run reached is marked ``%000000`` in the annotated copy.
+
+The first step of ``make test`` (``dv/tests/simrun.py``) deletes the data
+files of earlier runs. A test that you run alone with pytest adds its file to
+those already there, so run the whole of ``make test`` before you read the
+figures.
+
+The target fails, and names the cause, when:
+
+* a shipped module or the total is below 90 % of its lines or of its
+  branches,
+* a cover point has a count of 0, or no cover point is found at all,
+* there is no data file, a data file cannot be read or is older than the
+  newest source under ``rtl/``,
+* a shipped module with procedural code or a conditional operator has no
+  coverage point,
+* ``verilator_coverage`` fails or the lcov file holds a line that the script
+  does not parse,
+* an exclusion has no reason, matches no line or more than one, or excludes
+  a line that a run reached.
+
+What is counted
+---------------
+
+The line figures come from the lcov file that ``verilator_coverage
+--write-info`` writes. A line counts when Verilator 5.052 places a line or branch point on
+it, which it does for the statements of procedural blocks, the arms of
+``case`` statements and the conditional operator. A continuous assignment
+without a conditional operator and an instance carry no point. The
+branches are the two arms of every ``if`` (an ``if`` without ``else`` has an
+implicit else arm) and of every conditional operator. Verilator 5.052 enables
+both with ``--coverage-line``. The branch figures are read from the merged
+data file, with the count of each arm summed over builds and instances,
+because the lcov file lists an arm once per parameter set and hierarchy and
+would count an arm as missed in a unit bench that a top-level run took.
+Lines are merged per source line in the same way, so a line or an arm counts
+as reached when any run of any build reached it.
+
+The shipped modules are those of ``rtl/jw_rxdsp.f``. The packages, the bound
+checkers of ``rtl/sva`` and the testbench tops of ``dv/tb`` are left out of
+the figures. The cover points are read from the checkers. ``jw_apb_regs``
+holds only instances and plain assignments, so it has no point and is listed
+without figures.
+
+Instrumented builds
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Builds
+     - Verilator options
+   * - Unit benches, 16- and 32-lane tops (every build of
+       ``dv/tests/simrun.py`` with ``N_LANES`` of 32 or less)
+     - ``--coverage-line --coverage-user``
+   * - 144-lane tops (``vtop/n144_dfe``, ``vtop/n144_mlse``)
+     - ``--coverage-user``
+   * - Mutant copies (``scripts/mutants.py`` sets ``JW_COVERAGE=0``)
+     - none
+
+The 16- and 32-lane builds stand for the 144-lane builds, which add only
+their cover point counts. One line is the exception. The one-word form of
+the tail register in ``jw_ffe_adapt`` (``g_tail_word``) is elaborated from 19
+lanes up, and no build below 144 lanes contains it, so that line is not
+measured. In a ``make test`` run with line points in every build, the
+144-lane runs reached that line and added no other line or branch arm to
+those of the smaller builds.
+
+Exclusions
+----------
+
+``dv/coverage_exclusions.tsv`` lists every line that is left out of the
+figures, one row each, with the reason. A row gives the file, a code pattern
+that must occur on exactly one line of it, the number of lines from that
+line on (1 if empty), and the reason. Only two reasons are accepted: a line
+that cannot be reached in a given build, and a defensive default. Code that
+cannot be reached in any build is removed instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Line
+     - Reason
+   * - ``default`` arm of ``jw_mon_log_table``
+     - defensive default, because the case lists all 64 values of the
+       6-bit index
+
+Cost
+----
+
+Each configuration was built once with each option set below, without the
+object cache (``CCACHE_DISABLE=1``), through ``simrun.build``, and the same
+test case was run on each build through ``simrun.run``. The figures
+are the CPU seconds of the child processes, pinned with ``taskset -c 2-7``
+on a machine that ran other jobs at a load of 13 to 22. Under that load the
+build figures show no consistent cost for either option set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measurement, CPU s
+     - No coverage
+     - ``--coverage-user``
+     - ``--coverage-line --coverage-user``
+   * - Build of ``jw_rxdsp``, 16 lanes, ``MLSE_EN`` = 0
+     - 114
+     - 95
+     - 137
+   * - Build of ``jw_rxdsp``, 144 lanes, ``MLSE_EN`` = 0
+     - 355
+     - 293
+     - 310
+   * - ``test_top_stream`` ``random_config_stream``, 16 lanes
+     - 12
+     - 9
+     - 12
+   * - ``test_top_adapt`` ``cold_start_exact``, 16 lanes, two runs
+     - 10.1, 14.0
+     - 11.3, 13.5
+     - 12.7, 15.8
+   * - ``test_top_saturation`` ``lock_from_phase``, 144 lanes, two runs
+     - 15.7, 15.8
+     - 15.7, 15.6
+     - 17.5, 23.5
+
+Cover properties cost nothing measurable. Line and branch points add about
+10 % to the run time of a 144-lane case (the second line run of
+``lock_from_phase`` overlapped a model build) and 10 to 25 % on the 16-lane
+case, so the 144-lane builds, which run the longest tests, carry cover
+properties only. ``make coverage`` itself takes about 3 s.
+
+One ``taskset -c 2-7 make test TEST_JOBS=4`` with line points in every build
+took 67 minutes of wall time and 7,370 CPU s (23 minutes of model builds with
+an empty object cache, then 2,619 s of tests), on the same loaded machine.
+No run of ``make test`` or ``.ci/run`` on an idle machine has been timed with
+coverage, so the CI time with coverage is not known.
+
+The mutant copies are built without coverage, so that their runs leave no
+data. Their builds no longer find the objects of the test builds in the
+object cache, because every object of an instrumented build differs. The
+time that this adds to ``make mutants`` has not been measured.
+
+Results
+-------
+
+The table gives the figures of ``make coverage`` after one
+``taskset -c 2-7 make test TEST_JOBS=4`` (200 passed, 1 skipped, 14 expected
+failures, 150 data files). That run had line points in the 144-lane builds
+too, and they were removed from its data files with
+``verilator_coverage --filter-type user`` before the merge, which leaves the
+data that the build options above write. Lines and branches give hit and
+total, after the exclusions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Module
+     - Lines
+     - Branches
+   * - ``jw_reset_sync``
+     - 5 / 5 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - ``jw_reg_banks``
+     - 45 / 45 (100.0 %)
+     - 22 / 22 (100.0 %)
+   * - ``jw_reg_access``
+     - 83 / 83 (100.0 %)
+     - 24 / 24 (100.0 %)
+   * - ``jw_reg_config``
+     - 84 / 84 (100.0 %)
+     - 4 / 4 (100.0 %)
+   * - ``jw_reg_status``
+     - 42 / 42 (100.0 %)
+     - 8 / 8 (100.0 %)
+   * - ``jw_reg_shadow``
+     - 29 / 29 (100.0 %)
+     - 6 / 6 (100.0 %)
+   * - ``jw_reg_lane``
+     - 22 / 22 (100.0 %)
+     - 8 / 8 (100.0 %)
+   * - ``jw_apb_regs``
+     - no point
+     - no point
+   * - ``jw_front_acc``
+     - 41 / 41 (100.0 %)
+     - 6 / 6 (100.0 %)
+   * - ``jw_front_skew``
+     - 26 / 26 (100.0 %)
+     - 12 / 12 (100.0 %)
+   * - ``jw_adc_front``
+     - 81 / 81 (100.0 %)
+     - 22 / 22 (100.0 %)
+   * - ``jw_front_est``
+     - 155 / 155 (100.0 %)
+     - 25 / 28 (89.2 %)
+   * - ``jw_add_tree``
+     - 10 / 10 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - ``jw_lane_sum``
+     - 20 / 20 (100.0 %)
+     - 8 / 8 (100.0 %)
+   * - ``jw_agc_baseline``
+     - 100 / 100 (100.0 %)
+     - 34 / 34 (100.0 %)
+   * - ``jw_csa_tree``
+     - 1 / 1 (100.0 %)
+     - none
+   * - ``jw_ffe_subfilter``
+     - 6 / 6 (100.0 %)
+     - none
+   * - ``jw_ffe``
+     - 77 / 77 (100.0 %)
+     - 21 / 22 (95.4 %)
+   * - ``jw_lane_set``
+     - 4 / 4 (100.0 %)
+     - 4 / 4 (100.0 %)
+   * - ``jw_ffe_adapt``
+     - 82 / 82 (100.0 %)
+     - 30 / 30 (100.0 %)
+   * - ``jw_level_adapt``
+     - 180 / 180 (100.0 %)
+     - 46 / 46 (100.0 %)
+   * - ``jw_level_est``
+     - 83 / 87 (95.4 %)
+     - 22 / 24 (91.6 %)
+   * - ``jw_dfe_prefix``
+     - 19 / 19 (100.0 %)
+     - 6 / 6 (100.0 %)
+   * - ``jw_dfe``
+     - 120 / 120 (100.0 %)
+     - 21 / 22 (95.4 %)
+   * - ``jw_cdr_detector``
+     - 93 / 93 (100.0 %)
+     - 16 / 16 (100.0 %)
+   * - ``jw_cdr_loop``
+     - 60 / 60 (100.0 %)
+     - 32 / 32 (100.0 %)
+   * - ``jw_cdr_lock``
+     - 121 / 123 (98.3 %)
+     - 41 / 46 (89.1 %)
+   * - ``jw_cdr``
+     - 8 / 8 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - ``jw_mlse_min4``
+     - 15 / 15 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - ``jw_mlse_acs``
+     - 17 / 17 (100.0 %)
+     - 4 / 4 (100.0 %)
+   * - ``jw_mlse_window``
+     - 37 / 37 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - ``jw_mlse``
+     - 42 / 42 (100.0 %)
+     - 10 / 10 (100.0 %)
+   * - ``jw_prbs_gen``
+     - 8 / 8 (100.0 %)
+     - none
+   * - ``jw_prbs_check``
+     - 57 / 57 (100.0 %)
+     - 16 / 18 (88.8 %)
+   * - ``jw_output``
+     - 31 / 31 (100.0 %)
+     - 10 / 10 (100.0 %)
+   * - ``jw_mon_log_table``
+     - 66 / 66 (100.0 %)
+     - none
+   * - ``jw_mon_snr``
+     - 41 / 41 (100.0 %)
+     - 12 / 12 (100.0 %)
+   * - ``jw_mon_hist``
+     - 23 / 23 (100.0 %)
+     - 7 / 8 (87.5 %)
+   * - ``jw_mon_terms``
+     - 92 / 92 (100.0 %)
+     - 22 / 22 (100.0 %)
+   * - ``jw_mon_det``
+     - 23 / 23 (100.0 %)
+     - 7 / 8 (87.5 %)
+   * - ``jw_monitor``
+     - 114 / 114 (100.0 %)
+     - 21 / 24 (87.5 %)
+   * - ``jw_rxdsp``
+     - 22 / 22 (100.0 %)
+     - 2 / 2 (100.0 %)
+   * - Total
+     - 2185 / 2191 (99.7 %)
+     - 539 / 558 (96.5 %)
+
+Every cover point of the checkers was hit. Six modules miss 90 % of their
+branches (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
+``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``), and ``make coverage``
+fails on them. Most missed arms fall into two groups:
+
+* The saturation arm of a counter (``sum[CNT_W] ? '1 : ...``) is reached
+  only after the counter has seen 2^CNT_W events, and no test runs that long
+  or presets the counter.
+* Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a
+  function, and it does not count the lines of that arm either. A ten-line
+  module with such a function, run with both values of the condition, reads
+  0 for the arm. The arms of ``term_code`` in ``jw_front_est``, of
+  ``saturate`` in ``jw_cdr_lock`` and of ``sat_level`` in ``jw_level_est``
+  read 0 for that reason, whether or not a run reached them.
+
+The other misses are the clamps of the run sum in ``jw_cdr_lock``, the
+clear of the update count in ``jw_level_est`` (a ``LEVEL_UPD_CNT`` write), and
+a ``MON_HIST_SEL`` write with ``PSTRB[0]`` low in ``jw_monitor``. Each miss is listed in
+the known issues.

@@ -49,7 +49,7 @@ lists them.
 The machine image provides Verilator 5.052, slang, Yosys with `read_slang`,
 OpenROAD and Python 3.11. The Python packages are listed in
 `dv/requirements.txt`. `.ci/run` checks the tools, installs the packages in a
-fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `make test` and `make mutants` in that order. The mutants run after the tests, so that their builds start from the filled object cache.
+fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `make test`, `make coverage` and `make mutants` in that order. When `make coverage` fails, the mutants still run and the whole run fails at the end.
 
 | Target | What it runs |
 | --- | --- |
@@ -59,6 +59,7 @@ fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `mak
 | `make mutants` | 41 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
 | `make mutant-proofs` | the eqy proofs of the equivalent faults (`dv/eqy/`), each a few minutes to a quarter of an hour on one core (983, 264 and 171 s for mutants 6, 7 and 8 with `scripts/mutants.py run --prove --jobs 2 --ids 6,7,8`; not run in CI) |
 | `make test` | every simulated configuration built first (`dv/tests/simrun.py`), then all cocotb and model tests with the longest started first (`python3 -m pytest -v -n auto --maxschedchunk 1 dv/tests`); `TEST_JOBS` sets the worker count |
+| `make coverage` | the coverage files of the last `make test` merged with `verilator_coverage`, then lines and branches of every shipped module and the count of every checker cover point; fails below 90 % or on a cover point never hit (see `doc/coverage.rst`) |
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
 | `make pnr` | the stock OpenROAD flow on ASAP7 at 2.71 ns for the units of `PNR_UNITS`, one at a time, from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`, then `syn/pnr/report.py` on their reports (not run in CI, see `doc/synthesis.rst`) |
 | `make gate` | the 16-lane `MLSE_EN` = 1 netlist in Icarus from X and against the model (not run in CI) |
@@ -95,6 +96,8 @@ two cores.
 | `make formal` | `.ci/run`, 8 cores | 60 s |
 | `make formal` | `time taskset -c 0,1 make formal`, two cores | 75 s wall, 129 CPU s |
 | Tests of `make test` after the model builds | `.ci/run`, 8 cores (pytest's own figure) | 629.5 s, 198 passed, 2 failed (the register cases fixed since), 1 skipped (`cold_start_mlse`, which needs `JW_FULL_MLSE=1`), 14 expected failures |
+| `make coverage` | `time make coverage` after the run below, 150 data files | 2.6 s |
+| `make test` with coverage, line points in every build | `taskset -c 2-7 make test TEST_JOBS=4`, six cores of a machine at a load of 8 to 22 | 67 min wall (23 of model builds with an empty object cache), 7,370 CPU s, 200 passed, 1 skipped, 14 expected failures |
 | `make mutants` | `time make mutants` in the working tree after that run, with the object cache of its builds, 8 cores | 263 s wall, 1,615 CPU s, 31 killed, 8 proofs listed and not run, 2 known survivors (12 and 29) |
 | Model builds of `make test` | `python3 dv/tests/simrun.py` pinned to two cores with an empty object cache | 2,128 CPU s for the 21 configurations |
 | `scripts/elab.sh` | `ELAB_JOBS=2 scripts/elab.sh` pinned to two cores | 341 CPU s |
@@ -136,6 +139,7 @@ testbench channel, except where a row names another command or build.
 | Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | `jw_cdr` (16 lanes, 19,541 cells): setup +67.8 / +919.4 ps, hold +60.3 / +3.7 ps; `jw_output` (144 lanes, 7,822 cells): +1,485.5 / +1,816.5, hold +46.2 / +8.7; `jw_apb_regs` (144 lanes, `MON_EN` = 1, 12,716 cells): +865.2 / +1,247.0, hold +49.2 / +5.8; 0 DRC and 0 unrouted nets each (`make pnr`, slow / fast corner); the other units are not laid out |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,104,240 cells with the units as timing models; register to register -1,099 ps and register to output -1,476 ps, every one of the 66 failing endpoints starting at the APB reset synchronizer, whose unbuffered reset load the timing model of `jw_apb_regs` carries (`syn/synth.sh`, see `doc/synthesis.rst`) |
+| Line and branch coverage | 90 % per module and in total, every cover point hit | 99.7 % of lines and 96.5 % of branches in total; every module at 95 % of lines or more, six below 90 % of branches (`jw_front_est`, `jw_cdr_lock`, `jw_prbs_check`, `jw_mon_hist`, `jw_mon_det`, `jw_monitor`); all 9 cover points hit; unit, 16- and 32-lane builds, the 144-lane builds for cover points only (`make coverage`, see `doc/coverage.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
 
 Not met in the last run, each listed with its figure in
@@ -143,7 +147,7 @@ Not met in the last run, each listed with its figure in
 form change under jitter, the single-level run in the acquisition form, the
 offset step from +200 to -200 ppm, the RMS phase error at the integrator
 limit with jitter, the long-reach `alpha`, the phase wander over a long run,
-and the whole-top timing at 144 lanes. The cold starts program `c[4]` and
+the whole-top timing at 144 lanes, and the branch coverage of six modules. The cold starts program `c[4]` and
 the held `c[3]` from the designed taps of the profile.
 
 ## Documents
@@ -157,5 +161,6 @@ the held `c[3]` from the designed taps of the profile.
 | `doc/cdr.rst` | channel profiles behind their CTLE and the sweeps of the CDR detector forms |
 | `doc/synthesis.rst` | synthesis flow and timing of every module |
 | `doc/formal.rst` | formal proofs, their sizes, depths and run times |
+| `doc/coverage.rst` | coverage builds, exclusions, cost and the last figures |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
 | `doc/known_issues.rst` | features not built, targets not met, failing tests |
