@@ -96,7 +96,7 @@ two cores.
 | `make formal` | `.ci/run`, 8 cores | 60 s |
 | `make formal` | `time taskset -c 0,1 make formal`, two cores | 75 s wall, 129 CPU s |
 | Tests of `make test` after the model builds | `.ci/run`, 8 cores (pytest's own figure) | 629.5 s, 198 passed, 2 failed (the register cases fixed since), 1 skipped (`cold_start_mlse`, which needs `JW_FULL_MLSE=1`), 14 expected failures |
-| `make coverage` | `time make coverage` after the run below, 150 data files | 2.6 s |
+| `make coverage` | `time taskset -c 2-7 make coverage` after the run below, 150 data files | 2.6 s wall |
 | `make test` with coverage, line points in every build | `taskset -c 2-7 make test TEST_JOBS=4`, six cores of a machine at a load of 8 to 22 | 67 min wall (23 of model builds with an empty object cache), 7,370 CPU s, 200 passed, 1 skipped, 14 expected failures |
 | `make mutants` | `time make mutants` in the working tree after that run, with the object cache of its builds, 8 cores | 263 s wall, 1,615 CPU s, 31 killed, 8 proofs listed and not run, 2 known survivors (12 and 29) |
 | Model builds of `make test` | `python3 dv/tests/simrun.py` pinned to two cores with an empty object cache | 2,128 CPU s for the 21 configurations |
@@ -139,7 +139,7 @@ testbench channel, except where a row names another command or build.
 | Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | `jw_cdr` (16 lanes, 19,541 cells): setup +67.8 / +919.4 ps, hold +60.3 / +3.7 ps; `jw_output` (144 lanes, 7,822 cells): +1,485.5 / +1,816.5, hold +46.2 / +8.7; `jw_apb_regs` (144 lanes, `MON_EN` = 1, 12,716 cells): +865.2 / +1,247.0, hold +49.2 / +5.8; 0 DRC and 0 unrouted nets each (`make pnr`, slow / fast corner); the other units are not laid out |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,104,240 cells with the units as timing models; register to register -1,099 ps and register to output -1,476 ps, every one of the 66 failing endpoints starting at the APB reset synchronizer, whose unbuffered reset load the timing model of `jw_apb_regs` carries (`syn/synth.sh`, see `doc/synthesis.rst`) |
-| Line and branch coverage | 90 % per module and in total, every cover point hit | 99.7 % of lines and 96.5 % of branches in total; every module at 95 % of lines or more, six below 90 % of branches (`jw_front_est`, `jw_cdr_lock`, `jw_prbs_check`, `jw_mon_hist`, `jw_mon_det`, `jw_monitor`); all 9 cover points hit; unit, 16- and 32-lane builds, the 144-lane builds for cover points only (`make coverage`, see `doc/coverage.rst`) |
+| Line and branch coverage | 90 % per module and in total, every cover point hit | 99.7 % of lines and 96.5 % of branches in total; every module with coverage points at 95 % of lines or more, six below 90 % of branches (`jw_front_est`, `jw_cdr_lock`, `jw_prbs_check`, `jw_mon_hist`, `jw_mon_det`, `jw_monitor`); all 9 cover points hit; unit, 16- and 32-lane builds, the 144-lane builds for cover points only (`make coverage`, see `doc/coverage.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
 
 Not met in the last run, each listed with its figure in
