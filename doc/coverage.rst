@@ -157,11 +157,30 @@ Cover properties cost nothing measurable. Line and branch points add about
 10 % to the run time of a 144-lane case (the second line run of
 ``lock_from_phase`` overlapped a model build) and 10 to 25 % on the 16-lane
 case, so the 144-lane builds, which run the longest tests, carry cover
-properties only. ``make coverage`` itself takes about 3 s.
+properties only. ``make coverage`` itself took 1.3 s on 150 data files
+(``time taskset -c 2-7 make coverage``).
 
-One ``taskset -c 2-7 make test TEST_JOBS=4`` with line points in every build
-took 67 minutes of wall time and 7,370 CPU s (23 minutes of model builds with
-an empty object cache, then 2,619 s of tests), on the same loaded machine.
+Two runs of ``taskset -c 2-7 make test TEST_JOBS=4`` were timed on the same
+loaded machine (load 8 to 22 on its 8 cores).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Model builds
+     - Tests
+     - Whole, CPU s
+   * - Line points in every build, empty object cache
+     - 23 min
+     - 2,619 s
+     - 7,370
+   * - Options above, 144-lane builds rebuilt, the others found in the object
+       cache of the first run
+     - 10.6 min
+     - 2,309 s
+     - 5,780
+
 No run of ``make test`` or ``.ci/run`` on an idle machine has been timed with
 coverage, so the CI time with coverage is not known.
 
@@ -174,12 +193,11 @@ Results
 -------
 
 The table gives the figures of ``make coverage`` after one
-``taskset -c 2-7 make test TEST_JOBS=4`` (200 passed, 1 skipped, 14 expected
-failures, 150 data files). That run had line points in the 144-lane builds
-too, and they were removed from its data files with
-``verilator_coverage --filter-type user`` before the merge, which leaves the
-data that the build options above write. Lines and branches give hit and
-total, after the exclusions.
+``taskset -c 2-7 make test TEST_JOBS=4`` with the build options above (200
+passed, 1 skipped, 14 expected failures, 150 data files). Lines and branches
+give hit and total, after the exclusions. The earlier run with line points in
+every build gave the same table once its 144-lane data files were reduced to
+their cover points with ``verilator_coverage --filter-type user``.
 
 .. list-table::
    :header-rows: 1

@@ -96,8 +96,8 @@ two cores.
 | `make formal` | `.ci/run`, 8 cores | 60 s |
 | `make formal` | `time taskset -c 0,1 make formal`, two cores | 75 s wall, 129 CPU s |
 | Tests of `make test` after the model builds | `.ci/run`, 8 cores (pytest's own figure) | 629.5 s, 198 passed, 2 failed (the register cases fixed since), 1 skipped (`cold_start_mlse`, which needs `JW_FULL_MLSE=1`), 14 expected failures |
-| `make coverage` | `time taskset -c 2-7 make coverage` after the run below, 150 data files | 2.6 s wall |
-| `make test` with coverage, line points in every build | `taskset -c 2-7 make test TEST_JOBS=4`, six cores of a machine at a load of 8 to 22 | 67 min wall (23 of model builds with an empty object cache), 7,370 CPU s, 200 passed, 1 skipped, 14 expected failures |
+| `make coverage` | `time taskset -c 2-7 make coverage` after the run below, 150 data files | 1.3 s wall |
+| `make test` with coverage | `taskset -c 2-7 make test TEST_JOBS=4`, six cores of a machine at a load of 8 to 22, the 144-lane models rebuilt and the others found in the object cache | 49 min wall (10.6 of model builds, 2,309 s of tests), 5,780 CPU s, 200 passed, 1 skipped, 14 expected failures |
 | `make mutants` | `time make mutants` in the working tree after that run, with the object cache of its builds, 8 cores | 263 s wall, 1,615 CPU s, 31 killed, 8 proofs listed and not run, 2 known survivors (12 and 29) |
 | Model builds of `make test` | `python3 dv/tests/simrun.py` pinned to two cores with an empty object cache | 2,128 CPU s for the 21 configurations |
 | `scripts/elab.sh` | `ELAB_JOBS=2 scripts/elab.sh` pinned to two cores | 341 CPU s |
