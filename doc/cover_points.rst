@@ -7,13 +7,10 @@ label. A point counts when its property holds in at least one cycle of a
 ``make test`` run. The table names the checker of each point and the test of
 ``make test`` that hits it.
 
-You can count the hits of a single test before ``make coverage`` exists.
-Build its configuration with ``--coverage-user`` in the ``extra_build_args``
-of ``simrun.build``, run the test, and read the ``coverage.dat`` that the
-simulation writes into its run folder. The hits in the table were read that
-way from 16-lane builds (``N_LANES`` = 16, both ``MLSE_EN`` values) and from
-the register and unit benches. The 144-lane tests were not run with coverage,
-so the table names none of them.
+``make coverage`` prints the count of every point after ``make test`` and
+fails on a point that no run hit. The table names the 16-lane or unit-bench
+test that hits each point. The 144-lane runs add their own counts, but no
+point depends on them.
 
 Loops and detectors
 -------------------

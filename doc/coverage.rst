@@ -83,7 +83,7 @@ Instrumented builds
      - ``--coverage-line --coverage-user``
    * - 144-lane tops (``vtop/n144_dfe``, ``vtop/n144_mlse``)
      - ``--coverage-user``
-   * - Mutant copies (``scripts/mutants.py`` sets ``JW_COVERAGE=0``)
+   * - Any build with ``JW_COVERAGE=0`` in the environment
      - none
 
 The 16- and 32-lane builds stand for the 144-lane builds, which add only
@@ -184,10 +184,10 @@ loaded machine (load 8 to 22 on its 8 cores).
 No run of ``make test`` or ``.ci/run`` on an idle machine has been timed with
 coverage, so the CI time with coverage is not known.
 
-The mutant copies are built without coverage, so that their runs leave no
-data. Their builds no longer find the objects of the test builds in the
-object cache, because every object of an instrumented build differs. The
-time that this adds to ``make mutants`` has not been measured.
+The mutant copies are built with the same options, so that a mutant build
+finds the objects of its unchanged files in the object cache of the test
+builds. Their runs write data files under ``build/mutants``, which
+``make coverage`` never reads.
 
 Results
 -------

@@ -163,8 +163,9 @@ def run_one(row, prove_now=False):
             return prove(row, work)
         print(f"mutant {row['id']}: line found, proof {row['test']} runs with --prove", flush=True)
         return "listed"
-    # Build the copy without coverage, so that make coverage never reads a mutant
-    env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"), JW_COVERAGE="0")
+    # Build the copy with the coverage options of make test, so that its unchanged objects come
+    # from the object cache; make coverage never reads the data under build/mutants
+    env = dict(os.environ, JW_RTL_DIR=str(work / "rtl"), JW_BUILD_DIR=str(work / "build"))
     print(f"mutant {row['id']}: {row['file']} '{row['old']}' -> '{row['new']}', running {row['test']}",
           flush=True)
     started = time.monotonic()

@@ -25,7 +25,7 @@ MAKE_JOBS = min(CORES, 4)
 CCACHE = shutil.which("ccache")
 os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
-# Coverage of make test; the mutant runs set JW_COVERAGE=0
+# Coverage of make test, off with JW_COVERAGE=0
 COVERAGE = os.environ.get("JW_COVERAGE", "1") != "0"
 LINE_COVERAGE_MAX_LANES = 32
 RUN_NUMBERS = itertools.count()

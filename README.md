@@ -162,5 +162,6 @@ the held `c[3]` from the designed taps of the profile.
 | `doc/synthesis.rst` | synthesis flow and timing of every module |
 | `doc/formal.rst` | formal proofs, their sizes, depths and run times |
 | `doc/coverage.rst` | coverage builds, exclusions, cost and the last figures |
+| `doc/cover_points.rst` | the cover points of the test plan, their properties and the tests that hit them |
 | `doc/design_review.rst` | review findings, fixes and covering tests |
 | `doc/known_issues.rst` | features not built, targets not met, failing tests |
