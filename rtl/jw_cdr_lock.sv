@@ -49,13 +49,15 @@ module jw_cdr_lock
   localparam sum_t RES_MIN = -sum_t'(2 ** (RES_W - 1));
 
   function automatic res_t saturate(input sum_t value);
+    res_t result;
+    result = res_t'(value);
     if (value > RES_MAX) begin
-      return res_t'(RES_MAX);
+      result = res_t'(RES_MAX);
     end
     if (value < RES_MIN) begin
-      return res_t'(RES_MIN);
+      result = res_t'(RES_MIN);
     end
-    return res_t'(value);
+    return result;
   endfunction
 
   count_t window_count_q;

@@ -69,11 +69,14 @@ module jw_front_est
   end
 
   // Form the terms, with lane 0 of the next word still at S10
+  // An unused lane overrides the sign, so its test comes last.
   function automatic jw_est_term_e term_code(input logic used, input sign_t value);
-    if (!used) return EST_TERM_NONE;
-    if (value > 0) return EST_TERM_PLUS;
-    if (value < 0) return EST_TERM_MINUS;
-    return EST_TERM_ZERO;
+    jw_est_term_e code;
+    code = EST_TERM_ZERO;
+    if (value > 0) code = EST_TERM_PLUS;
+    if (value < 0) code = EST_TERM_MINUS;
+    if (!used) code = EST_TERM_NONE;
+    return code;
   endfunction
 
   jw_d_t [N_LANES+1:0] d_around;

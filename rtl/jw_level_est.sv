@@ -43,13 +43,15 @@ module jw_level_est
   } level_products_t;
 
   function automatic jw_level_t sat_level(input logic signed [WIDE_W-1:0] value);
+    jw_level_t level;
+    level = jw_level_t'(value);
     if (value > WIDE_W'(2 ** (LEVEL_W - 1) - 1)) begin
-      return jw_level_t'(2 ** (LEVEL_W - 1) - 1);
+      level = jw_level_t'(2 ** (LEVEL_W - 1) - 1);
     end
     if (value < WIDE_W'(-(2 ** (LEVEL_W - 1)))) begin
-      return jw_level_t'(-(2 ** (LEVEL_W - 1)));
+      level = jw_level_t'(-(2 ** (LEVEL_W - 1)));
     end
-    return jw_level_t'(value);
+    return level;
   endfunction
 
   function automatic level_products_t level_products(input jw_thr_bank_t bank);

@@ -320,12 +320,15 @@ package jw_rxdsp_pkg;
   typedef logic [APB_DATA_W-1:0] jw_apb_word_t;
 
   // Decode a monitor register word: {mapped, read_only}
+  // The tests run from the lowest priority up, so the last match wins.
   function automatic logic [1:0] jw_mon_reg_kind(input logic [MON_INDEX_W-1:0] index);
-    if (index <= MON_IDX_HIST_SEL) return 2'b10;
-    if (index == MON_IDX_HIST_DATA) return 2'b11;
-    if (index >= MON_IDX_WORD_CNT && index < MON_IDX_SLICER_CNT + MON_INDEX_W'(N_THR)) return 2'b11;
-    if (index == MON_IDX_LIMIT_CNT || index == MON_IDX_DET_CNT) return 2'b10;
-    return 2'b00;
+    logic [1:0] kind;
+    kind = 2'b00;
+    if (index == MON_IDX_LIMIT_CNT || index == MON_IDX_DET_CNT) kind = 2'b10;
+    if (index >= MON_IDX_WORD_CNT && index < MON_IDX_SLICER_CNT + MON_INDEX_W'(N_THR)) kind = 2'b11;
+    if (index == MON_IDX_HIST_DATA) kind = 2'b11;
+    if (index <= MON_IDX_HIST_SEL) kind = 2'b10;
+    return kind;
   endfunction
   // Fields of one ADC-front estimator
   typedef struct packed {
@@ -400,17 +403,21 @@ package jw_rxdsp_pkg;
 
   function automatic jw_clamp_t jw_clamp(input jw_clamp_t value, input jw_clamp_t low,
                                          input jw_clamp_t high);
-    if (value > high) return high;
-    if (value < low) return low;
-    return value;
+    jw_clamp_t clamped;
+    clamped = value;
+    if (value < low) clamped = low;
+    if (value > high) clamped = high;
+    return clamped;
   endfunction
 
   // Clip to a signed width
   function automatic jw_level_t jw_sat_level(input logic signed [REF_W:0] value);
+    jw_level_t level;
+    level = value[LEVEL_W-1:0];
     if (value > $signed((REF_W + 1)'(2 ** (LEVEL_W - 1) - 1)))
-      return LEVEL_W'(2 ** (LEVEL_W - 1) - 1);
-    if (value < -$signed((REF_W + 1)'(2 ** (LEVEL_W - 1)))) return LEVEL_W'(-(2 ** (LEVEL_W - 1)));
-    return value[LEVEL_W-1:0];
+      level = LEVEL_W'(2 ** (LEVEL_W - 1) - 1);
+    if (value < -$signed((REF_W + 1)'(2 ** (LEVEL_W - 1)))) level = LEVEL_W'(-(2 ** (LEVEL_W - 1)));
+    return level;
   endfunction
 
   // Derive the detector tables from a threshold bank
