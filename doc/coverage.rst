@@ -43,8 +43,9 @@ The target fails, and names the cause, when:
   coverage point,
 * ``verilator_coverage`` fails or the lcov file holds a line that the script
   does not parse,
-* an exclusion has no reason, matches no line or more than one, or excludes
-  a line that a run reached.
+* an exclusion has no reason, matches no line or more than one, names an
+  arm kind that its line does not hold, or excludes a line or arm that a run
+  reached.
 
 What is counted
 ---------------
@@ -97,22 +98,42 @@ those of the smaller builds.
 Exclusions
 ----------
 
-``dv/coverage_exclusions.tsv`` lists every line that is left out of the
-figures, one row each, with the reason. A row gives the file, a code pattern
-that must occur on exactly one line of it, the number of lines from that
-line on (1 if empty), and the reason. Only two reasons are accepted: a line
-that cannot be reached in a given build, and a defensive default. Code that
-cannot be reached in any build is removed instead.
+``dv/coverage_exclusions.tsv`` lists every line or branch arm that is left
+out of the figures, one row each, with the reason. A row gives the file, a
+code pattern that must occur on exactly one line of it, the number of lines
+from that line on (1 if empty), an arm kind, and the reason. With an empty
+arm kind the lines are left out with all their arms. With an arm kind (such
+as ``cond_then``) only the branch arms of that kind on the line are left out,
+and the line itself stays counted. The target fails when an excluded line or
+arm was reached, or when the line holds no arm of the named kind. Three
+reasons are accepted: a line that cannot be reached in a given build, a
+defensive default, and the saturation arm of a counter or accumulator that is
+too wide for any simulation of the suite to fill. Code that cannot be reached
+in any build is removed instead.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Line
+   * - Line or arm
      - Reason
    * - ``default`` arm of ``jw_mon_log_table``
      - defensive default, because the case lists all 64 values of the
        6-bit index
+   * - Saturation arm of the lock window error total in ``jw_cdr_lock``, the
+       error saturation counter in ``jw_dfe``, the PRBS error and
+       loss-of-sync counters in ``jw_prbs_check``, the second-slicer counter
+       in ``jw_mon_det`` and the counters of ``jw_monitor``
+     - needs 2^32 events in one counter (``CNT_W`` = 32)
+   * - Saturation arm of the histogram bins in ``jw_mon_hist``
+     - needs 2^24 events in one bin (``MON_BIN_W`` = 24)
+   * - Saturation arm of the accumulators of ``jw_monitor``
+     - needs a total of 2^48 in one accumulator (``MON_ACC_W`` = 48)
+
+The saturation arms are kept in the RTL on purpose, so that a counter left
+running on a chip stops at its top value instead of wrapping. The saturation
+arm of the FFE clip counter (``jw_ffe``) is not excluded, because it shares
+its line with the clear arm, which the tests reach.
 
 Cost
 ----

@@ -100,7 +100,8 @@ def read_lines(info, errors):
 
 
 def read_branches(points):
-    """Return per source file the count of every branch arm, summed over builds and instances.
+    """Return per source file the line, kind and count of every branch arm, summed over builds
+    and instances.
 
     The lcov file lists an arm once per parameter set and hierarchy, so an arm that one
     instance never takes would count as missed although the source arm was taken."""
@@ -109,14 +110,18 @@ def read_branches(points):
         if fields.get("t") == "branch":
             arm = (int(fields["l"]), fields.get("n"), fields.get("o"))
             arms[Path(fields["f"]).resolve()][arm] += count
-    return {source: [(arm[0], count) for arm, count in found.items()] for source, found in arms.items()}
+    return {source: [(arm[0], arm[2], count) for arm, count in found.items()]
+            for source, found in arms.items()}
 
 
 def read_exclusions(errors):
-    """Return the excluded line numbers per source file, resolved from their code patterns."""
+    """Return per source file the excluded lines and the excluded branch arms, resolved from
+    their code patterns. A row with an arm kind leaves out only the arms of that kind on its
+    line, and the line itself stays counted."""
     excluded = defaultdict(dict)
+    excluded_arms = defaultdict(dict)
     if not EXCLUSIONS.exists():
-        return excluded
+        return excluded, excluded_arms
     with EXCLUSIONS.open() as handle:
         rows = [row for row in csv.DictReader(handle, delimiter="\t") if not row["file"].startswith("#")]
     for row in rows:
@@ -131,12 +136,16 @@ def read_exclusions(errors):
         if len(matches) != 1:
             errors.append(f"exclusion {row['file']} '{row['pattern']}' matches {len(matches)} lines, not one")
             continue
+        arm = (row.get("arm") or "").strip()
         for line in range(matches[0], matches[0] + int(row.get("lines") or 1)):
-            excluded[path][line] = row["pattern"]
-    return excluded
+            if arm:
+                excluded_arms[path][(line, arm)] = row["pattern"]
+            else:
+                excluded[path][line] = row["pattern"]
+    return excluded, excluded_arms
 
 
-def module_figures(lines, branches, excluded, errors):
+def module_figures(lines, branches, excluded, excluded_arms, errors):
     """Return per shipped module its hit and total lines and branches after the exclusions."""
     figures = {}
     for name in shipped_modules():
@@ -150,15 +159,25 @@ def module_figures(lines, branches, excluded, errors):
                 figures[name] = "no coverage points"
             continue
         skip = excluded.get(path, {})
+        skip_arms = excluded_arms.get(path, {})
         for line, pattern in skip.items():
             if lines[path].get(line, 0) > 0:
                 errors.append(f"{name}: excluded line {line} ('{pattern}') was hit, drop the exclusion")
+        found_arms = {(line, kind) for line, kind, _ in branches.get(path, [])}
+        for (line, kind), pattern in skip_arms.items():
+            if (line, kind) not in found_arms:
+                errors.append(f"{name}: excluded {kind} arm on line {line} ('{pattern}') has no branch point")
+        for line, kind, count in branches.get(path, []):
+            if (line, kind) in skip_arms and count > 0:
+                errors.append(f"{name}: excluded {kind} arm on line {line} ('{skip_arms[(line, kind)]}') "
+                              "was hit, drop the exclusion")
         kept = {line: count for line, count in lines[path].items() if line not in skip}
-        arms = [count for line, count in branches.get(path, []) if line not in skip]
+        arms = [count for line, kind, count in branches.get(path, [])
+                if line not in skip and (line, kind) not in skip_arms]
         figures[name] = (
             sum(1 for count in kept.values() if count > 0), len(kept),
             sum(1 for count in arms if count > 0), len(arms),
-            len([line for line in skip if line in lines[path]]),
+            len([line for line in skip if line in lines[path]]) + len(skip_arms),
         )
     return figures
 
@@ -223,8 +242,8 @@ def main():
     points = read_points(merged)
     lines = read_lines(info, errors)
     branches = read_branches(points)
-    excluded = read_exclusions(errors)
-    figures = module_figures(lines, branches, excluded, errors)
+    excluded, excluded_arms = read_exclusions(errors)
+    figures = module_figures(lines, branches, excluded, excluded_arms, errors)
     table, sums = format_table(figures)
     print(table, end="")
     (OUT / "table.txt").write_text(table)
