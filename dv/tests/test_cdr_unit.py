@@ -13,7 +13,7 @@ import simrun
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import regs  # noqa: E402
-from model.cdr import CdrLoop, phase_detector  # noqa: E402
+from model.cdr import RES_MAX, RES_MIN, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
 N_LANES = 16
@@ -678,6 +678,71 @@ async def at_limit_in_reset(dut):
     dut._log.info("no at_limit in reset")
 
 
+# Tables whose acquisition-form P on outer words with e = -128 is about -2**20 and +2**17
+PULL_TABLES = Tables((-128, -16, 16, -128), (0, 0, 0, 0))
+PUSH_TABLES = Tables((64, -16, 16, 64), (0, 0, 0, 0))
+
+
+def clamp_word(bench, tables):
+    """An outer word of the given tables, with the tables loaded by its mark"""
+    return bench.pattern_word([0, 3], [-128], tables=tables, thr_mark=True)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def window_total_clamps(dut):
+    """The window total and the run sum stop at RES_MAX and RES_MIN, and capture follows the clamped sums"""
+    bench = Bench(dut, 118)
+    await bench.start()
+    loop = bench.model.loop
+
+    # Pin freq at -limit with a large negative P, so that the pull is about +2**20 a word
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
+                     cdr_acq_kp_gain=0, cdr_acq_ki_shift=0, cdr_tr_min=16, cdr_freq_limit=100000,
+                     cdr_sweep_step=1000, cdr_sweep_limit=200000, capture_frac=0, lock_window=2,
+                     lock_count=2, lock_min_words=3000, form_count=255, capture_timeout=0,
+                     relock_timeout=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    await bench.run([clamp_word(bench, PULL_TABLES) for _ in range(20)])
+    assert loop.direction == 0 and loop.freq == -100000, "the sweep did not turn onto the lower limit"
+
+    # Two turn-free windows of 4,096 words: a wrapped total would read negative and never capture
+    dut._log.info("positive pull over two windows of 4096 words")
+    bench.cfg["lock_window"] = 12
+    top_words = 0
+    top_runs = 0
+    for count in range(8400):
+        got = await bench.step(clamp_word(bench, PULL_TABLES))
+        top_words += int(loop.res == RES_MAX)
+        top_runs += int(loop.run_sum == RES_MAX)
+        if got["captured"]:
+            break
+    dut._log.info("captured after %d words, %d words at RES_MAX, %d at a run sum of RES_MAX",
+                  count + 1, top_words, top_runs)
+    assert got["captured"], "no capture on a window total clamped at RES_MAX"
+    assert top_words > 1000 and top_runs > 1000, "the totals did not reach RES_MAX"
+
+    # Flip P with the sweep direction, so that every word pulls against the sweep
+    dut._log.info("negative pull with P against the sweep direction")
+    bench.cfg.update(cdr_enable=0, capture_frac=15, cdr_sweep_step=65535,
+                     cdr_freq_limit=(1 << 23) - 1, cdr_sweep_limit=(1 << 23) - 1, lock_window=13,
+                     lock_min_words=1)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    bottom_words = 0
+    for count in range(8192):
+        tables = PULL_TABLES if loop.direction else PUSH_TABLES
+        got = await bench.step(clamp_word(bench, tables))
+        assert not got["captured"], "captured on a window with sweep turns"
+        bottom_words += int(loop.res == RES_MIN)
+        if bottom_words >= 8:
+            break
+    dut._log.info("%d words at RES_MIN after %d words", bottom_words, count + 1)
+    assert bottom_words >= 8, "the window total did not reach RES_MIN"
+    await bench.run([clamp_word(bench, PUSH_TABLES) for _ in range(8)])
+    dut._log.info("window total clamps match the model")
+
+
 # Ranges of the configuration changes in the random run
 RANDOM_CFG = {
     "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_ki_shift": (0, 12),
@@ -752,7 +817,7 @@ CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clam
          "integrator_limit", "sweep_preset_and_turn", "detector_forms", "pull_capture",
          "form_run_and_loss", "capture_timeout", "tracking_without_acquisition",
          "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word",
-         "at_limit_in_reset", "random_regression"]
+         "at_limit_in_reset", "window_total_clamps", "random_regression"]
 
 
 KNOWN_FAILURES = {}

@@ -289,6 +289,31 @@ async def monitor_exact(dut):
     env.assert_clean()
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def hist_sel_strobes(dut):
+    """A MON_HIST_SEL write takes bits 6:0 only with PSTRB[0] set"""
+    env = await setup(dut, seed=33)
+    rng = np.random.default_rng(33)
+    await env.cycles(200)
+    for select in (5, 77, 127, 0):
+        await env.write(r.MON_HIST_SEL, select)
+
+        # Write the other bins with byte 0 left out
+        for strb in (0x0, 0x2, 0x6, 0xE):
+            other = (select ^ int(rng.integers(1, 128))) | (int(rng.integers(0, 1 << 24)) << 8)
+            await env.write(r.MON_HIST_SEL, other, strb)
+            held = (await env.read(r.MON_HIST_SEL)).rdata
+            assert held == select, f"MON_HIST_SEL reads {held} after a write with PSTRB {strb:#x}, kept {select}"
+
+        # A data read still steps the select from the kept bin
+        await env.read(r.MON_HIST_DATA)
+        stepped = (await env.read(r.MON_HIST_SEL)).rdata
+        assert stepped == (select + 1) & 0x7F, f"MON_HIST_SEL reads {stepped} after a data read from {select}"
+        env.log.info("bin select %d held through four writes without PSTRB[0]", select)
+    await env.cycles(20)
+    env.assert_clean()
+
+
 def record_detector_input(env):
     """Record y of the S10 word of every cycle from the model, which the scoreboard keeps exact."""
     model = env.model
@@ -488,6 +513,10 @@ def test_monitor_exact_sim(mlse_en):
 
 def test_monitor_snr_sim():
     run_monitor("snr_estimate", 0)
+
+
+def test_monitor_hist_sel_sim():
+    run_monitor("hist_sel_strobes", 0)
 
 
 EYE_IDEAL = ("on the 16-lane build the CDR samples 0.067 UI before the pulse peak at 24 dB, so the scan opens 7 to 8 "

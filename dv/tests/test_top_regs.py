@@ -335,11 +335,52 @@ async def tap_swap_held_across_resets(dut):
     env.assert_clean()
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def level_count_clear(dut):
+    """A LEVEL_UPD_CNT write clears the update count, with any strobe and while updates are issued"""
+    env = await setup(dut, seed=7)
+    rng = np.random.default_rng(7)
+
+    # Run the level adaptation until it has issued a few updates
+    await env.write(ADAPT_CTRL, 0x2A02)
+    count = 0
+    for _ in range(40):
+        await env.cycles(50)
+        count = (await env.read(LEVEL_UPD_CNT)).rdata
+        if count >= 4:
+            break
+    env.log.info("LEVEL_UPD_CNT %d with the level adaptation running", count)
+    assert count >= 4, "the level adaptation issued fewer than 4 updates"
+
+    # Clear at random times under adaptation; the scoreboard checks every read against the model
+    cleared = 0
+    for trial in range(30):
+        await env.cycles(int(rng.integers(0, 40)))
+        strb = int(rng.choice([0x0, 0x1, 0x6, 0xF]))
+        before = (await env.read(LEVEL_UPD_CNT)).rdata
+        await env.write(LEVEL_UPD_CNT, int(rng.integers(0, 1 << 32)), strb)
+        after = (await env.read(LEVEL_UPD_CNT)).rdata
+        cleared += int(after < before)
+    env.log.info("%d of 30 clears under adaptation read below the count before them", cleared)
+    assert cleared > 0, "no clear lowered the count"
+
+    # Stop the adaptation, then a clear with an empty strobe must read 0
+    await env.write(ADAPT_CTRL, 0x2A00)
+    await env.cycles(OUT_LAT[env.mlse_en] + 40)
+    await env.write(LEVEL_UPD_CNT, 0xFFFFFFFF, 0x0)
+    after = (await env.read(LEVEL_UPD_CNT)).rdata
+    env.log.info("LEVEL_UPD_CNT %d after a clear with the adaptation stopped", after)
+    assert after == 0, f"LEVEL_UPD_CNT reads {after} after a clear"
+    await env.cycles(20)
+    env.assert_clean()
+
+
 @pytest.mark.parametrize("case", [
     "reset_values",
     "read_write_strobes",
     "errors_and_counters",
     "back_to_back_and_waits",
+    "level_count_clear",
 ])
 def test_top_regs_sim(case):
     simrun.run("vtop/n16_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_regs",
