@@ -357,22 +357,24 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 2185 / 2191 (99.7 %)
      - 539 / 558 (96.5 %)
 
-Every cover point of the checkers was hit. Six modules miss 90 % of their
-branches (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
-``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``), and ``make coverage``
-fails on them. Most missed arms fall into two groups:
+Every cover point of the checkers was hit. Six modules missed 90 % of their
+branches in that run (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
+``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``). Most missed arms fell
+into two groups, which are now handled:
 
 * The saturation arm of a counter (``sum[CNT_W] ? '1 : ...``) is reached
-  only after the counter has seen 2^CNT_W events, and no test runs that long
-  or presets the counter.
+  only after the counter has seen 2^CNT_W events. These arms are excluded
+  (see Exclusions).
 * Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a
-  function, and it does not count the lines of that arm either. A ten-line
-  module with such a function, run with both values of the condition, reads
-  0 for the arm. The arms of ``term_code`` in ``jw_front_est``, of
-  ``saturate`` in ``jw_cdr_lock`` and of ``sat_level`` in ``jw_level_est``
-  read 0 for that reason, whether or not a run reached them.
+  function, nor the lines of that arm. The functions of ``jw_front_est``,
+  ``jw_cdr_lock``, ``jw_level_est`` and the package now set a default and
+  override it with plain ``if`` statements, so their arms are counted. You
+  should not write an early ``return`` in a function of the RTL for the same
+  reason.
 
-The other misses are the clamps of the run sum in ``jw_cdr_lock``, the
-clear of the update count in ``jw_level_est`` (a ``LEVEL_UPD_CNT`` write), and
-a ``MON_HIST_SEL`` write with ``PSTRB[0]`` low in ``jw_monitor``. Each miss is listed in
-the known issues.
+The other misses were the clamps of the run sum in ``jw_cdr_lock``, the clear
+of the update count in ``jw_level_est`` and a ``MON_HIST_SEL`` write with
+``PSTRB[0]`` low in ``jw_monitor``. The cases ``window_total_clamps``
+(``test_cdr_unit.py``), ``level_count_clear`` (``test_top_regs.py``) and
+``hist_sel_strobes`` (``test_top_monitor.py``) reach them. The table has not
+been measured again since these changes (see :doc:`known_issues`).

@@ -210,29 +210,23 @@ Targets not met or not measured
        run --jobs 2 --units front,front_est,adapt,level`` killed the 11
        simulated mutants of those units, and ``scripts/mutants.py run
        --prove --ids 6,7,8`` proved the other three
-   * - Branch coverage of ``jw_front_est`` (``make coverage``)
-     - 25 of 28 arms (89.2 %). The three missed arms are the ``return`` arms
-       of ``term_code``, which Verilator 5.052 never counts (see
-       :doc:`coverage`)
-   * - Branch coverage of ``jw_cdr_lock`` (``make coverage``)
-     - 41 of 46 arms (89.1 %), lines 121 of 123. Missed are the two
-       ``return`` arms of ``saturate`` with their lines, which Verilator
-       5.052 never counts, the saturation of the error total, and both
-       clamps of the run sum (``res_sum`` above ``RES_MAX`` or below
-       ``RES_MIN``)
-   * - Branch coverage of ``jw_prbs_check`` (``make coverage``)
-     - 16 of 18 arms (88.8 %). The saturation arms of the error and
-       loss-of-sync counters are never reached
-   * - Branch coverage of ``jw_mon_hist`` (``make coverage``)
-     - 7 of 8 arms (87.5 %). The saturation arm of the bin counters is never
-       reached
-   * - Branch coverage of ``jw_mon_det`` (``make coverage``)
-     - 7 of 8 arms (87.5 %). The saturation arm of the error counter is never
-       reached
-   * - Branch coverage of ``jw_monitor`` (``make coverage``)
-     - 21 of 24 arms (87.5 %). The saturation arms of the accumulator and
-       counter sums are never reached, nor is a ``MON_HIST_SEL`` write with
-       ``PSTRB[0]`` low
+   * - Coverage figures of ``make coverage``
+     - the figures of :doc:`coverage` come from the run before the clamp
+       functions were rewritten without early returns, the saturation arms
+       were excluded and the directed cases ``level_count_clear``,
+       ``hist_sel_strobes`` and ``window_total_clamps`` were added. Only the
+       tests of the changed units were run since (38 cases of
+       ``test_cdr_unit.py``, ``test_front_est.py``, ``test_level_smoke.py``,
+       ``test_top_stream.py``, ``test_top_regs.py`` and the new monitor case).
+       In those runs every arm of ``term_code`` and of ``saturate``, both
+       clamps of the run sum, the clear of the update count and the
+       ``MON_HIST_SEL`` write without ``PSTRB[0]`` were reached, but a whole
+       ``make test`` with ``make coverage`` has not been run, so the module
+       figures are not measured
+   * - Clamps of ``sat_level`` in ``jw_level_est``
+     - no run of the changed units reached either clamp, so 2 of the 24
+       branch arms of ``jw_level_est`` stay missed unless another test of
+       the suite reaches them
 
 Weaknesses found by review or by the tests
 ------------------------------------------
@@ -243,11 +237,13 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Coverage of ``return`` arms
-     - Verilator 5.052 never counts an ``if`` arm that ends in ``return``
-       inside a function, nor the lines of that arm, so the clamps of
-       ``jw_cdr_lock`` and ``jw_level_est`` and the codes of ``jw_front_est``
-       read as missed whether or not a run reached them (see :doc:`coverage`)
+   * - Lower clamp of the CDR window total
+     - the window total of ``jw_cdr_lock`` can fall below ``RES_MIN`` only in
+       a window with a sweep turn, because in a turn-free window the pulls
+       add up to the frequency change plus a non-negative sweep term, at
+       least -2^24. Such a window never steps the capture run, so the lower
+       clamp has no effect at the outputs. ``window_total_clamps`` reaches
+       it and checks the outputs against the model only
    * - Coverage of the one-word tail register of ``jw_ffe_adapt``
      - the one-word tail register of ``jw_ffe_adapt`` (``g_tail_word``) is
        elaborated only from 19 lanes up, and the 144-lane builds carry cover
