@@ -43,8 +43,9 @@ The target fails, and names the cause, when:
   coverage point,
 * ``verilator_coverage`` fails or the lcov file holds a line that the script
   does not parse,
-* an exclusion has no reason, matches no line or more than one, or excludes
-  a line that a run reached.
+* an exclusion has no reason, matches no line or more than one, names an
+  arm kind that its line does not hold, or excludes a line or arm that a run
+  reached.
 
 What is counted
 ---------------
@@ -97,22 +98,42 @@ those of the smaller builds.
 Exclusions
 ----------
 
-``dv/coverage_exclusions.tsv`` lists every line that is left out of the
-figures, one row each, with the reason. A row gives the file, a code pattern
-that must occur on exactly one line of it, the number of lines from that
-line on (1 if empty), and the reason. Only two reasons are accepted: a line
-that cannot be reached in a given build, and a defensive default. Code that
-cannot be reached in any build is removed instead.
+``dv/coverage_exclusions.tsv`` lists every line or branch arm that is left
+out of the figures, one row each, with the reason. A row gives the file, a
+code pattern that must occur on exactly one line of it, the number of lines
+from that line on (1 if empty), an arm kind, and the reason. With an empty
+arm kind the lines are left out with all their arms. With an arm kind (such
+as ``cond_then``) only the branch arms of that kind on the line are left out,
+and the line itself stays counted. The target fails when an excluded line or
+arm was reached, or when the line holds no arm of the named kind. Three
+reasons are accepted: a line that cannot be reached in a given build, a
+defensive default, and the saturation arm of a counter or accumulator that is
+too wide for any simulation of the suite to fill. Code that cannot be reached
+in any build is removed instead.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Line
+   * - Line or arm
      - Reason
    * - ``default`` arm of ``jw_mon_log_table``
      - defensive default, because the case lists all 64 values of the
        6-bit index
+   * - Saturation arm of the lock window error total in ``jw_cdr_lock``, the
+       error saturation counter in ``jw_dfe``, the PRBS error and
+       loss-of-sync counters in ``jw_prbs_check``, the second-slicer counter
+       in ``jw_mon_det`` and the counters of ``jw_monitor``
+     - needs 2^32 events in one counter (``CNT_W`` = 32)
+   * - Saturation arm of the histogram bins in ``jw_mon_hist``
+     - needs 2^24 events in one bin (``MON_BIN_W`` = 24)
+   * - Saturation arm of the accumulators of ``jw_monitor``
+     - needs a total of 2^48 in one accumulator (``MON_ACC_W`` = 48)
+
+The saturation arms are kept in the RTL on purpose, so that a counter left
+running on a chip stops at its top value instead of wrapping. The saturation
+arm of the FFE clip counter (``jw_ffe``) is not excluded, because it shares
+its line with the clear arm, which the tests reach.
 
 Cost
 ----
@@ -336,22 +357,24 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 2185 / 2191 (99.7 %)
      - 539 / 558 (96.5 %)
 
-Every cover point of the checkers was hit. Six modules miss 90 % of their
-branches (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
-``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``), and ``make coverage``
-fails on them. Most missed arms fall into two groups:
+Every cover point of the checkers was hit. Six modules missed 90 % of their
+branches in that run (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
+``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``). Most missed arms fell
+into two groups, which are now handled:
 
 * The saturation arm of a counter (``sum[CNT_W] ? '1 : ...``) is reached
-  only after the counter has seen 2^CNT_W events, and no test runs that long
-  or presets the counter.
+  only after the counter has seen 2^CNT_W events. These arms are excluded
+  (see Exclusions).
 * Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a
-  function, and it does not count the lines of that arm either. A ten-line
-  module with such a function, run with both values of the condition, reads
-  0 for the arm. The arms of ``term_code`` in ``jw_front_est``, of
-  ``saturate`` in ``jw_cdr_lock`` and of ``sat_level`` in ``jw_level_est``
-  read 0 for that reason, whether or not a run reached them.
+  function, nor the lines of that arm. The functions of ``jw_front_est``,
+  ``jw_cdr_lock``, ``jw_level_est`` and the package now set a default and
+  override it with plain ``if`` statements, so their arms are counted. You
+  should not write an early ``return`` in a function of the RTL for the same
+  reason.
 
-The other misses are the clamps of the run sum in ``jw_cdr_lock``, the
-clear of the update count in ``jw_level_est`` (a ``LEVEL_UPD_CNT`` write), and
-a ``MON_HIST_SEL`` write with ``PSTRB[0]`` low in ``jw_monitor``. Each miss is listed in
-the known issues.
+The other misses were the clamps of the run sum in ``jw_cdr_lock``, the clear
+of the update count in ``jw_level_est`` and a ``MON_HIST_SEL`` write with
+``PSTRB[0]`` low in ``jw_monitor``. The cases ``window_total_clamps``
+(``test_cdr_unit.py``), ``level_count_clear`` (``test_top_regs.py``) and
+``hist_sel_strobes`` (``test_top_monitor.py``) reach them. The table has not
+been measured again since these changes (see :doc:`known_issues`).
