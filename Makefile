@@ -32,7 +32,7 @@ synth:
 PNR_UNITS ?= jw_cdr:N_LANES=16 jw_dfe:N_LANES=16 jw_output:N_LANES=144 \
 	jw_apb_regs:N_LANES=144:MON_EN=1 jw_adc_front:N_LANES=16
 PNR_CORES ?= 2
-PNR_HOME = $(CURDIR)/build/pnr
+PNR_HOME ?= $(CURDIR)/build/pnr
 
 pnr:
 	@set -e; mkdir -p $(PNR_HOME); \

@@ -9,6 +9,11 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Read the sources in the order of the block file list
 export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell sed -e 's://.*$$::' $(RTL_HOME)/jw_rxdsp.f))
+
+# Add the register wrapper of a sub-block that has no flops of its own
+ifneq ($(filter %_wrap,$(PNR_UNIT)),)
+export VERILOG_FILES += $(PNR_HOME)/$(PNR_UNIT).sv
+endif
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
 export SDC_FILE = $(PNR_HOME)/constraints.sdc
 
