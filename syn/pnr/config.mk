@@ -36,6 +36,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # slack of a unit output by 20 ps against the estimate of global routing
 export HOLD_SLACK_MARGIN = 30
 
+# Raise the buffer limit of timing repair after CTS and global routing
+export PRE_CTS_TCL = $(PNR_HOME)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold.tcl
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
