@@ -9,6 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"slack (WC|BC) (setup|hold) (-?\d+\.\d) (\S+) (\S+)$")
 NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
+STEP = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -66,6 +67,27 @@ def drc_count(path):
     return count
 
 
+def effort(logs):
+    """Add up the wall time of the flow steps and take the largest peak memory of any step."""
+    seconds = 0.0
+    peak = 0
+    steps = 0
+    for log in sorted(logs.glob("*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            found = STEP.search(line)
+            if not found:
+                continue
+            fields = reversed(found.group(1).split(":"))
+            seconds += sum(float(field) * 60 ** place for place, field in enumerate(fields))
+            peak = max(peak, int(found.group(2)))
+            steps += 1
+    if steps == 0:
+        raise ReportError(f"no step time in {logs}")
+    return seconds / 60, peak / 1024 ** 2
+
+
 def unit_figures(home, job):
     unit, *params = job.split(":")
     name = variant(params)
@@ -74,6 +96,7 @@ def unit_figures(home, job):
     final = metrics(logs / "6_report.json")
     route = metrics(logs / "5_2_route.json")
     slacks, (nets, unrouted) = corners(reports / "6_corners.rpt")
+    minutes, memory = effort(logs)
     drc = drc_count(reports / "5_route_drc.rpt")
     router_drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
     if router_drc != drc:
@@ -87,6 +110,8 @@ def unit_figures(home, job):
         "drc": drc,
         "nets": nets,
         "unrouted": unrouted,
+        "minutes": minutes,
+        "memory": memory,
     }
 
 
@@ -95,22 +120,23 @@ def main():
         sys.exit("usage: report.py PNR_HOME UNIT[:NAME=VALUE...] ...")
     home = Path(sys.argv[1])
     failed = 0
-    print(f"{'unit':14} {'size':22} {'cells':>7} {'area_um2':>9} {'WC_setup':>9} {'WC_hold':>8} "
-          f"{'BC_setup':>9} {'BC_hold':>8} {'DRC':>4} {'unrouted':>8}  result")
+    print(f"{'unit':21} {'size':22} {'cells':>7} {'area_um2':>9} {'WC_setup':>9} {'WC_hold':>8} "
+          f"{'BC_setup':>9} {'BC_hold':>8} {'DRC':>4} {'unrouted':>8} {'min':>5} {'GB':>5}  result")
     for job in sys.argv[2:]:
         try:
             row = unit_figures(home, job)
         except (ReportError, json.JSONDecodeError) as error:
-            print(f"{job.split(':')[0]:14} {' '.join(job.split(':')[1:]):22} no result: {error}")
+            print(f"{job.split(':')[0]:21} {' '.join(job.split(':')[1:]):22} no result: {error}")
             failed += 1
             continue
         slacks = row["slacks"]
         clean = (row["drc"] == 0 and row["unrouted"] == 0 and
                  all(slack[0] >= 0 for slack in slacks.values()))
-        print(f"{row['unit']:14} {row['size']:22} {row['cells']:>7} {row['area']:>9.0f} "
+        print(f"{row['unit']:21} {row['size']:22} {row['cells']:>7} {row['area']:>9.0f} "
               f"{slacks[('WC', 'setup')][0]:>9.1f} {slacks[('WC', 'hold')][0]:>8.1f} "
               f"{slacks[('BC', 'setup')][0]:>9.1f} {slacks[('BC', 'hold')][0]:>8.1f} "
-              f"{row['drc']:>4} {row['unrouted']:>8}  {'pass' if clean else 'FAIL'}")
+              f"{row['drc']:>4} {row['unrouted']:>8} {row['minutes']:>5.0f} {row['memory']:>5.1f}  "
+              f"{'pass' if clean else 'FAIL'}")
         for (corner, check), (slack, start, end) in sorted(slacks.items()):
             if slack < 0:
                 print(f"  {corner} {check} {slack:.1f} ps from {start} to {end}")
