@@ -29,8 +29,9 @@ synth:
 
 # Lay out each unit with the stock flow, one at a time (not run in CI)
 # A word of PNR_UNITS is a module and its parameters, joined by colons.
-PNR_UNITS ?= jw_cdr:N_LANES=16 jw_dfe:N_LANES=16 jw_output:N_LANES=144 \
-	jw_apb_regs:N_LANES=144:MON_EN=1 jw_adc_front:N_LANES=16
+PNR_UNITS ?= jw_dfe:N_LANES=16 jw_agc_baseline:N_LANES=16 jw_level_est:N_LANES=16 \
+	jw_front_est:N_LANES=16 jw_cdr:N_LANES=16 jw_output:N_LANES=144 \
+	jw_apb_regs:N_LANES=144:MON_EN=1
 PNR_CORES ?= 2
 PNR_HOME ?= $(CURDIR)/build/pnr
 

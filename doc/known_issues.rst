@@ -17,14 +17,27 @@ Features not built
      - Reason
    * - ``make coverage``
      - not written; the formal proofs run in ``make formal`` (see :doc:`formal`)
-   * - Layout of every unit (``make pnr``)
-     - ``jw_cdr`` at 16 lanes, ``jw_output`` and ``jw_apb_regs`` at 144
-       lanes are laid out and clean; ``jw_dfe``, ``jw_adc_front``,
-       ``jw_ffe_adapt``, ``jw_agc_baseline``, ``jw_level_est``,
-       ``jw_front_est``, ``jw_monitor``, an FFE sub-filter and an MLSE
-       add-compare-select step are not, the units for lack of time and the
-       last two because they have no flops and need a register wrapper that
-       does not exist (see :doc:`synthesis`)
+   * - Layout of ``jw_adc_front`` at 16 lanes (``make pnr``)
+     - detailed routing of its 37,719 cells (4,243 um²) passed the 6 GB
+       that a job may take on the shared machine in both attempts: at 6.8 GB
+       with two threads, when the kernel stopped it for lack of memory, and
+       at 6.1 GB with one thread, when it was stopped at the limit. Global
+       routing had finished with +602 ps of setup slack at the slow corner
+       and no hold path under the 30 ps margin
+   * - Layout of ``jw_ffe_adapt`` (``make pnr``)
+     - 40,592 cells at 16 lanes after synthesis, past the 40,000-cell limit
+       for a whole unit, and larger after synthesis (4,890 um²) than
+       ``jw_adc_front``, whose detailed routing did not fit in 6 GB. The run
+       was stopped after synthesis. Its per-tap update logic is a generate
+       loop, not a module, so no sub-block can be laid out without splitting
+       the RTL
+   * - Layout of ``jw_monitor`` (``make pnr``)
+     - 45,664 cells at 16 lanes after synthesis, past the 40,000-cell limit;
+       its histogram ``jw_mon_hist`` alone (22,550 cells at 16 lanes) was
+       started but not run to the end for lack of time
+   * - Layouts of ``jw_cdr`` and ``jw_apb_regs`` on this revision
+     - both were clean on an earlier revision (see :doc:`synthesis`), and
+       the RTL of both has changed since
    * - Adaptation tests on the 144-lane ``MLSE_EN`` = 1 build
      - the 144-lane cases of ``test_top_adapt.py`` and ``test_top_full.py``
        run on the ``MLSE_EN`` = 0 build in ``make test`` and on the

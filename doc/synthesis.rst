@@ -364,11 +364,15 @@ module and its top-level parameters joined by colons, for example
 The flow works in ``build/pnr/``, with one folder per unit and size under
 ``logs/``, ``reports/`` and ``results/``, and one log per unit
 (``build/pnr/jw_cdr-nlanes16.log``). ``PNR_CORES`` sets the threads of each
-step (default 2). At the end ``syn/pnr/report.py`` prints one line per unit
-and fails when a unit has a missing report, a line it cannot read, a router
-DRC violation, an unrouted net or a negative slack. ``make pnr-report``
-prints the table again from the reports on disk. The target is not part of
-CI, because a unit takes 20 to 50 minutes (see Results below).
+step (default 2), and ``PNR_HOME`` sets another work folder. Two runs of
+``make pnr`` with different units can share one folder, because every unit
+and size has folders of its own. A run that stops partway resumes at the
+first step without a result. At the end ``syn/pnr/report.py`` prints one line
+per unit, with the run time and peak memory of the flow steps, and fails when
+a unit has a missing report, a line it cannot read, a router DRC violation,
+an unrouted net or a negative slack. ``make pnr-report`` prints the table
+again from the reports on disk. The target is not part of CI, because a unit
+takes 20 to 80 minutes (see Results below).
 
 The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
@@ -391,7 +395,11 @@ The core is placed at 40% utilization with a placement density of 0.6. Hold
 is repaired to 30 ps above zero, because extraction after detailed routing
 moved the hold slack of a ``jw_output`` port by 20 ps against the estimate of
 global routing, which left -19.6 ps at the fast corner in a run without the
-margin.
+margin. Timing repair may add up to 60% new buffers (``syn/pnr/hold.tcl``),
+against 20% in the stock flow. ``jw_front_est`` at 16 lanes has 3,447 cells
+and 449 hold endpoints at ports wired straight to flops, and its hold repair
+stopped at the default limit during CTS with -8.3 ps of slack left. With the
+higher limit it inserted 1,390 buffers and met the margin.
 After the final report, ``syn/pnr/corners.tcl`` writes
 ``6_corners.rpt`` with the worst setup and hold slack of each corner on the
 extracted parasitics and the number of signal nets without a routed wire.
@@ -438,23 +446,86 @@ Inputs are driven by a ``BUFx2`` cell and every output drives 2 fF.
 Unit sizes
 ~~~~~~~~~~
 
-A unit of up to 40,000 cells at full size, the limit of the project, is laid
-out whole, and a larger one at 16 lanes. The 16-lane build keeps every pipeline stage and every per-lane
-block of the unit, but its trees over the lanes are shallower than at 144
-lanes, so a path through a lane sum is shorter there than in the block.
-``jw_apb_regs`` runs with ``MON_EN`` = 1, which adds the decode of the
-monitor window.
+Each unit is laid out at the smallest build that keeps all of its structure.
+For a unit with lanes that is 16 lanes, one lane group, because the lane
+count must be a multiple of 16. The 16-lane build keeps every per-lane block
+and every pipeline stage of the unit. The layouts run on a shared machine,
+where a 16-lane unit already takes up to an hour and several GB in the
+detailed router (see Results), so no unit is laid out larger than it needs to
+be. The trees
+over the lanes are shallower at 16 lanes than at 144 lanes, so a path through
+a lane sum is shorter there than in the block. The whole-top timing at 144
+lanes (see Whole top) covers those paths, without wires. ``jw_output`` and
+``jw_apb_regs`` were laid out at 144 lanes under an earlier rule and are kept
+at that size. ``jw_apb_regs`` runs with ``MON_EN`` = 1, which adds the decode
+of the monitor window, and ``jw_monitor`` runs with ``MLSE_EN`` = 1, which
+adds the decision comparison.
+
+A unit that is still past about 40,000 cells at 16 lanes is laid out as its
+repeated sub-block alone. This holds for the FFE (101,924 cells at 16 lanes)
+and the MLSE (166,035 cells in one window before buffering). Their
+sub-blocks, ``jw_ffe_subfilter`` and ``jw_mlse_acs``, have no flops, so each
+is laid out inside a register wrapper.
+
+Register wrappers
+~~~~~~~~~~~~~~~~~
+
+A wrapper puts a register stage in front of and behind its sub-block, so that
+every path of the sub-block runs from a flop to a flop. Its registers stand
+for the pipeline flops around the sub-block in the unit. The wrappers are
+kept in ``syn/pnr/`` and are not part of the block. ``syn/pnr/config.mk``
+adds the file of a wrapper to the sources of ``rtl/jw_rxdsp.f`` only when the
+name in ``PNR_UNITS`` ends in ``_wrap``, for example
+``make pnr PNR_UNITS=jw_mlse_acs_wrap``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Contents
+     - Flops in front, as in the unit
+     - Flops behind, as in the unit
+   * - ``jw_ffe_subfilter_wrap``
+     - one sub-filter of each kind (odd, even and cross) of output pair 0,
+       with the sample multiples of 25 window samples and the pair sums of
+       the cross kind
+     - the window samples (``x_s5``) and the Booth digits of the taps
+       (``even_digits_s5``, ``odd_digits_s5``, ``pair_digits_s5``), recoded
+       from the tap ports
+     - the carry-save pair of each sub-filter, where the unit has ``sum_s6``
+       and ``carry_s6``
+   * - ``jw_mlse_acs_wrap``
+     - one add-compare-select step
+     - the path metrics, the symbol and the references, where the window
+       has ``pm_q`` and ``y_q`` of the step before and the reference bank of
+       ``jw_mlse``
+     - the new path metrics (``pm_q`` of the step) and the survivor selects
+
+The FFE wrapper contains the same logic from the S5 flops to the carry-save
+pairs as the unit. In the unit, each pair then passes a carry-save step of
+four or six rows (``u_first``, ``u_second``) before the S6 flops, which the
+wrapper leaves out. Each digit flop of the wrapper drives one sub-filter,
+where in the 144-lane unit it drives 72 or 73 of them through a buffer tree,
+and the window samples come from flops of the wrapper rather than from the
+previous word and the look-ahead lanes. The synthesis timing of the FFE with
+sub-filter models covers the whole stage.
+
+In the MLSE wrapper, the new path metrics go straight to a flop, as they do
+in the window. In the window, the selects also drive the survivor exchange or
+the ancestor select (an AND-OR of four inputs per bit) before a flop, and the
+references pass the bank select of ``jw_mlse`` after their flop. The wrapper
+leaves both out.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make pnr PNR_CORES=3`` on the RTL of
-this revision, with ``PNR_UNITS`` set to the three units of the table, and
-they are the output of ``make pnr-report`` (``syn/pnr/report.py``). Cells and area are the
-standard cells of the final layout, fill and tap cells excluded. Slacks are
-in picoseconds on the parasitics extracted after detailed routing. The run
-times and peak memory are those of the flow's own log with ``PNR_CORES=3``
-on the shared machine.
+The figures below are the output of ``make pnr-report``
+(``syn/pnr/report.py``). Each unit ran on its own with
+``make pnr PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two units
+at a time on the shared machine. Cells and area are the standard cells of the
+final layout, fill and tap cells excluded. Slacks are in picoseconds on the
+parasitics extracted after detailed routing. The run time adds up the steps
+of the flow's own logs, and the memory is the largest peak of any step.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +541,50 @@ on the shared machine.
      - DRC
      - Unrouted
      - Run time, peak memory
+   * - ``jw_dfe``
+     - N_LANES = 16
+     - 14,630
+     - 1,723
+     - +1,096.9
+     - +46.0
+     - +1,652.2
+     - +7.5
+     - 0
+     - 0
+     - 75 min, 4.5 GB
+   * - ``jw_agc_baseline``
+     - N_LANES = 16
+     - 5,911
+     - 637
+     - +966.4
+     - +38.9
+     - +1,563.9
+     - +10.4
+     - 0
+     - 0
+     - 25 min, 2.1 GB
+   * - ``jw_front_est``
+     - N_LANES = 16
+     - 6,112
+     - 654
+     - +1,422.4
+     - +36.4
+     - +1,780.7
+     - +16.6
+     - 0
+     - 0
+     - 19 min, 2.0 GB
+   * - ``jw_level_est``
+     - N_LANES = 16
+     - 18,734
+     - 2,190
+     - +944.0
+     - +55.6
+     - +1,329.3
+     - +4.7
+     - 0
+     - 0
+     - 64 min, 5.2 GB
    * - ``jw_cdr``
      - N_LANES = 16
      - 19,541
@@ -504,6 +619,19 @@ on the shared machine.
      - 0
      - 37 min, 4.5 GB
 
+Every slack of a new row is positive at both corners, and every router DRC
+count and unrouted count is 0. The worst setup path of every 16-lane unit
+starts at an input port (``y_flags_i`` of ``jw_dfe``, ``sat_lane_i`` of
+``jw_agc_baseline``, ``d_i`` of ``jw_front_est`` and ``thr_stage_i`` of
+``jw_level_est``), so the paths inside the units have more margin than the
+table shows. The worst fast hold path of each of them ends at an output port
+that is driven straight from a flop, against the -150 ps minimum delay.
+
+The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
+earlier with ``PNR_CORES=3``. The RTL of ``jw_output`` has not changed since,
+but ``jw_cdr`` and the register block have, so those two rows belong to an
+earlier revision and must be measured again.
+
 The worst setup path of ``jw_cdr`` at the slow corner runs from the
 configuration input ``cfg_i[178]`` straight through the lock logic to the
 output ``freq_at_limit_o``, so it spends both port budgets in one cycle. In
@@ -515,34 +643,33 @@ failing path there. The worst fast hold path, +3.7 ps, is the output
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-Each layout ran alone, because the machine is shared and detailed routing of
-``jw_cdr`` took 5.9 GB. The units below were not laid out on this revision.
+The units below have no complete layout on this revision. Every job on the
+shared machine must stay under 6 GB of memory. The detailed router held 4.5 GB
+for ``jw_dfe`` (1,723 um²) but passed 6 GB for ``jw_adc_front`` (4,243 um²
+after global routing), even with one thread.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Size for layout
+     - Size
      - Reason
-   * - ``jw_dfe``, ``jw_adc_front``, ``jw_ffe_adapt``
-     - 16 lanes (122,023, 223,956 and 92,376 cells at 144 lanes)
-     - not run for lack of time
-   * - ``jw_agc_baseline``, ``jw_level_est``, ``jw_front_est``
-     - whole (29,312, 25,601 and 19,637 cells)
-     - not run for lack of time
+   * - ``jw_adc_front``
+     - 16 lanes, 37,719 cells after CTS
+     - detailed routing passed 6 GB twice, at 6.8 GB with ``PNR_CORES=2``
+       (stopped by the kernel for lack of memory) and at 6.1 GB with
+       ``PNR_CORES=1``. Global routing gave +602 ps of setup slack at the slow
+       corner and no hold violation against the 30 ps margin
+   * - ``jw_ffe_adapt``
+     - 16 lanes, 40,592 cells and 4,890 um² after synthesis
+     - past 40,000 cells and larger than ``jw_adc_front``, so the run was
+       stopped after synthesis. Its per-tap update logic is a generate loop
+       and not a module that could be laid out alone
    * - ``jw_monitor``
-     - 16 lanes (141,189 cells at 144 lanes)
-     - not run for lack of time
-   * - ``jw_ffe``
-     - one sub-filter (about 3,300 cells), because the 16-lane FFE has
-       101,924 cells
-     - ``jw_ffe_subfilter`` has no clock or flops, so it needs a register
-       wrapper for the flow, which does not exist
-   * - ``jw_mlse``
-     - one add-compare-select step (about 3,500 cells), because one window
-       has 166,035 cells before buffering
-     - ``jw_mlse_acs`` has no clock or flops, so it needs a register wrapper
-       for the flow, which does not exist
+     - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
+     - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16
+       lanes), the largest repeated part, was started but not finished for
+       lack of time
 
 Gate-level simulation
 ---------------------
