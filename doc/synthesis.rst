@@ -452,13 +452,12 @@ count must be a multiple of 16. The 16-lane build keeps every per-lane block
 and every pipeline stage of the unit. The layouts run on a shared machine,
 where a 16-lane unit already takes up to an hour and several GB in the
 detailed router (see Results), so no unit is laid out larger than it needs to
-be. The trees
-over the lanes are shallower at 16 lanes than at 144 lanes, so a path through
-a lane sum is shorter there than in the block. The whole-top timing at 144
+be. The trees over the lanes are shallower at 16 lanes than at 144 lanes, so a
+path through a lane sum is shorter there than in the block. The whole-top timing at 144
 lanes (see Whole top) covers those paths, without wires. ``jw_output`` and
 ``jw_apb_regs`` were laid out at 144 lanes under an earlier rule and are kept
 at that size. ``jw_apb_regs`` runs with ``MON_EN`` = 1, which adds the decode
-of the monitor window, and ``jw_monitor`` runs with ``MLSE_EN`` = 1, which
+of the monitor window. ``jw_monitor`` is sized with ``MLSE_EN`` = 1, which
 adds the decision comparison.
 
 A unit that is still past about 40,000 cells at 16 lanes is laid out as its
@@ -508,7 +507,7 @@ wrapper leaves out. Each digit flop of the wrapper drives one sub-filter,
 where in the 144-lane unit it drives 72 or 73 of them through a buffer tree,
 and the window samples come from flops of the wrapper rather than from the
 previous word and the look-ahead lanes. The synthesis timing of the FFE with
-sub-filter models covers the whole stage.
+sub-filter models covers the whole stage, without wires.
 
 In the MLSE wrapper, the new path metrics go straight to a flop, as they do
 in the window. In the window, the selects also drive the survivor exchange or
@@ -585,6 +584,17 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 64 min, 5.2 GB
+   * - ``jw_ffe_subfilter_wrap``
+     - defaults
+     - 17,523
+     - 2,209
+     - +1,270.7
+     - +44.3
+     - +1,821.0
+     - +9.6
+     - 0
+     - 0
+     - 74 min, 5.5 GB
    * - ``jw_cdr``
      - N_LANES = 16
      - 19,541
@@ -626,6 +636,13 @@ starts at an input port (``y_flags_i`` of ``jw_dfe``, ``sat_lane_i`` of
 ``jw_level_est``), so the paths inside the units have more margin than the
 table shows. The worst fast hold path of each of them ends at an output port
 that is driven straight from a flop, against the -150 ps minimum delay.
+
+The worst setup path of ``jw_ffe_subfilter_wrap`` at the slow corner runs
+from a sample flop through the pair sum and the cross sub-filter to
+``cross_sum_o``, with +1,270.7 ps. In the unit the same path continues
+through the six-row carry-save step ahead of the S6 flops. The synthesis of
+the FFE, without wires, gives +785 ps for its worst register-to-register
+path, which at 16 lanes is this stage.
 
 The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
 earlier with ``PNR_CORES=3``. The RTL of ``jw_output`` has not changed since,
