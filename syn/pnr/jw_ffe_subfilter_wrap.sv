@@ -51,7 +51,7 @@ module jw_ffe_subfilter_wrap
     assign pair_multiples[k] = jw_pair_multiples(pair_sum);
   end
 
-  // Sub-filters of each kind
+  // Filter with one sub-filter of each kind
   logic [FFE_SUM_W-1:0] odd_sum;
   logic [FFE_SUM_W-1:0] odd_carry;
   logic [FFE_SUM_W-1:0] even_sum;
