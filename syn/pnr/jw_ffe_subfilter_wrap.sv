@@ -8,7 +8,7 @@ module jw_ffe_subfilter_wrap
     localparam int SPAN = N_TAPS + 1
 ) (
     input  logic                     clk,
-    input  jw_x_t    [   SPAN-1:0]   x_i,
+    input  jw_x_t    [     SPAN-1:0] x_i,
     input  jw_taps_t                 taps_i,
     output logic     [FFE_SUM_W-1:0] odd_sum_o,
     output logic     [FFE_SUM_W-1:0] odd_carry_o,
