@@ -595,6 +595,17 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 74 min, 5.5 GB
+   * - ``jw_mlse_acs_wrap``
+     - defaults
+     - 8,378
+     - 940
+     - +912.6
+     - +46.2
+     - +1,867.1
+     - +15.4
+     - 0
+     - 0
+     - 20 min, 2.8 GB
    * - ``jw_cdr``
      - N_LANES = 16
      - 19,541
@@ -642,7 +653,12 @@ from a sample flop through the pair sum and the cross sub-filter to
 ``cross_sum_o``, with +1,270.7 ps. In the unit the same path continues
 through the six-row carry-save step ahead of the S6 flops. The synthesis of
 the FFE, without wires, gives +785 ps for its worst register-to-register
-path, which at 16 lanes is this stage.
+path, which at 16 lanes is this stage. The worst setup path of
+``jw_mlse_acs_wrap`` runs from the symbol flop ``y_q`` through the branch
+metric, the add and the compare to a new path metric, with +912.6 ps. In the
+window the selects of that step also pass the survivor exchange before a
+flop, and the synthesis of one window, without wires, gives +887 ps for its
+worst register-to-register path.
 
 The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
 earlier with ``PNR_CORES=3``. The RTL of ``jw_output`` has not changed since,
@@ -685,8 +701,8 @@ after global routing), even with one thread.
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
      - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16
-       lanes), the largest repeated part, was started but not finished for
-       lack of time
+       lanes), the largest part with 128 identical bins, was started but not
+       finished for lack of time
 
 Gate-level simulation
 ---------------------

@@ -133,7 +133,7 @@ testbench channel, except where a row names another command or build.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
 | Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps; the whole top at 16 lanes only (`syn/synth.sh`, see `doc/synthesis.rst`) |
-| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. Not laid out: `jw_adc_front` (detailed routing past the 6 GB memory limit of a job), `jw_ffe_adapt` and `jw_monitor` (past 40,000 cells at 16 lanes), and the FFE and the MLSE whole (see `doc/synthesis.rst`) |
+| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. Not laid out: `jw_adc_front` (detailed routing past the 6 GB memory limit of a job), `jw_ffe_adapt` and `jw_monitor` (past 40,000 cells at 16 lanes), and the FFE and the MLSE whole (see `doc/synthesis.rst`) |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,104,240 cells with the units as timing models; register to register -1,099 ps and register to output -1,476 ps, every one of the 66 failing endpoints starting at the APB reset synchronizer, whose unbuffered reset load the timing model of `jw_apb_regs` carries (`syn/synth.sh`, see `doc/synthesis.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
