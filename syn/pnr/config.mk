@@ -9,6 +9,11 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Read the sources in the order of the block file list
 export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell sed -e 's://.*$$::' $(RTL_HOME)/jw_rxdsp.f))
+
+# Add the register wrapper of a sub-block that has no flops of its own
+ifneq ($(filter %_wrap,$(PNR_UNIT)),)
+export VERILOG_FILES += $(PNR_HOME)/$(PNR_UNIT).sv
+endif
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
 export SDC_FILE = $(PNR_HOME)/constraints.sdc
 
@@ -30,6 +35,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # Repair hold to 30 ps above zero, because extraction after detailed routing moved the hold
 # slack of a unit output by 20 ps against the estimate of global routing
 export HOLD_SLACK_MARGIN = 30
+
+# Raise the buffer limit of timing repair after CTS and global routing
+export PRE_CTS_TCL = $(PNR_HOME)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40
