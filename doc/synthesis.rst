@@ -90,8 +90,15 @@ module runs with ``syn/synth.sh``:
 
 .. code-block:: text
 
-   syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144
+   SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144
    SYN_MODELS='jw_ffe_subfilter*' syn/synth.sh jw_ffe rtl/jw_rxdsp.f N_LANES=144
+
+``abc`` maps the modules that ``SYN_ABC_LIGHT`` names without the SAT sweep
+(``&fraig -x``) of its default script. The 144-lane CDR needs this, because
+the sweep had not finished after 88 minutes on the 144 multiplies of its
+phase detector, while the rest of the script maps the module in about a
+minute. On the 16-lane CDR both scripts give the same cell count within 10
+cells and the light script has the better slacks.
 
 With ``SYN_REUSE=1``, ``syn/synth.sh`` skips Yosys and times the netlist of
 the earlier run in the same folder again. Logs, netlists, models and reports
@@ -191,13 +198,21 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,583
      - +1,616
    * - ``jw_cdr``
+     - N_LANES = 144, ``SYN_ABC_LIGHT``
+     - 129,324
+     - 3,611
+     - 16,207
+     - +16
+     - -71
+     - -67
+   * - ``jw_cdr``
      - N_LANES = 16
-     - 18,842
+     - 18,927
      - 782
-     - 2,365
-     - +114
-     - +122
-     - +163
+     - 2,369
+     - +116
+     - +26
+     - +70
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -223,13 +238,17 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,395
      - +161
 
-The ``jw_cdr`` row was measured at 16 lanes with ``syn/synth.sh jw_cdr
-rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run of the same revision had not
-finished its ``abc`` mapping after 60 minutes on the shared machine and was
-not measured. The loop and the lock detector do not depend on the lane
-count, so the 16-lane run covers them, but the word sum of the phase
-detector at S12 adds nine group sums at 144 lanes and one at 16, so that
-stage is not covered.
+The two ``jw_cdr`` rows were measured with ``SYN_ABC_LIGHT=jw_cdr
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (3.4 minutes, 0.7 GB) and
+``syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run with the
+default ``abc`` script was stopped after 90 minutes, 88 of them in ``abc``.
+At 144 lanes two paths miss the 540 ps port budget. The worst input path
+runs from the loop configuration (``cfg_i``) to the phase increment
+(``loop_phase_inc_s14``) and has -71 ps, and the worst output path runs from
+the form flag (``detector_loop_tracking_s13``) through the integrator sums to
+``freq_at_limit_o`` and has -67 ps. Both paths lie in the loop, whose logic
+does not depend on the lane count, and they have +26 ps and +70 ps at 16
+lanes. What the 144-lane build adds to them was not analysed.
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -270,14 +289,6 @@ figures must be measured again.
      - +853
      - +1,924
      - +2,041
-   * - ``jw_cdr``
-     - N_LANES = 144
-     - 102,600
-     - 3,372
-     - 12,686
-     - +636
-     - +118
-     - +324
    * - ``jw_rxdsp``
      - N_LANES = 16, MLSE_EN = 1, MON_EN = 0
      - 341,761
@@ -336,11 +347,13 @@ the module, which bounds the named path.
 Failing paths
 -------------
 
-No measured path fails after buffering on this revision. The 16-lane run of
+The 144-lane ``jw_cdr`` misses its port budget on two loop paths, as
+described under Results. No other measured path fails after buffering on
+this revision. The 16-lane run of
 ``jw_cdr`` first had -207 ps from ``sweep_step`` to the frequency integrator,
 because the negated step of a downward sweep was a carry chain ahead of the
 integrator sums. The step now enters those sums inverted with a carry, and
-the path has +122 ps. The input path of
+the path had +122 ps on that revision. The input path of
 the level adaptation, from ``e_i`` to the group sums
 (``u_adapt.group_sum_s11``), had -325 ps against the 540 ps input budget while
 each group of 16 lane signs was added as a chain. The group sums are now

@@ -5,8 +5,9 @@
 # NAME=VALUE pairs override top-level parameters. SYN_DIR sets the output folder
 # (default build/syn/TOP_NAME-VALUE). SYN_KEEP lists the module patterns that keep their own
 # hierarchy. SYN_MODELS lists the kept module patterns that are buffered and timed once on their
-# own and enter the parent as timing models. SYN_REUSE=1 times the netlist and the models of an
-# earlier run again. FLOW_HOME must point at the OpenROAD flow scripts.
+# own and enter the parent as timing models. SYN_ABC_LIGHT lists the module patterns that abc maps
+# without its SAT sweep. SYN_REUSE=1 times the netlist and the models of an earlier run again.
+# FLOW_HOME must point at the OpenROAD flow scripts.
 set -eu
 
 if [ $# -lt 2 ]; then

@@ -51,6 +51,14 @@ foreach lib $libs {
 }
 set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*}
 dfflibmap {*}$lib_args {*}$dont_use
+
+# Map the modules of SYN_ABC_LIGHT without the SAT sweep (&fraig -x) of the default script.
+# The sweep did not finish in 88 minutes on the 144 multiplies of the CDR phase detector, and
+# the rest of the script maps that module in about a minute.
+if {[info exists ::env(SYN_ABC_LIGHT)] && [string trim $::env(SYN_ABC_LIGHT)] ne ""} {
+  abc -D 2710 -script {+strash;dc2;dretime;strash;&get,-n;&dch,-f;&nf,{D};&put} \
+    {*}$lib_args {*}$dont_use {*}$::env(SYN_ABC_LIGHT)
+}
 abc -D 2710 {*}$lib_args {*}$dont_use
 setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
