@@ -3,26 +3,26 @@
 module jw_reg_banks
   import jw_rxdsp_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_apb_n,
-    input  logic         rst_dp_n,
-    input  logic         dp_released_i,
-    input  jw_taps_t     tap_shadow_i,
-    input  jw_thr_bank_t thr_shadow_i,
-    input  logic         tap_request_i,
-    input  logic         thr_request_i,
-    input  logic         thr_update_i,
-    input  logic         restore_i,
-    input  logic   [1:0] swap_waiting_i,
-    input  logic         tap_swap_done_i,
-    input  logic         thr_swap_done_i,
-    output jw_taps_t     tap_stage_o,
-    output jw_thr_bank_t thr_stage_o,
-    output logic         tap_swap_o,
-    output logic         thr_swap_o,
-    output logic         tap_inflight_o,
-    output logic         thr_inflight_o,
-    output logic         thr_restore_pending_o
+    input  logic               clk,
+    input  logic               rst_apb_n,
+    input  logic               rst_dp_n,
+    input  logic               dp_released_i,
+    input  jw_taps_t           tap_shadow_i,
+    input  jw_thr_bank_t       thr_shadow_i,
+    input  logic               tap_request_i,
+    input  logic               thr_request_i,
+    input  logic               thr_update_i,
+    input  logic               restore_i,
+    input  logic         [1:0] swap_waiting_i,
+    input  logic               tap_swap_done_i,
+    input  logic               thr_swap_done_i,
+    output jw_taps_t           tap_stage_o,
+    output jw_thr_bank_t       thr_stage_o,
+    output logic               tap_swap_o,
+    output logic               thr_swap_o,
+    output logic               tap_inflight_o,
+    output logic               thr_inflight_o,
+    output logic               thr_restore_pending_o
 );
 
   jw_taps_t     tap_commit_q;

@@ -51,7 +51,7 @@ module jw_rxdsp
   assign both_resets_n = rst_n | presetn;
 
   jw_reset_sync u_dp_reset_sync (
-      .clk       (clk),
+      .clk         (clk),
       .rst_pin_n   (rst_n),
       .por_n       (both_resets_n),
       .rst_sync_n  (rst_dp_n),
@@ -59,7 +59,7 @@ module jw_rxdsp
   );
 
   jw_reset_sync u_apb_reset_sync (
-      .clk       (clk),
+      .clk         (clk),
       .rst_pin_n   (presetn),
       .por_n       (both_resets_n),
       .rst_sync_n  (rst_apb_n),
@@ -67,7 +67,7 @@ module jw_rxdsp
   );
 
   jw_reset_sync u_phase_reset_sync (
-      .clk       (clk),
+      .clk         (clk),
       .rst_pin_n   (1'b1),
       .por_n       (both_resets_n),
       .rst_sync_n  (rst_phase_n),
