@@ -98,9 +98,12 @@ Targets not met or not measured
      - with every loop adapting the phase wanders by an RMS 3.03 steps about
        its start, against 2, so R7 and R8 are not shown at the top level
    * - Timing of ``jw_cdr`` at 144 lanes
-     - the synthesis figures of ``jw_cdr`` in :doc:`synthesis` were measured
-       on the CDR rewrite before the proportional gain of the acquisition
-       form and the gating of the limit flag in reset were added
+     - two loop paths miss the 540 ps port budget at the slow corner: -71 ps
+       from ``cfg_i`` to the phase increment and -67 ps from the form flag to
+       ``freq_at_limit_o`` (``SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr
+       rtl/jw_rxdsp.f N_LANES=144``); they have +26 ps and +70 ps at 16 lanes,
+       and the default ``abc`` script did not finish the 144-lane unit in 90
+       minutes (see :doc:`synthesis`)
    * - Acquisition detector on the testbench profile with its CTLE
        (``test_cdr_sweep.py`` ``test_acquisition_sweep[testbench]``,
        expected failure)
@@ -139,16 +142,6 @@ Targets not met or not measured
        RTL and before the skew window was divided by its length, the trim
        case left 0.005 UI at most and 0.0019 UI rms after 24,000 cycles, with
        the lane mean of ``adc_skew_est`` within 0.07 LSB
-   * - Whole top at 144 lanes
-     - timed hierarchically at the slow corner with every unit, the MLSE
-       window and the FFE sub-filters as timing models (see :doc:`synthesis`).
-       66 endpoints fail, all from the APB reset synchronizer
-       ``rst_apb_n_reg``, which ``jw_apb_regs`` reads as data: -1,099 ps to
-       ``dp_regs_status[125]_reg`` and -1,476 ps to ``prdata[18]``, because
-       the model of ``jw_apb_regs`` keeps the unbuffered load of its reset
-       pins (754 fF); the layout of ``jw_apb_regs``, with its reset pins
-       buffered, has +865 ps or more on every path, but no layout of the top
-       has confirmed or removed the failure, and the fast corner was not timed
    * - ``make synth`` at full size
      - the 144-lane FFE is timed with its sub-filters as timing models, not
        flat;

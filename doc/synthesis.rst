@@ -628,6 +628,7 @@ hierarchically and timed whole at the slow corner with this command:
    SYN_MODELS='jw_adc_front$* jw_front_est$* jw_agc_baseline$* jw_ffe_adapt$*
      jw_level_est$* jw_dfe$* jw_cdr$* jw_mlse_window$* jw_output$* jw_apb_regs$*
      jw_ffe_subfilter$*'
+   SYN_ABC_LIGHT='jw_cdr$*'
    syn/synth.sh jw_rxdsp rtl/jw_rxdsp.f N_LANES=144 MLSE_EN=1 MON_EN=0
 
 Each unit, the MLSE window and the three kinds of FFE sub-filter are kept as
@@ -635,7 +636,9 @@ a block and mapped once, so the nine windows share one netlist and the 217
 sub-filters three. Each block is then buffered on its own and written as a
 timing model (``syn/model.tcl``), and OpenSTA times the top, with the FFE
 and MLSE shells flat and every block as its model, against
-``syn/constraints.sdc`` (``syn/repair.tcl``).
+``syn/constraints.sdc`` (``syn/repair.tcl``). A run without
+``SYN_ABC_LIGHT`` was stopped after 112 minutes, 85 of them in the ``abc``
+mapping of ``jw_cdr``.
 
 .. list-table::
    :header-rows: 1
@@ -643,40 +646,52 @@ and MLSE shells flat and every block as its model, against
    * - Figure
      - Value
    * - Yosys
-     - 2,179 s, 2,829,609 cells before buffering
+     - 1,788 s, 2,853,141 cells before buffering
    * - Block models and top timing
-     - 2,034 s
+     - 2,085 s
    * - Whole run
-     - 70 minutes, largest process 3.9 GB
+     - 64.5 minutes, largest process 3.9 GB
    * - Cells after buffering, model contents included
-     - 3,104,240
+     - 3,128,919
    * - Flops
-     - 160,892
+     - 161,109
    * - Area
-     - 418,698 um²
-   * - Worst input to register
-     - +1,219 ps
+     - 421,984 um²
    * - Worst register to register
-     - -1,099 ps, ``rst_apb_n_reg`` to ``dp_regs_status[125]_reg``
+     - +785 ps, ``u_ffe.g_pair[19].even_multiples[1]_reg`` to ``u_ffe.sum_s6[1081]_reg``
+   * - Worst input to register
+     - +1,454 ps, ``pstrb[0]`` to ``dp_regs_status[125]_reg``
    * - Worst register to output
-     - -1,476 ps, ``rst_apb_n_reg`` to ``prdata[18]``
+     - +1,681 ps, ``ffe_regs_taps[143]_reg`` to ``prdata[16]``
 
-66 endpoints fail, and the worst path of every one of them starts at
-``rst_apb_n_reg``, the synchronizer flop of the APB reset, which
-``jw_apb_regs`` also reads as data. This count comes from a second OpenROAD
-run of ``syn/repair.tcl`` on the same netlist and models, with its reports
-replaced by ``find_timing_paths -slack_max 0`` grouped by startpoint. Every
-other endpoint of the top has positive slack at the slow corner. The net of
-``rst_apb_n_reg`` has 754 fF of load and a slew of 589 ps, because the model
-keeps the unbuffered input load of every reset pin inside ``jw_apb_regs``,
-and the arc of the model to ``cmd_o[10]`` then takes 3,309 ps. A layout
-builds a reset tree inside the unit, so the failure is most likely a limit
-of the models on a high-fanout pin rather than of the design, but this was
-not confirmed by a layout of the top. In the layout of ``jw_apb_regs`` at 144
-lanes, where the flow buffers the reset pins, no path of the unit has less
-than +865 ps of setup slack at the slow corner with the 640 ps input budget,
-the paths from ``rst_apb_n`` included. The top was not placed, so wires count as zero
-length, and the fast corner was not timed.
+Every endpoint of the top has positive setup slack at the slow corner, and
+the total negative slack is zero. The worst register-to-register path is the
+FFE stage from the sample multiples to the carry-save pair at S6, with the
+same slack as in the FFE run. The worst recovery check, from the data-path
+reset flop to ``dp_regs_status[121]_reg``, has +2,484 ps.
+
+The register block and the CDR read the synchronized resets as data in a few
+places: PREADY, the per-lane read strobe, the release load and the swap marks
+of the banks, and the frequency limit flag. Each of them takes a copy of its
+reset from a flop of its own in ``jw_reset_sync`` (``rst_released``), so the
+reset nets drive only reset pins. The synchronizer flops carry a ``keep``
+attribute, because Yosys would otherwise merge the copy into the equal reset
+flop. In the netlist of this run, ``rst_apb_n`` reaches 1,044 reset and set
+pins inside ``jw_apb_regs`` and no other pin, and in the top module the
+data-path reset reaches only reset and set pins and the reset ports of the
+units. Before this change
+66 endpoints failed, all of them from ``rst_apb_n_reg``, whose net carried the
+unbuffered reset load of the register block (754 fF) in the timing model:
+-1,099 ps register to register and -1,476 ps register to output.
+
+The top was not placed, so wires count as zero length, and the fast corner
+was not timed.
+
+The same command with ``N_LANES=16`` and without ``SYN_ABC_LIGHT`` took 32.5
+minutes and 1.1 GB. It gave 412,102 cells, 24,968 flops and 55,442 um², and
+every path has positive slack: +847 ps register to register (FFE sample
+multiples to the carry-save pair at S6), +1,532 ps input to register and
++1,681 ps register to output.
 
 The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
 this revision and without them on the earlier one. The paths between units

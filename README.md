@@ -135,7 +135,7 @@ testbench channel, except where a row names another command or build.
 | Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps; the whole top at 16 lanes only (`syn/synth.sh`, see `doc/synthesis.rst`) |
 | Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | `jw_cdr` (16 lanes, 19,541 cells): setup +67.8 / +919.4 ps, hold +60.3 / +3.7 ps; `jw_output` (144 lanes, 7,822 cells): +1,485.5 / +1,816.5, hold +46.2 / +8.7; `jw_apb_regs` (144 lanes, `MON_EN` = 1, 12,716 cells): +865.2 / +1,247.0, hold +49.2 / +5.8; 0 DRC and 0 unrouted nets each (`make pnr`, slow / fast corner); the other units are not laid out |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
-| Whole top at 144 lanes | timed whole at the slow corner | 3,104,240 cells with the units as timing models; register to register -1,099 ps and register to output -1,476 ps, every one of the 66 failing endpoints starting at the APB reset synchronizer, whose unbuffered reset load the timing model of `jw_apb_regs` carries (`syn/synth.sh`, see `doc/synthesis.rst`) |
+| Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
 
 Not met in the last run, each listed with its figure in
@@ -143,7 +143,7 @@ Not met in the last run, each listed with its figure in
 form change under jitter, the single-level run in the acquisition form, the
 offset step from +200 to -200 ppm, the RMS phase error at the integrator
 limit with jitter, the long-reach `alpha`, the phase wander over a long run,
-and the whole-top timing at 144 lanes. The cold starts program `c[4]` and
+and the port budget of the 144-lane CDR unit. The cold starts program `c[4]` and
 the held `c[3]` from the designed taps of the profile.
 
 ## Documents
