@@ -90,8 +90,15 @@ module runs with ``syn/synth.sh``:
 
 .. code-block:: text
 
-   syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144
+   SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144
    SYN_MODELS='jw_ffe_subfilter*' syn/synth.sh jw_ffe rtl/jw_rxdsp.f N_LANES=144
+
+``abc`` maps the modules that ``SYN_ABC_LIGHT`` names without the SAT sweep
+(``&fraig -x``) of its default script. The 144-lane CDR needs this, because
+the sweep had not finished after 88 minutes on the 144 multiplies of its
+phase detector, while the rest of the script maps the module in about a
+minute. On the 16-lane CDR both scripts give the same cell count within 10
+cells and the light script has the better slacks.
 
 With ``SYN_REUSE=1``, ``syn/synth.sh`` skips Yosys and times the netlist of
 the earlier run in the same folder again. Logs, netlists, models and reports
@@ -191,13 +198,21 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,583
      - +1,616
    * - ``jw_cdr``
+     - N_LANES = 144, ``SYN_ABC_LIGHT``
+     - 129,324
+     - 3,611
+     - 16,207
+     - +16
+     - -71
+     - -67
+   * - ``jw_cdr``
      - N_LANES = 16
-     - 18,842
+     - 18,927
      - 782
-     - 2,365
-     - +114
-     - +122
-     - +163
+     - 2,369
+     - +116
+     - +26
+     - +70
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -223,13 +238,17 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,395
      - +161
 
-The ``jw_cdr`` row was measured at 16 lanes with ``syn/synth.sh jw_cdr
-rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run of the same revision had not
-finished its ``abc`` mapping after 60 minutes on the shared machine and was
-not measured. The loop and the lock detector do not depend on the lane
-count, so the 16-lane run covers them, but the word sum of the phase
-detector at S12 adds nine group sums at 144 lanes and one at 16, so that
-stage is not covered.
+The two ``jw_cdr`` rows were measured with ``SYN_ABC_LIGHT=jw_cdr
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (3.4 minutes, 0.7 GB) and
+``syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run with the
+default ``abc`` script was stopped after 90 minutes, 88 of them in ``abc``.
+At 144 lanes two paths miss the 540 ps port budget. The worst input path
+runs from the loop configuration (``cfg_i``) to the phase increment
+(``loop_phase_inc_s14``) and has -71 ps, and the worst output path runs from
+the form flag (``detector_loop_tracking_s13``) through the integrator sums to
+``freq_at_limit_o`` and has -67 ps. Both paths lie in the loop, whose logic
+does not depend on the lane count, and they have +26 ps and +70 ps at 16
+lanes. What the 144-lane build adds to them was not analysed.
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -270,14 +289,6 @@ figures must be measured again.
      - +853
      - +1,924
      - +2,041
-   * - ``jw_cdr``
-     - N_LANES = 144
-     - 102,600
-     - 3,372
-     - 12,686
-     - +636
-     - +118
-     - +324
    * - ``jw_rxdsp``
      - N_LANES = 16, MLSE_EN = 1, MON_EN = 0
      - 341,761
@@ -336,11 +347,13 @@ the module, which bounds the named path.
 Failing paths
 -------------
 
-No measured path fails after buffering on this revision. The 16-lane run of
+The 144-lane ``jw_cdr`` misses its port budget on two loop paths, as
+described under Results. No other measured path fails after buffering on
+this revision. The 16-lane run of
 ``jw_cdr`` first had -207 ps from ``sweep_step`` to the frequency integrator,
 because the negated step of a downward sweep was a carry chain ahead of the
 integrator sums. The step now enters those sums inverted with a carry, and
-the path has +122 ps. The input path of
+the path had +122 ps on that revision. The input path of
 the level adaptation, from ``e_i`` to the group sums
 (``u_adapt.group_sum_s11``), had -325 ps against the 540 ps input budget while
 each group of 16 lane signs was added as a chain. The group sums are now
@@ -775,6 +788,7 @@ hierarchically and timed whole at the slow corner with this command:
    SYN_MODELS='jw_adc_front$* jw_front_est$* jw_agc_baseline$* jw_ffe_adapt$*
      jw_level_est$* jw_dfe$* jw_cdr$* jw_mlse_window$* jw_output$* jw_apb_regs$*
      jw_ffe_subfilter$*'
+   SYN_ABC_LIGHT='jw_cdr$*'
    syn/synth.sh jw_rxdsp rtl/jw_rxdsp.f N_LANES=144 MLSE_EN=1 MON_EN=0
 
 Each unit, the MLSE window and the three kinds of FFE sub-filter are kept as
@@ -782,7 +796,9 @@ a block and mapped once, so the nine windows share one netlist and the 217
 sub-filters three. Each block is then buffered on its own and written as a
 timing model (``syn/model.tcl``), and OpenSTA times the top, with the FFE
 and MLSE shells flat and every block as its model, against
-``syn/constraints.sdc`` (``syn/repair.tcl``).
+``syn/constraints.sdc`` (``syn/repair.tcl``). A run without
+``SYN_ABC_LIGHT`` was stopped after 112 minutes, 85 of them in the ``abc``
+mapping of ``jw_cdr``.
 
 .. list-table::
    :header-rows: 1
@@ -790,40 +806,52 @@ and MLSE shells flat and every block as its model, against
    * - Figure
      - Value
    * - Yosys
-     - 2,179 s, 2,829,609 cells before buffering
+     - 1,788 s, 2,853,141 cells before buffering
    * - Block models and top timing
-     - 2,034 s
+     - 2,085 s
    * - Whole run
-     - 70 minutes, largest process 3.9 GB
+     - 64.5 minutes, largest process 3.9 GB
    * - Cells after buffering, model contents included
-     - 3,104,240
+     - 3,128,919
    * - Flops
-     - 160,892
+     - 161,109
    * - Area
-     - 418,698 um²
-   * - Worst input to register
-     - +1,219 ps
+     - 421,984 um²
    * - Worst register to register
-     - -1,099 ps, ``rst_apb_n_reg`` to ``dp_regs_status[125]_reg``
+     - +785 ps, ``u_ffe.g_pair[19].even_multiples[1]_reg`` to ``u_ffe.sum_s6[1081]_reg``
+   * - Worst input to register
+     - +1,454 ps, ``pstrb[0]`` to ``dp_regs_status[125]_reg``
    * - Worst register to output
-     - -1,476 ps, ``rst_apb_n_reg`` to ``prdata[18]``
+     - +1,681 ps, ``ffe_regs_taps[143]_reg`` to ``prdata[16]``
 
-66 endpoints fail, and the worst path of every one of them starts at
-``rst_apb_n_reg``, the synchronizer flop of the APB reset, which
-``jw_apb_regs`` also reads as data. This count comes from a second OpenROAD
-run of ``syn/repair.tcl`` on the same netlist and models, with its reports
-replaced by ``find_timing_paths -slack_max 0`` grouped by startpoint. Every
-other endpoint of the top has positive slack at the slow corner. The net of
-``rst_apb_n_reg`` has 754 fF of load and a slew of 589 ps, because the model
-keeps the unbuffered input load of every reset pin inside ``jw_apb_regs``,
-and the arc of the model to ``cmd_o[10]`` then takes 3,309 ps. A layout
-builds a reset tree inside the unit, so the failure is most likely a limit
-of the models on a high-fanout pin rather than of the design, but this was
-not confirmed by a layout of the top. In the layout of ``jw_apb_regs`` at 144
-lanes, where the flow buffers the reset pins, no path of the unit has less
-than +865 ps of setup slack at the slow corner with the 640 ps input budget,
-the paths from ``rst_apb_n`` included. The top was not placed, so wires count as zero
-length, and the fast corner was not timed.
+Every endpoint of the top has positive setup slack at the slow corner, and
+the total negative slack is zero. The worst register-to-register path is the
+FFE stage from the sample multiples to the carry-save pair at S6, with the
+same slack as in the FFE run. The worst recovery check, from the data-path
+reset flop to ``dp_regs_status[121]_reg``, has +2,484 ps.
+
+The register block and the CDR read the synchronized resets as data in a few
+places: PREADY, the per-lane read strobe, the release load and the swap marks
+of the banks, and the frequency limit flag. Each of them takes a copy of its
+reset from a flop of its own in ``jw_reset_sync`` (``rst_released``), so the
+reset nets drive only reset pins. The synchronizer flops carry a ``keep``
+attribute, because Yosys would otherwise merge the copy into the equal reset
+flop. In the netlist of this run, ``rst_apb_n`` reaches 1,044 reset and set
+pins inside ``jw_apb_regs`` and no other pin, and in the top module the
+data-path reset reaches only reset and set pins and the reset ports of the
+units. Before this change
+66 endpoints failed, all of them from ``rst_apb_n_reg``, whose net carried the
+unbuffered reset load of the register block (754 fF) in the timing model:
+-1,099 ps register to register and -1,476 ps register to output.
+
+The top was not placed, so wires count as zero length, and the fast corner
+was not timed.
+
+The same command with ``N_LANES=16`` and without ``SYN_ABC_LIGHT`` took 32.5
+minutes and 1.1 GB. It gave 412,102 cells, 24,968 flops and 55,442 um², and
+every path has positive slack: +847 ps register to register (FFE sample
+multiples to the carry-save pair at S6), +1,532 ps input to register and
++1,681 ps register to output.
 
 The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
 this revision and without them on the earlier one. The paths between units
