@@ -213,12 +213,11 @@ builds. Their runs write data files under ``build/mutants``, which
 Results
 -------
 
-The table gives the figures of ``make coverage`` after one
-``taskset -c 2-7 make test TEST_JOBS=4`` with the build options above (200
-passed, 1 skipped, 14 expected failures, 150 data files). Lines and branches
-give hit and total, after the exclusions. The earlier run with line points in
-every build gave the same table once its 144-lane data files were reduced to
-their cover points with ``verilator_coverage --filter-type user``.
+The table gives the figures of ``make coverage`` in a run of ``.ci/run`` in
+a clean clone with an empty HOME, pinned to six cores of a machine that ran
+other jobs (``HOME=$(mktemp -d) CI=true taskset -c 2-7 bash .ci/run``). Its
+``make test`` had 207 passed, 1 skipped and 14 expected failures. Lines and
+branches give hit and total, after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +227,7 @@ their cover points with ``verilator_coverage --filter-type user``.
      - Lines
      - Branches
    * - ``jw_reset_sync``
-     - 5 / 5 (100.0 %)
+     - 7 / 7 (100.0 %)
      - 2 / 2 (100.0 %)
    * - ``jw_reg_banks``
      - 45 / 45 (100.0 %)
@@ -261,8 +260,8 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 81 / 81 (100.0 %)
      - 22 / 22 (100.0 %)
    * - ``jw_front_est``
-     - 155 / 155 (100.0 %)
-     - 25 / 28 (89.2 %)
+     - 157 / 157 (100.0 %)
+     - 28 / 28 (100.0 %)
    * - ``jw_add_tree``
      - 10 / 10 (100.0 %)
      - 2 / 2 (100.0 %)
@@ -291,14 +290,14 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 180 / 180 (100.0 %)
      - 46 / 46 (100.0 %)
    * - ``jw_level_est``
-     - 83 / 87 (95.4 %)
-     - 22 / 24 (91.6 %)
+     - 89 / 89 (100.0 %)
+     - 24 / 24 (100.0 %)
    * - ``jw_dfe_prefix``
      - 19 / 19 (100.0 %)
      - 6 / 6 (100.0 %)
    * - ``jw_dfe``
      - 120 / 120 (100.0 %)
-     - 21 / 22 (95.4 %)
+     - 21 / 21 (100.0 %)
    * - ``jw_cdr_detector``
      - 93 / 93 (100.0 %)
      - 16 / 16 (100.0 %)
@@ -306,8 +305,8 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 60 / 60 (100.0 %)
      - 32 / 32 (100.0 %)
    * - ``jw_cdr_lock``
-     - 121 / 123 (98.3 %)
-     - 41 / 46 (89.1 %)
+     - 125 / 125 (100.0 %)
+     - 45 / 45 (100.0 %)
    * - ``jw_cdr``
      - 8 / 8 (100.0 %)
      - 2 / 2 (100.0 %)
@@ -327,8 +326,8 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 8 / 8 (100.0 %)
      - none
    * - ``jw_prbs_check``
-     - 57 / 57 (100.0 %)
-     - 16 / 18 (88.8 %)
+     - 55 / 55 (100.0 %)
+     - 16 / 16 (100.0 %)
    * - ``jw_output``
      - 31 / 31 (100.0 %)
      - 10 / 10 (100.0 %)
@@ -340,41 +339,41 @@ their cover points with ``verilator_coverage --filter-type user``.
      - 12 / 12 (100.0 %)
    * - ``jw_mon_hist``
      - 23 / 23 (100.0 %)
-     - 7 / 8 (87.5 %)
+     - 7 / 7 (100.0 %)
    * - ``jw_mon_terms``
      - 92 / 92 (100.0 %)
      - 22 / 22 (100.0 %)
    * - ``jw_mon_det``
      - 23 / 23 (100.0 %)
-     - 7 / 8 (87.5 %)
+     - 7 / 7 (100.0 %)
    * - ``jw_monitor``
      - 114 / 114 (100.0 %)
-     - 21 / 24 (87.5 %)
+     - 22 / 22 (100.0 %)
    * - ``jw_rxdsp``
      - 22 / 22 (100.0 %)
      - 2 / 2 (100.0 %)
    * - Total
-     - 2185 / 2191 (99.7 %)
-     - 539 / 558 (96.5 %)
+     - 2,197 / 2,197 (100.0 %)
+     - 549 / 550 (99.8 %)
 
-Every cover point of the checkers was hit. Six modules missed 90 % of their
-branches in that run (``jw_front_est``, ``jw_cdr_lock``, ``jw_prbs_check``,
-``jw_mon_hist``, ``jw_mon_det`` and ``jw_monitor``). Most missed arms fell
-into two groups, which are now handled:
+All 37 cover points of the checkers were hit. The one missed branch arm is
+the saturation arm of the clip counter of ``jw_ffe``, which shares its line
+with the clear arm, so the exclusion file cannot name it alone.
+
+Two groups of arms needed a change before the target was met:
 
 * The saturation arm of a counter (``sum[CNT_W] ? '1 : ...``) is reached
   only after the counter has seen 2^CNT_W events. These arms are excluded
   (see Exclusions).
 * Verilator 5.052 never counts an ``if`` arm that ends in ``return`` inside a
   function, nor the lines of that arm. The functions of ``jw_front_est``,
-  ``jw_cdr_lock``, ``jw_level_est`` and the package now set a default and
+  ``jw_cdr_lock``, ``jw_level_est`` and the package set a default and
   override it with plain ``if`` statements, so their arms are counted. You
   should not write an early ``return`` in a function of the RTL for the same
   reason.
 
-The other misses were the clamps of the run sum in ``jw_cdr_lock``, the clear
-of the update count in ``jw_level_est`` and a ``MON_HIST_SEL`` write with
-``PSTRB[0]`` low in ``jw_monitor``. The cases ``window_total_clamps``
-(``test_cdr_unit.py``), ``level_count_clear`` (``test_top_regs.py``) and
-``hist_sel_strobes`` (``test_top_monitor.py``) reach them. The table has not
-been measured again since these changes (see :doc:`known_issues`).
+The cases ``window_total_clamps`` (``test_cdr_unit.py``),
+``level_count_clear`` (``test_top_regs.py``) and ``hist_sel_strobes``
+(``test_top_monitor.py``) reach the clamps of the run sum in
+``jw_cdr_lock``, the clear of the update count in ``jw_level_est`` and a
+``MON_HIST_SEL`` write with ``PSTRB[0]`` low in ``jw_monitor``.

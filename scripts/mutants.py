@@ -131,7 +131,9 @@ def apply_mutant(row, rtl_copy):
     """Replace the drawn line in the copy; return False when the line is gone."""
     path = rtl_copy / Path(row["file"]).relative_to("rtl")
     lines = path.read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    # Match with runs of blanks collapsed, so that a line realigned by the formatter is still found
+    wanted = " ".join(row["old"].split())
+    matches = [index for index, text in enumerate(lines) if " ".join(text.split()) == wanted]
     if not matches:
         return False
     hint = int(row["line"]) - 1
