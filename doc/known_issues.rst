@@ -210,31 +210,14 @@ Targets not met or not measured
        and the module ``jw_add_tree``, because their lines no longer exist
        in the files they were drawn on, and no mutant has been drawn on that
        shared code. Mutants 10 and 11 left the table when the CDR lock
-       detector was rewritten for the acquisition, for the same reason. The line numbers of 15 other rows no longer point at
-       their text, and the runner finds those lines by the text nearest the
-       number. ``make mutants`` took 6.3 minutes on 8 cores in the run of
-       the README, with 46 mutants, above its 6-minute aim, and the whole
-       table has not been run since. After the sharing, ``scripts/mutants.py
-       run --jobs 2 --units front,front_est,adapt,level`` killed the 11
-       simulated mutants of those units, and ``scripts/mutants.py run
-       --prove --ids 6,7,8`` proved the other three
-   * - Coverage figures of ``make coverage``
-     - the figures of :doc:`coverage` come from the run before the clamp
-       functions were rewritten without early returns, the saturation arms
-       were excluded and the directed cases ``level_count_clear``,
-       ``hist_sel_strobes`` and ``window_total_clamps`` were added. Only the
-       tests of the changed units were run since (38 cases of
-       ``test_cdr_unit.py``, ``test_front_est.py``, ``test_level_smoke.py``,
-       ``test_top_stream.py``, ``test_top_regs.py`` and the new monitor case).
-       In those runs every arm of ``term_code`` and of ``saturate``, both
-       clamps of the run sum, the clear of the update count and the
-       ``MON_HIST_SEL`` write without ``PSTRB[0]`` were reached, but a whole
-       ``make test`` with ``make coverage`` has not been run, so the module
-       figures are not measured
-   * - Clamps of ``sat_level`` in ``jw_level_est``
-     - no run of the changed units reached either clamp, so 2 of the 24
-       branch arms of ``jw_level_est`` stay missed unless another test of
-       the suite reaches them
+       detector was rewritten for the acquisition, for the same reason. The line
+       numbers of other rows no longer point at their text, and the runner
+       finds those lines by the text nearest the number, with runs of blanks
+       collapsed. In the last ``.ci/run`` (see CI run time) ``make mutants``
+       killed 30 mutants, listed 8 proofs and found the two known survivors,
+       but it read mutant 18 as a gone line, because its statement had lost
+       its alignment; with the blank-insensitive match,
+       ``scripts/mutants.py run --ids 18`` killed it
 
 Weaknesses found by review or by the tests
 ------------------------------------------
@@ -257,11 +240,6 @@ Weaknesses found by review or by the tests
        elaborated only from 19 lanes up, and the 144-lane builds carry cover
        properties only, so ``make coverage`` does not measure that line. The
        144-lane runs reached it in a run with line points in every build
-   * - CI time with coverage
-     - ``make test`` with coverage has been timed only on a loaded machine
-       (see :doc:`coverage`), and the extra time of the mutant builds, which
-       no longer find the objects of the instrumented test builds in the
-       object cache, has not been measured
    * - Lock error count beside a saturated lane
      - ``e[i]`` is formed with ``d[i-1]``, but the CDR lock error count
        ``NE`` leaves out lane ``i`` only when lane ``i`` itself is marked

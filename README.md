@@ -139,7 +139,7 @@ testbench channel, except where a row names another command or build.
 | Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. Not laid out: `jw_adc_front` (detailed routing past the 6 GB memory limit of a job), `jw_ffe_adapt` and `jw_monitor` (past 40,000 cells at 16 lanes), and the FFE and the MLSE whole (see `doc/synthesis.rst`) |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
-| Line and branch coverage | 90 % per module and in total, every cover point hit | 99.7 % of lines and 96.5 % of branches in total; every module with coverage points at 95 % of lines or more, six below 90 % of branches (`jw_front_est`, `jw_cdr_lock`, `jw_prbs_check`, `jw_mon_hist`, `jw_mon_det`, `jw_monitor`); all 9 cover points hit; unit, 16- and 32-lane builds, the 144-lane builds for cover points only (`make coverage`, see `doc/coverage.rst`) |
+| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,197 of 2,197 lines and 549 of 550 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 37 of 37 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
 
 Not met in the last run, each listed with its figure in
@@ -147,8 +147,9 @@ Not met in the last run, each listed with its figure in
 form change under jitter, the single-level run in the acquisition form, the
 offset step from +200 to -200 ppm, the RMS phase error at the integrator
 limit with jitter, the long-reach `alpha`, the phase wander over a long run,
-the port budget of the 144-lane CDR unit, and the layouts of `jw_adc_front`,
-`jw_ffe_adapt` and `jw_monitor`. The cold starts program `c[4]` and
+the port budget of the 144-lane CDR unit, the layouts of `jw_adc_front`,
+`jw_ffe_adapt` and `jw_monitor`, and most lock and adaptation cases on the
+144-lane `MLSE_EN` = 1 build, which `make test` does not run. The cold starts program `c[4]` and
 the held `c[3]` from the designed taps of the profile.
 
 ## Documents
