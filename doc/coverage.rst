@@ -3,7 +3,7 @@ Coverage
 
 Every simulation model that ``make test`` builds is compiled with Verilator
 coverage, and every simulation run writes its own data file into its run
-folder (``build/<build>/run_<module>_<case>/coverage_<pid>_<n>.dat``), so the
+folder (``build/<build>/run_<module>_<case>_<settings>/coverage_<pid>_<n>.dat``), so the
 tests run once for both targets. ``make coverage`` then merges all data files
 with ``verilator_coverage`` and prints the line and branch coverage of every
 shipped module, the total, and the count of every
@@ -202,8 +202,9 @@ loaded machine (load 8 to 22 on its 8 cores).
      - 2,309 s
      - 5,780
 
-No run of ``make test`` or ``.ci/run`` on an idle machine has been timed with
-coverage, so the CI time with coverage is not known.
+On two free cores, ``make test`` took 2,305 s in a clean-clone CI run before
+coverage and 2,712 s in the first run with it, 18 % more, of which four new
+cases account for a part. The README gives both runs step by step.
 
 The mutant copies are built with the same options, so that a mutant build
 finds the objects of its unchanged files in the object cache of the test

@@ -2,6 +2,7 @@
 
 import argparse
 import fcntl
+import hashlib
 import itertools
 import os
 import shutil
@@ -120,7 +121,11 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "tests")])}
     if extra_env:
         env.update(extra_env)
-    test_dir = build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}"
+    # Name the run folder after the settings that can differ between two runs of one case, because
+    # parallel workers would otherwise write one results file
+    settings = repr((sorted((extra_env or {}).items()), list(plusargs), seed))
+    digest = hashlib.sha1(settings.encode()).hexdigest()[:8]
+    test_dir = build_dir / f"run_{test_module}_{testcase or 'all'}{run_tag}_{digest}"
     results = test_dir / "results.xml"
 
     # Give every run its own coverage file, because two runs may share a folder

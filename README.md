@@ -80,27 +80,26 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-The table gives every figure measured for the CI steps, with the command
-that measured it. The 8-core figures come from `.ci/run` in a clean clone
-with an empty HOME (`HOME=$(mktemp -d) CI=true bash .ci/run`) of the commit
-before the last fixes of `test_top_regs.py` and `rxenv.py`, on a machine
-that ran four 144-lane simulations and a synthesis run at the same time. That
-run stopped after `make test` on the two register cases that those fixes
-address, so its mutant step did not run. The whole run has not been timed on
-two cores.
+The table gives the figures measured for the CI steps, with the run that
+measured them. Every run is `.ci/run` in a clean clone with an empty HOME
+(`HOME=$(mktemp -d) CI=true taskset -c CORES bash .ci/run`), with nothing
+else on its cores. Run A is the commit before coverage joined CI. Run B is
+the first commit with coverage in CI. It failed its coverage step on six
+modules, which the next commits close, and read mutant 18 as a gone line,
+which the runner now finds (see `doc/known_issues.rst`). Run C is the final
+commit, on six cores while run B used the other two.
 
-| Step | Command | Measured |
-| --- | --- | --- |
-| `make lint` | `.ci/run`, 8 cores | 270 s |
-| `make elab` | `.ci/run`, 8 cores | 100 s |
-| `make formal` | `.ci/run`, 8 cores | 60 s |
-| `make formal` | `time taskset -c 0,1 make formal`, two cores | 75 s wall, 129 CPU s |
-| Tests of `make test` after the model builds | `.ci/run`, 8 cores (pytest's own figure) | 629.5 s, 198 passed, 2 failed (the register cases fixed since), 1 skipped (`cold_start_mlse`, which needs `JW_FULL_MLSE=1`), 14 expected failures |
-| `make coverage` | `time taskset -c 2-7 make coverage` after the run below, 150 data files | 1.3 s wall |
-| `make test` with coverage | `taskset -c 2-7 make test TEST_JOBS=4`, six cores of a machine at a load of 8 to 22, the 144-lane models rebuilt and the others found in the object cache | 49 min wall (10.6 of model builds, 2,309 s of tests), 5,780 CPU s, 200 passed, 1 skipped, 14 expected failures |
-| `make mutants` | `time make mutants` in the working tree after that run, with the object cache of its builds, 8 cores | 263 s wall, 1,615 CPU s, 31 killed, 8 proofs listed and not run, 2 known survivors (12 and 29) |
-| Model builds of `make test` | `python3 dv/tests/simrun.py` pinned to two cores with an empty object cache | 2,128 CPU s for the 21 configurations |
-| `scripts/elab.sh` | `ELAB_JOBS=2 scripts/elab.sh` pinned to two cores | 341 CPU s |
+| Step | A: two cores, no coverage | B: two cores, with coverage | C: six cores |
+| --- | --- | --- | --- |
+| `make lint` | 315 s | 336 s | LINT_C |
+| `make elab` | 175 s | 207 s | ELAB_C |
+| `make formal` | 61 s | 80 s | FORMAL_C |
+| `make test`, model builds included | 2,305 s, 200 passed, 1 skipped, 14 expected failures | 2,712 s, 204 passed, 1 skipped, 14 expected failures | TEST_C |
+| `make coverage` | not in CI | 1 s, failed on six modules below 90 % of branches | COV_C |
+| `make mutants` | 582 s, 31 killed, 8 proofs listed, 2 known survivors | 591 s, 30 killed, 8 proofs listed, 2 known survivors, mutant 18 read as gone | MUT_C |
+| Whole run | 57.6 min, 110 CPU min, passed | 65.8 min, 129 CPU min | WHOLE_C |
+
+The 1 skipped case is `cold_start_mlse`, which needs `JW_FULL_MLSE=1`.
 
 ## Measured results
 
