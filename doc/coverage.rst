@@ -214,10 +214,10 @@ builds. Their runs write data files under ``build/mutants``, which
 Results
 -------
 
-The table gives the figures of ``make coverage`` in a run of ``.ci/run`` in
-a clean clone with an empty HOME, pinned to six cores of a machine that ran
-other jobs (``HOME=$(mktemp -d) CI=true taskset -c 2-7 bash .ci/run``). Its
-``make test`` had 207 passed, 1 skipped and 14 expected failures. Lines and
+The table gives the figures of ``make coverage`` in the final run of
+``.ci/run`` in a clean clone with an empty HOME on eight cores (run C of the
+README). Its ``make test`` had 207 passed, 1 skipped and 14 expected
+failures. Lines and
 branches give hit and total, after the exclusions.
 
 .. list-table::

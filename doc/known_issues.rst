@@ -187,14 +187,18 @@ Targets not met or not measured
        million cells at 144 lanes, above the 0.7 to 1 million of the
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
-   * - CI run time
-     - the whole ``.ci/run`` has not been timed on two cores, so the
-       100-minute aim there is not shown. On 8 cores, in a clean clone on a
-       machine that also ran other simulations, lint, elaboration, the proofs
-       and the tests took about 29 minutes, and ``make mutants`` took 263 s
-       more in a separate run with a filled object cache (the README gives
-       each step), so the whole run is likely above the 30-minute aim on 8
-       cores as well
+   * - CI run time on two cores
+     - the last commit of the RTL and tests has been timed on eight cores
+       only (25.9 minutes). On two cores the whole ``.ci/run`` took 57.6
+       minutes before coverage joined it and 65.8 minutes on the first
+       commit with coverage, which had four fewer test cases and failed its
+       coverage step (the README gives each run), so the 100-minute aim is
+       shown on that commit and not on the last
+   * - Gate-level run on this revision (``make gate``)
+     - ``make gate`` passed on the revision before the reset copies. On this
+       revision its Yosys step, pinned to two cores, was still in ``abc``
+       after 17 minutes and was stopped, so the netlist of the current RTL
+       has not been simulated
    * - Mutants
      - ``dv/mutants.tsv`` holds 41 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the two that are neither killed nor
