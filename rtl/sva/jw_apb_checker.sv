@@ -184,7 +184,7 @@ module jw_apb_checker
 
   assign access = psel && penable;
   assign model_kind = jw_apb_map_kind(paddr, N_LANES, MON_EN);
-  assign model_swap_write = pwrite && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020;
+  assign model_swap_write = pwrite && jw_apb_is_swap(paddr);
   assign model_error = !model_kind[1] || (pwrite && model_kind[0])
       || (model_swap_write && model_met);
   assign model_lane_wait = !model_error && paddr[13]
@@ -273,7 +273,7 @@ module jw_apb_checker
   logic thr_request_waits;
 
   assign thr_request_waits = access && rst_apb_n && !pready && pwrite
-      && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020 && pwdata[1] && pstrb[0];
+      && jw_apb_is_swap(paddr) && pwdata[1] && pstrb[0];
 
   ast_mark_on_request :
   assert property (@(posedge clk) disable iff (!rst_dp_n)

@@ -3,6 +3,13 @@
 package jw_apb_map_pkg;
   import jw_rxdsp_pkg::*;
 
+  localparam int JW_APB_SWAP_WORD = 'h020;
+
+  // Match the word address of SWAP
+  function automatic logic jw_apb_is_swap(input logic [APB_ADDR_W-1:0] address);
+    return int'({address[APB_ADDR_W-1:2], 2'b00}) == JW_APB_SWAP_WORD;
+  endfunction
+
   // Map the address as the register tables list it: {mapped, read-only}
   function automatic logic [1:0] jw_apb_map_kind(input logic [APB_ADDR_W-1:0] address, input int n_lanes,
                                                  input bit mon_en);
@@ -12,7 +19,7 @@ package jw_apb_map_pkg;
       return {word[12:11] != 2'd3 && int'(word[10:2]) < n_lanes, 1'b0};
     end
     if (word == 'h000 || word == 'h004 || word == 'h008 || word == 'h018) return 2'b11;
-    if (word == 'h00C || word == 'h010 || word == 'h014 || word == 'h020) return 2'b10;
+    if (word == 'h00C || word == 'h010 || word == 'h014 || word == JW_APB_SWAP_WORD) return 2'b10;
     if (word == 'h054) return 2'b11;
     if (word >= 'h040 && word <= 'h074) return 2'b10;
     if (word >= 'h100 && word < 'h100 + 4 * N_TAPS) return 2'b10;

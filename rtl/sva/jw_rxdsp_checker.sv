@@ -2,6 +2,7 @@
 
 module jw_rxdsp_checker
   import jw_rxdsp_pkg::*;
+  import jw_apb_map_pkg::*;
 #(
     parameter int N_LANES = N_LANES_DEFAULT,
     parameter bit MLSE_EN = 1'b1
@@ -161,7 +162,7 @@ module jw_rxdsp_checker
   logic       full_traffic;
   logic [1:0] swap_request;
 
-  assign swap_address = {paddr[APB_ADDR_W-1:2], 2'b00} == APB_ADDR_W'('h020);
+  assign swap_address = jw_apb_is_swap(paddr);
   assign full_traffic = rst_dp_n && adc_valid && out_valid && (&word_q);
   assign swap_request = (psel && penable && pready && !pslverr && pwrite && swap_address && pstrb[0])
       ? pwdata[1:0] : 2'b00;
