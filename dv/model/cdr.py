@@ -12,28 +12,56 @@ TIMER_MAX = (1 << 8) - 1
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0}
 
 
-def phase_detector(d, e, d_prev, e_prev, tables, e_thr, sat_lane=None, sat_prev=False, tracking=True):
-    """Return P, NTR and NE of one S10 word, leaving out the terms of marked lanes.
+def msb(value):
+    """Position of the leading one of a positive count."""
+    return int(value).bit_length() - 1
 
-    tracking selects the tracking form pt over every transition; otherwise P is the
-    acquisition form pa over the outer-level transitions, which NTR then counts.
-    """
+
+def rsh(value, shift):
+    """Right shift that rounds half up."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def normalize(s_sum, ntr):
+    """P of a word: the sum per counted transition, times 64 to within a factor of 2."""
+    if ntr == 0:
+        return 0
+    return (s_sum << 6) >> msb(ntr)
+
+
+def detector_terms(d, x, d_prev, x_prev, tables, sat_lane=None, sat_prev=False, tracking=True):
+    """Return the per-lane terms of the form in use and the lanes that count."""
     d = np.asarray(d, dtype=np.int64)
-    e = np.asarray(e, dtype=np.int64)
+    x = np.asarray(x, dtype=np.int64)
     marked = np.zeros(len(d), dtype=bool) if sat_lane is None else np.asarray(sat_lane, dtype=bool)
     d_before = np.concatenate([[d_prev], d[:-1]])
+    x_before = np.concatenate([[x_prev], x[:-1]])
     marked_before = np.concatenate([[bool(sat_prev)], marked[:-1]])
     kept = ~marked & ~marked_before
     level = np.asarray(tables.level, dtype=np.int64)
-    e_before = np.concatenate([[e_prev], e[:-1]])
+    here, before = level[d], level[d_before]
+
+    # tracking form over every transition, acquisition form over outer pairs
     if tracking:
-        term = (np.asarray(tables.tau_level, dtype=np.int64)[d] - e_before) * level[d]
+        offset = np.asarray(tables.tau_level, dtype=np.int64)[d]
+        term = x * (before + offset) - x_before * here
         used = kept & (d != d_before)
     else:
-        term = -(e + e_before + level[0] + level[3]) * level[d]
+        term = x * before - x_before * here
         used = kept & (((d == 3) & (d_before == 0)) | ((d == 0) & (d_before == 3)))
-    p_sum = int(np.where(used, term, 0).sum())
-    return p_sum, int(used.sum()), int(((np.abs(e) > e_thr) & ~marked).sum())
+    return np.where(used, term, 0), used
+
+
+def phase_detector(d, e, x, d_prev, x_prev, tables, e_thr, sat_lane=None, sat_prev=False,
+                   tracking=True):
+    """Return P, NTR and NE of one S10 word with its delayed x."""
+    terms, used = detector_terms(d, x, d_prev, x_prev, tables, sat_lane, sat_prev, tracking)
+    marked = np.zeros(len(terms), dtype=bool) if sat_lane is None else np.asarray(sat_lane, dtype=bool)
+    ntr = int(used.sum())
+    ne = int(((np.abs(np.asarray(e, dtype=np.int64)) > e_thr) & ~marked).sum())
+    return normalize(int(terms.sum()), ntr), ntr, ne
 
 
 class CdrLoop:
@@ -107,13 +135,16 @@ class CdrLoop:
         ok = bool(valid) and ntr >= minimum
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        prop = pd >> cfg["cdr_kp_shift"] if tracking else pd << cfg["cdr_acq_kp_gain"]
+        if tracking:
+            prop = rsh(pd << cfg.get("cdr_kp_gain", 0), cfg["cdr_kp_shift"])
+        else:
+            prop = pd << cfg["cdr_acq_kp_gain"]
         inc = min(max(prop + freq, -step_max), step_max)
         if acq and not self.captured:
             sweep = -step if direction else step
         else:
             sweep = 0
-        iterm = pd >> (cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]) if ok else 0
+        iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]) if ok else 0
         f1 = freq + iterm + (sweep if ok else 0)
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
@@ -134,7 +165,7 @@ class CdrLoop:
                 "at_limit": at_limit, "terms": terms}
 
     def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True):
-        """Loop update of the word's P (end of t_m + 13) and the lock detector of this cycle.
+        """Loop update of the word's P (end of t_m + 14) and the lock detector of this cycle.
 
         Returns the events of this cycle: at_limit of this update, and lock_lost and restore
         as their registered pulses hold them during this cycle.
@@ -282,5 +313,5 @@ class CdrLoop:
                             "lock": (lock, new_lock), "lost": lost, "restore": restore}
 
     def advance_phase(self, inc):
-        """Phase accumulator update at the end of t_m + 14."""
+        """Phase accumulator update at the end of t_m + 15."""
         self.phase = (self.phase + inc) % (1 << PH_W)

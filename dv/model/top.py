@@ -11,7 +11,7 @@ from .cdr import CdrLoop, phase_detector
 from .dfe import dfe_word
 from .ffe import HISTORY, default_taps, ffe_word
 from .fixed import (MLSE_LAT, N_PRE, N_TAPS, OUT_LAT_DFE, OUT_LAT_MLSE, PH_FRAC, STAGE_DFE,
-                    STAGE_IN, STAGE_PI, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
+                    STAGE_IN, STAGE_X, STAGE_XC, STAGE_Y, wrap_signed)
 from .front import Agc, correct, full_scale, lane_marks, subtract_baseline, baseline_update
 from .front_est import FrontEstimators, contributing, mean_removed, settings, terms
 from .mlse import mlse_word
@@ -27,7 +27,7 @@ DEFAULT_REF = make_tables(ThrBank()).ref
 FFE_CYCLE = STAGE_X + 1
 AGC_CYCLE = STAGE_X + 2
 BL_CYCLE = STAGE_DFE + 2
-CDR_FILTER_CYCLE = STAGE_DFE + 3
+CDR_FILTER_CYCLE = STAGE_DFE + 4
 SAT_OVER_CYCLE = STAGE_DFE - 1
 EST_TERM_CYCLE = STAGE_DFE + 1
 EST_DEC_CYCLE = STAGE_DFE + 2
@@ -42,8 +42,9 @@ ERR_COUNT_CYCLE = STAGE_DFE + 2
 PRBS_COMPARE = 1
 PRBS_UPDATE = 3
 
-# The phase accumulator takes the increment of word m at the end of t_m + 14.
-assert STAGE_PI == CDR_FILTER_CYCLE + 2
+# The phase accumulator takes the increment of word m at the end of t_m + 15, so pi_code
+# reflects word m in this stage.
+CDR_PI_STAGE = CDR_FILTER_CYCLE + 2
 
 
 def count_add(count, value):
@@ -166,7 +167,7 @@ class TopModel:
         self.cdr_tables = default_tables
         self.mlse_tables = default_tables
         self.dfe_carry = 0
-        self.cdr_e_last = 0
+        self.cdr_x_last = 0
         self.restore_pending = [False, False]
         self.out_carry = 0
         self.bl_acc = 0
@@ -477,7 +478,7 @@ class TopModel:
             word.det_valid = pipe[STAGE_DFE + 2].y_valid and word.y_valid and \
                 pipe[STAGE_DFE].y_valid
 
-        # phase accumulator (t_m + 14) then loop filter (t_m + 13)
+        # phase accumulator (t_m + 15) then loop filter (t_m + 14)
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
         loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg,
@@ -530,13 +531,13 @@ class TopModel:
             self.cdr_tables = staged_tables
             self.mlse_tables = staged_tables
         word.mlse_ref = self.mlse_tables.ref
-        word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.d_prev,
-                                                       self.cdr_e_last, self.cdr_tables,
+        word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.x, word.d_prev,
+                                                       self.cdr_x_last, self.cdr_tables,
                                                        cfg["lock_e_thr"], word.sat_lane,
                                                        self.cdr_sat_last, tracking_now)
         word.cdr_valid = word.y_valid and not (cfg["cdr_hold_sat"] and word.sat_over)
         word.cdr_tracking = tracking_now
-        self.cdr_e_last = int(word.e[-1])
+        self.cdr_x_last = int(word.x[-1])
         self.cdr_sat_last = bool(word.sat_lane[-1])
 
         # lane count against the limit (t_m + 9)
