@@ -10,7 +10,6 @@ from . import regs as r
 
 ACC_W = 25
 ACC_FRAC = 16
-PRE_TAP = MAIN_TAP - 1
 POST_TAP = MAIN_TAP + 1
 
 # Cycles after t_m in which each step reads its fields or updates its state
@@ -37,7 +36,6 @@ def adapt_cfg(values):
         "first": lanes & 0xFF,
         "stride": (lanes >> 8) & 0xFF,
         "anchor": wrap_signed(anchor & 0x1FF, 9),
-        "pre": wrap_signed((anchor >> 16) & 0x1FF, 9),
     }
 
 
@@ -68,12 +66,10 @@ def sign_sums(e, x_stream, mask):
     return (se @ windows)[::-1].astype(np.int64)
 
 
-def tap_step(base, total, k, cfg, cdr_enable):
+def tap_step(base, total, k, cfg):
     """Return the accumulator of tap k after a completed period."""
     if k == MAIN_TAP:
         return cfg["anchor"] << ACC_FRAC
-    if k == PRE_TAP and cdr_enable:
-        return cfg["pre"] << ACC_FRAC
     if (cfg["freeze"] >> k) & 1:
         return base
     if k == POST_TAP and cfg["alpha_on"]:
@@ -122,7 +118,7 @@ class FfeAdapt:
         word = pipe[ACC_CYCLE]
         record = self.records.pop(id(word), None)
         if record is not None:
-            self._accumulate(word, record, acfg, cdr_enable, stage_taps)
+            self._accumulate(word, record, acfg, stage_taps)
 
         # step shift (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
@@ -176,12 +172,12 @@ class FfeAdapt:
                 self.count = 0
                 self.periods += 1
 
-    def _accumulate(self, word, record, acfg, cdr_enable, stage_taps):
+    def _accumulate(self, word, record, acfg, stage_taps):
         acfg = dict(acfg, step=record.get("step", acfg["step"]))
         for k in range(N_TAPS):
             base = int(stage_taps[k]) << ACC_FRAC if word.tap_mark else self.acc[k]
             if record.get("done"):
-                self.acc[k] = tap_step(base, record["total"][k], k, acfg, cdr_enable)
+                self.acc[k] = tap_step(base, record["total"][k], k, acfg)
             else:
                 self.acc[k] = base
         if word.tap_mark:
