@@ -284,6 +284,41 @@ def test_c5_adapts_unless_alpha_adapts():
     assert alpha_frozen[-1] <= -8, "c[5] did not adapt with alpha frozen"
 
 
+def test_c3_adapts_with_the_cdr_closed():
+    """With the CDR enabled and captured, c[3] adapts like every tap except the anchored c[4]."""
+    cfg = ChannelConfig(n_lanes=16, shape=SHAPE, amplitude=5.5, snr_db=26.0, seed=8)
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=40000))
+    designed = int(taps[3])
+    taps[3] = 0
+
+    # hold the phase still with the loop closed: no integral term and a proportional term near 0
+    writes = {20 + k: (r.TAP_SHADOW + 4 * k, int(taps[k]) & 0x1FF, 0xF) for k in range(24)}
+    writes[45] = (r.ADAPT_ANCHOR, int(taps[4]) & 0x1FF, 0xF)
+    writes[46] = (r.SWAP, 1, 0xF)
+    writes[60] = (r.CDR_GAIN, 20 | (31 << 8), 0xF)
+    writes[62] = (r.LOCK_CTRL, 3 | (2 << 8) | (4 << 16), 0xF)
+    writes[64] = (r.LOCK_MIN_WORDS, 1, 0xF)
+    writes[65] = (r.CDR_TR_MIN, 4, 0xF)
+    writes[66] = (r.CDR_CTRL, 1, 0xF)
+    writes[70] = (r.ADAPT_CTRL, 1 | (6 << 8), 0xF)
+    channel = Channel(cfg)
+    model = TopModel(n_lanes=16, mlse_en=False)
+    outputs = {"pi_code": 0}
+    trace = []
+    captured = None
+    for cycle in range(1500):
+        reset = 0 if cycle < 4 else 1
+        outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
+        if captured is None and model.cdr.captured:
+            captured = cycle
+        trace.append(int(model.taps[3]))
+    print(f"captured in cycle {captured}; c[3] {trace[-1]} after 1,500 cycles (designed {designed}), "
+          f"c[4] {int(model.taps[4])}, {model.ffe_adapt.sent} tap updates")
+    assert captured is not None and model.read_reg(r.CDR_CTRL) & 1
+    assert designed <= -8 and trace[-1] <= designed // 2, "c[3] did not adapt toward the first precursor"
+    assert int(model.taps[4]) == int(taps[4])
+
+
 def steady_tables(n, mlse, cycles=8000, settle=3000):
     """Designed taps for alpha 20/64 at a fixed phase, levels and alpha adapting with the reset LEVEL_CTRL.
 

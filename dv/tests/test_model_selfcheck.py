@@ -9,7 +9,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import cdr, dfe, ffe, fixed, mlse, output, regs, tables  # noqa: E402
+from model import adapt, cdr, dfe, ffe, fixed, mlse, output, regs, tables  # noqa: E402
 from model.top import TopModel  # noqa: E402
 
 
@@ -224,35 +224,89 @@ def test_prbs31_against_lfsr():
     assert output.prbs_mismatches(history, broken) == 3
 
 
-def test_phase_detector_per_lane():
-    rng = np.random.default_rng(9)
-    for trial in range(100):
-        t = tables.make_tables(random_bank(rng))
-        d = rng.integers(0, 4, 32)
-        e = rng.integers(-128, 128, 32)
-        d_prev, e_prev = int(rng.integers(0, 4)), int(rng.integers(-128, 128))
-        p_sum, ntr, ne = cdr.phase_detector(d, e, d_prev, e_prev, t, 24)
-        total = 0
-        count = 0
-        for i in range(32):
-            before_d = d[i - 1] if i else d_prev
-            before_e = e[i - 1] if i else e_prev
-            if d[i] != before_d:
-                total += (int(t.tau_level[d[i]]) - int(before_e)) * int(t.level[d[i]])
-                count += 1
-        assert (p_sum, ntr, ne) == (total, count, int((np.abs(e) > 24).sum()))
+def floor_log2(count):
+    power = 0
+    while 2 ** (power + 1) <= count:
+        power += 1
+    return power
 
-        # acquisition form over outer-level transitions
-        p_acq, ntr_acq, _ = cdr.phase_detector(d, e, d_prev, e_prev, t, 24, tracking=False)
-        total = 0
-        outer = 0
-        for i in range(32):
-            before_d = d[i - 1] if i else d_prev
-            before_e = e[i - 1] if i else e_prev
-            if {int(d[i]), int(before_d)} == {0, 3}:
-                total -= (int(e[i]) + int(before_e) + int(t.level[0]) + int(t.level[3])) * int(t.level[d[i]])
-                outer += 1
-        assert (p_acq, ntr_acq) == (total, outer)
+
+def detector_by_lane(d, e, x, d_prev, x_prev, t, e_thr, sat_lane, sat_prev, tracking):
+    """P, NTR and NE of one word, lane by lane, with the normalization as a floor division."""
+    total = 0
+    count = 0
+    for i in range(len(d)):
+        before_d = int(d[i - 1]) if i else d_prev
+        before_x = int(x[i - 1]) if i else x_prev
+        before_sat = bool(sat_lane[i - 1]) if i else sat_prev
+        if sat_lane[i] or before_sat:
+            continue
+        here, before = int(t.level[d[i]]), int(t.level[before_d])
+        if tracking and d[i] != before_d:
+            total += int(x[i]) * (before + int(t.tau_level[d[i]])) - before_x * here
+            count += 1
+        elif not tracking and {int(d[i]), before_d} == {0, 3}:
+            total += int(x[i]) * before - before_x * here
+            count += 1
+    p_sum = 0 if count == 0 else (total * 64) // 2 ** floor_log2(count)
+    ne = sum(1 for i in range(len(d)) if not sat_lane[i] and abs(int(e[i])) > e_thr)
+    return p_sum, count, ne
+
+
+def test_phase_detector_per_lane():
+    """Both forms on x, with marked lanes, lane 0 against the kept lane and every word length."""
+    rng = np.random.default_rng(9)
+    for trial in range(300):
+        t = tables.make_tables(random_bank(rng))
+        n = int(rng.choice([1, 2, 3, 16, 96, 144]))
+        d = rng.integers(0, 4, n)
+        e = rng.integers(-128, 128, n)
+        x = rng.integers(-64, 64, n)
+        sat_lane = rng.random(n) < (0.3 if trial % 3 == 0 else 0.0)
+        d_prev, x_prev = int(rng.integers(0, 4)), int(rng.integers(-64, 64))
+        sat_prev = bool(rng.random() < 0.2)
+        for tracking in (True, False):
+            got = cdr.phase_detector(d, e, x, d_prev, x_prev, t, 24, sat_lane, sat_prev, tracking)
+            assert got == detector_by_lane(d, e, x, d_prev, x_prev, t, 24, sat_lane, sat_prev, tracking)
+
+
+def test_detector_normalization():
+    """P is the word sum times 64 over the leading power of two of the count, rounded down."""
+    rng = np.random.default_rng(16)
+    for count in list(range(1, 300)) + [2 ** 20 - 1, 2 ** 20]:
+        s_sum = int(rng.integers(-10 ** 6, 10 ** 6))
+        assert cdr.normalize(s_sum, count) == (s_sum * 64) // 2 ** floor_log2(count)
+    for s_sum in (-12345, -1, 0, 1, 12345):
+        assert [cdr.normalize(s_sum, count) for count in (1, 2, 3, 96, 144)] == \
+            [64 * s_sum, 32 * s_sum, 32 * s_sum, s_sum, s_sum // 2]
+    assert cdr.normalize(-1, 3) == -32 and cdr.normalize(-1, 128) == -1 and cdr.normalize(5, 0) == 0
+
+
+def test_loop_gains_round():
+    """kp_gain shifts the tracking proportional term left, and both shifts round half up."""
+    for pd in list(range(-300, 301)) + [-(2 ** 22), 2 ** 22 - 1]:
+        for shift in (0, 1, 2, 5, 8, 31):
+            assert cdr.rsh(pd, shift) == int(np.floor(pd / 2 ** shift + 0.5))
+    rng = np.random.default_rng(17)
+    for trial in range(400):
+        cfg = regs.RegisterFile().cfg()
+        cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_tr_min=0, cdr_freq_limit=(1 << 23) - 1,
+                   cdr_kp_gain=int(rng.integers(0, 8)), cdr_kp_shift=int(rng.integers(0, 12)),
+                   cdr_ki_shift=int(rng.integers(0, 12)), cdr_acq_kp_gain=int(rng.integers(0, 8)),
+                   cdr_acq_ki_shift=int(rng.integers(0, 12)))
+        pd = int(rng.integers(-50000, 50000))
+        tracking = bool(trial % 2)
+        loop = cdr.CdrLoop()
+        loop.enabled = True
+        update = loop.loop_step(pd, 1, True, cfg, tracking)
+        if tracking:
+            prop = np.floor(pd * 2 ** cfg["cdr_kp_gain"] / 2 ** cfg["cdr_kp_shift"] + 0.5)
+            iterm = np.floor(pd / 2 ** cfg["cdr_ki_shift"] + 0.5)
+        else:
+            prop = pd * 2 ** cfg["cdr_acq_kp_gain"]
+            iterm = np.floor(pd / 2 ** cfg["cdr_acq_ki_shift"] + 0.5)
+        assert update["inc"] == int(min(max(prop, -6 * 2 ** 16), 6 * 2 ** 16))
+        assert update["f1"] == int(iterm)
 
 
 def run_top(model, words, valid=None):
@@ -802,3 +856,30 @@ def test_cdr_tracking_written_without_acquisition():
     assert loop.tracking
     run_loop(loop, acq_cfg(cdr_enable=0), 1)
     assert not loop.tracking
+
+
+def test_top_pi_code_reflects_word_at_t16():
+    """One informative word m moves pi_code first in cycle t_m + 16, and no word before it does."""
+    n_lanes = 16
+    rng = np.random.default_rng(18)
+    model = started(n_lanes)
+    settle(model, [(regs.CDR_TR_MIN, 1, 0xF), (regs.CDR_GAIN, (7 << 28) | (31 << 8), 0xF),
+                   (regs.CDR_CTRL, 1, 0xF)])
+
+    # words m-2 .. m+1 are valid, so that y, d and e are valid for word m alone
+    m = 30
+    valid = lambda c: int(m - 2 <= c <= m + 1)
+    words = rng.integers(-32, 32, (80, n_lanes))
+    trace = record(model, 60, lambda c: words[c], valid)
+    codes = [seen["pi_code"] for seen in trace]
+    moved = [c for c in range(1, len(codes)) if codes[c] != codes[c - 1]]
+    print(f"pi_code {codes[m + 10:m + 20]}, first change in cycle t_m + {moved[0] - m}")
+    assert moved and moved[0] == m + 16
+
+
+def test_adapt_anchor_upper_bits_reserved():
+    """ADAPT_ANCHOR keeps bits 8:0 alone, so the former c[3] field reads 0 and ignores writes."""
+    model = started(16)
+    settle(model, [(regs.ADAPT_ANCHOR, 0x01E30090, 0xF)])
+    assert model.read_reg(regs.ADAPT_ANCHOR) == 0x090
+    assert "pre" not in adapt.adapt_cfg(model.regs.values)
