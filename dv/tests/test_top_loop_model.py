@@ -1,17 +1,48 @@
-"""Checks of the channel and the linearized loop against the integer loop"""
+"""Channel, linearized loop and cold-start lock on the model"""
 
+import argparse
+import json
+import multiprocessing
+import os
 import sys
+import time
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import cdr_linear, floatrx  # noqa: E402
-from model.channel import Channel, ChannelConfig, PulseShape  # noqa: E402
+from model import cdr_linear, floatrx, regs  # noqa: E402
+from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE,  # noqa: E402
+                           TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig,
+                           PulseShape)
+from model.top import TopModel  # noqa: E402
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 LOOP = dict(kp_shift=0, ki_shift=6, lock_e_thr=12, lock_e_max=2048, lock_window=7, lock_count=3)
+
+# Targets of the requirements and the start-up budget
+LOCK_UI = 2_000_000
+MARGIN = 0.1
+RMS_TARGET = 2.0
+HOLD_CYCLES = 2048
+
+# Cold start as the top-level tests run it
+N_LANES = 144
+SNR_DB = 23.0
+POR_CYCLES = 4
+FIRST_VALID = 12
+ACQ_WRITE = 8
+ENABLE_WRITE = 10
+ADAPT_WRITE = 12
+PROFILES = {
+    "testbench": (TESTBENCH_CTLE_SHAPE, TESTBENCH_CTLE_AMPLITUDE),
+    "long_reach": (LONG_REACH_CTLE_SHAPE, LONG_REACH_CTLE_AMPLITUDE),
+}
+OFFSETS = (-200.0, -100.0, 0.0, 100.0, 200.0)
+PHASES = 16
+RESULTS = Path(__file__).resolve().parents[2] / "build" / "lock_runs"
 
 
 def test_channel_unwraps_code_steps():
@@ -39,3 +70,186 @@ def test_linear_loop_matches_integer_loop():
         predicted = float(loop.transfer_db(freq))
         print(f"{freq / 1e6:.1f} MHz: integer loop {measured:.2f} dB, linear loop {predicted:.2f} dB")
         assert abs(measured - predicted) < 0.5
+
+
+# --- cold-start lock on the cycle-accurate model
+
+def case_name(profile, ppm, phase_index):
+    return f"{profile}_{ppm:+.0f}ppm_phase{phase_index:02d}"
+
+
+def case_seed(profile, ppm, phase_index):
+    return 7000 + 1000 * list(PROFILES).index(profile) + 100 * OFFSETS.index(ppm) + phase_index
+
+
+def cold_start_writes():
+    """APB writes of the cold start by cycle: acquisition, then the enable, then the adaptation."""
+    ctrl = regs.RW_REGS[regs.ADAPT_CTRL][1] | 0x7
+    return {ACQ_WRITE: (regs.CDR_CTRL, 2, 0xF), ENABLE_WRITE: (regs.CDR_CTRL, 3, 0xF),
+            ADAPT_WRITE: (regs.ADAPT_CTRL, ctrl, 0xF)}
+
+
+def status_of(model):
+    cdr = model.cdr
+    return int(cdr.captured), int(cdr.tracking), int(cdr.lock)
+
+
+def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES):
+    """Cold start on one profile, offset and phase; returns the lock figures and the window trace."""
+    shape, amplitude = PROFILES[profile]
+    phase = phase_index / PHASES
+    seed = case_seed(profile, ppm, phase_index)
+    channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
+                                    snr_db=SNR_DB, ppm=ppm, phase0_ui=phase))
+    model = TopModel(n_lanes=N_LANES, mlse_en=False)
+    model.window_trace = []
+    writes = cold_start_writes()
+    limit = ENABLE_WRITE + LOCK_UI // N_LANES
+    changes = []
+    status = (0, 0, 0)
+    lock_cycle = None
+    locks = []
+    started = time.time()
+
+    # step the model and the channel until lock, then hold
+    cycle = 0
+    while cycle < (limit if lock_cycle is None else lock_cycle + hold_cycles):
+        reset = int(cycle >= POR_CYCLES)
+        out = model.outputs()
+        samples = channel.word(out["pi_code"], out["afe_gain_code"])
+        out = model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
+        locks.append(out["cdr_lock"])
+        if lock_cycle is None and out["cdr_lock"]:
+            lock_cycle = cycle
+        now = status_of(model)
+        if now != status:
+            changes.append((cycle + 1, now))
+            status = now
+        cycle += 1
+
+    # collect the figures
+    def ui(at):
+        return None if at is None else (at - ENABLE_WRITE) * N_LANES
+
+    def first(bit):
+        return next((at for at, state in changes if at > ENABLE_WRITE and state[bit]), None)
+
+    result = {"case": case_name(profile, ppm, phase_index), "profile": profile, "ppm": ppm, "phase": phase,
+              "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
+              "changes": [(ui(at), state) for at, state in changes]}
+    captures = [at for index, (at, state) in enumerate(changes)
+                if state[0] and (index == 0 or not changes[index - 1][1][0])]
+    result["captures"] = len(captures)
+    if lock_cycle is not None:
+        start, stop = lock_cycle, lock_cycle + hold_cycles
+        phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
+        ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
+        error = phases - ideal
+        result["rms"] = float(np.sqrt(np.mean((error - error.mean()) ** 2)))
+        result["held"] = bool(all(locks[start:stop]))
+        result["margin"] = 1.0 - result["lock_ui"] / LOCK_UI
+        result["stage"] = None
+    else:
+        result["stage"] = "capture" if result["capture_ui"] is None else (
+            "form change" if result["tracking_ui"] is None else "lock")
+    result["windows"] = model.window_trace
+    result["final_freq"] = model.cdr.freq
+    result["seconds"] = round(time.time() - started, 1)
+    return result
+
+
+def failures(result):
+    """Targets missed by one case."""
+    missed = []
+    if result["lock_ui"] is None:
+        missed.append(f"no lock within {LOCK_UI} UI, stopped at {result['stage']}")
+    else:
+        if result["margin"] < MARGIN:
+            missed.append(f"lock at {result['lock_ui']} UI leaves {100 * result['margin']:.1f} % of the budget")
+        if result["rms"] > RMS_TARGET:
+            missed.append(f"RMS phase error {result['rms']:.2f} steps")
+        if not result["held"]:
+            missed.append("lock not held")
+    return missed
+
+
+def describe(result):
+    if result["lock_ui"] is None:
+        return (f"{result['case']}: no lock, capture at {result['capture_ui']} UI, form change at "
+                f"{result['tracking_ui']} UI, {result['captures']} captures, stopped at {result['stage']}")
+    return (f"{result['case']}: capture {result['capture_ui']} UI, form change {result['tracking_ui']} UI, "
+            f"lock {result['lock_ui']} UI ({100 * result['margin']:.1f} % left), RMS {result['rms']:.2f} steps, "
+            f"held {result['held']}, {result['captures']} captures, {result['seconds']} s")
+
+
+# A subset that fits the CI time: the far end of the sweep on each profile
+CI_CASES = [("testbench", 200.0, 0), ("long_reach", -200.0, 8)]
+ALL_CASES = [(profile, ppm, k) for profile in PROFILES for ppm in OFFSETS for k in range(PHASES)]
+CASES = ALL_CASES if os.environ.get("JW_LOCK_FULL") == "1" else CI_CASES
+
+
+@pytest.mark.parametrize("profile,ppm,phase_index", CASES,
+                         ids=[case_name(*case) for case in CASES])
+def test_cold_start_lock(profile, ppm, phase_index):
+    """From c[4] alone and the default levels, lock within the budget and track within 2 steps RMS."""
+    result = run_case(profile, ppm, phase_index)
+    print(describe(result))
+    for window in result["windows"]:
+        if window["captured"][0] != window["captured"][1] or window["tracking"][0] != window["tracking"][1] \
+                or window["lock"][0] != window["lock"][1]:
+            print(f"  window at cycle {window['cycle']}: {window}")
+    missed = failures(result)
+    assert not missed, "; ".join(missed)
+
+
+# --- full set outside CI
+
+def phase_order(count):
+    """Phase indices in bit-reversed order, so that a run stopped early still spreads over the UI."""
+    bits = max(count - 1, 1).bit_length()
+    return sorted(range(count), key=lambda k: int(format(k, f"0{bits}b")[::-1], 2))
+
+
+def run_one(case):
+    return run_case(*case)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Cold-start lock runs on the cycle-accurate model")
+    parser.add_argument("--profiles", nargs="+", default=list(PROFILES))
+    parser.add_argument("--phases", type=int, default=PHASES, help="phases per offset, spread over the UI")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--output", default=str(RESULTS / "lock_runs.jsonl"))
+    args = parser.parse_args()
+
+    # run the cases, spreading the phases first
+    order = phase_order(PHASES)[:args.phases]
+    cases = [(profile, ppm, k) for k in order for profile in args.profiles for ppm in OFFSETS]
+    output = Path(args.output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    print(f"{len(cases)} cold starts on {args.jobs} processes, results in {output}", flush=True)
+    results = []
+    with multiprocessing.Pool(args.jobs) as pool, output.open("a") as log:
+        for result in pool.imap_unordered(run_one, cases):
+            results.append(result)
+            log.write(json.dumps(result) + "\n")
+            log.flush()
+            print(f"[{len(results)}/{len(cases)}] {describe(result)}", flush=True)
+
+    # summarize per profile and offset
+    print(f"{'profile':12} {'ppm':>5} {'runs':>4} {'locked':>6} {'worst lock UI':>13} {'margin':>7} {'RMS max':>7}")
+    for profile in args.profiles:
+        for ppm in OFFSETS:
+            group = [r for r in results if r["profile"] == profile and r["ppm"] == ppm]
+            locked = [r for r in group if r["lock_ui"] is not None]
+            worst = max((r["lock_ui"] for r in locked), default=None)
+            rms = max((r["rms"] for r in locked), default=float("nan"))
+            margin = "-" if worst is None or len(locked) < len(group) else f"{100 * (1 - worst / LOCK_UI):.1f} %"
+            print(f"{profile:12} {ppm:+5.0f} {len(group):4d} {len(locked):6d} {str(worst):>13} {margin:>7} {rms:7.2f}")
+    missed = [r for r in results if failures(r)]
+    print(f"{len(missed)} of {len(results)} cases miss a target")
+    return 1 if missed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
