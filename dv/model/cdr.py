@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from .fixed import PH_FRAC, PH_W, PI_STEP_MAX
+from .fixed import CDR_NORM_MSB_MIN, PH_FRAC, PH_W, PI_STEP_MAX
 
 COUNT_MAX = (1 << 32) - 1
 RES_MIN = -(1 << 31)
@@ -25,10 +25,14 @@ def rsh(value, shift):
 
 
 def normalize(s_sum, ntr):
-    """P of a word: the sum per counted transition, times 64 to within a factor of 2."""
+    """P of a word: the sum per counted transition times 64, to within a factor of 2.
+
+    Words with fewer than 2**CDR_NORM_MSB_MIN transitions get the boost of that count, so that
+    the few outer pairs of a closed eye do not outweigh the main lobe.
+    """
     if ntr == 0:
         return 0
-    return (s_sum << 6) >> msb(ntr)
+    return (s_sum << 6) >> max(msb(ntr), CDR_NORM_MSB_MIN)
 
 
 def detector_terms(d, x, d_prev, x_prev, tables, sat_lane=None, sat_prev=False, tracking=True):
@@ -138,7 +142,7 @@ class CdrLoop:
         if tracking:
             prop = rsh(pd << cfg.get("cdr_kp_gain", 0), cfg["cdr_kp_shift"])
         else:
-            prop = pd << cfg["cdr_acq_kp_gain"]
+            prop = rsh(pd << cfg["cdr_acq_kp_gain"], cfg.get("cdr_acq_kp_shift", 0))
         inc = min(max(prop + freq, -step_max), step_max)
         if acq and not self.captured:
             sweep = -step if direction else step

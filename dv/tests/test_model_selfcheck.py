@@ -248,7 +248,7 @@ def detector_by_lane(d, e, x, d_prev, x_prev, t, e_thr, sat_lane, sat_prev, trac
         elif not tracking and {int(d[i]), before_d} == {0, 3}:
             total += int(x[i]) * before - before_x * here
             count += 1
-    p_sum = 0 if count == 0 else (total * 64) // 2 ** floor_log2(count)
+    p_sum = 0 if count == 0 else (total * 64) // 2 ** max(floor_log2(count), fixed.CDR_NORM_MSB_MIN)
     ne = sum(1 for i in range(len(d)) if not sat_lane[i] and abs(int(e[i])) > e_thr)
     return p_sum, count, ne
 
@@ -271,19 +271,20 @@ def test_phase_detector_per_lane():
 
 
 def test_detector_normalization():
-    """P is the word sum times 64 over the leading power of two of the count, rounded down."""
+    """P is the word sum times 64 over the leading power of two of the count, at least 8, rounded down."""
+    assert fixed.CDR_NORM_MSB_MIN == 3
     rng = np.random.default_rng(16)
     for count in list(range(1, 300)) + [2 ** 20 - 1, 2 ** 20]:
         s_sum = int(rng.integers(-10 ** 6, 10 ** 6))
-        assert cdr.normalize(s_sum, count) == (s_sum * 64) // 2 ** floor_log2(count)
+        assert cdr.normalize(s_sum, count) == (s_sum * 64) // max(2 ** floor_log2(count), 8)
     for s_sum in (-12345, -1, 0, 1, 12345):
-        assert [cdr.normalize(s_sum, count) for count in (1, 2, 3, 96, 144)] == \
-            [64 * s_sum, 32 * s_sum, 32 * s_sum, s_sum, s_sum // 2]
-    assert cdr.normalize(-1, 3) == -32 and cdr.normalize(-1, 128) == -1 and cdr.normalize(5, 0) == 0
+        assert [cdr.normalize(s_sum, count) for count in (1, 2, 3, 7, 8, 16, 96, 144)] == \
+            [8 * s_sum] * 5 + [4 * s_sum, s_sum, s_sum // 2]
+    assert cdr.normalize(-1, 16) == -4 and cdr.normalize(-1, 128) == -1 and cdr.normalize(5, 0) == 0
 
 
 def test_loop_gains_round():
-    """kp_gain shifts the tracking proportional term left, and both shifts round half up."""
+    """Each form's proportional term takes its own left and right shifts, and every shift rounds half up."""
     for pd in list(range(-300, 301)) + [-(2 ** 22), 2 ** 22 - 1]:
         for shift in (0, 1, 2, 5, 8, 31):
             assert cdr.rsh(pd, shift) == int(np.floor(pd / 2 ** shift + 0.5))
@@ -293,7 +294,7 @@ def test_loop_gains_round():
         cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_tr_min=0, cdr_freq_limit=(1 << 23) - 1,
                    cdr_kp_gain=int(rng.integers(0, 8)), cdr_kp_shift=int(rng.integers(0, 12)),
                    cdr_ki_shift=int(rng.integers(0, 12)), cdr_acq_kp_gain=int(rng.integers(0, 8)),
-                   cdr_acq_ki_shift=int(rng.integers(0, 12)))
+                   cdr_acq_ki_shift=int(rng.integers(0, 12)), cdr_acq_kp_shift=int(rng.integers(0, 8)))
         pd = int(rng.integers(-50000, 50000))
         tracking = bool(trial % 2)
         loop = cdr.CdrLoop()
@@ -303,7 +304,7 @@ def test_loop_gains_round():
             prop = np.floor(pd * 2 ** cfg["cdr_kp_gain"] / 2 ** cfg["cdr_kp_shift"] + 0.5)
             iterm = np.floor(pd / 2 ** cfg["cdr_ki_shift"] + 0.5)
         else:
-            prop = pd * 2 ** cfg["cdr_acq_kp_gain"]
+            prop = np.floor(pd * 2 ** cfg["cdr_acq_kp_gain"] / 2 ** cfg["cdr_acq_kp_shift"] + 0.5)
             iterm = np.floor(pd / 2 ** cfg["cdr_acq_ki_shift"] + 0.5)
         assert update["inc"] == int(min(max(prop, -6 * 2 ** 16), 6 * 2 ** 16))
         assert update["f1"] == int(iterm)
