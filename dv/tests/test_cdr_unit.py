@@ -2,6 +2,7 @@
 
 import random
 import sys
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -16,13 +17,18 @@ from model import regs  # noqa: E402
 from model.cdr import RES_MAX, RES_MIN, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
-N_LANES = 16
 PH_W = 23
 PI_STEP_MAX = 6
 PH_FRAC = 16
 INC_MAX = PI_STEP_MAX << PH_FRAC
-FILTER_DELAY = 3
-TIMEOUT_US = 600
+X_W = 7
+TIMEOUT_US = 2000
+
+# x enters 7 cycles ahead of the decisions of its word, P of the word is in the detector's output
+# register 4 cycles after the decisions, and pi_code reflects the word 6 cycles after them.
+X_DELAY = 7
+FILTER_DELAY = 4
+PI_LATENCY = 6
 
 # Fields of jw_cfg_t, most significant first
 CFG_FIELDS = (
@@ -31,6 +37,7 @@ CFG_FIELDS = (
     ("bl_enable", 1), ("bl_freeze", 1), ("bl_hold_sat", 1), ("bl_shift", 4),
     ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
     ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_acq_ki_shift", 5), ("cdr_acq_kp_gain", 3),
+    ("cdr_acq_kp_shift", 3), ("cdr_kp_gain", 3),
     ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23),
     ("capture_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
     ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_min_words", 16),
@@ -69,6 +76,24 @@ def sat8(value):
     return max(-128, min(127, value))
 
 
+def clip_x(value):
+    return max(-64, min(63, int(value)))
+
+
+def normalized(s_sum, count):
+    """P of a word with sum s_sum over count transitions, by floor division, boosted at most 8 times."""
+    if count == 0:
+        return 0
+    power = 8
+    while power * 2 <= count:
+        power *= 2
+    return (s_sum * 64) // power
+
+
+def rounded_shift(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) // (1 << shift)
+
+
 class Tables:
     """Level and tau_level tables of a bank, with filler in the other fields"""
 
@@ -90,12 +115,14 @@ DEFAULT_TABLES = Tables(DEFAULT_LEVELS, (0, 0, 0, 0))
 
 
 class Word:
-    """One S10 word with its flags and the reset pins of its cycle"""
+    """One word: x, which enters first, then its S10 decisions and flags, and the pins of the cycle
+    in which the bench submits it"""
 
-    def __init__(self, d, e, d_prev, valid=True, thr_mark=False, upd_mark=False, tables=None,
+    def __init__(self, d, e, x, d_prev, valid=True, thr_mark=False, upd_mark=False, tables=None,
                  sat=False, sat_lane=None, other_flags=0, rst_n=1, rst_phase_n=1):
         self.d = list(d)
         self.e = list(e)
+        self.x = list(x)
         self.d_prev = d_prev
         self.valid = valid
         self.thr_mark = thr_mark
@@ -113,7 +140,7 @@ class Word:
 
 
 class UnitModel:
-    """Detector input registers, the S11 to S13 pipeline and the loop of the model"""
+    """Detector with its kept lane, the S11 to S14 pipeline and the loop of the model"""
 
     def __init__(self):
         self.loop = CdrLoop()
@@ -124,9 +151,10 @@ class UnitModel:
         self.loop = CdrLoop()
         self.loop.phase = phase
         self.tables = DEFAULT_TABLES
-        self.e_last = 0
+        self.x_last = 0
         self.sat_last = False
         self.pipe = [None] * FILTER_DELAY
+        self.detected = None
 
     def outputs(self):
         loop = self.loop
@@ -138,21 +166,23 @@ class UnitModel:
         if word.thr_mark or word.upd_mark:
             self.tables = word.tables
         tracking = self.loop.tracking
-        p_sum, ntr, ne = phase_detector(word.d, word.e, word.d_prev, self.e_last, self.tables,
+        p_sum, ntr, ne = phase_detector(word.d, word.e, word.x, word.d_prev, self.x_last, self.tables,
                                         cfg["lock_e_thr"], word.sat_lane, self.sat_last, tracking)
-        self.e_last = word.e[-1]
+        self.x_last = word.x[-1]
         self.sat_last = bool(word.sat_lane[-1])
         valid = word.valid and not (cfg["cdr_hold_sat"] and word.sat)
         return {"p": p_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking}
 
-    def cycle(self, word, cfg):
-        """Advance over one cycle; return the pulses and at_limit seen during it"""
+    def cycle(self, word, cfg, rst_n, rst_phase_n):
+        """Advance over one cycle with word at S10; return the pulses and at_limit seen during it"""
         loop = self.loop
-        if word.rst_phase_n:
+        if rst_phase_n:
             loop.advance_phase(loop.inc)
-        if not word.rst_n:
+        if not rst_n:
+            self.detected = None
             return {"lock_lost": 0, "restore": 0, "freq_at_limit": 0}
         entry = self.detect(word, cfg)
+        self.detected = entry
         old = self.pipe[-1] or {"p": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False}
         self.pipe = [entry] + self.pipe[:-1]
         events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"])
@@ -162,10 +192,12 @@ class UnitModel:
 
 
 class Bench:
-    """Drives one word per cycle and compares every output with the model"""
+    """Submits one word per cycle, x first and its decisions X_DELAY cycles later, and compares
+    every output with the model"""
 
     def __init__(self, dut, seed):
         self.dut = dut
+        self.n = len(dut.sat_lane_i)
         self.rng = random.Random(seed)
         self.model = UnitModel()
         self.cfg = make_cfg()
@@ -173,47 +205,79 @@ class Bench:
         self.last = None
         self.d_last = 0
         self.seen = {name: 0 for name in OUTPUTS}
+        self.history = []
+        self.pending = deque(self.idle_word() for _ in range(X_DELAY))
+        self.s10 = []
         assert len(dut.cfg_i) == sum(w for _, w in CFG_FIELDS), "jw_cfg_t layout changed"
         assert len(dut.tables_i) == TABLES_W, "jw_thr_tables_t layout changed"
         assert len(dut.flags_i) == 5, "jw_flags_t layout changed"
+        assert len(dut.x_i) == X_W * self.n, "x_i is not N_LANES samples of 7 bits"
 
     async def start(self):
+        """Hold both resets with x at 0 for longer than the x delay, so that no x of an earlier
+        test or of the initial state reaches the detector"""
         self.dut.rst_n.value = 0
         self.dut.dp_released_i.value = 0
         self.dut.rst_phase_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         await FallingEdge(self.dut.clk)
-        for _ in range(3):
+        for _ in range(X_DELAY + 1):
             await self.step(self.idle_word(rst_n=0, rst_phase_n=0))
+        self.dut._log.info("%d lanes, out of reset", self.n)
+
+    # words
+    def word(self, d, e, x=None, post=0, **kwargs):
+        """A word of the given decisions, with x shaped from them when x is not given"""
+        if x is None:
+            x = self.shaped_x(d, post)
+        word = Word(d, e, x, self.d_last, **kwargs)
+        self.d_last = word.d[-1]
+        return word
+
+    def shaped_x(self, d, post, gain=4):
+        """x of a pulse whose main cursor is gain/8 of the level and first postcursor post/8, so that
+        the transition terms carry the sign of post"""
+        levels = DEFAULT_LEVELS
+        before = [self.d_last] + list(d[:-1])
+        return [clip_x((gain * levels[a] + post * levels[b]) >> 3) for a, b in zip(d, before)]
 
     def idle_word(self, **kwargs):
-        return Word([0] * N_LANES, [0] * N_LANES, self.d_last, valid=False, **kwargs)
+        word = Word([0] * self.n, [0] * self.n, [0] * self.n, self.d_last, valid=False, **kwargs)
+        self.d_last = 0
+        return word
 
-    def random_word(self, valid=True, e_span=128, **kwargs):
-        d = [self.rng.randrange(4) for _ in range(N_LANES)]
-        e = [self.rng.randrange(-e_span, e_span) for _ in range(N_LANES)]
-        return Word(d, e, self.d_last, valid=valid, other_flags=self.rng.randrange(2), **kwargs)
+    def random_word(self, valid=True, e_span=128, x_span=64, **kwargs):
+        d = [self.rng.randrange(4) for _ in range(self.n)]
+        e = [self.rng.randrange(-e_span, e_span) for _ in range(self.n)]
+        x = [self.rng.randrange(-x_span, x_span) for _ in range(self.n)]
+        return self.word(d, e, x, valid=valid, other_flags=self.rng.randrange(2), **kwargs)
 
-    def pattern_word(self, symbols, errors, **kwargs):
-        d = [symbols[i % len(symbols)] for i in range(N_LANES)]
-        e = [errors[i % len(errors)] for i in range(N_LANES)]
-        return Word(d, e, self.d_last, **kwargs)
+    def pattern_word(self, symbols, errors=(0,), post=0, **kwargs):
+        d = [symbols[i % len(symbols)] for i in range(self.n)]
+        e = [errors[i % len(errors)] for i in range(self.n)]
+        return self.word(d, e, post=post, **kwargs)
 
+    # one cycle
     async def step(self, word):
+        """Submit word: drive its x now and the decisions of the word submitted X_DELAY cycles ago"""
         dut = self.dut
+        self.pending.append(word)
+        s10 = self.pending.popleft()
+        if not word.rst_n:
+            assert all(not any(w.x) for w in self.pending), "x must be 0 for the words in the delay at a reset"
         dut.rst_n.value = word.rst_n
         dut.dp_released_i.value = word.rst_n
         dut.rst_phase_n.value = word.rst_phase_n
         dut.cfg_i.value = pack_cfg(self.cfg)
-        dut.d_i.value = pack_lanes(word.d, 2)
-        dut.e_i.value = pack_lanes(word.e, 8)
-        dut.d_prev_i.value = word.d_prev
-        dut.flags_i.value = word.flags()
-        dut.sat_lane_i.value = pack_lanes(word.sat_lane, 1)
-        dut.sat_over_i.value = int(word.sat)
-        dut.tables_i.value = word.tables.pack()
-        self.d_last = word.d[-1]
+        dut.x_i.value = pack_lanes(word.x, X_W)
+        dut.d_i.value = pack_lanes(s10.d, 2)
+        dut.e_i.value = pack_lanes(s10.e, 8)
+        dut.d_prev_i.value = s10.d_prev
+        dut.flags_i.value = s10.flags()
+        dut.sat_lane_i.value = pack_lanes(s10.sat_lane, 1)
+        dut.sat_over_i.value = int(s10.sat)
+        dut.tables_i.value = s10.tables.pack()
         if not word.rst_n:
             self.model.reset_datapath()
         if not word.rst_phase_n:
@@ -231,11 +295,12 @@ class Bench:
             "freq_at_limit": int(dut.freq_at_limit_o.value),
         }
         expected = self.model.outputs()
-        expected.update(self.model.cycle(word, self.cfg))
+        expected.update(self.model.cycle(s10, self.cfg, word.rst_n, word.rst_phase_n))
+        self.s10.append(self.model.detected)
         for name in OUTPUTS:
             if got[name] != expected[name]:
                 loop = self.model.loop
-                self.dut._log.error("cycle %d: loop word %s, freq %d, f1 window %s, configuration %s",
+                self.dut._log.error("cycle %d: loop word %s, freq %d, last window %s, configuration %s",
                                     self.cycle, getattr(self.model, "filtered", None), loop.freq,
                                     loop.last_window, {k: v for k, v in self.cfg.items()
                                                        if k.startswith(("cdr_", "lock_", "capture", "form", "relock"))})
@@ -243,9 +308,14 @@ class Bench:
                 f"cycle {self.cycle}: {name} is {got[name]}, model expects {expected[name]}")
             self.seen[name] += int(got[name] != 0)
         self.last = got
+        self.history.append(got)
         self.cycle += 1
         await FallingEdge(dut.clk)
         return got
+
+    def freq_step(self, s10):
+        """Change of freq made by the loop update of the word at S10 in cycle s10"""
+        return self.history[s10 + FILTER_DELAY + 1]["freq"] - self.history[s10 + FILTER_DELAY]["freq"]
 
     async def run(self, words):
         return [await self.step(word) for word in words]
@@ -253,35 +323,91 @@ class Bench:
     async def idle(self, count):
         return await self.run([self.idle_word() for _ in range(count)])
 
+    async def flush(self):
+        """Idle words until the last submitted word has reached the loop and the code"""
+        return await self.idle(X_DELAY + PI_LATENCY)
 
-def alternating(bench, count, high=3, low=2, error=0, **kwargs):
-    """Words of alternating symbols with a constant error, so every lane has a transition"""
-    return [bench.pattern_word([high, low], [error], **kwargs) for _ in range(count)]
+    async def reset(self, cycles, phase=False, filler=None):
+        """Pulse rst_n (and rst_phase_n), with x at 0 in the words that meet the reset in the delay"""
+        filler = filler or (lambda: self.idle_word())
+        words = []
+        for _ in range(X_DELAY):
+            word = filler()
+            word.x = [0] * self.n
+            words.append(word)
+        for _ in range(cycles):
+            word = self.idle_word(rst_n=0, rst_phase_n=0 if phase else 1)
+            words.append(word)
+        return await self.run(words)
 
 
-def outer_words(bench, count, error, **kwargs):
-    """Words whose acquisition-form P is -48 * error per group of four lanes"""
-    return [bench.pattern_word([0, 3, 3, 0], [0, error, 0, 0], **kwargs) for _ in range(count)]
+def drive_words(bench, count, post, **kwargs):
+    """Words of the pattern 0 1 3 2, a transition on every lane and none between the outer levels,
+    whose tracking-form P has the sign of post"""
+    return [bench.pattern_word([0, 1, 3, 2], post=post, **kwargs) for _ in range(count)]
+
+
+def quiet_words(bench, count, error=0, **kwargs):
+    """Words of alternating outer levels, a transition on every lane and P of 0 in both forms"""
+    return [bench.pattern_word([0, 3], errors=(error,), **kwargs) for _ in range(count)]
+
+
+def outer_words(bench, count, post, error=0, errors=None, **kwargs):
+    """Words of the pattern 0 3 3 0, outer transitions on half the lanes, P with the sign of post"""
+    errors = errors or (0, error, 0, 0)
+    return [bench.pattern_word([0, 3, 3, 0], errors=errors, post=post, **kwargs) for _ in range(count)]
+
+
+def freq_steps(results, first_s10, count):
+    """freq changes caused by the words at S10 in cycles first_s10 .. first_s10 + count - 1"""
+    start = first_s10 + FILTER_DELAY + 1
+    return [results[c]["freq"] - results[c - 1]["freq"] for c in range(start, start + count)]
+
+
+# --- detector
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def detector_sum_random(dut):
-    """Random words with ki_shift 0, so every freq step is the tracking sum P"""
+    """Random words with ki_shift 0, so that every freq step is the P of one word, in both forms"""
     bench = Bench(dut, 101)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=0,
-                     cdr_freq_limit=(1 << 23) - 1, lock_e_thr=40)
-    dut._log.info("driving 600 random words, P integrated exactly")
-    steps = 0
-    for _ in range(600):
-        before = bench.model.loop.freq
-        word = bench.random_word(valid=bench.rng.random() < 0.85)
-        word.sat_lane = [int(bench.rng.random() < 0.05) for _ in range(N_LANES)]
-        await bench.step(word)
-        steps += int(bench.model.loop.freq != before)
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_acq_ki_shift=0, cdr_tr_min=0,
+                     cdr_freq_limit=(1 << 23) - 1, lock_e_thr=40, lock_min_words=65535)
+    dut._log.info("driving 600 random words in the tracking form, P integrated exactly")
+    first = bench.cycle + X_DELAY
+    results = await bench.run([bench.random_word(valid=bench.rng.random() < 0.85,
+                                                 sat_lane=[int(bench.rng.random() < 0.05)
+                                                           for _ in range(bench.n)]) for _ in range(600)])
+    results += await bench.flush()
+    steps = sum(1 for a, b in zip(results, results[1:]) if a["freq"] != b["freq"])
     assert steps > 300, f"only {steps} freq steps seen"
+
+    # each freq step is the P of the word at S10 five cycles earlier
+    checked = 0
+    for index, step in enumerate(freq_steps(results, first - (bench.cycle - len(results)), 600)):
+        entry = bench.s10[first + index]
+        if entry is not None and entry["valid"]:
+            assert step == entry["p"], f"word at S10 in cycle {first + index}: freq step {step}, P {entry['p']}"
+            checked += int(entry["p"] != 0)
+    assert checked > 300, f"only {checked} nonzero P checked"
+
+    dut._log.info("acquisition form, swept, with ki_shift 0")
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_sweep_step=3, cdr_sweep_limit=(1 << 23) - 1)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    outer = 0
+    for _ in range(300):
+        word = bench.random_word()
+        word.d = [bench.rng.choice((0, 3, 0, 3, 1, 2)) for _ in range(bench.n)]
+        await bench.step(word)
+        entry = bench.model.detected
+        outer += int(entry is not None and not entry["tracking"] and entry["ntr"] > 0)
+    assert outer > 200, f"only {outer} acquisition-form words with outer transitions"
+
     dut._log.info("kp_shift 0: the proportional term reaches the increment")
-    bench.cfg.update(cdr_kp_shift=0, cdr_ki_shift=6)
+    bench.cfg.update(cdr_acq_enable=0, cdr_kp_shift=0, cdr_ki_shift=6)
+    await bench.reset(3)
     increments = set()
     for _ in range(300):
         await bench.step(bench.random_word())
@@ -291,25 +417,109 @@ async def detector_sum_random(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def detector_lane_zero(dut):
+    """Lane 0 pairs with x, d and the mark of the last lane of the previous word, valid or not"""
+    bench = Bench(dut, 119)
+    await bench.start()
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=1,
+                     cdr_freq_limit=(1 << 23) - 1, lock_min_words=65535)
+    rng = bench.rng
+    levels = DEFAULT_LEVELS
+    cases = []
+    for trial in range(40):
+        before, after = rng.choice([(0, 3), (3, 0), (1, 2), (2, 0), (3, 1)])
+        x_before, x_after = rng.randrange(-64, 64), rng.randrange(-64, 64)
+        previous_valid = trial % 2 == 0
+        marked = trial % 5 == 4
+
+        # the previous word ends on before, the word holds after on every lane
+        d = [rng.randrange(4) for _ in range(bench.n - 1)] + [before]
+        x = [rng.randrange(-64, 64) for _ in range(bench.n - 1)] + [x_before]
+        sat_lane = [0] * (bench.n - 1) + [int(marked)]
+        first = bench.word(d, [0] * bench.n, x, valid=previous_valid, sat_lane=sat_lane)
+        second = bench.word([after] * bench.n, [0] * bench.n, [x_after] * bench.n)
+        s10 = bench.cycle + X_DELAY + 1
+        await bench.run([first, second])
+        expected = 0 if marked else normalized(x_after * levels[before] - x_before * levels[after], 1)
+        cases.append((s10, expected, marked))
+    await bench.flush()
+    for s10, expected, marked in cases:
+        entry = bench.s10[s10]
+        assert entry["ntr"] == (0 if marked else 1) and entry["p"] == expected, f"lane 0 at S10 cycle {s10}: {entry}"
+        assert bench.freq_step(s10) == expected, f"lane 0 at S10 cycle {s10}: freq step {bench.freq_step(s10)}"
+    dut._log.info("lane 0 against the kept lane matches on %d words, P up to %d", len(cases),
+                  max(abs(c[1]) for c in cases))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def detector_normalization(dut):
+    """P is 64 times the sum over the leading power of two of the transition count, at least 8"""
+    bench = Bench(dut, 120)
+    await bench.start()
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=0,
+                     cdr_freq_limit=(1 << 23) - 1, lock_min_words=65535)
+    rng = bench.rng
+    levels = DEFAULT_LEVELS
+    counts = [0, 1, 2, 3, 4, 5, 7, 8, 9, 15, 16]
+    if bench.n >= 144:
+        counts += [31, 32, 33, 63, 64, 95, 96, 97, 127, 128, 129, 143, 144]
+    x_before = 0
+    checked = []
+    for count in counts * 3:
+        # a new level on each of the first count lanes, the last one held after them
+        d = []
+        level = bench.d_last
+        for lane in range(bench.n):
+            if lane < count:
+                level = rng.choice([a for a in range(4) if a != level])
+            d.append(level)
+        x = [rng.randrange(-64, 64) for _ in range(bench.n)]
+        before_d = [bench.d_last] + d[:-1]
+        before_x = [x_before] + x[:-1]
+        s_sum = sum(x[i] * levels[before_d[i]] - before_x[i] * levels[d[i]] for i in range(count))
+        word = bench.word(d, [0] * bench.n, x)
+        checked.append((bench.cycle + X_DELAY, count, normalized(s_sum, count)))
+        await bench.step(word)
+        x_before = x[-1]
+    await bench.flush()
+
+    # P through freq and the model against the floor-division form
+    limit = bench.cfg["cdr_freq_limit"]
+    seen = 0
+    for s10, count, expected in checked:
+        entry = bench.s10[s10]
+        assert (entry["ntr"], entry["p"]) == (count, expected), f"count {count}: model {entry}, expected P {expected}"
+        if abs(bench.history[s10 + FILTER_DELAY + 1]["freq"]) < limit:
+            assert bench.freq_step(s10) == expected, f"count {count}: freq step {bench.freq_step(s10)}, P {expected}"
+            seen += 1
+    dut._log.info("P of %d words at transition counts %s matches the floor-division form", seen, counts)
+    assert seen > len(checked) * 3 // 4
+
+
+# --- held words, clamps and limits
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def held_words(dut):
     """Invalid words and words with too few transitions hold freq and keep the phase moving"""
     bench = Bench(dut, 102)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=12)
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=6, cdr_tr_min=12)
     dut._log.info("building up freq with positive P")
-    await bench.run(alternating(bench, 10, error=-20))
-    await bench.idle(6)
+    await bench.run(drive_words(bench, 10, post=4))
+    await bench.flush()
     freq = bench.model.loop.freq
     assert freq > 0, "freq did not move"
     dut._log.info("holding on invalid words and on words with few transitions, freq %d", freq)
     held = [bench.random_word(valid=False) for _ in range(20)]
-    held += [bench.pattern_word([3, 3, 3, 2], [-30]) for _ in range(20)]
-    held += [bench.pattern_word([1], [-60]) for _ in range(20)]
-    for word in held:
-        phase = bench.last["phase"]
-        got = await bench.step(word)
+    held += [bench.pattern_word([3, 3, 3, 2], post=-8) for _ in range(20)]
+    held += [bench.pattern_word([1], post=8) for _ in range(20)]
+    results = await bench.run(held)
+    results += await bench.flush()
+    for got in results[X_DELAY + FILTER_DELAY + 1:]:
         assert got["freq"] == freq, f"freq moved to {got['freq']} on a held word"
-        assert (got["phase"] - phase) % (1 << PH_W) == min(freq, INC_MAX), "phase step"
+    for a, b in zip(results[X_DELAY + PI_LATENCY:], results[X_DELAY + PI_LATENCY + 1:]):
+        assert (b["phase"] - a["phase"]) % (1 << PH_W) == min(freq, INC_MAX), "phase step"
     dut._log.info("held words match the model")
 
 
@@ -318,28 +528,42 @@ async def saturated_words(dut):
     """sat_over holds words with cdr_hold_sat set, and marked lanes drop their terms"""
     bench = Bench(dut, 111)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=0, cdr_hold_sat=1)
-    await bench.run(alternating(bench, 10, error=-20))
-    await bench.idle(6)
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=6, cdr_tr_min=0, cdr_hold_sat=1)
+    await bench.run(drive_words(bench, 10, post=4))
+    await bench.flush()
     freq = bench.model.loop.freq
     dut._log.info("saturated words with cdr_hold_sat set, freq %d", freq)
-    for _ in range(30):
-        got = await bench.step(bench.random_word(sat=True))
-        assert got["freq"] == freq, f"freq moved to {got['freq']} on a saturated word"
+    results = await bench.run([bench.random_word(sat=True) for _ in range(30)])
+    results += await bench.flush()
+    assert all(got["freq"] == freq for got in results), "freq moved on a saturated word"
     dut._log.info("saturated words with cdr_hold_sat clear")
     bench.cfg.update(cdr_hold_sat=0)
-    moved = 0
-    for _ in range(30):
-        got = await bench.step(bench.random_word(sat=True))
-        moved += int(got["freq"] != freq)
-        freq = got["freq"]
+    results = await bench.run([bench.random_word(sat=True) for _ in range(30)])
+    moved = sum(1 for a, b in zip(results, results[1:]) if a["freq"] != b["freq"])
     assert moved > 10, f"freq moved on only {moved} saturated words"
     dut._log.info("every lane marked: no terms, freq holds")
-    await bench.idle(4)
+    await bench.flush()
     freq = bench.model.loop.freq
-    for _ in range(12):
-        got = await bench.step(bench.random_word(sat_lane=[1] * N_LANES))
-        assert got["freq"] == freq, "a marked lane reached the loop"
+    results = await bench.run([bench.random_word(sat_lane=[1] * bench.n) for _ in range(12)])
+    results += await bench.flush()
+    assert all(got["freq"] == freq for got in results), "a marked lane reached the loop"
+
+    dut._log.info("one marked lane drops its own term and the term of the lane after it")
+    previous = None
+    expected = []
+    for _ in range(60):
+        lane = bench.rng.randrange(bench.n)
+        marks = [0] * bench.n
+        marks[lane] = 1
+        dropped = {lane, lane + 1} & set(range(bench.n))
+        if previous == bench.n - 1:
+            dropped.add(0)
+        expected.append((bench.cycle + X_DELAY, bench.n - len(dropped)))
+        await bench.step(drive_words(bench, 1, post=bench.rng.choice((-8, -4, 4, 8)), sat_lane=marks)[0])
+        previous = lane
+    await bench.flush()
+    for s10, count in expected[1:]:
+        assert bench.s10[s10]["ntr"] == count, f"S10 cycle {s10}: NTR {bench.s10[s10]['ntr']}, expected {count}"
     dut._log.info("saturated words match the model")
 
 
@@ -350,9 +574,9 @@ async def increment_clamp(dut):
     await bench.start()
     bench.cfg.update(cdr_enable=1, cdr_kp_shift=0, cdr_ki_shift=0, cdr_tr_min=1,
                      cdr_freq_limit=600000)
-    for error, sign in ((-128, 1), (127, -1)):
+    for post, sign in ((8, 1), (-8, -1)):
         dut._log.info("driving P of sign %d", sign)
-        results = await bench.run(alternating(bench, 40, error=error))
+        results = await bench.run(drive_words(bench, 40, post=post))
         steps = [(b["pi_code"] - a["pi_code"] + 64) % 128 - 64
                  for a, b in zip(results[-13:], results[-12:])]
         assert all(step == sign * PI_STEP_MAX for step in steps), f"steps {steps}"
@@ -365,13 +589,13 @@ async def integrator_limit(dut):
     bench = Bench(dut, 104)
     await bench.start()
     limit = 51200
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=1,
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=31, cdr_ki_shift=2, cdr_tr_min=1,
                      cdr_freq_limit=limit)
     flags = 0
-    for error in (-20, 20):
-        dut._log.info("pushing freq with error %d", error)
-        results = await bench.run(alternating(bench, 20, error=error))
-        expected = limit if error < 0 else -limit
+    for post in (8, -8):
+        dut._log.info("pushing freq with post %d", post)
+        results = await bench.run(drive_words(bench, 30, post=post))
+        expected = limit if post > 0 else -limit
         assert results[-1]["freq"] == expected, f"freq {results[-1]['freq']}"
         flags += sum(r["freq_at_limit"] for r in results)
     assert flags > 10, "at_limit was never seen"
@@ -419,9 +643,10 @@ async def detector_forms(dut):
     rng = bench.rng
     for tr_min in (0, 15, 40, 100):
         for _ in range(2):
-            settings = dict(cdr_acq_enable=1, cdr_kp_shift=rng.randrange(0, 8),
+            settings = dict(cdr_acq_enable=1, cdr_kp_shift=rng.randrange(0, 8), cdr_kp_gain=rng.randrange(0, 8),
                             cdr_ki_shift=rng.randrange(0, 12), cdr_acq_ki_shift=rng.randrange(0, 12),
-                            cdr_acq_kp_gain=rng.randrange(0, 8), cdr_tr_min=tr_min,
+                            cdr_acq_kp_gain=rng.randrange(0, 8), cdr_acq_kp_shift=rng.randrange(0, 8),
+                            cdr_tr_min=tr_min,
                             cdr_freq_limit=rng.randrange(50000, 400000), cdr_sweep_step=rng.randrange(1, 300),
                             cdr_sweep_limit=rng.randrange(50000, 400000), capture_frac=rng.randrange(16),
                             lock_window=3, lock_min_words=65535)
@@ -432,10 +657,11 @@ async def detector_forms(dut):
             informative = 0
             short = 0
             for _ in range(150):
-                span = rng.choice((8, 40, 128))
-                d = [rng.choice((0, 3, 0, 3, 1, 2)) for _ in range(N_LANES)]
-                e = [rng.randrange(-span, span) for _ in range(N_LANES)]
-                await bench.step(Word(d, e, bench.d_last))
+                span = rng.choice((8, 40, 64))
+                d = [rng.choice((0, 3, 0, 3, 1, 2)) for _ in range(bench.n)]
+                x = [rng.randrange(-span, span) for _ in range(bench.n)]
+                e = [rng.randrange(-128, 128) for _ in range(bench.n)]
+                await bench.step(bench.word(d, e, x))
                 filtered = bench.model.filtered
                 assert not filtered["tracking"] or not filtered["valid"], "word in the tracking form"
                 enough = filtered["ntr"] >= max(1, tr_min >> 4)
@@ -443,7 +669,7 @@ async def detector_forms(dut):
                 short += int(filtered["valid"] and not enough and filtered["ntr"] > 0)
             dut._log.info("%d informative words, %d below the minimum", informative, short)
             assert informative > 10, f"only {informative} informative words"
-            assert tr_min < 32 or short > 10, f"only {short} words below the minimum"
+            assert tr_min < 32 or short > 10 or bench.n > 16, f"only {short} words below the minimum"
     dut._log.info("tracking form with cdr_acq_enable clear")
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_tr_min=9)
     await bench.idle(2)
@@ -455,11 +681,158 @@ async def detector_forms(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def tau_in_tracking_form_only(dut):
+    """A nonzero tau moves P in the tracking form and leaves the acquisition form unchanged"""
+    bench = Bench(dut, 121)
+    await bench.start()
+    rng = bench.rng
+    bench.cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=0, cdr_tr_min=0,
+                     cdr_freq_limit=(1 << 23) - 1, lock_min_words=65535)
+    levels = (-56, -20, 18, 60)
+    plain = Tables.from_bank(rng, levels, 0)
+    shifted = Tables.from_bank(rng, levels, 24)
+    assert plain.tau_level != shifted.tau_level
+    for form, acq in (("tracking", 0), ("acquisition", 1)):
+        bench.cfg.update(cdr_enable=0, cdr_acq_enable=acq, cdr_sweep_step=1, cdr_sweep_limit=(1 << 23) - 1)
+        await bench.idle(2)
+        bench.cfg["cdr_enable"] = 1
+        differ = 0
+        checks = []
+        for tables in (shifted, plain, shifted):
+            await bench.step(bench.random_word(tables=tables, thr_mark=True))
+            for _ in range(40):
+                x_before = bench.pending[-1].x[-1]
+                word = bench.word([rng.choice((0, 3, 3, 0, 1, 2)) for _ in range(bench.n)], [0] * bench.n,
+                                  [rng.randrange(-64, 64) for _ in range(bench.n)], tables=tables)
+                checks.append((bench.cycle + X_DELAY, word, x_before, plain if tables is shifted else shifted))
+                await bench.step(word)
+        await bench.flush()
+        for s10, word, x_before, other in checks:
+            entry = bench.s10[s10]
+            alternative = phase_detector(word.d, word.e, word.x, word.d_prev, x_before, other, 24,
+                                         tracking=entry["tracking"])[0]
+            assert entry["tracking"] == (not acq)
+            differ += int(alternative != entry["p"])
+        dut._log.info("%s form: %d words whose P depends on tau", form, differ)
+        if acq:
+            assert differ == 0, "tau reached the acquisition form"
+        else:
+            assert differ > 60, f"tau changed P on only {differ} tracking-form words"
+    dut._log.info("tau acts in the tracking form only")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def loop_gains_rounded(dut):
+    """Each form's proportional term takes its own left and right shifts, and every shift rounds half up"""
+    bench = Bench(dut, 122)
+    await bench.start()
+    rng = bench.rng
+    rounded = 0
+    for trial in range(32):
+        acq = trial % 2
+        gain, shift, ki_shift = rng.randrange(8), rng.randrange(8), rng.randrange(1, 12)
+        bench.cfg.update(cdr_enable=0, cdr_acq_enable=acq, cdr_tr_min=0, cdr_freq_limit=(1 << 23) - 1,
+                         cdr_sweep_step=1, cdr_sweep_limit=(1 << 23) - 1, lock_min_words=65535)
+        if acq:
+            bench.cfg.update(cdr_acq_kp_gain=gain, cdr_acq_kp_shift=shift, cdr_acq_ki_shift=ki_shift,
+                             cdr_kp_gain=7 - gain, cdr_kp_shift=31, cdr_ki_shift=0)
+        else:
+            bench.cfg.update(cdr_kp_gain=gain, cdr_kp_shift=shift, cdr_ki_shift=ki_shift,
+                             cdr_acq_kp_gain=7 - gain, cdr_acq_kp_shift=0, cdr_acq_ki_shift=0)
+        await bench.idle(2)
+        bench.cfg["cdr_enable"] = 1
+        first = bench.cycle + X_DELAY
+        await bench.run([bench.random_word(x_span=rng.choice((4, 16, 64))) for _ in range(20)])
+        await bench.flush()
+
+        # increments and freq steps from the model's P by the rounding rule; the sweep moves freq by 1
+        for s10 in range(first + 1, first + 20):
+            entry = bench.s10[s10]
+            assert entry["tracking"] == (not acq)
+            p = entry["p"]
+            freq = bench.history[s10 + FILTER_DELAY]["freq"]
+            iterm = rounded_shift(p, ki_shift)
+            prop = rounded_shift(p * 2 ** gain, shift)
+            if abs(freq + iterm) < bench.cfg["cdr_freq_limit"] - 1:
+                assert abs(bench.freq_step(s10) - iterm) <= acq, f"S10 cycle {s10}: freq step, integral term {iterm}"
+            step = (bench.history[s10 + PI_LATENCY]["phase"] - bench.history[s10 + PI_LATENCY - 1]["phase"]) % (1 << PH_W)
+            inc = max(-INC_MAX, min(INC_MAX, prop + freq))
+            assert step == inc % (1 << PH_W), f"S10 cycle {s10}: phase step {step}, expected {inc}"
+            rounded += int(iterm != p >> ki_shift)
+    dut._log.info("%d integral terms differ from a floor shift", rounded)
+    assert rounded > 100
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def detector_latency(dut):
+    """One informative word moves freq 5 cycles and pi_code 6 cycles after its decisions enter"""
+    bench = Bench(dut, 123)
+    await bench.start()
+    bench.cfg.update(cdr_enable=1, cdr_acq_enable=0, cdr_kp_gain=7, cdr_kp_shift=0, cdr_ki_shift=4,
+                     cdr_tr_min=1, cdr_freq_limit=(1 << 23) - 1)
+    for post in (8, -8, 4):
+        bench.cfg["cdr_enable"] = 0
+        await bench.idle(2)
+        bench.cfg["cdr_enable"] = 1
+        await bench.flush()
+        word = drive_words(bench, 1, post=post)[0]
+        x_cycle = bench.cycle
+        s10 = x_cycle + X_DELAY
+        await bench.step(word)
+        results = await bench.idle(X_DELAY + PI_LATENCY + 4)
+        history = bench.history
+        freq_moves = [c for c in range(x_cycle, bench.cycle) if history[c]["freq"] != history[c - 1]["freq"]]
+        code_moves = [c for c in range(x_cycle, bench.cycle) if history[c]["pi_code"] != history[c - 1]["pi_code"]]
+        dut._log.info("post %d: x in cycle %d, decisions in %d, freq moves in %s, pi_code moves in %s", post,
+                      x_cycle, s10, freq_moves, code_moves)
+        assert freq_moves == [s10 + FILTER_DELAY + 1], "freq latency"
+        assert code_moves and code_moves[0] == s10 + PI_LATENCY, "pi_code latency from the detector input"
+        assert results
+    dut._log.info("detector input to pi_code: %d cycles", PI_LATENCY)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def error_count(dut):
+    """NE of each word decides a one-cycle lock window, at and around lock_e_max and lock_e_thr"""
+    bench = Bench(dut, 124)
+    await bench.start()
+    rng = bench.rng
+    threshold, limit = 20, bench.n // 4
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=31, cdr_tr_min=0,
+                     lock_window=0, lock_count=1, loss_count=1, lock_min_words=1, lock_freq_thr=(1 << 24) - 1,
+                     lock_e_thr=threshold, lock_e_max=limit)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    counts = []
+    for _ in range(200):
+        count = limit + rng.choice((-1, 0, 1, 1, 2))
+        lanes = rng.sample(range(bench.n), count)
+        e = [rng.randrange(-threshold, threshold + 1) for _ in range(bench.n)]
+        for lane in lanes:
+            e[lane] = rng.choice((-1, 1)) * rng.randrange(threshold + 1, 128)
+        marks = [0] * bench.n
+        if rng.random() < 0.3:
+            marks[rng.choice(lanes)] = 1
+            count -= 1
+        counts.append((bench.cycle + X_DELAY, count))
+        await bench.step(bench.word([rng.randrange(4) for _ in range(bench.n)], e, sat_lane=marks))
+    await bench.flush()
+    for s10, count in counts:
+        assert bench.s10[s10]["ne"] == count, f"S10 cycle {s10}: NE {bench.s10[s10]['ne']}, expected {count}"
+    changes = sum(1 for a, b in zip(bench.history, bench.history[1:]) if a["lock"] != b["lock"])
+    dut._log.info("lock changed %d times over %d words with NE around %d", changes, len(counts), limit)
+    assert changes > 40
+
+
+# --- capture, form change and lock
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def pull_capture(dut):
     """A run sum above 0 captures, a pull below need never does, a turn blocks the window"""
     bench = Bench(dut, 113)
     await bench.start()
-    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_ki_shift=5,
+    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_ki_shift=9,
                      cdr_tr_min=16, cdr_freq_limit=400000, cdr_sweep_step=72,
                      cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=3,
                      lock_min_words=4, form_count=60, capture_timeout=0, relock_timeout=0)
@@ -469,14 +842,14 @@ async def pull_capture(dut):
     results = await bench.run(outer_words(bench, 120, 0))
     assert not any(r["captured"] for r in results), "captured with a negative run sum"
     dut._log.info("P against the sweep: pull above need, capture after three windows")
-    results = await bench.run(outer_words(bench, 60, -20))
+    results = await bench.run(outer_words(bench, 60, 2))
     assert results[-1]["captured"], "no capture with a positive run sum"
     assert not results[-1]["tracking"], "tracking set before the form run"
     dut._log.info("a window with a turn never counts toward capture")
     bench.cfg.update(cdr_enable=0, cdr_sweep_limit=1500, cdr_sweep_step=1000)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
-    results = await bench.run(outer_words(bench, 200, -20))
+    results = await bench.run(outer_words(bench, 200, 2))
     assert not any(r["captured"] for r in results), "captured across sweep turns"
     dut._log.info("pull capture matches the model")
 
@@ -484,7 +857,7 @@ async def pull_capture(dut):
 async def capture_acq(bench, **settings):
     """Enable the loop with acquisition on and capture it with P against the sweep"""
     bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
-                     cdr_acq_ki_shift=5, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=72,
+                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=72,
                      cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=2,
                      loss_count=2, form_count=2, lock_min_words=4, lock_freq_thr=1 << 20,
                      lock_e_thr=24, lock_e_max=0, capture_timeout=0, relock_timeout=0)
@@ -493,7 +866,7 @@ async def capture_acq(bench, **settings):
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for _ in range(20):
-        await bench.run(outer_words(bench, 8, -20))
+        await bench.run(outer_words(bench, 8, 2, error=30))
         if bench.last["captured"]:
             return
     raise AssertionError("the loop did not capture")
@@ -506,10 +879,10 @@ async def form_run_and_loss(dut):
     await bench.start()
     await capture_acq(bench, relock_timeout=1)
     dut._log.info("error above lock_e_thr blocks the form run")
-    results = await bench.run(outer_words(bench, 40, 30))
+    results = await bench.run(outer_words(bench, 40, 0, error=30))
     assert not any(r["tracking"] for r in results), "tracking set with errors"
     dut._log.info("quiet tracking-form words: form run, then lock")
-    results = await bench.run(alternating(bench, 80, high=0, low=3, error=0))
+    results = await bench.run(quiet_words(bench, 80))
     tracking = [r["tracking"] for r in results]
     lock = [r["lock"] for r in results]
     assert 1 in tracking and 1 in lock and tracking.index(1) < lock.index(1), (
@@ -533,14 +906,14 @@ async def capture_timeout(dut):
     await bench.start()
     await capture_acq(bench, capture_timeout=4, form_count=1)
     dut._log.info("captured, no lock, waiting for the timeout")
-    results = await bench.run(outer_words(bench, 60, 30))
+    results = await bench.run(outer_words(bench, 60, 0, error=30))
     restores = [r["restore"] for r in results]
     assert sum(restores) >= 1, "no restore pulse"
     after = results[restores.index(1)]
     assert not after["captured"] and not after["tracking"], "timeout kept capture"
     dut._log.info("a timeout of 0 never expires")
     await capture_acq(bench, capture_timeout=0)
-    results = await bench.run(outer_words(bench, 300, 30))
+    results = await bench.run(outer_words(bench, 300, 0, error=30))
     assert all(r["captured"] for r in results) and not any(r["restore"] for r in results)
     dut._log.info("capture timeout matches the model")
 
@@ -558,8 +931,8 @@ async def tracking_without_acquisition(dut):
     assert results[-1]["tracking"] == 0, "tracking held with acquisition on and the loop off"
     bench.cfg.update(cdr_acq_enable=0)
     await bench.idle(2)
-    await bench.step(bench.idle_word(rst_n=0))
-    await bench.run(alternating(bench, 20, error=-10))
+    await bench.reset(1)
+    await bench.run(drive_words(bench, 20, post=-2))
     dut._log.info("tracking flag matches the model")
 
 
@@ -572,10 +945,10 @@ async def capture_and_lock(dut):
     bench.cfg.update(cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=31, cdr_tr_min=1,
                      lock_window=3, lock_count=2, loss_count=3, lock_min_words=4,
                      lock_freq_thr=0, lock_e_thr=24, lock_e_max=10)
-    await bench.run(alternating(bench, 4, high=0, low=3))
+    await bench.run(outer_words(bench, 4, 0))
     bench.cfg["cdr_enable"] = 1
     dut._log.info("quiet words from cycle %d", bench.cycle)
-    results = await bench.run(alternating(bench, 5 * window, high=0, low=3))
+    results = await bench.run(outer_words(bench, 5 * window + X_DELAY, 0))
     assert results[-1]["captured"] and results[-1]["lock"], "no capture or lock"
 
     dut._log.info("invalid words make uncounted windows, nothing changes")
@@ -583,32 +956,32 @@ async def capture_and_lock(dut):
     assert all(r["lock"] and r["captured"] for r in results)
 
     dut._log.info("frequency movement loses lock after three windows, capture stays")
-    bench.cfg.update(cdr_ki_shift=4)
-    results = await bench.run([bench.random_word() for _ in range(5 * window)])
+    bench.cfg.update(cdr_ki_shift=8)
+    results = await bench.run([bench.random_word() for _ in range(5 * window + X_DELAY)])
     assert sum(r["lock_lost"] for r in results) == 1, "lock_lost must pulse once"
     assert not results[-1]["lock"] and results[-1]["captured"]
 
     dut._log.info("large errors keep lock away")
     bench.cfg.update(cdr_ki_shift=31)
-    results = await bench.run(alternating(bench, 8 * window, high=0, low=3, error=100))
-    assert not any(r["lock"] for r in results)
+    results = await bench.run(outer_words(bench, 8 * window, 0, error=100))
+    assert not any(r["lock"] for r in results[X_DELAY + FILTER_DELAY + 2:])
 
     dut._log.info("counts of 0 act as 1")
     bench.cfg.update(lock_count=0, loss_count=0, lock_e_max=1 << 20)
-    await bench.run(alternating(bench, 4 * window, high=0, low=3, error=100))
+    await bench.run(outer_words(bench, 4 * window, 0, error=100))
     assert bench.last["lock"]
 
     dut._log.info("errors exactly at lock_e_thr do not count, one-cycle windows")
     bench.cfg.update(lock_window=0, lock_min_words=1, lock_count=1, loss_count=1,
                      lock_freq_thr=8, lock_e_thr=24, lock_e_max=0)
-    results = await bench.run(alternating(bench, 12, high=0, low=3, error=24))
+    results = await bench.run(outer_words(bench, 12 + X_DELAY, 0, errors=(24, -24)))
     assert results[-1]["lock"], "errors at the threshold blocked lock"
-    results = await bench.run(alternating(bench, 6, high=0, low=3, error=-25))
+    results = await bench.run(outer_words(bench, 6 + X_DELAY + PI_LATENCY, 0, errors=(-25,)))
     assert not results[-1]["lock"] and results[-1]["captured"]
 
     dut._log.info("clearing cdr_enable clears the lock machinery")
     bench.cfg["cdr_enable"] = 0
-    results = await bench.run(alternating(bench, 3, high=0, low=3))
+    results = await bench.run(outer_words(bench, 3, 0))
     assert not results[-1]["lock"] and not results[-1]["captured"]
     dut._log.info("capture and lock match the model")
 
@@ -618,22 +991,22 @@ async def datapath_reset_holds_phase(dut):
     """rst_n alone holds pi_code through and after the reset, and both resets clear it"""
     bench = Bench(dut, 107)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=0, cdr_tr_min=1,
+    bench.cfg.update(cdr_enable=1, cdr_kp_shift=4, cdr_ki_shift=2, cdr_tr_min=1,
                      cdr_freq_limit=200000)
-    await bench.run(alternating(bench, 12, error=-30))
+    await bench.run(drive_words(bench, 12 + X_DELAY, post=-4))
     dut._log.info("pulsing rst_n alone at phase %#x", bench.last["phase"])
     assert bench.model.loop.inc != 0, "phase is not moving before the reset"
-    results = await bench.run([bench.random_word(rst_n=0) for _ in range(4)])
-    results += await bench.idle(6)
-    phases = {r["phase"] for r in results}
+    results = await bench.reset(4, filler=lambda: bench.random_word())
+    results = results[X_DELAY:] + await bench.idle(6)
+    phases = {r["phase"] for r in results[1:]}
     assert len(phases) == 1, f"phase moved through the reset: {phases}"
     dut._log.info("pulsing both resets")
-    got = await bench.run([bench.idle_word(rst_n=0, rst_phase_n=0) for _ in range(2)])
+    got = await bench.reset(2, phase=True)
     assert got[-1]["phase"] == 0 and got[-1]["pi_code"] == 0
     dut._log.info("acquisition preset in the first cycle after the reset")
     bench.cfg.update(cdr_acq_enable=1, cdr_sweep_step=100, cdr_sweep_limit=70000)
-    await bench.step(bench.idle_word(rst_n=0))
-    got = await bench.run(alternating(bench, 10, error=-30))
+    await bench.reset(1)
+    got = await bench.run(drive_words(bench, 10, post=-4))
     assert got[1]["freq"] == 70000, "no preset after the reset"
     dut._log.info("resets match the model")
 
@@ -648,19 +1021,22 @@ async def table_swap_on_marked_word(dut):
     first = Tables.from_bank(bench.rng, (-60, -20, 25, 70), 20)
     second = Tables.from_bank(bench.rng, (-40, -12, 12, 40), -32)
     dut._log.info("staged tables change ahead of the threshold mark")
-    await bench.run([bench.random_word(tables=first) for _ in range(6)])
+    words = [bench.random_word(tables=first) for _ in range(6)]
     marked = bench.random_word(tables=first, thr_mark=True)
-    p_old = phase_detector(marked.d, marked.e, marked.d_prev, bench.model.e_last, DEFAULT_TABLES,
-                           24, tracking=True)[0]
-    p_new = phase_detector(marked.d, marked.e, marked.d_prev, bench.model.e_last, first,
-                           24, tracking=True)[0]
+    x_before = words[-1].x[-1]
+    p_old = phase_detector(marked.d, marked.e, marked.x, marked.d_prev, x_before, DEFAULT_TABLES, 24)[0]
+    p_new = phase_detector(marked.d, marked.e, marked.x, marked.d_prev, x_before, first, 24)[0]
     assert p_new != p_old, "the marked word does not tell the tables apart"
-    await bench.step(marked)
+    s10 = bench.cycle + len(words) + X_DELAY
+    await bench.run(words + [marked])
     dut._log.info("staged tables change again without a mark")
     await bench.run([bench.random_word(tables=second) for _ in range(10)])
-    dut._log.info("level update mark")
-    await bench.step(bench.random_word(tables=second, upd_mark=True))
-    await bench.run([bench.random_word(tables=first) for _ in range(10)])
+    await bench.flush()
+    assert bench.s10[s10]["p"] == p_new and bench.freq_step(s10) == p_new, "marked word without the new tables"
+    assert bench.freq_step(s10 - 1) == bench.s10[s10 - 1]["p"]
+    dut._log.info("level update mark in mid-stream")
+    words = [bench.random_word(tables=second, upd_mark=(k == 3)) for k in range(8)]
+    await bench.run(words + [bench.random_word(tables=first) for _ in range(10)])
     dut._log.info("table swap matches the model")
 
 
@@ -673,19 +1049,20 @@ async def at_limit_in_reset(dut):
                      cdr_sweep_step=100)
     await bench.run(outer_words(bench, 10, 0))
     dut._log.info("data-path reset with the loop enabled and top at the limit")
-    await bench.run([bench.idle_word(rst_n=0) for _ in range(3)])
+    await bench.reset(3)
     await bench.run(outer_words(bench, 10, 0))
     dut._log.info("no at_limit in reset")
 
 
-# Tables whose acquisition-form P on outer words with e = -128 is about -2**20 and +2**17
-PULL_TABLES = Tables((-128, -16, 16, -128), (0, 0, 0, 0))
-PUSH_TABLES = Tables((64, -16, 16, 64), (0, 0, 0, 0))
+# Tables and x of outer words whose acquisition-form P is about +-2**20, or +-2**18 at a scale of 1/4
+EXTREME_TABLES = Tables((-128, -16, 16, 127), (0, 0, 0, 0))
+EXTREME_X = (-64, -64, 63, 63)
 
 
-def clamp_word(bench, tables):
-    """An outer word of the given tables, with the tables loaded by its mark"""
-    return bench.pattern_word([0, 3], [-128], tables=tables, thr_mark=True)
+def clamp_word(bench, sign, scale=1):
+    x = [max(-64, min(63, sign * EXTREME_X[i % 4] // scale)) for i in range(bench.n)]
+    return bench.word([(0, 3, 3, 0)[i % 4] for i in range(bench.n)], [0] * bench.n, x,
+                      tables=EXTREME_TABLES, thr_mark=True)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -703,7 +1080,7 @@ async def window_total_clamps(dut):
                      relock_timeout=0)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
-    await bench.run([clamp_word(bench, PULL_TABLES) for _ in range(20)])
+    await bench.run([clamp_word(bench, -1) for _ in range(30)])
     assert loop.direction == 0 and loop.freq == -100000, "the sweep did not turn onto the lower limit"
 
     # Two turn-free windows of 4,096 words: a wrapped total would read negative and never capture
@@ -712,7 +1089,7 @@ async def window_total_clamps(dut):
     top_words = 0
     top_runs = 0
     for count in range(8400):
-        got = await bench.step(clamp_word(bench, PULL_TABLES))
+        got = await bench.step(clamp_word(bench, -1))
         top_words += int(loop.res == RES_MAX)
         top_runs += int(loop.run_sum == RES_MAX)
         if got["captured"]:
@@ -722,31 +1099,35 @@ async def window_total_clamps(dut):
     assert got["captured"], "no capture on a window total clamped at RES_MAX"
     assert top_words > 1000 and top_runs > 1000, "the totals did not reach RES_MAX"
 
-    # Flip P with the sweep direction, so that every word pulls against the sweep
+    # Pull against the sweep while freq is far from the turns, so that a word submitted before a
+    # turn never reaches the loop after it, and leave P at 0 near the turns
     dut._log.info("negative pull with P against the sweep direction")
-    bench.cfg.update(cdr_enable=0, capture_frac=15, cdr_sweep_step=65535,
-                     cdr_freq_limit=(1 << 23) - 1, cdr_sweep_limit=(1 << 23) - 1, lock_window=13,
-                     lock_min_words=1)
+    top = (1 << 23) - 1
+    bench.cfg.update(cdr_enable=0, capture_frac=15, cdr_sweep_step=65535, cdr_freq_limit=top,
+                     cdr_sweep_limit=top, lock_window=15, lock_min_words=1)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     bottom_words = 0
-    for count in range(8192):
-        tables = PULL_TABLES if loop.direction else PUSH_TABLES
-        got = await bench.step(clamp_word(bench, tables))
+    for count in range(30000):
+        if abs(loop.freq) < top // 2:
+            word = clamp_word(bench, -1 if loop.direction else 1, 4)
+        else:
+            word = clamp_word(bench, 0)
+        got = await bench.step(word)
         assert not got["captured"], "captured on a window with sweep turns"
         bottom_words += int(loop.res == RES_MIN)
         if bottom_words >= 8:
             break
     dut._log.info("%d words at RES_MIN after %d words", bottom_words, count + 1)
     assert bottom_words >= 8, "the window total did not reach RES_MIN"
-    await bench.run([clamp_word(bench, PUSH_TABLES) for _ in range(8)])
+    await bench.run([clamp_word(bench, 1, 4) for _ in range(8)])
     dut._log.info("window total clamps match the model")
 
 
 # Ranges of the configuration changes in the random run
 RANDOM_CFG = {
-    "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_ki_shift": (0, 12),
-    "cdr_acq_ki_shift": (0, 12), "cdr_acq_kp_gain": (0, 7), "cdr_tr_min": (0, 40),
+    "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_kp_gain": (0, 7), "cdr_ki_shift": (0, 12),
+    "cdr_acq_ki_shift": (0, 12), "cdr_acq_kp_gain": (0, 7), "cdr_acq_kp_shift": (0, 7), "cdr_tr_min": (0, 40),
     "cdr_freq_limit": (20000, 200000), "cdr_sweep_step": (1, 2000),
     "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
@@ -765,12 +1146,13 @@ async def random_regression(dut):
         Tables.from_bank(rng, sorted(rng.randrange(-100, 100) for _ in range(4)),
                          rng.randrange(-128, 128)) for _ in range(3)]
     staged = tables[1]
-    baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_ki_shift=8,
-                    cdr_acq_ki_shift=5, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
+    baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_kp_gain=0, cdr_ki_shift=10,
+                    cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
                     cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
                     capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
-                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=400)
+                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100)
     modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
+    resets = 0
     for count in range(6000):
         if count % 1000 == 0:
             dut._log.info("cycle %d of 6000", count)
@@ -782,7 +1164,7 @@ async def random_regression(dut):
             field = rng.choice(sorted(RANDOM_CFG))
             low, high = RANDOM_CFG[field]
             bench.cfg[field] = rng.randint(low, high)
-        if rng.random() < 0.005:
+        if rng.random() < 0.002:
             bench.cfg["cdr_enable"] ^= 1
         mark = rng.random() < 0.01
         update = rng.random() < 0.005
@@ -790,42 +1172,72 @@ async def random_regression(dut):
             staged = rng.choice(tables)
         marks = dict(tables=staged, thr_mark=mark, upd_mark=update)
         if mode == "quiet":
-            word = bench.pattern_word([0, 3], [rng.randrange(-3, 4)], **marks)
+            word = bench.pattern_word([0, 3, 3, 0], [rng.randrange(-3, 4)], **marks)
         elif mode == "pull":
-            word = bench.pattern_word([0, 3, 3, 0], [0, rng.randrange(-30, 0), 0, 0], **marks)
+            word = bench.pattern_word([0, 3, 3, 0], post=rng.randrange(-4, 5), **marks)
         elif mode == "run":
             word = bench.pattern_word([rng.randrange(4)], [rng.randrange(-9, 9)], **marks)
         elif mode == "idle":
             word = bench.random_word(valid=False, **marks)
         else:
             span = 128 if mode == "noisy" else 20
-            word = bench.random_word(valid=rng.random() < 0.9, e_span=span, **marks)
+            word = bench.random_word(valid=rng.random() < 0.9, e_span=span, x_span=64 if mode == "noisy" else 24,
+                                     **marks)
         word.sat = rng.random() < 0.02
         if rng.random() < 0.02:
-            word.sat_lane = [int(rng.random() < 0.2) for _ in range(N_LANES)]
+            word.sat_lane = [int(rng.random() < 0.2) for _ in range(bench.n)]
         if rng.random() < 0.002:
-            word.rst_n = 0
+            resets += 1
+            await bench.reset(rng.randrange(1, 4), phase=rng.random() < 0.3,
+                              filler=lambda: bench.random_word(valid=rng.random() < 0.9))
         await bench.step(word)
-    dut._log.info("cycles with each output nonzero: %s", bench.seen)
+
+    # end with a capture, a form change, a lock and its loss from the baseline settings
+    dut._log.info("capture, lock and loss from the baseline settings")
+    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    for phase, words, flag in (("capture", lambda: outer_words(bench, 1, 4), "captured"),
+                               ("lock", lambda: quiet_words(bench, 1), "lock"),
+                               ("loss", lambda: [bench.random_word(e_span=128)], "lock_lost")):
+        for count in range(2000):
+            got = await bench.step(words()[0])
+            if got[flag]:
+                break
+        dut._log.info("%s after %d cycles", phase, count + 1)
+    dut._log.info("cycles with each output nonzero: %s, %d resets", bench.seen, resets)
     missed = [name for name in ("lock", "captured", "tracking", "lock_lost", "freq_at_limit")
               if not bench.seen[name]]
     assert not missed, f"the random run missed {missed}"
     dut._log.info("6000 random cycles match the model")
 
 
-CASES = ["detector_sum_random", "held_words", "saturated_words", "increment_clamp",
-         "integrator_limit", "sweep_preset_and_turn", "detector_forms", "pull_capture",
-         "form_run_and_loss", "capture_timeout", "tracking_without_acquisition",
-         "capture_and_lock", "datapath_reset_holds_phase", "table_swap_on_marked_word",
-         "at_limit_in_reset", "window_total_clamps", "random_regression"]
+CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "held_words",
+         "saturated_words", "increment_clamp", "integrator_limit", "sweep_preset_and_turn",
+         "detector_forms", "tau_in_tracking_form_only", "loop_gains_rounded", "detector_latency",
+         "error_count", "pull_capture", "form_run_and_loss", "capture_timeout",
+         "tracking_without_acquisition", "capture_and_lock", "datapath_reset_holds_phase",
+         "table_swap_on_marked_word", "at_limit_in_reset", "window_total_clamps", "random_regression"]
 
+# Cases that also run at the full lane count, where the transition count reaches 96 and 144
+WIDE_CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "saturated_words",
+              "detector_latency", "error_count"]
 
 KNOWN_FAILURES = {}
+
+
+def sources():
+    return simrun.read_filelist("cdr_unit.f") + [simrun.RTL / "sva" / "jw_cdr_checker.sv"]
 
 
 @pytest.mark.parametrize("case", [pytest.param(case, marks=simrun.known_failure(KNOWN_FAILURES[case]))
                                   if case in KNOWN_FAILURES else case for case in CASES])
 def test_cdr_unit_sim(case):
-    sources = simrun.read_filelist("cdr_unit.f") + [simrun.RTL / "sva" / "jw_cdr_checker.sv"]
-    simrun.run("cdr/unit16", "jw_cdr", sources, "test_cdr_unit",
-               parameters={"N_LANES": N_LANES}, testcase=case, seed=7)
+    simrun.run("cdr/unit16", "jw_cdr", sources(), "test_cdr_unit", parameters={"N_LANES": 16},
+               testcase=case, seed=7)
+
+
+@pytest.mark.parametrize("case", WIDE_CASES)
+def test_cdr_unit_wide_sim(case):
+    simrun.run("cdr/unit144", "jw_cdr", sources(), "test_cdr_unit", parameters={"N_LANES": 144},
+               testcase=case, seed=7)
