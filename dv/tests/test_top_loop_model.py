@@ -82,11 +82,14 @@ def case_seed(profile, ppm, phase_index):
     return 7000 + 1000 * list(PROFILES).index(profile) + 100 * OFFSETS.index(ppm) + phase_index
 
 
-def cold_start_writes():
-    """APB writes of the cold start by cycle: acquisition, then the enable, then the adaptation."""
+def cold_start_writes(settings=()):
+    """APB writes of the cold start by cycle: register settings, acquisition, the enable, the adaptation."""
     ctrl = regs.RW_REGS[regs.ADAPT_CTRL][1] | 0x7
-    return {ACQ_WRITE: (regs.CDR_CTRL, 2, 0xF), ENABLE_WRITE: (regs.CDR_CTRL, 3, 0xF),
-            ADAPT_WRITE: (regs.ADAPT_CTRL, ctrl, 0xF)}
+    writes = {POR_CYCLES + 2 + index: (addr, value, 0xF) for index, (addr, value) in enumerate(settings)}
+    assert POR_CYCLES + 2 + len(settings) <= ACQ_WRITE, "too many settings before the cold start"
+    writes.update({ACQ_WRITE: (regs.CDR_CTRL, 2, 0xF), ENABLE_WRITE: (regs.CDR_CTRL, 3, 0xF),
+                   ADAPT_WRITE: (regs.ADAPT_CTRL, ctrl, 0xF)})
+    return writes
 
 
 def status_of(model):
@@ -94,8 +97,11 @@ def status_of(model):
     return int(cdr.captured), int(cdr.tracking), int(cdr.lock)
 
 
-def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES):
-    """Cold start on one profile, offset and phase; returns the lock figures and the window trace."""
+def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
+    """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
+
+    settings are (address, value) register writes made before the cold start, for trial values.
+    """
     shape, amplitude = PROFILES[profile]
     phase = phase_index / PHASES
     seed = case_seed(profile, ppm, phase_index)
@@ -103,7 +109,7 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES):
                                     snr_db=SNR_DB, ppm=ppm, phase0_ui=phase))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
-    writes = cold_start_writes()
+    writes = cold_start_writes(settings)
     limit = ENABLE_WRITE + LOCK_UI // N_LANES
     changes = []
     status = (0, 0, 0)
@@ -211,7 +217,7 @@ def phase_order(count):
 
 
 def run_one(case):
-    return run_case(*case)
+    return run_case(*case[:3], settings=case[3])
 
 
 def main():
@@ -220,14 +226,17 @@ def main():
     parser.add_argument("--phases", type=int, default=PHASES, help="phases per offset, spread over the UI")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--output", default=str(RESULTS / "lock_runs.jsonl"))
+    parser.add_argument("--write", nargs="*", default=[], metavar="ADDR=VALUE",
+                        help="register writes before the cold start, in place of reset values")
     args = parser.parse_args()
+    settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
-    cases = [(profile, ppm, k) for k in order for profile in args.profiles for ppm in OFFSETS]
+    cases = [(profile, ppm, k, settings) for k in order for profile in args.profiles for ppm in OFFSETS]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
-    print(f"{len(cases)} cold starts on {args.jobs} processes, results in {output}", flush=True)
+    print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)
     results = []
     with multiprocessing.Pool(args.jobs) as pool, output.open("a") as log:
         for result in pool.imap_unordered(run_one, cases):
