@@ -189,7 +189,7 @@ def describe(result):
 
 
 # A subset that fits the CI time: the far end of the sweep on each profile
-CI_CASES = [("testbench", 200.0, 0), ("long_reach", -200.0, 8)]
+CI_CASES = [("testbench", 200.0, 0), ("long_reach", 200.0, 8)]
 ALL_CASES = [(profile, ppm, k) for profile in PROFILES for ppm in OFFSETS for k in range(PHASES)]
 CASES = ALL_CASES if os.environ.get("JW_LOCK_FULL") == "1" else CI_CASES
 
