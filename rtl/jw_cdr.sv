@@ -13,6 +13,7 @@ module jw_cdr
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_cfg_t                      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  jw_x_t          [N_LANES-1:0] x_i,
     input  jw_d_t          [N_LANES-1:0] d_i,
     input  jw_e_t          [N_LANES-1:0] e_i,
     input  logic           [    D_W-1:0] d_prev_i,
@@ -46,13 +47,25 @@ module jw_cdr
     detector_flags_s10.valid = flags_i.valid && !(cfg_i.cdr_hold_sat && sat_over_i);
   end
 
-  // Detect the phase error, S10 to S13
+  // Delay x to meet the decisions of its word, S3 to S10
+  jw_x_t [N_LANES-1:0] delay_detector_x_s10;
+
+  jw_cdr_delay #(
+      .WIDTH($bits(jw_x_t) * N_LANES),
+      .DEPTH(CDR_X_DELAY)
+  ) u_x_delay (
+      .clk   (clk),
+      .data_i(x_i),
+      .data_o(delay_detector_x_s10)
+  );
+
+  // Detect the phase error, S10 to S14
   logic                           lock_detector_tracking;
-  logic signed [        PD_W-1:0] detector_loop_pd_s13;
-  logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s13;
-  logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s13;
-  logic                           detector_loop_tracking_s13;
-  logic                           detector_loop_valid_s13;
+  logic signed [        PD_W-1:0] detector_loop_pd_s14;
+  logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s14;
+  logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s14;
+  logic                           detector_loop_tracking_s14;
+  logic                           detector_loop_valid_s14;
 
   jw_cdr_detector #(
       .N_LANES(N_LANES)
@@ -61,30 +74,31 @@ module jw_cdr
       .rst_n      (rst_n),
       .e_thr_i    (cfg_i.lock_e_thr),
       .tracking_i (lock_detector_tracking),
+      .x_i        (delay_detector_x_s10),
       .d_i        (d_i),
       .e_i        (e_i),
       .d_prev_i   (d_prev_i),
       .flags_i    (detector_flags_s10),
       .sat_lane_i (sat_lane_i),
       .tables_i   (tables_i),
-      .pd_sum_o   (detector_loop_pd_s13),
-      .tr_count_o (detector_loop_tr_count_s13),
-      .err_count_o(detector_loop_err_count_s13),
-      .tracking_o (detector_loop_tracking_s13),
-      .valid_o    (detector_loop_valid_s13)
+      .pd_o       (detector_loop_pd_s14),
+      .tr_count_o (detector_loop_tr_count_s14),
+      .err_count_o(detector_loop_err_count_s14),
+      .tracking_o (detector_loop_tracking_s14),
+      .valid_o    (detector_loop_valid_s14)
   );
 
-  // Run the loop filter, S13 to S14
+  // Run the loop filter, S14 to S15
   // The word's ok flag is read only by the saturation checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           loop_ok_s13;
+  logic                           loop_ok_s14;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [        PH_W-1:0] loop_phase_inc_s14;
-  logic                           loop_lock_ok_s14;
-  logic        [LANE_COUNT_W-1:0] loop_lock_err_count_s14;
-  logic signed [      FREQ_W-1:0] loop_lock_freq_s14;
-  logic                           loop_lock_turn_s14;
-  logic signed [      PULL_W-1:0] loop_lock_pull_s14;
+  logic signed [        PH_W-1:0] loop_phase_inc_s15;
+  logic                           loop_lock_ok_s15;
+  logic        [LANE_COUNT_W-1:0] loop_lock_err_count_s15;
+  logic signed [      FREQ_W-1:0] loop_lock_freq_s15;
+  logic                           loop_lock_turn_s15;
+  logic signed [      PULL_W-1:0] loop_lock_pull_s15;
   logic                           lock_loop_captured;
 
   jw_cdr_loop #(
@@ -99,26 +113,27 @@ module jw_cdr
       .ki_shift_i      (cfg_i.cdr_ki_shift),
       .acq_ki_shift_i  (cfg_i.cdr_acq_ki_shift),
       .acq_kp_gain_i   (cfg_i.cdr_acq_kp_gain),
+      .kp_gain_i       (cfg_i.cdr_kp_gain),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),
       .sweep_step_i    (cfg_i.cdr_sweep_step),
       .sweep_limit_i   (cfg_i.cdr_sweep_limit),
       .capture_frac_i  (cfg_i.capture_frac),
-      .valid_i         (detector_loop_valid_s13),
-      .pd_sum_i        (detector_loop_pd_s13),
-      .tr_count_i      (detector_loop_tr_count_s13),
-      .err_count_i     (detector_loop_err_count_s13),
-      .tracking_i      (detector_loop_tracking_s13),
+      .valid_i         (detector_loop_valid_s14),
+      .pd_sum_i        (detector_loop_pd_s14),
+      .tr_count_i      (detector_loop_tr_count_s14),
+      .err_count_i     (detector_loop_err_count_s14),
+      .tracking_i      (detector_loop_tracking_s14),
       .captured_i      (lock_loop_captured),
-      .ok_o            (loop_ok_s13),
-      .inc_o           (loop_phase_inc_s14),
+      .ok_o            (loop_ok_s14),
+      .inc_o           (loop_phase_inc_s15),
       .freq_o          (freq_o),
       .at_limit_o      (freq_at_limit_o),
-      .lock_ok_o       (loop_lock_ok_s14),
-      .lock_err_count_o(loop_lock_err_count_s14),
-      .lock_freq_o     (loop_lock_freq_s14),
-      .lock_turn_o     (loop_lock_turn_s14),
-      .lock_pull_o     (loop_lock_pull_s14)
+      .lock_ok_o       (loop_lock_ok_s15),
+      .lock_err_count_o(loop_lock_err_count_s15),
+      .lock_freq_o     (loop_lock_freq_s15),
+      .lock_turn_o     (loop_lock_turn_s15),
+      .lock_pull_o     (loop_lock_pull_s15)
   );
 
   // Detect capture and lock, one cycle behind the loop
@@ -138,11 +153,11 @@ module jw_cdr
       .min_words_i      (cfg_i.lock_min_words),
       .freq_thr_i       (cfg_i.lock_freq_thr),
       .e_max_i          (cfg_i.lock_e_max),
-      .ok_i             (loop_lock_ok_s14),
-      .err_count_i      (loop_lock_err_count_s14),
-      .freq_i           (loop_lock_freq_s14),
-      .turn_i           (loop_lock_turn_s14),
-      .pull_i           (loop_lock_pull_s14),
+      .ok_i             (loop_lock_ok_s15),
+      .err_count_i      (loop_lock_err_count_s15),
+      .freq_i           (loop_lock_freq_s15),
+      .turn_i           (loop_lock_turn_s15),
+      .pull_i           (loop_lock_pull_s15),
       .captured_o       (lock_loop_captured),
       .tracking_o       (lock_detector_tracking),
       .lock_o           (lock_o),
@@ -153,7 +168,7 @@ module jw_cdr
   assign captured_o = lock_loop_captured;
   assign tracking_o = lock_detector_tracking;
 
-  // Accumulate the phase, S15
+  // Accumulate the phase, S16
   // Only the reset of both pins clears the phase, so a data-path reset alone holds pi_code.
   logic [PH_W-1:0] phase_q;
 
@@ -161,7 +176,7 @@ module jw_cdr
     if (!rst_phase_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase_q + loop_phase_inc_s14;
+      phase_q <= phase_q + loop_phase_inc_s15;
     end
   end
 

@@ -10,6 +10,7 @@ module jw_cdr_detector
     input  logic                              rst_n,
     input  logic           [         E_W-2:0] e_thr_i,
     input  logic                              tracking_i,
+    input  jw_x_t          [     N_LANES-1:0] x_i,
     input  jw_d_t          [     N_LANES-1:0] d_i,
     input  jw_e_t          [     N_LANES-1:0] e_i,
     input  jw_d_t                             d_prev_i,
@@ -22,26 +23,41 @@ module jw_cdr_detector
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_thr_tables_t                    tables_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic signed    [        PD_W-1:0] pd_sum_o,
+    output logic signed    [        PD_W-1:0] pd_o,
     output logic           [LANE_COUNT_W-1:0] tr_count_o,
     output logic           [LANE_COUNT_W-1:0] err_count_o,
     output logic                              tracking_o,
     output logic                              valid_o
 );
 
-  localparam int DIFF_W = E_W + 2;
-  localparam int TERM_W = DIFF_W + LEVEL_W;
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
-  localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
+  localparam int GROUP_W = CDR_TERM_W + $clog2(LANE_GROUP);
+  localparam int WORD_W = CDR_TERM_W + $clog2(N_LANES);
+  localparam int NORM_W = WORD_W + CDR_NORM_SHIFT;
   localparam int GROUP_COUNT_W = $clog2(LANE_GROUP + 1);
+  localparam int SHIFT_W = $clog2(LANE_COUNT_W);
   localparam jw_thr_tables_t TABLES_DEFAULT = jw_thr_tables(THR_BANK_DEFAULT);
   localparam jw_d_t D_LOW = '0;
   localparam jw_d_t D_HIGH = jw_d_t'(N_LEVELS - 1);
 
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [CDR_FACTOR_W-1:0] factor_t;
+  typedef logic signed [CDR_TERM_W-1:0] term_t;
   typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [WORD_W-1:0] word_t;
+  typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
+  typedef logic [LANE_COUNT_W-1:0] count_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+
+  // Find the leading one of a count
+  function automatic shift_t leading_one(input count_t count);
+    shift_t position;
+    position = '0;
+    for (int bit_index = 0; bit_index < LANE_COUNT_W; bit_index++) begin
+      if (count[bit_index]) position = shift_t'(bit_index);
+    end
+    return position;
+  endfunction
 
   // Hold the active tables
   jw_level_t [N_LEVELS-1:0] level_q;
@@ -66,41 +82,39 @@ module jw_cdr_detector
   assign word_level     = table_mark ? tables_i.level : level_q;
   assign word_tau_level = table_mark ? tables_i.tau_level : tau_level_q;
 
-  // Keep the last error and saturation mark of the word
-  jw_e_t e_last_q;
+  // Keep the last sample and saturation mark of the word
+  jw_x_t x_last_q;
   logic  sat_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e_last_q   <= '0;
+      x_last_q   <= '0;
       sat_last_q <= 1'b0;
     end else begin
-      e_last_q   <= e_i[N_LANES-1];
+      x_last_q   <= x_i[N_LANES-1];
       sat_last_q <= sat_lane_i[N_LANES-1];
     end
   end
 
-  // Add the outer levels once per word
-  diff_t outer_levels;
-
-  assign outer_levels = diff_t'(word_level[0]) + diff_t'(word_level[N_LEVELS-1]);
-
   // Select the lane factors, S10
-  // The multiply waits for S11, so that the late table select and the wide fanout of the
-  // table bits see only a select and an add in this cycle. The acquisition form is summed
-  // without its minus sign, which the word sum puts back at S12. A lane counts toward NTR
-  // when the word's form uses its term.
+  // A lane whose term the word's form leaves out gets two zero factors, and a lane that the
+  // form uses counts toward NTR.
   jw_d_t [N_LANES:0] d_before;
-  jw_e_t [N_LANES:0] e_before;
   logic [N_LANES:0] sat_before;
-  diff_t [N_LANES-1:0] diff;
-  jw_level_t [N_LANES-1:0] factor;
+  jw_level_t [N_LANES:0] lane_level;
+  factor_t [N_LANES-1:0] factor;
+  jw_level_t [N_LANES-1:0] factor_before;
   logic [N_LANES-1:0] used;
   logic [N_LANES-1:0] err_large;
 
   assign d_before   = {d_i, d_prev_i};
-  assign e_before   = {e_i, e_last_q};
   assign sat_before = {sat_lane_i, sat_last_q};
+
+  always_comb begin
+    for (int lane = 0; lane <= N_LANES; lane++) begin
+      lane_level[lane] = word_level[d_before[lane]];
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
@@ -111,8 +125,7 @@ module jw_cdr_detector
       logic usable;
       logic change;
       logic outer;
-      diff_t track_diff;
-      diff_t acq_sum;
+      factor_t track_factor;
 
       symbol = d_i[lane];
       symbol_before = d_before[lane];
@@ -121,17 +134,16 @@ module jw_cdr_detector
       outer = usable && ((symbol == D_HIGH && symbol_before == D_LOW) ||
                          (symbol == D_LOW && symbol_before == D_HIGH));
 
-      track_diff = diff_t'(word_tau_level[symbol]) - diff_t'(e_before[lane]);
-      acq_sum = diff_t'(e_i[lane]) + diff_t'(e_before[lane]) + outer_levels;
+      track_factor = factor_t'(lane_level[lane]) + factor_t'(word_tau_level[symbol]);
       used[lane] = tracking_i ? change : outer;
       if (!used[lane]) begin
-        diff[lane] = '0;
+        factor[lane] = '0;
       end else if (tracking_i) begin
-        diff[lane] = track_diff;
+        factor[lane] = track_factor;
       end else begin
-        diff[lane] = acq_sum;
+        factor[lane] = factor_t'(lane_level[lane]);
       end
-      factor[lane] = word_level[symbol];
+      factor_before[lane] = used[lane] ? lane_level[lane+1] : '0;
 
       error = e_i[lane];
       magnitude = error[E_W-1] ? E_W'(-error) : E_W'(error);
@@ -139,25 +151,32 @@ module jw_cdr_detector
     end
   end
 
-  diff_t [N_LANES-1:0] diff_s11;
-  jw_level_t [N_LANES-1:0] factor_s11;
+  jw_x_t [N_LANES-1:0] x_s11;
+  jw_x_t x_first_before_s11;
+  factor_t [N_LANES-1:0] factor_s11;
+  jw_level_t [N_LANES-1:0] factor_before_s11;
   logic [N_LANES-1:0] used_s11;
   logic [N_LANES-1:0] err_large_s11;
   logic tracking_s11;
   logic valid_s11;
 
   always_ff @(posedge clk) begin
-    diff_s11      <= diff;
-    factor_s11    <= factor;
-    used_s11      <= used;
-    err_large_s11 <= err_large;
-    tracking_s11  <= tracking_i;
+    x_s11              <= x_i;
+    x_first_before_s11 <= x_last_q;
+    factor_s11         <= factor;
+    factor_before_s11  <= factor_before;
+    used_s11           <= used;
+    err_large_s11      <= err_large;
+    tracking_s11       <= tracking_i;
   end
 
   // Multiply and add groups of 16 lanes, S11
+  jw_x_t [N_LANES:0] x_before_s11;
   group_t [N_GROUPS-1:0] group_sum;
   group_count_t [N_GROUPS-1:0] group_tr;
   group_count_t [N_GROUPS-1:0] group_err;
+
+  assign x_before_s11 = {x_s11, x_first_before_s11};
 
   always_comb begin
     for (int group = 0; group < N_GROUPS; group++) begin
@@ -169,7 +188,8 @@ module jw_cdr_detector
         term_t term;
 
         lane = group * LANE_GROUP + k;
-        term = term_t'(diff_s11[lane]) * term_t'(factor_s11[lane]);
+        term = term_t'(x_s11[lane]) * term_t'(factor_s11[lane])
+            - term_t'(x_before_s11[lane]) * term_t'(factor_before_s11[lane]);
         group_sum[group] = group_sum[group] + group_t'(term);
         group_tr[group] = group_tr[group] + group_count_t'(used_s11[lane]);
         group_err[group] = group_err[group] + group_count_t'(err_large_s11[lane]);
@@ -191,30 +211,51 @@ module jw_cdr_detector
   end
 
   // Add the groups, S12
-  // Form the negated sum beside the sum, so that the sign of the form costs a select.
-  logic signed [PD_W-1:0] word_sum;
-  logic signed [PD_W-1:0] word_sum_negated;
-  logic [LANE_COUNT_W-1:0] word_tr;
-  logic [LANE_COUNT_W-1:0] word_err;
+  word_t word_sum;
+  count_t word_tr;
+  count_t word_err;
 
   always_comb begin
     word_sum = '0;
-    word_sum_negated = '0;
-    word_tr = '0;
+    word_tr  = '0;
     word_err = '0;
     for (int group = 0; group < N_GROUPS; group++) begin
-      word_sum = word_sum + PD_W'(group_sum_s12[group]);
-      word_sum_negated = word_sum_negated - PD_W'(group_sum_s12[group]);
-      word_tr = word_tr + LANE_COUNT_W'(group_tr_s12[group]);
-      word_err = word_err + LANE_COUNT_W'(group_err_s12[group]);
+      word_sum = word_sum + word_t'(group_sum_s12[group]);
+      word_tr  = word_tr + count_t'(group_tr_s12[group]);
+      word_err = word_err + count_t'(group_err_s12[group]);
     end
   end
 
+  word_t word_sum_s13;
+  count_t word_tr_s13;
+  count_t word_err_s13;
+  logic tracking_s13;
+  logic valid_s13;
+
   always_ff @(posedge clk) begin
-    pd_sum_o    <= tracking_s12 ? word_sum : word_sum_negated;
-    tr_count_o  <= word_tr;
-    err_count_o <= word_err;
-    tracking_o  <= tracking_s12;
+    word_sum_s13 <= word_sum;
+    word_tr_s13  <= word_tr;
+    word_err_s13 <= word_err;
+    tracking_s13 <= tracking_s12;
+  end
+
+  // Normalize by the leading one of the count, S13
+  // The top bits of the wide value only repeat its sign, because |P| is bounded by PD_W.
+  shift_t norm_shift;
+  /* verilator lint_off UNUSEDSIGNAL */
+  norm_t norm_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PD_W-1:0] pd;
+
+  assign norm_shift = leading_one(word_tr_s13);
+  assign norm_wide = (norm_t'(word_sum_s13) <<< CDR_NORM_SHIFT) >>> norm_shift;
+  assign pd = (word_tr_s13 == '0) ? '0 : norm_wide[PD_W-1:0];
+
+  always_ff @(posedge clk) begin
+    pd_o        <= pd;
+    tr_count_o  <= word_tr_s13;
+    err_count_o <= word_err_s13;
+    tracking_o  <= tracking_s13;
   end
 
   // Delay the valid flag
@@ -222,11 +263,13 @@ module jw_cdr_detector
     if (!rst_n) begin
       valid_s11 <= 1'b0;
       valid_s12 <= 1'b0;
+      valid_s13 <= 1'b0;
       valid_o   <= 1'b0;
     end else begin
       valid_s11 <= flags_i.valid;
       valid_s12 <= valid_s11;
-      valid_o   <= valid_s12;
+      valid_s13 <= valid_s12;
+      valid_o   <= valid_s13;
     end
   end
 

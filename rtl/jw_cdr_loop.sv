@@ -14,6 +14,7 @@ module jw_cdr_loop
     input  logic        [             4:0] ki_shift_i,
     input  logic        [             4:0] acq_ki_shift_i,
     input  logic        [             2:0] acq_kp_gain_i,
+    input  logic        [             2:0] kp_gain_i,
     input  logic        [             7:0] tr_min_i,
     input  logic        [      FREQ_W-2:0] freq_limit_i,
     input  logic        [            15:0] sweep_step_i,
@@ -36,31 +37,52 @@ module jw_cdr_loop
     output logic signed [      PULL_W-1:0] lock_pull_o
 );
 
-  localparam int FILTER_W = PD_W + 1;
+  localparam int FILTER_W = ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2;
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
   localparam int NEED_W = 16;
   localparam int PROP_W = PD_W + 8;
+  localparam int SHIFT_W = 5;
+  localparam int ROUND_W = ((PROP_W > 2 ** SHIFT_W) ? PROP_W : 2 ** SHIFT_W) + 1;
+  localparam int INDEX_W = $clog2(ROUND_W);
 
   typedef logic signed [FILTER_W-1:0] filter_t;
   typedef logic signed [INC_W-1:0] inc_t;
   typedef logic signed [PULL_W-1:0] pull_t;
   typedef logic signed [PROP_W-1:0] prop_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
 
   localparam prop_t INC_MAX = prop_t'(PI_STEP_MAX * (2 ** PH_FRAC));
+
+  // Shift right with rounding, rsh(v, s) = (v + 2**(s-1)) >>> s
+  // The bit below the kept part is returned apart, so that a caller can add it as a carry.
+  // The value is widened to 2**SHIFT_W bits first, so that every shift reads a defined bit.
+  function automatic round_t floor_shift(input prop_t value, input shift_t shift);
+    return round_t'(value) >>> shift;
+  endfunction
+
+  function automatic logic round_bit(input prop_t value, input shift_t shift);
+    round_t wide;
+    wide = round_t'(value);
+    return (shift != '0) && wide[INDEX_W'(shift)-INDEX_W'(1)];
+  endfunction
 
   logic signed [FREQ_W-1:0] freq_q;
   logic dir_q;
   logic enable_q;
-  inc_t inc_q;
+  prop_t prop_q;
+  logic signed [FREQ_W-1:0] freq_inc_q;
 
   // Qualify the word
   // The acquisition form counts only outer transitions, and a closed eye gives few of them.
-  logic [7:0] tr_floor;
+  // Both minimum tests run in parallel, so that the form flag only selects.
   logic [3:0] acq_floor;
+  logic count_ok;
 
   assign acq_floor = (tr_min_i[7:4] == '0) ? 4'd1 : tr_min_i[7:4];
-  assign tr_floor = tracking_i ? tr_min_i : 8'(acq_floor);
-  assign ok_o = valid_i && enable_i && (int'(tr_count_i) >= int'(tr_floor));
+  assign count_ok = tracking_i ? (int'(tr_count_i) >= int'(tr_min_i)) :
+      (int'(tr_count_i) >= int'(acq_floor));
+  assign ok_o = valid_i && enable_i && count_ok;
 
   // Preset the integrator in the first enabled cycle
   logic first;
@@ -79,75 +101,87 @@ module jw_cdr_loop
   assign freq_base = (first && acq_enable_i) ? sweep_top : filter_t'(freq_q);
   assign dir_base = first ? acq_enable_i : dir_q;
 
-  // Form the loop terms
-  // Shift before gating with ok, so that the shifters run in parallel with the ok compare.
-  logic signed [PD_W-1:0] pd_prop;
-  prop_t pd_acq_prop;
-  logic signed [PD_W-1:0] pd_int;
+  // Form the proportional term
+  prop_t pd_wide;
+  prop_t track_gained;
+  prop_t track_prop;
+  prop_t acq_prop;
+  prop_t prop_term;
+
+  assign pd_wide = prop_t'(pd_sum_i);
+  assign track_gained = pd_wide <<< kp_gain_i;
+  assign track_prop = prop_t'(floor_shift(track_gained, kp_shift_i))
+      + prop_t'(round_bit(track_gained, kp_shift_i));
+  assign acq_prop = pd_wide <<< acq_kp_gain_i;
+  assign prop_term = !ok_o ? '0 : tracking_i ? track_prop : acq_prop;
+
+  // Form the integral and sweep terms
+  // The integral term enters the sums below as its floor and a carry. The sums are formed both
+  // for a word that the loop takes and for a held word, and ok selects late, because ok follows
+  // the count compare.
+  shift_t int_shift;
+  filter_t int_floor;
+  logic int_round;
+  pull_t int_term;
   logic sweep_on;
   logic sweep_down;
   filter_t sweep_bits;
   filter_t sweep_carry;
-  prop_t prop_term;
-  filter_t int_term;
   filter_t sweep_term;
 
-  assign pd_prop = pd_sum_i >>> kp_shift_i;
-  assign pd_acq_prop = prop_t'(pd_sum_i) <<< acq_kp_gain_i;
-  assign pd_int = pd_sum_i >>> (tracking_i ? ki_shift_i : acq_ki_shift_i);
+  assign int_shift = tracking_i ? ki_shift_i : acq_ki_shift_i;
+  assign int_floor = filter_t'(floor_shift(pd_wide, int_shift));
+  assign int_round = round_bit(pd_wide, int_shift);
+  assign int_term = ok_o ? pull_t'(int_floor) + pull_t'(int_round) : '0;
   assign sweep_on = acq_enable_i && !captured_i && (sweep_step_i != '0);
-  assign sweep_down = ok_o && sweep_on && dir_base;
+  assign sweep_down = sweep_on && dir_base;
   assign sweep_bits = filter_t'(sweep_step_i) ^ {FILTER_W{sweep_down}};
   assign sweep_carry = filter_t'(sweep_down);
-  assign prop_term = !ok_o ? '0 : tracking_i ? prop_t'(pd_prop) : pd_acq_prop;
-  assign int_term = ok_o ? filter_t'(pd_int) : '0;
-  assign sweep_term = (ok_o && sweep_on) ? sweep_bits : '0;
-
-  // Clamp the phase increment
-  // The sum is wide enough for pd << 7, so it never wraps ahead of the clamp.
-  prop_t inc_sum;
-  inc_t inc_next;
-
-  assign inc_sum = prop_t'(freq_base) + prop_term;
-
-  always_comb begin
-    if (!enable_i) begin
-      inc_next = '0;
-    end else if (inc_sum > INC_MAX) begin
-      inc_next = inc_t'(INC_MAX);
-    end else if (inc_sum < -INC_MAX) begin
-      inc_next = inc_t'(-INC_MAX);
-    end else begin
-      inc_next = inc_t'(inc_sum);
-    end
-  end
+  assign sweep_term = sweep_on ? sweep_bits : '0;
 
   // Update the frequency integrator
   // Each bound is tested on its own sum of the integrator terms, so that every compare is a
   // sign bit in parallel with the new value and the recursion holds one carry chain. A downward
   // sweep enters as the inverted step and a carry, so no negation precedes the sums. The turn
   // at top = min(sweep_limit, freq_limit) is the OR of the tests against both limits.
-  // The limit tests cover the top bits of the free sum.
+  // The limit tests cover the top bits of the free sums.
+  filter_t taken_sum;
+  filter_t taken_limit_high_sum;
+  filter_t taken_limit_low_sum;
+  filter_t taken_sweep_high_sum;
+  filter_t taken_sweep_low_sum;
+  filter_t held_limit_high_sum;
+  filter_t held_limit_low_sum;
+  filter_t held_sweep_high_sum;
+  filter_t held_sweep_low_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   filter_t freq_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  filter_t limit_high_sum;
-  filter_t limit_low_sum;
-  filter_t sweep_high_sum;
-  filter_t sweep_low_sum;
   logic limit_high;
   logic limit_low;
+  logic sweep_high;
+  logic sweep_low;
   logic signed [FREQ_W-1:0] freq_next;
 
-  assign freq_sum = freq_base + int_term + sweep_term + sweep_carry;
-  assign limit_high_sum = freq_base + int_term + sweep_term + sweep_carry - freq_limit;
-  assign limit_low_sum = freq_base + int_term + sweep_term + sweep_carry + freq_limit
-      - filter_t'(1);
-  assign sweep_high_sum = freq_base + int_term + sweep_term + sweep_carry - sweep_limit;
-  assign sweep_low_sum = freq_base + int_term + sweep_term + sweep_carry + sweep_limit
-      - filter_t'(1);
-  assign limit_high = !limit_high_sum[FILTER_W-1];
-  assign limit_low = limit_low_sum[FILTER_W-1];
+  assign taken_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term + sweep_carry;
+  assign taken_limit_high_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry - freq_limit;
+  assign taken_limit_low_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry + freq_limit - filter_t'(1);
+  assign taken_sweep_high_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry - sweep_limit;
+  assign taken_sweep_low_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry + sweep_limit - filter_t'(1);
+  assign held_limit_high_sum = freq_base - freq_limit;
+  assign held_limit_low_sum = freq_base + freq_limit - filter_t'(1);
+  assign held_sweep_high_sum = freq_base - sweep_limit;
+  assign held_sweep_low_sum = freq_base + sweep_limit - filter_t'(1);
+
+  assign freq_sum = ok_o ? taken_sum : freq_base;
+  assign limit_high = !(ok_o ? taken_limit_high_sum[FILTER_W-1] : held_limit_high_sum[FILTER_W-1]);
+  assign limit_low = ok_o ? taken_limit_low_sum[FILTER_W-1] : held_limit_low_sum[FILTER_W-1];
+  assign sweep_high = !(ok_o ? taken_sweep_high_sum[FILTER_W-1] : held_sweep_high_sum[FILTER_W-1]);
+  assign sweep_low = ok_o ? taken_sweep_low_sum[FILTER_W-1] : held_sweep_low_sum[FILTER_W-1];
 
   always_comb begin
     if (!enable_i) begin
@@ -169,8 +203,8 @@ module jw_cdr_loop
   logic turn_low;
   logic dir_next;
 
-  assign turn_high = sweep_on && (limit_high || !sweep_high_sum[FILTER_W-1]);
-  assign turn_low = sweep_on && (limit_low || sweep_low_sum[FILTER_W-1]);
+  assign turn_high = sweep_on && (limit_high || sweep_high);
+  assign turn_low = sweep_on && (limit_low || sweep_low);
 
   always_comb begin
     dir_next = dir_base;
@@ -200,22 +234,43 @@ module jw_cdr_loop
   assign {need_whole, need_fraction} = (NEED_W + 4)'(sweep_step_i) * (NEED_W + 4)'(capture_frac_i);
   assign need = pull_t'(need_whole);
   // Form (dir ? iterm : -iterm) - need as one sum of inverted terms and a carry of 1 or 2.
-  assign pull_bits = pull_t'(int_term) ^ {PULL_W{!dir_base}};
+  assign pull_bits = int_term ^ {PULL_W{!dir_base}};
   assign pull_carry = dir_base ? pull_t'(1) : pull_t'(2);
   assign pull = (ok_o && sweep_on) ? pull_bits + ~need + pull_carry : '0;
 
   // Register the loop state
+  // The increment is clamped in the next cycle from the registered terms, so that the gain
+  // shifts behind the configuration inputs and the clamp do not share a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_q   <= '0;
-      dir_q    <= 1'b0;
-      enable_q <= 1'b0;
-      inc_q    <= '0;
+      freq_q     <= '0;
+      dir_q      <= 1'b0;
+      enable_q   <= 1'b0;
+      prop_q     <= '0;
+      freq_inc_q <= '0;
     end else begin
-      freq_q   <= freq_next;
-      dir_q    <= dir_next;
-      enable_q <= enable_i;
-      inc_q    <= inc_next;
+      freq_q     <= freq_next;
+      dir_q      <= dir_next;
+      enable_q   <= enable_i;
+      prop_q     <= prop_term;
+      freq_inc_q <= enable_i ? FREQ_W'(freq_base) : '0;
+    end
+  end
+
+  // Clamp the phase increment
+  // The sum is wide enough for pd << 7, so it never wraps ahead of the clamp.
+  prop_t inc_sum;
+  inc_t inc;
+
+  assign inc_sum = prop_t'(freq_inc_q) + prop_q;
+
+  always_comb begin
+    if (inc_sum > INC_MAX) begin
+      inc = inc_t'(INC_MAX);
+    end else if (inc_sum < -INC_MAX) begin
+      inc = inc_t'(-INC_MAX);
+    end else begin
+      inc = inc_t'(inc_sum);
     end
   end
 
@@ -237,6 +292,6 @@ module jw_cdr_loop
   end
 
   assign freq_o = freq_q;
-  assign inc_o = PH_W'(inc_q);
+  assign inc_o = PH_W'(inc);
 
 endmodule

@@ -334,7 +334,6 @@ module jw_ffe_adapt
     always_comb begin
       if (!done_s14) acc_d[k] = base;
       else if (k == MAIN_TAP) acc_d[k] = acc_of_tap(cfg_i.anchor);
-      else if (k == MAIN_TAP - 1 && cdr_enable_i) acc_d[k] = acc_of_tap(cfg_i.pre_hold);
       else if (cfg_i.freeze[k]) acc_d[k] = base;
       else if (k == MAIN_TAP + 1 && alpha_on_i) acc_d[k] = base;
       else acc_d[k] = adapted;

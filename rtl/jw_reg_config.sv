@@ -67,7 +67,9 @@ module jw_reg_config
   } est_knob_t;
 
   typedef struct packed {
-    logic [4:0]  unused_31_27;
+    logic        unused_31;
+    logic [2:0]  kp_gain;
+    logic        unused_27;
     logic [2:0]  acq_kp_gain;
     logic [2:0]  unused_23_21;
     logic [4:0]  acq_ki_shift;
@@ -197,6 +199,7 @@ module jw_reg_config
     cfg.cdr_ki_shift = cdr_gain.ki_shift;
     cfg.cdr_acq_ki_shift = cdr_gain.acq_ki_shift;
     cfg.cdr_acq_kp_gain = cdr_gain.acq_kp_gain;
+    cfg.cdr_kp_gain = cdr_gain.kp_gain;
     cfg.cdr_tr_min = rw_q[RW_CDR_TR_MIN][$bits(cfg.cdr_tr_min)-1:0];
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
     cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
@@ -230,7 +233,6 @@ module jw_reg_config
     adapt_cfg_o.freeze      = rw_q[RW_ADAPT_FREEZE][N_TAPS-1:0];
     adapt_cfg_o.lanes       = jw_lane_set_t'(rw_q[RW_ADAPT_LANES][0+:$bits(jw_lane_set_t)]);
     adapt_cfg_o.anchor      = rw_q[RW_ADAPT_ANCHOR][0+:TAP_W];
-    adapt_cfg_o.pre_hold    = rw_q[RW_ADAPT_ANCHOR][16+:TAP_W];
   end
 
   // Estimator fields

@@ -26,6 +26,7 @@ jw_level_adapt.sv
 jw_level_est.sv
 jw_dfe_prefix.sv
 jw_dfe.sv
+jw_cdr_delay.sv
 jw_cdr_detector.sv
 jw_cdr_loop.sv
 jw_cdr_lock.sv

@@ -340,6 +340,7 @@ module jw_rxdsp
       .rst_phase_n    (rst_phase_n),
       .dp_released_i  (dp_released),
       .cfg_i          (regs_dp_cfg),
+      .x_i            (agc_ffe_x_s3),
       .d_i            (dfe_dp_d_s10),
       .e_i            (dfe_dp_e_s10),
       .d_prev_i       (dfe_cdr_d_prev_s10),

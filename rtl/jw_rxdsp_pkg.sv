@@ -56,10 +56,19 @@ package jw_rxdsp_pkg;
   localparam int PH_W = PI_W + PH_FRAC;
   localparam int FREQ_W = 24;
   localparam int PI_STEP_MAX = 6;
-  localparam int PD_W = 26;
-  localparam int PULL_W = PD_W + 2;
   localparam int CNT_W = 32;
   localparam int SAT_LIMIT_W = 9;
+
+  // Phase detector widths
+  // A lane term x[i]*F - x[i-1]*A with a 9-bit factor F stays below 2**14 + 2**13 in size, so it
+  // fits CDR_TERM_W bits. The word sum holds at most NTR such terms, and the normalization scales
+  // it by 64 / 2**msb(NTR) < 128 / NTR, so |P| < 2**(CDR_TERM_W + CDR_NORM_SHIFT) and PD_W bits
+  // hold every P.
+  localparam int CDR_FACTOR_W = LEVEL_W + 1;
+  localparam int CDR_TERM_W = X_W + CDR_FACTOR_W;
+  localparam int CDR_NORM_SHIFT = 6;
+  localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
+  localparam int PULL_W = PD_W + 2;
 
   // FFE adaptation widths
   localparam int ADAPT_FRAC = 16;
@@ -102,11 +111,14 @@ package jw_rxdsp_pkg;
   localparam int STAGE_X = 3;
   localparam int STAGE_Y = 7;
   localparam int STAGE_DFE = 10;
-  localparam int STAGE_PI = 15;
+  localparam int STAGE_PI = 16;
   localparam int STAGE_ADAPT = 15;
   localparam int OUT_LAT_DFE = STAGE_DFE + 2;
   localparam int OUT_LAT_MLSE = STAGE_DFE + MLSE_LAT + 2;
   /* verilator lint_on UNUSEDPARAM */
+
+  // The CDR delays x from the baseline subtract to meet the decisions of the same word
+  localparam int CDR_X_DELAY = STAGE_DFE - STAGE_X;
 
   // Per-word flags carried beside every data word
   typedef struct packed {
@@ -172,6 +184,7 @@ package jw_rxdsp_pkg;
     logic [4:0] cdr_ki_shift;
     logic [4:0] cdr_acq_ki_shift;
     logic [2:0] cdr_acq_kp_gain;
+    logic [2:0] cdr_kp_gain;
     logic [7:0] cdr_tr_min;
     logic [FREQ_W-2:0] cdr_freq_limit;
     logic [15:0] cdr_sweep_step;
@@ -208,7 +221,6 @@ package jw_rxdsp_pkg;
     logic [N_TAPS-1:0] freeze;
     jw_lane_set_t lanes;
     jw_tap_t anchor;
-    jw_tap_t pre_hold;
   } jw_adapt_t;
 
   // Level adaptation configuration

@@ -12,6 +12,8 @@ sva/jw_ffe_checker.sv
 sva/jw_ffe_adapt_checker.sv
 sva/jw_dfe_checker.sv
 sva/jw_cdr_checker.sv
+sva/jw_cdr_detector_checker.sv
+sva/jw_cdr_align_checker.sv
 sva/jw_front_sat_checker.sv
 sva/jw_agc_sat_checker.sv
 sva/jw_ffe_sat_checker.sv

@@ -8,6 +8,7 @@ jw_front_est.sv
 jw_agc_baseline.sv
 jw_apb_regs.sv
 jw_cdr.sv
+jw_cdr_delay.sv
 jw_cdr_detector.sv
 jw_cdr_lock.sv
 jw_cdr_loop.sv
@@ -46,6 +47,8 @@ jw_rxdsp.sv
 sva/jw_apb_map_pkg.sv
 sva/jw_apb_checker.sv
 sva/jw_cdr_checker.sv
+sva/jw_cdr_detector_checker.sv
+sva/jw_cdr_align_checker.sv
 sva/jw_dfe_checker.sv
 sva/jw_ffe_adapt_checker.sv
 sva/jw_ffe_checker.sv

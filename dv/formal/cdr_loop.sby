@@ -1,8 +1,8 @@
 # CDR phase step and frequency integrator limit, N_LANES = 16
 #
 # The detector and the lock detector are cut, so the loop filter sees any detector output and
-# any capture state. The induction needs two steps, from the loop input through the increment
-# register to the phase accumulator; depth 4 leaves a margin.
+# any capture state. The induction needs two steps, from the loop input through the registered
+# terms of the increment to the phase accumulator; depth 4 leaves a margin.
 
 [tasks]
 prove

@@ -19,11 +19,27 @@ module jw_cdr_checker
     input logic                           captured_i,
     input logic                           lock_lost_i,
     input logic                           at_limit_i,
-    input logic                           valid_s13,
-    input logic                           ok_s13,
-    input logic signed [        PD_W-1:0] pd_s13,
-    input logic        [LANE_COUNT_W-1:0] tr_count_s13
+    input logic                           valid_s14,
+    input logic                           ok_s14,
+    input logic signed [        PD_W-1:0] pd_s14,
+    input logic        [LANE_COUNT_W-1:0] tr_count_s14,
+    input jw_x_t       [     N_LANES-1:0] x_i,
+    input jw_x_t       [     N_LANES-1:0] x_s10
 );
+
+  localparam int FILL = CDR_X_DELAY + STAGE_PI - STAGE_DFE;
+  localparam int FILL_W = $clog2(FILL + 1);
+
+  // Count the cycles since the data-path reset, up to the depth of the delays
+  logic [FILL_W-1:0] fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (fill_q != FILL_W'(FILL)) begin
+      fill_q <= fill_q + 1'b1;
+    end
+  end
 
   // Keep the previous code, phase, limit and lock
   logic [PI_W-1:0] code_q;
@@ -92,6 +108,15 @@ module jw_cdr_checker
   a_lock_lost_on_fall :
   assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i |-> (lock_q && !lock_i));
 
+  // The detector sees x of the word whose decisions it takes
+  a_x_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_q >= FILL_W'(CDR_X_DELAY) |-> x_s10 == $past(x_i, CDR_X_DELAY));
+
+  a_pd_zero_without_transitions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_q == FILL_W'(FILL) && tr_count_s14 == '0 |-> pd_s14 == '0);
+
 
   // Count valid words without a transition while the integrator stands still
   // A run of 256 words is well past the loop delay and the lock window at the reset values.
@@ -102,7 +127,7 @@ module jw_cdr_checker
   logic [HOLD_W-1:0] hold_run_q;
   logic hold_word;
 
-  assign hold_word = enable_i && valid_s13 && (tr_count_s13 == '0) && (freq_i == freq_q);
+  assign hold_word = enable_i && valid_s14 && (tr_count_s14 == '0) && (freq_i == freq_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +149,8 @@ module jw_cdr_checker
 
   // Integrator at its limit while the detector still drives the proportional term
   c_limit_with_jitter :
-  cover property (@(posedge clk) disable iff (!rst_n) enable_i && at_limit_i && ok_s13 && (pd_s13 != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enable_i && at_limit_i && ok_s14 && (pd_s14 != '0));
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -140,14 +166,16 @@ bind jw_cdr jw_cdr_checker #(
     .freq_limit_i(cfg_i.cdr_freq_limit),
     .pi_code_i   (pi_code_o),
     .freq_i      (freq_o),
-    .inc_i       (loop_phase_inc_s14),
+    .inc_i       (loop_phase_inc_s15),
     .phase_i     (phase_o),
     .lock_i      (lock_o),
     .captured_i  (captured_o),
     .lock_lost_i (lock_lost_o),
     .at_limit_i  (freq_at_limit_o),
-    .valid_s13   (detector_loop_valid_s13),
-    .ok_s13      (loop_ok_s13),
-    .pd_s13      (detector_loop_pd_s13),
-    .tr_count_s13(detector_loop_tr_count_s13)
+    .valid_s14   (detector_loop_valid_s14),
+    .ok_s14      (loop_ok_s14),
+    .pd_s14      (detector_loop_pd_s14),
+    .tr_count_s14(detector_loop_tr_count_s14),
+    .x_i         (x_i),
+    .x_s10       (delay_detector_x_s10)
 );

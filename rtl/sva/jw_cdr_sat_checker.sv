@@ -11,12 +11,12 @@ module jw_cdr_sat_checker
     input logic                    hold_sat,
     input logic [     N_LANES-1:0] sat_lane_i,
     input logic                    sat_over_i,
-    input logic [LANE_COUNT_W-1:0] tr_count_s13,
-    input logic [LANE_COUNT_W-1:0] err_count_s13,
-    input logic                    ok_s13
+    input logic [LANE_COUNT_W-1:0] tr_count_s14,
+    input logic [LANE_COUNT_W-1:0] err_count_s14,
+    input logic                    ok_s14
 );
 
-  localparam int DEPTH = 3;
+  localparam int DEPTH = 4;
 
   // Count the lanes that may still carry a term or an error
   logic sat_last_q;
@@ -48,16 +48,16 @@ module jw_cdr_sat_checker
   /* verilator lint_off SYNCASYNCNET */
   a_terms_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q[DEPTH] |-> (tr_count_s13 <= term_free_count_q[DEPTH]))
+      started_q[DEPTH] |-> (tr_count_s14 <= term_free_count_q[DEPTH]))
   else $error("a marked lane pair contributed a transition");
 
   a_errors_unmarked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q[DEPTH] |-> (err_count_s13 <= error_free_count_q[DEPTH]))
+      started_q[DEPTH] |-> (err_count_s14 <= error_free_count_q[DEPTH]))
   else $error("a marked lane contributed to the error count");
 
   a_hold_over_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q[DEPTH] |-> !ok_s13)
+  assert property (@(posedge clk) disable iff (!rst_n) held_q[DEPTH] |-> !ok_s14)
   else $error("the loop took a word over the saturation limit");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -71,7 +71,7 @@ bind jw_cdr jw_cdr_sat_checker #(
     .hold_sat     (cfg_i.cdr_hold_sat),
     .sat_lane_i   (sat_lane_i),
     .sat_over_i   (sat_over_i),
-    .tr_count_s13 (detector_loop_tr_count_s13),
-    .err_count_s13(detector_loop_err_count_s13),
-    .ok_s13       (loop_ok_s13)
+    .tr_count_s14 (detector_loop_tr_count_s14),
+    .err_count_s14(detector_loop_err_count_s14),
+    .ok_s14       (loop_ok_s14)
 );
