@@ -288,6 +288,10 @@ Where requests meet
    * - Read of a live value (``TAP_ACTIVE``, ``CDR_FREQ``, counters)
      - the value as it was in the cycle the access completes, or in its
        first cycle for per-lane arrays
+   * - Write of a CDR register while the loop runs
+     - each word uses ``lock_e_thr`` as it is in its cycle ``t_m + 10`` and
+       the loop fields as they are in its cycle ``t_m + 14``
+       (:doc:`spec`, CDR)
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
@@ -482,7 +486,7 @@ writes.
    * - 0x220
      - ``TAU``
      - RW
-     - 7:0 precursor target (0)
+     - 7:0 offset of the tracking-form zero of the CDR, signed (0)
    * - 0x224
      - ``THR_MODE``
      - RW
@@ -518,8 +522,7 @@ writes.
    * - 0x30C
      - ``ADAPT_ANCHOR``
      - RW
-     - 8:0 main-cursor anchor c[4] (128), 24:16 c[3] value held while
-       cdr_enable is set (0); both signed
+     - 8:0 main-cursor anchor c[4], signed (128)
    * - 0x310
      - ``LEVEL_MEAN``
      - RW
@@ -553,16 +556,20 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
      - CNT
      - 31:0 table updates issued
 
-The CDR defaults suit 144 lanes on the testbench channel: the detector gain
-grows with the lane count, so a reduced build needs a larger ``ki_shift``.
-You must change ``cdr_acq_enable`` only while ``cdr_enable`` is clear,
-because setting it on a locked loop returns the detector to the acquisition
-form. To start an acquisition, write ``CDR_CTRL`` with ``cdr_acq_enable``
-alone and then with ``cdr_enable`` as well. A single write that sets both
-leaves the detector in the tracking form, because the form flag reads 1
-while acquisition is off and only a disabled cycle with acquisition on
-clears it. With ``cdr_acq_enable`` set, ``sweep_step`` must not be 0, because the
-loop then never captures.
+The CDR phase detector works on the samples before the FFE. Its word sum is
+shifted left by 6 and right by the position of the leading one of the word's
+count of transitions, so the loop gains do not scale with the lane count or
+the eye opening. ``TAU`` moves the zero of the tracking form to the phase
+where ``h(-1) - h(1) = (tau/64)*h(0)`` of the pulse at the ADC. It never
+acts in the acquisition form, so a nonzero ``TAU`` moves the phase when the
+detector changes form. You must change ``cdr_acq_enable`` only while
+``cdr_enable`` is clear, because setting it on a locked loop returns the
+detector to the acquisition form. To start an acquisition, write
+``CDR_CTRL`` with ``cdr_acq_enable`` alone and then with ``cdr_enable`` as
+well. A single write that sets both leaves the detector in the tracking
+form, because the form flag reads 1 while acquisition is off and only a
+disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
+``sweep_step`` must not be 0, because the loop then never captures.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -580,7 +587,8 @@ loop then never captures.
      - RW
      - 4:0 kp_shift (0), 12:8 ki_shift (6), 20:16 acq_ki_shift (5), the
        integral shift of the acquisition form, 26:24 acq_kp_gain (2), the
-       left shift of its proportional term
+       left shift of its proportional term, 30:28 kp_gain (0), the left
+       shift of the tracking-form proportional term
    * - 0x408
      - ``CDR_TR_MIN``
      - RW
