@@ -56,7 +56,7 @@ module jw_cdr_loop
 
   // Shift right with rounding, rsh(v, s) = (v + 2**(s-1)) >>> s
   // The bit below the kept part is returned apart, so that a caller can add it as a carry.
-  // The value is widened to 2**SHIFT_W bits first, so that every shift reads a defined bit.
+  // The value is widened past the largest shift, so that every shift reads a defined bit.
   function automatic round_t floor_shift(input prop_t value, input shift_t shift);
     return round_t'(value) >>> shift;
   endfunction
