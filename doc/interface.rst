@@ -558,13 +558,14 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
 
 The CDR phase detector works on the samples before the FFE. Its word sum is
 shifted left by 6 and right by the position of the leading one of the word's
-count of transitions, so the loop gains do not scale with the lane count or
-the eye opening. ``TAU`` moves the zero of the tracking form to the phase
-where ``h(-1) - h(1) = (tau/64)*h(0)`` of the pulse at the ADC. It never
-acts in the acquisition form, so a nonzero ``TAU`` moves the phase when the
-detector changes form. You must change ``cdr_acq_enable`` only while
-``cdr_enable`` is clear, because setting it on a locked loop returns the
-detector to the acquisition form. To start an acquisition, write
+count of transitions, but by at least 3, so the loop gains do not scale with
+the lane count or the eye opening. ``TAU`` moves the zero of the tracking
+form away from the symmetric point ``h(1) = h(-1)`` of the pulse at the ADC,
+toward a larger ``h(-1)`` for a positive value (see :doc:`spec`, CDR). It
+never acts in the acquisition form, so a nonzero ``TAU`` moves the phase
+when the detector changes form. You must change ``cdr_acq_enable`` only
+while ``cdr_enable`` is clear, because setting it on a locked loop returns
+the detector to the acquisition form. To start an acquisition, write
 ``CDR_CTRL`` with ``cdr_acq_enable`` alone and then with ``cdr_enable`` as
 well. A single write that sets both leaves the detector in the tracking
 form, because the form flag reads 1 while acquisition is off and only a
@@ -585,10 +586,11 @@ disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
    * - 0x404
      - ``CDR_GAIN``
      - RW
-     - 4:0 kp_shift (0), 12:8 ki_shift (6), 20:16 acq_ki_shift (5), the
-       integral shift of the acquisition form, 26:24 acq_kp_gain (2), the
-       left shift of its proportional term, 30:28 kp_gain (0), the left
-       shift of the tracking-form proportional term
+     - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (8), the
+       integral shift of the acquisition form, 23:21 acq_kp_shift (1) and
+       26:24 acq_kp_gain (0), the rounded right shift and the left shift of
+       its proportional term, 30:28 kp_gain (0), the left shift of the
+       tracking-form proportional term
    * - 0x408
      - ``CDR_TR_MIN``
      - RW
@@ -600,7 +602,7 @@ disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
    * - 0x410
      - ``CDR_SWEEP_STEP``
      - RW
-     - 15:0 sweep_step (72)
+     - 15:0 sweep_step (64)
    * - 0x414
      - ``CDR_SWEEP_LIMIT``
      - RW
@@ -624,7 +626,7 @@ disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
    * - 0x42C
      - ``LOCK_E_MAX``
      - RW
-     - 23:0 lock_e_max (2048)
+     - 23:0 lock_e_max (1024)
    * - 0x430
      - ``CDR_FREQ``
      - RO

@@ -113,6 +113,7 @@ module jw_cdr
       .ki_shift_i      (cfg_i.cdr_ki_shift),
       .acq_ki_shift_i  (cfg_i.cdr_acq_ki_shift),
       .acq_kp_gain_i   (cfg_i.cdr_acq_kp_gain),
+      .acq_kp_shift_i  (cfg_i.cdr_acq_kp_shift),
       .kp_gain_i       (cfg_i.cdr_kp_gain),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),

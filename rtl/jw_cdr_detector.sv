@@ -241,13 +241,15 @@ module jw_cdr_detector
 
   // Normalize by the leading one of the count, S13
   // The top bits of the wide value only repeat its sign, because |P| is bounded by PD_W.
+  shift_t count_msb;
   shift_t norm_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   norm_t norm_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [PD_W-1:0] pd;
 
-  assign norm_shift = leading_one(word_tr_s13);
+  assign count_msb = leading_one(word_tr_s13);
+  assign norm_shift = (count_msb < shift_t'(CDR_NORM_MSB_MIN)) ? shift_t'(CDR_NORM_MSB_MIN) : count_msb;
   assign norm_wide = (norm_t'(word_sum_s13) <<< CDR_NORM_SHIFT) >>> norm_shift;
   assign pd = (word_tr_s13 == '0) ? '0 : norm_wide[PD_W-1:0];
 

@@ -14,6 +14,7 @@ module jw_cdr_loop
     input  logic        [             4:0] ki_shift_i,
     input  logic        [             4:0] acq_ki_shift_i,
     input  logic        [             2:0] acq_kp_gain_i,
+    input  logic        [             2:0] acq_kp_shift_i,
     input  logic        [             2:0] kp_gain_i,
     input  logic        [             7:0] tr_min_i,
     input  logic        [      FREQ_W-2:0] freq_limit_i,
@@ -105,6 +106,7 @@ module jw_cdr_loop
   prop_t pd_wide;
   prop_t track_gained;
   prop_t track_prop;
+  prop_t acq_gained;
   prop_t acq_prop;
   prop_t prop_term;
 
@@ -112,7 +114,9 @@ module jw_cdr_loop
   assign track_gained = pd_wide <<< kp_gain_i;
   assign track_prop = prop_t'(floor_shift(track_gained, kp_shift_i))
       + prop_t'(round_bit(track_gained, kp_shift_i));
-  assign acq_prop = pd_wide <<< acq_kp_gain_i;
+  assign acq_gained = pd_wide <<< acq_kp_gain_i;
+  assign acq_prop = prop_t'(floor_shift(acq_gained, shift_t'(acq_kp_shift_i)))
+      + prop_t'(round_bit(acq_gained, shift_t'(acq_kp_shift_i)));
   assign prop_term = !ok_o ? '0 : tracking_i ? track_prop : acq_prop;
 
   // Form the integral and sweep terms

@@ -71,7 +71,7 @@ module jw_reg_config
     logic [2:0]  kp_gain;
     logic        unused_27;
     logic [2:0]  acq_kp_gain;
-    logic [2:0]  unused_23_21;
+    logic [2:0]  acq_kp_shift;
     logic [4:0]  acq_ki_shift;
     logic [2:0]  unused_15_13;
     logic [4:0]  ki_shift;
@@ -199,6 +199,7 @@ module jw_reg_config
     cfg.cdr_ki_shift = cdr_gain.ki_shift;
     cfg.cdr_acq_ki_shift = cdr_gain.acq_ki_shift;
     cfg.cdr_acq_kp_gain = cdr_gain.acq_kp_gain;
+    cfg.cdr_acq_kp_shift = cdr_gain.acq_kp_shift;
     cfg.cdr_kp_gain = cdr_gain.kp_gain;
     cfg.cdr_tr_min = rw_q[RW_CDR_TR_MIN][$bits(cfg.cdr_tr_min)-1:0];
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];

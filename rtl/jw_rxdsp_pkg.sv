@@ -62,11 +62,13 @@ package jw_rxdsp_pkg;
   // Phase detector widths
   // A lane term x[i]*F - x[i-1]*A with a 9-bit factor F stays below 2**14 + 2**13 in size, so it
   // fits CDR_TERM_W bits. The word sum holds at most NTR such terms, and the normalization scales
-  // it by 64 / 2**msb(NTR) < 128 / NTR, so |P| < 2**(CDR_TERM_W + CDR_NORM_SHIFT) and PD_W bits
-  // hold every P.
+  // it by 64 / 2**max(msb(NTR), CDR_NORM_MSB_MIN) < 128 / NTR, so |P| < 2**(CDR_TERM_W +
+  // CDR_NORM_SHIFT) and PD_W bits hold every P. The floor keeps a word with a few transitions
+  // from outweighing the main lobe of the detector.
   localparam int CDR_FACTOR_W = LEVEL_W + 1;
   localparam int CDR_TERM_W = X_W + CDR_FACTOR_W;
   localparam int CDR_NORM_SHIFT = 6;
+  localparam int CDR_NORM_MSB_MIN = 3;
   localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
   localparam int PULL_W = PD_W + 2;
 
@@ -184,6 +186,7 @@ package jw_rxdsp_pkg;
     logic [4:0] cdr_ki_shift;
     logic [4:0] cdr_acq_ki_shift;
     logic [2:0] cdr_acq_kp_gain;
+    logic [2:0] cdr_acq_kp_shift;
     logic [2:0] cdr_kp_gain;
     logic [7:0] cdr_tr_min;
     logic [FREQ_W-2:0] cdr_freq_limit;

@@ -49,8 +49,15 @@ module jw_cdr_detector_checker
   /* verilator lint_off SYNCASYNCNET */
   a_shift_is_leading_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && word_tr_s13 != '0 |-> (word_tr_s13 >> norm_shift) == LANE_COUNT_W'(1))
+      started_q && word_tr_s13 >= LANE_COUNT_W'(2 ** CDR_NORM_MSB_MIN)
+      |-> (word_tr_s13 >> norm_shift) == LANE_COUNT_W'(1))
   else $error("normalization shift is not the leading one of the count");
+
+  a_shift_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && word_tr_s13 < LANE_COUNT_W'(2 ** CDR_NORM_MSB_MIN)
+      |-> norm_shift == SHIFT_W'(CDR_NORM_MSB_MIN))
+  else $error("normalization shift of a word with few transitions is not the floor");
 
   a_word_sum_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
