@@ -289,9 +289,9 @@ Where requests meet
      - the value as it was in the cycle the access completes, or in its
        first cycle for per-lane arrays
    * - Write of a CDR register while the loop runs
-     - each word uses ``lock_e_thr`` as it is in its cycle ``t_m + 10`` and
-       the loop fields as they are in its cycle ``t_m + 14``
-       (:doc:`spec`, CDR)
+     - each word uses ``cdr_hold_sat`` and ``lock_e_thr`` as they are in its
+       cycle ``t_m + 10`` and the loop fields as they are in its cycle
+       ``t_m + 14`` (:doc:`spec`, CDR)
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
