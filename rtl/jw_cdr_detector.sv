@@ -211,7 +211,7 @@ module jw_cdr_detector
   end
 
   // Add the groups, S12
-  word_t word_sum;
+  word_t  word_sum;
   count_t word_tr;
   count_t word_err;
 
@@ -226,11 +226,11 @@ module jw_cdr_detector
     end
   end
 
-  word_t word_sum_s13;
+  word_t  word_sum_s13;
   count_t word_tr_s13;
   count_t word_err_s13;
-  logic tracking_s13;
-  logic valid_s13;
+  logic   tracking_s13;
+  logic   valid_s13;
 
   always_ff @(posedge clk) begin
     word_sum_s13 <= word_sum;

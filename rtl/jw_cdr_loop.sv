@@ -103,21 +103,26 @@ module jw_cdr_loop
   assign dir_base = first ? acq_enable_i : dir_q;
 
   // Form the proportional term
-  prop_t pd_wide;
-  prop_t track_gained;
-  prop_t track_prop;
-  prop_t acq_gained;
-  prop_t acq_prop;
-  prop_t prop_term;
+  prop_t  pd_wide;
+  prop_t  track_gained;
+  prop_t  track_shifted;
+  logic   track_round;
+  prop_t  acq_gained;
+  shift_t acq_shift;
+  prop_t  acq_shifted;
+  logic   acq_round;
+  prop_t  prop_term;
 
   assign pd_wide = prop_t'(pd_sum_i);
   assign track_gained = pd_wide <<< kp_gain_i;
-  assign track_prop = prop_t'(floor_shift(track_gained, kp_shift_i))
-      + prop_t'(round_bit(track_gained, kp_shift_i));
+  assign track_shifted = prop_t'(floor_shift(track_gained, kp_shift_i));
+  assign track_round = round_bit(track_gained, kp_shift_i);
   assign acq_gained = pd_wide <<< acq_kp_gain_i;
-  assign acq_prop = prop_t'(floor_shift(acq_gained, shift_t'(acq_kp_shift_i)))
-      + prop_t'(round_bit(acq_gained, shift_t'(acq_kp_shift_i)));
-  assign prop_term = !ok_o ? '0 : tracking_i ? track_prop : acq_prop;
+  assign acq_shift = shift_t'(acq_kp_shift_i);
+  assign acq_shifted = prop_t'(floor_shift(acq_gained, acq_shift));
+  assign acq_round = round_bit(acq_gained, acq_shift);
+  assign prop_term = !ok_o ? '0 :
+      tracking_i ? track_shifted + prop_t'(track_round) : acq_shifted + prop_t'(acq_round);
 
   // Form the integral and sweep terms
   // The integral term enters the sums below as its floor and a carry. The sums are formed both
@@ -208,7 +213,7 @@ module jw_cdr_loop
   logic dir_next;
 
   assign turn_high = sweep_on && (limit_high || sweep_high);
-  assign turn_low = sweep_on && (limit_low || sweep_low);
+  assign turn_low  = sweep_on && (limit_low || sweep_low);
 
   always_comb begin
     dir_next = dir_base;
@@ -264,7 +269,7 @@ module jw_cdr_loop
   // Clamp the phase increment
   // The sum is wide enough for pd << 7, so it never wraps ahead of the clamp.
   prop_t inc_sum;
-  inc_t inc;
+  inc_t  inc;
 
   assign inc_sum = prop_t'(freq_inc_q) + prop_q;
 
@@ -296,6 +301,6 @@ module jw_cdr_loop
   end
 
   assign freq_o = freq_q;
-  assign inc_o = PH_W'(inc);
+  assign inc_o  = PH_W'(inc);
 
 endmodule

@@ -26,11 +26,15 @@ module jw_cdr_align_checker
   /* verilator lint_off SYNCASYNCNET */
   a_x_delay_meets_decisions :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_q == FILL_W'(CDR_X_DELAY) && d_flags_s10.valid |-> $past(x_flags_s3.valid, CDR_X_DELAY))
+      fill_q == FILL_W'(CDR_X_DELAY) && d_flags_s10.valid |-> $past(
+      x_flags_s3.valid, CDR_X_DELAY
+  ))
   else $error("a valid decision word meets x of an invalid word in the CDR");
 
   c_valid_after_gap :
-  cover property (@(posedge clk) disable iff (!rst_n) d_flags_s10.valid && !$past(d_flags_s10.valid));
+  cover property (@(posedge clk) disable iff (!rst_n) d_flags_s10.valid && !$past(
+      d_flags_s10.valid
+  ));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

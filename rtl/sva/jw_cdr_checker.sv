@@ -111,7 +111,9 @@ module jw_cdr_checker
   // The detector sees x of the word whose decisions it takes
   a_x_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_q >= FILL_W'(CDR_X_DELAY) |-> x_s10 == $past(x_i, CDR_X_DELAY));
+      fill_q >= FILL_W'(CDR_X_DELAY) |-> x_s10 == $past(
+      x_i, CDR_X_DELAY
+  ));
 
   a_pd_zero_without_transitions :
   assert property (@(posedge clk) disable iff (!rst_n)

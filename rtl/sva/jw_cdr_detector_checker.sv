@@ -70,8 +70,7 @@ module jw_cdr_detector_checker
   else $error("normalized sum does not fit PD_W");
 
   a_pd_zero_without_transitions :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      started_q && tr_count_o == '0 |-> pd_o == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && tr_count_o == '0 |-> pd_o == '0)
   else $error("P is not 0 on a word without counted transitions");
   /* verilator lint_on SYNCASYNCNET */
 
