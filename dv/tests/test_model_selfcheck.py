@@ -10,6 +10,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import adapt, cdr, dfe, ffe, fixed, mlse, output, regs, tables  # noqa: E402
+from model import top  # noqa: E402
 from model.top import TopModel  # noqa: E402
 
 
@@ -28,6 +29,7 @@ def test_package_parameters():
         assert f"localparam int {name}" in text
     assert fixed.MLSE_LAT == fixed.MLSE_WARM + fixed.MLSE_WIN + fixed.MLSE_LOOK + 3
     assert fixed.OUT_LAT_MLSE == fixed.STAGE_DFE + fixed.MLSE_LAT + 2
+    assert fixed.STAGE_PI == top.CDR_PI_STAGE == fixed.STAGE_DFE + 6
 
 
 def test_tables_against_floor_division():
