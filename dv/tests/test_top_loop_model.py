@@ -83,13 +83,17 @@ def case_seed(profile, ppm, phase_index):
 
 
 def cold_start_writes(settings=()):
-    """APB writes of the cold start by cycle: register settings, acquisition, the enable, the adaptation."""
+    """APB writes of the cold start by cycle and the cycle of the CDR enable.
+
+    The register settings come first, from the first cycle out of reset, and push the start back
+    when there are more of them than cycles before ACQ_WRITE.
+    """
     ctrl = regs.RW_REGS[regs.ADAPT_CTRL][1] | 0x7
     writes = {POR_CYCLES + 2 + index: (addr, value, 0xF) for index, (addr, value) in enumerate(settings)}
-    assert POR_CYCLES + 2 + len(settings) <= ACQ_WRITE, "too many settings before the cold start"
-    writes.update({ACQ_WRITE: (regs.CDR_CTRL, 2, 0xF), ENABLE_WRITE: (regs.CDR_CTRL, 3, 0xF),
-                   ADAPT_WRITE: (regs.ADAPT_CTRL, ctrl, 0xF)})
-    return writes
+    delay = max(0, POR_CYCLES + 2 + len(settings) - ACQ_WRITE)
+    writes.update({ACQ_WRITE + delay: (regs.CDR_CTRL, 2, 0xF), ENABLE_WRITE + delay: (regs.CDR_CTRL, 3, 0xF),
+                   ADAPT_WRITE + delay: (regs.ADAPT_CTRL, ctrl, 0xF)})
+    return writes, ENABLE_WRITE + delay
 
 
 def status_of(model):
@@ -109,8 +113,8 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
                                     snr_db=SNR_DB, ppm=ppm, phase0_ui=phase))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
-    writes = cold_start_writes(settings)
-    limit = ENABLE_WRITE + LOCK_UI // N_LANES
+    writes, enable = cold_start_writes(settings)
+    limit = enable + LOCK_UI // N_LANES
     changes = []
     status = (0, 0, 0)
     lock_cycle = None
@@ -135,10 +139,10 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
 
     # collect the figures
     def ui(at):
-        return None if at is None else (at - ENABLE_WRITE) * N_LANES
+        return None if at is None else (at - enable) * N_LANES
 
     def first(bit):
-        return next((at for at, state in changes if at > ENABLE_WRITE and state[bit]), None)
+        return next((at for at, state in changes if at > enable and state[bit]), None)
 
     result = {"case": case_name(profile, ppm, phase_index), "profile": profile, "ppm": ppm, "phase": phase,
               "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
