@@ -39,12 +39,9 @@ module jw_ffe_adapt
   localparam int PERIOD_W = DECIM_MAX + 1;
   localparam int SCALED_W = PART_W + ADAPT_FRAC;
   localparam int DELTA_W = ADAPT_ACC_W + 1;
-  localparam int TOTAL_W = ADAPT_ACC_W + 2;
   localparam int LEAK_AMOUNT_W = $clog2(ADAPT_ACC_W);
   localparam logic signed [SCALED_W-1:0] DELTA_MAX = SCALED_W'(2 ** (DELTA_W - 1) - 1);
   localparam logic signed [SCALED_W-1:0] DELTA_MIN = -SCALED_W'(2 ** (DELTA_W - 1));
-  localparam logic signed [TOTAL_W-1:0] ACC_MAX = TOTAL_W'(2 ** (ADAPT_ACC_W - 1) - 1);
-  localparam logic signed [TOTAL_W-1:0] ACC_MIN = -TOTAL_W'(2 ** (ADAPT_ACC_W - 1));
 
   typedef struct packed {
     logic negative;
@@ -60,8 +57,6 @@ module jw_ffe_adapt
   typedef logic signed [SUM_W-1:0] tap_sum_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
-  typedef logic signed [TOTAL_W-1:0] total_t;
 
   // Build check
   if (SCALED_W > CLAMP_W) begin : g_clamp_check
@@ -80,10 +75,6 @@ module jw_ffe_adapt
     logic nonzero;
     nonzero = error.nonzero && sample.nonzero && lane_on;
     return {nonzero && (error.negative ^ sample.negative), nonzero};
-  endfunction
-
-  function automatic acc_t acc_of_tap(input jw_tap_t tap);
-    return {tap, {ADAPT_FRAC{1'b0}}};
   endfunction
 
   // Sign history of x, from S3 to the S10 word
@@ -307,45 +298,34 @@ module jw_ffe_adapt
   end
 
   // Update the accumulators, or reload them on the tap mark
-  acc_t [N_TAPS-1:0] acc;
-  acc_t [N_TAPS-1:0] acc_d;
-  logic acc_enable;
   logic epoch;
+  logic leak_on;
   logic [LEAK_AMOUNT_W-1:0] leak_amount;
 
+  assign leak_on = cfg_i.leak_shift != '0;
   assign leak_amount = (cfg_i.leak_shift >= ADAPT_LEAK_W'(ADAPT_ACC_W - 1)) ?
       LEAK_AMOUNT_W'(ADAPT_ACC_W - 1) : LEAK_AMOUNT_W'(cfg_i.leak_shift);
-  assign acc_enable = mark_s14 || done_s14;
 
   for (genvar k = 0; k < N_TAPS; k++) begin : g_acc
-    acc_t   base;
-    acc_t   leak;
-    total_t total;
-    acc_t   adapted;
-
-    assign base = mark_s14 ? acc_of_tap(tap_stage_i[k]) : acc[k];
-    // Keep both arms signed, because an unsigned '0 would turn the arithmetic shift into a logical one
-    assign leak = (cfg_i.leak_shift == '0) ? acc_t'(0) : base >>> leak_amount;
-    assign total = TOTAL_W'(base) - TOTAL_W'(delta[k]) - TOTAL_W'(leak);
-    assign adapted = acc_t'(jw_clamp(CLAMP_W'(total), CLAMP_W'(ACC_MIN), CLAMP_W'(ACC_MAX)));
-
-    // Pin the main cursor, and the first precursor while the CDR loop is closed
+    // Pin the main cursor at its anchor
     // The first postcursor holds while alpha adapts, because alpha keeps it in the target.
-    always_comb begin
-      if (!done_s14) acc_d[k] = base;
-      else if (k == MAIN_TAP) acc_d[k] = acc_of_tap(cfg_i.anchor);
-      else if (k == MAIN_TAP - 1 && cdr_enable_i) acc_d[k] = acc_of_tap(cfg_i.pre_hold);
-      else if (cfg_i.freeze[k]) acc_d[k] = base;
-      else if (k == MAIN_TAP + 1 && alpha_on_i) acc_d[k] = base;
-      else acc_d[k] = adapted;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) acc[k] <= acc_of_tap(k == MAIN_TAP ? jw_tap_t'(TAP_ONE) : '0);
-      else if (acc_enable) acc[k] <= acc_d[k];
-    end
-
-    assign upd_taps_o[k] = acc[k][ADAPT_ACC_W-1-:TAP_W];
+    jw_ffe_adapt_tap #(
+        .RESET_TAP(k == MAIN_TAP ? jw_tap_t'(TAP_ONE) : '0)
+    ) u_tap (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .mark_i       (mark_s14),
+        .done_i       (done_s14),
+        .stage_i      (tap_stage_i[k]),
+        .delta_i      (delta[k]),
+        .leak_on_i    (leak_on),
+        .leak_amount_i(leak_amount),
+        .pin_i        (k == MAIN_TAP),
+        .anchor_i     (cfg_i.anchor),
+        .freeze_i     (cfg_i.freeze[k]),
+        .hold_i       (k == MAIN_TAP + 1 && alpha_on_i),
+        .tap_o        (upd_taps_o[k])
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,6 +21,7 @@ jw_csa_tree.sv
 jw_ffe_subfilter.sv
 jw_ffe.sv
 jw_lane_set.sv
+jw_ffe_adapt_tap.sv
 jw_ffe_adapt.sv
 jw_level_adapt.sv
 jw_level_est.sv

@@ -15,6 +15,7 @@ jw_csa_tree.sv
 jw_dfe.sv
 jw_dfe_prefix.sv
 jw_ffe.sv
+jw_ffe_adapt_tap.sv
 jw_ffe_adapt.sv
 jw_ffe_subfilter.sv
 jw_lane_set.sv

@@ -81,18 +81,11 @@ module jw_ffe_adapt_checker
       counted_s12, UPDATE_DELAY - COUNT_DELAY
   ));
 
-  // Pinned taps
+  // Pinned main cursor
   a_anchor :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid_o |-> upd_taps_o[MAIN_TAP] == $past(
       cfg_i.anchor
-  ));
-
-  a_pre_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o && $past(
-      cdr_enable_i
-  ) |-> upd_taps_o[MAIN_TAP-1] == $past(
-      cfg_i.pre_hold
   ));
 
   // Reload takes the staging bank whole
@@ -110,7 +103,7 @@ module jw_ffe_adapt_checker
 
   // Frozen taps keep their value through an update
   for (genvar k = 0; k < N_TAPS; k++) begin : g_freeze
-    if (k != MAIN_TAP && k != MAIN_TAP - 1) begin : g_free_tap
+    if (k != MAIN_TAP) begin : g_free_tap
       a_frozen :
       assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o && !mark_reached && $past(
           cfg_i.freeze[k]
