@@ -136,7 +136,7 @@ module jw_apb_formal
 
   assign access = psel && penable;
   assign kind = jw_apb_map_kind(paddr, N_LANES, MON_EN);
-  assign swap_write = pwrite && {paddr[13:2], 2'b00} == 14'h020;
+  assign swap_write = pwrite && jw_apb_is_swap(paddr);
   assign error = !kind[1] || (pwrite && kind[0]) || (swap_write && met_q);
   assign lane_wait = !error && paddr[13] && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));
   assign swap_request = (!error && swap_write) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;

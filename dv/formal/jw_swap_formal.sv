@@ -3,6 +3,7 @@
 module jw_swap_formal
   import jw_rxdsp_pkg::*;
   import jw_reg_pkg::*;
+  import jw_apb_map_pkg::*;
 #(
     parameter int N_LANES = 16,
     parameter bit MON_EN  = 1'b0
@@ -126,10 +127,12 @@ module jw_swap_formal
   end
 
   // Find the completed swap requests
+  logic       swap_address;
   logic [1:0] swap_done;
 
-  assign swap_done = (swap_formal_pready && pwrite && !swap_formal_pslverr
-      && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
+  assign swap_address = jw_apb_is_swap(paddr);
+  assign swap_done = (swap_formal_pready && pwrite && !swap_formal_pslverr && swap_address) ?
+      pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
 
   // Find the release load of the staging copies
   logic dp_running_q;
@@ -208,7 +211,7 @@ module jw_swap_formal
   logic thr_request_waits;
 
   assign thr_request_waits = psel && penable && rst_apb_n && !swap_formal_pready && pwrite
-      && {paddr[APB_ADDR_W-1:2], 2'b00} == 14'h020 && pwdata[1] && pstrb[0];
+      && swap_address && pwdata[1] && pstrb[0];
 
   // Restores are left out of this proof, so no restore is ever pending
   always_comb begin

@@ -17,7 +17,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang --top jw_swap_formal rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv jw_swap_formal.sv
+read_slang --top jw_swap_formal rtl/jw_rxdsp_pkg.sv rtl/jw_reg_pkg.sv rtl/jw_reg_banks.sv rtl/jw_reg_access.sv rtl/jw_reg_config.sv rtl/jw_reg_status.sv rtl/jw_reg_shadow.sv rtl/jw_reg_lane.sv rtl/jw_apb_regs.sv jw_apb_master_formal.sv rtl/sva/jw_apb_map_pkg.sv jw_swap_formal.sv
 prep -top jw_swap_formal
 
 [files]
