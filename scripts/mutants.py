@@ -85,11 +85,16 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     per_kind = {"control": [], "data": []}
-    for name in args.files:
-        path = ROOT / name
-        for number, text, kind in candidate_lines(path):
-            if (name, str(number)) not in taken:
+    for argument in args.files:
+        # Limit the draw to a line range when the file is given as FILE:FIRST-LAST
+        name, _, span = argument.partition(":")
+        first, last = (int(value) for value in span.split("-")) if span else (1, sys.maxsize)
+        found = 0
+        for number, text, kind in candidate_lines(ROOT / name):
+            if first <= number <= last and (name, str(number)) not in taken:
                 per_kind[kind].append((name, number, text, kind))
+                found += 1
+        print(f"draw: {argument} has {found} candidate lines", flush=True)
     control_count = args.control if args.control is not None else (args.count + 1) // 2
     picks = shuf_pick(per_kind["control"], control_count)
     picks += shuf_pick(per_kind["data"], args.count - len(picks))
@@ -285,7 +290,7 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--control", type=int, default=None)
-    draw_parser.add_argument("files", nargs="+")
+    draw_parser.add_argument("files", nargs="+", help="files, each optionally limited to lines as FILE:FIRST-LAST")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--ids", default="", help="comma-separated mutant ids, all when empty")
