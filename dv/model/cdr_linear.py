@@ -1,22 +1,39 @@
 """Linearized CDR loop and detector gain"""
 
+import argparse
 from dataclasses import dataclass, replace
 
 import numpy as np
 
 from model.cdr import CdrLoop
 from model.channel import Channel
+from model.regs import RegisterFile
 
 CLOCK_HZ = 368.9e6
-BLOCK_DELAY = 15
+BLOCK_DELAY = 16
+CODE_DELAY = 2
 FREQ_ONE = 1 << 16
 STEP_MAX = 6 * FREQ_ONE
 PHASE_MOD = 1 << 23
+MARGIN_MIN_DEG = 45.0
+JITTER_HZ = (0.25e6, 0.5e6, 1.0e6, 2.0e6, 4.0e6)
+OUTER = ((0, 3), (3, 0))
 
 
 def sat(value, width):
     low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
     return np.clip(value, low, high)
+
+
+def msb(count):
+    return int(count).bit_length() - 1
+
+
+def register_defaults():
+    """Return the loop fields at their reset values, as the data path sees them."""
+    cfg = RegisterFile().cfg()
+    cfg.setdefault("cdr_kp_gain", 0)
+    return cfg
 
 
 @dataclass
@@ -38,7 +55,7 @@ class DetectorTables:
 
 
 class SimpleFront:
-    """Approximate fixed-point FFE, DFE and detector used for loop design."""
+    """Approximate fixed-point FFE and DFE with the phase detector on x, used for loop design."""
 
     def __init__(self, taps, tables=None, n_lanes=144):
         self.taps = np.asarray(taps, dtype=np.int64)
@@ -46,12 +63,12 @@ class SimpleFront:
         self.n_lanes = n_lanes
         self.history = np.zeros(2 * n_lanes, dtype=np.int64)
         self.carry_d = 0
-        self.carry_e = 0
+        self.carry_x = 0
 
-    def detect(self, samples):
-        """Return P, NTR and the decisions of the word one word behind the input."""
-        x = sat(2 * np.asarray(samples, dtype=np.int64), 7)
-        stream = np.concatenate([self.history, x])
+    def detect(self, samples, tracking=True):
+        """Return the normalized P, NTR, decisions and errors of the word one word behind the input."""
+        x_in = sat(2 * np.asarray(samples, dtype=np.int64), 7)
+        stream = np.concatenate([self.history, x_in])
         self.history = stream[-2 * self.n_lanes:]
         n = self.n_lanes
         start = n
@@ -60,30 +77,40 @@ class SimpleFront:
             if tap:
                 acc += tap * stream[start + 4 - k: start + 4 - k + n]
         y = sat((acc + 64) >> 7, 8)
+        x = stream[start: start + n]
 
         # decide serially through the lanes on the speculative thresholds
         d = np.empty(n, dtype=np.int64)
         previous = self.carry_d
         if np.all(self.spec[:, 0] == self.spec[:, 1]):
             d[:] = (y[:, None] > self.spec[None, :, 0]).sum(axis=1)
-            prev = np.concatenate([[previous], d[:-1]])
         else:
             for i in range(n):
                 previous = int((y[i] > self.spec[:, previous]).sum())
                 d[i] = previous
-            prev = np.concatenate([[self.carry_d], d[:-1]])
+        prev = np.concatenate([[self.carry_d], d[:-1]])
         e = sat(y - self.ref[d, prev], 8)
 
-        # form the Mueller-Muller terms
-        e_prev = np.concatenate([[self.carry_e], e[:-1]])
-        transition = d != prev
-        p = np.where(transition, (self.tau_level[d] - e_prev) * self.level[d], 0)
+        # form the terms of the selected form on x
+        x_prev = np.concatenate([[self.carry_x], x[:-1]])
+        level_now, level_prev = self.level[d], self.level[prev]
+        if tracking:
+            used = d != prev
+            term = x * (level_prev + self.tau_level[d]) - x_prev * level_now
+        else:
+            used = np.zeros(n, dtype=bool)
+            for now, before in OUTER:
+                used |= (d == now) & (prev == before)
+            term = x * level_prev - x_prev * level_now
+        total = int(np.where(used, term, 0).sum())
+        count = int(used.sum())
+        p = 0 if count == 0 else (total << 6) >> msb(count)
         self.carry_d = int(d[-1])
-        self.carry_e = int(e[-1])
-        return int(p.sum()), int(transition.sum()), d, e
+        self.carry_x = int(x[-1])
+        return p, count, d, e
 
 
-def s_curve(cfg, taps, tables=None, offsets=np.arange(-64, 65, 4), words=60):
+def s_curve(cfg, taps, tables=None, offsets=np.arange(-64, 65, 4), words=60, tracking=True):
     """Return the mean detector output per word against a fixed phase offset in steps."""
     means = []
     for offset in offsets:
@@ -91,43 +118,56 @@ def s_curve(cfg, taps, tables=None, offsets=np.arange(-64, 65, 4), words=60):
         front = SimpleFront(taps, tables, cfg.n_lanes)
         total = 0
         for cycle in range(words + 2):
-            p, _, _, _ = front.detect(channel.word(int(offset) % 128))
+            p, _, _, _ = front.detect(channel.word(int(offset) % 128), tracking)
             if cycle >= 2:
                 total += p
         means.append(total / words)
     return np.asarray(offsets), np.asarray(means)
 
 
-def detector_gain(cfg, taps, tables=None, span=8, words=200):
+def lock_point(cfg, taps, tables=None, words=100, tracking=True):
+    """Return the stable zero of the detector nearest code 0, in steps, from a coarse S-curve."""
+    offsets, means = s_curve(cfg, taps, tables, np.arange(-32, 33, 4), words, tracking)
+    found = [offsets[k] + 4 * means[k] / (means[k] - means[k + 1]) for k in range(len(offsets) - 1)
+             if means[k] > 0 >= means[k + 1]]
+    return min(found, key=abs, default=0.0)
+
+
+def detector_gain(cfg, taps, tables=None, span=8, words=200, tracking=True):
     """Return the detector slope in P per step per word around the lock point."""
-    offsets, means = s_curve(cfg, taps, tables, np.arange(-span, span + 1, 2), words)
+    centre = int(round(lock_point(cfg, taps, tables, words // 2, tracking)))
+    offsets, means = s_curve(cfg, taps, tables, np.arange(centre - span, centre + span + 1, 2), words, tracking)
     slope = np.polyfit(offsets, means, 1)[0]
     return -slope
 
 
 @dataclass
 class LinearLoop:
-    """Small-signal loop of the spec's filter with the whole loop latency."""
+    """Small-signal loop of the loop filter with the whole loop delay.
+
+    The proportional gain is 2**(kp_gain - kp_shift) and the integral gain 2**-ki_shift; the
+    acquisition form is kp_gain = acq_kp_gain, kp_shift = 0 and ki_shift = acq_ki_shift.
+    """
 
     kd: float
     kp_shift: int
     ki_shift: int
     block_delay: int = BLOCK_DELAY
-    code_delay: int = 2
+    code_delay: int = CODE_DELAY
+    kp_gain: int = 0
 
     @property
     def kp(self):
-        return self.kd / (1 << self.kp_shift) / FREQ_ONE
+        return self.kd * 2.0 ** (self.kp_gain - self.kp_shift) / FREQ_ONE
 
     @property
     def ki(self):
-        return self.kd / (1 << self.ki_shift) / FREQ_ONE
+        return self.kd * 2.0 ** -self.ki_shift / FREQ_ONE
 
     def forward(self, z):
         """Return G(z), the gain from detector phase error to the code phase."""
         lag = 1.0 / z
-        return self.kd / FREQ_ONE * lag ** self.block_delay * (
-            2.0 ** -self.kp_shift + 2.0 ** -self.ki_shift * lag / (1 - lag)) / (1 - lag)
+        return lag ** self.block_delay * (self.kp + self.ki * lag / (1 - lag)) / (1 - lag)
 
     def transfer(self, freq_hz, clock_hz=CLOCK_HZ):
         """Return the jitter transfer from the channel phase to the code phase."""
@@ -144,7 +184,7 @@ class LinearLoop:
 
     def margins(self, clock_hz=CLOCK_HZ):
         """Return the crossover frequency in Hz, the phase margin in degrees and the peaking in dB."""
-        freqs = np.logspace(2, np.log10(clock_hz / 2.2), 4000)
+        freqs = np.logspace(2, np.log10(clock_hz / 2.2), 8000)
         loop = self.open_loop(freqs, clock_hz)
         crossing = np.nonzero(np.abs(loop) < 1.0)[0]
         if len(crossing) == 0:
@@ -154,19 +194,39 @@ class LinearLoop:
         peaking = float(np.max(self.transfer_db(freqs, clock_hz)))
         return freqs[index], margin, peaking
 
+    def gain_margin_db(self, clock_hz=CLOCK_HZ):
+        """Return the gain margin in dB at the first crossing of -180 degrees."""
+        freqs = np.logspace(2, np.log10(clock_hz / 2.2), 8000)
+        loop = self.open_loop(freqs, clock_hz)
+        phase = np.unwrap(np.angle(loop))
+        index = np.nonzero(phase <= -np.pi)[0][0]
+        return float(-20 * np.log10(np.abs(loop[index])))
+
     def stable(self):
         """Return True when every closed-loop pole lies inside the unit circle."""
-        kp = 2.0 ** -self.kp_shift * self.kd / FREQ_ONE
-        ki = 2.0 ** -self.ki_shift * self.kd / FREQ_ONE
-        # denominator (1 - z^-1)^2 + z^-(D) (kp (1 - z^-1) + ki z^-1), D = block + code delay
+        # denominator (1 - z^-1)^2 + z^-D (kp (1 - z^-1) + ki z^-1), D = block + code delay
         delay = self.block_delay + self.code_delay
         poly = np.zeros(delay + 2)
         poly[0] += 1.0
         poly[1] += -2.0
         poly[2] += 1.0
-        poly[delay] += kp
-        poly[delay + 1] += ki - kp
+        poly[delay] += self.kp
+        poly[delay + 1] += self.ki - self.kp
         return bool(np.all(np.abs(np.roots(poly)) < 1.0))
+
+
+def tracking_loop(kd, cfg=None, **delays):
+    cfg = cfg or register_defaults()
+    return LinearLoop(kd, cfg["cdr_kp_shift"], cfg["cdr_ki_shift"], kp_gain=cfg["cdr_kp_gain"], **delays)
+
+
+def acquisition_loop(kd, cfg=None, **delays):
+    cfg = cfg or register_defaults()
+    return LinearLoop(kd, 0, cfg["cdr_acq_ki_shift"], kp_gain=cfg["cdr_acq_kp_gain"], **delays)
+
+
+def form_loop(form, kd, cfg=None, **delays):
+    return (tracking_loop if form == "tracking" else acquisition_loop)(kd, cfg, **delays)
 
 
 def fit_tone(values, freq_hz, clock_hz=CLOCK_HZ):
@@ -181,22 +241,19 @@ def fit_tone(values, freq_hz, clock_hz=CLOCK_HZ):
 class LoopFilter:
     """The loop filter and lock detector of the specification, in the tracking form.
 
-    The loop runs with acquisition off, because SimpleFront forms only the tracking form;
-    the acquisition is measured on the cycle-accurate top model.
+    The loop runs with acquisition off, because it is driven by SimpleFront in the tracking form;
+    the acquisition is measured on the cycle-accurate top model. Fields not given keep their
+    reset values.
     """
 
-    def __init__(self, n_lanes=144, kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000,
-                 lock_window=7, lock_count=3, loss_count=4, lock_min_words=64, lock_freq_thr=8192,
-                 lock_e_thr=12, lock_e_max=2048):
+    def __init__(self, n_lanes=144, **fields):
         self.n_lanes = n_lanes
-        self.tr_min = tr_min
-        self.lock_e_thr = lock_e_thr
-        self.cfg = {"cdr_enable": 1, "cdr_acq_enable": 0, "cdr_kp_shift": kp_shift, "cdr_ki_shift": ki_shift,
-                    "cdr_tr_min": tr_min, "cdr_freq_limit": freq_limit, "cdr_sweep_step": 0,
-                    "cdr_sweep_limit": freq_limit, "capture_frac": 0, "form_count": 1, "capture_timeout": 0,
-                    "relock_timeout": 0, "lock_window": lock_window, "lock_count": lock_count,
-                    "loss_count": loss_count, "lock_min_words": lock_min_words, "lock_freq_thr": lock_freq_thr,
-                    "lock_e_max": lock_e_max}
+        self.cfg = register_defaults()
+        self.cfg.update({"cdr_enable": 1, "cdr_acq_enable": 0, "cdr_sweep_step": 0, "capture_frac": 0,
+                         "form_count": 1, "capture_timeout": 0, "relock_timeout": 0})
+        self.cfg.update({name if name in self.cfg else f"cdr_{name}": value for name, value in fields.items()})
+        self.tr_min = self.cfg["cdr_tr_min"]
+        self.lock_e_thr = self.cfg["lock_e_thr"]
         self.loop = CdrLoop()
         self.phase = 0
 
@@ -223,7 +280,7 @@ def acquire(cfg, taps, tables=None, cycles=13889, filter_args=None, trace=None):
     channel = Channel(cfg)
     front = SimpleFront(taps, tables, cfg.n_lanes)
     loop = LoopFilter(n_lanes=cfg.n_lanes, **(filter_args or {}))
-    pending = [0] * 13
+    pending = [0] * (BLOCK_DELAY - 2)
     codes = np.zeros(cycles, dtype=np.int64)
     lock_cycle = None
     capture_cycle = None
@@ -254,3 +311,34 @@ def phase_error(channel, start):
     cycles = np.arange(start, start + len(phases))
     ideal = np.array([channel.ideal_phase_steps(c) for c in cycles])
     return phases - ideal
+
+
+def describe(form, kd, cfg=None):
+    """Return one report line of a form's linearized loop at a detector gain."""
+    loop = form_loop(form, kd, cfg)
+    crossover, margin, peaking = loop.margins()
+    transfer = ", ".join(f"{f / 1e6:g} MHz {loop.transfer_db(f):+.2f} dB" for f in JITTER_HZ)
+    return (f"{form:<12} Kd {kd:6.0f}: crossover {crossover / 1e6:.2f} MHz, phase margin {margin:.1f} deg, "
+            f"gain margin {loop.gain_margin_db():.1f} dB, peaking {peaking:.2f} dB, stable {loop.stable()}; "
+            f"transfer {transfer}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tracking", type=float, nargs="*", default=[], help="detector gains of the tracking form")
+    parser.add_argument("--acquisition", type=float, nargs="*", default=[],
+                        help="detector gains of the acquisition form")
+    parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE",
+                        help="loop fields to use instead of their reset values, for example cdr_ki_shift=8")
+    args = parser.parse_args()
+    cfg = register_defaults()
+    cfg.update({name: int(value, 0) for name, value in (item.split("=") for item in args.set)})
+    print("reset values: " + ", ".join(f"{name} {cfg[name]}" for name in (
+        "cdr_kp_gain", "cdr_kp_shift", "cdr_ki_shift", "cdr_acq_kp_gain", "cdr_acq_ki_shift")), flush=True)
+    for form, gains in (("tracking", args.tracking), ("acquisition", args.acquisition)):
+        for kd in gains:
+            print(describe(form, kd, cfg), flush=True)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,6 +1,7 @@
 """CDR detector sweeps over the sampling phase"""
 
 import argparse
+import json
 import multiprocessing
 import time
 from dataclasses import dataclass, replace
@@ -16,18 +17,20 @@ from model.channel import (ADC_MAX, ADC_MIN, LONG_REACH_CTLE_AMPLITUDE, LONG_REA
 N_LANES = 144
 TABLE_STEP = STEPS_PER_UI // 16
 TABLE_STEPS = tuple(range(-STEPS_PER_UI // 2, STEPS_PER_UI // 2 + 1, TABLE_STEP))
-SWEEP_DRIVE = 72 * 2 ** 6
-# The acquisition form integrates with acq_ki_shift (reset 5)
-ACQ_DRIVE = 72 * 2 ** 5
-# cdr_tr_min >> 4 at the reset value of cdr_tr_min
-ACQ_TR_MIN = 16 >> 4
 DEFAULT_LEVELS = floatrx.LEVEL_UNIT * np.asarray(UNIFORM_LEVELS)
+FORMS = ("acquisition", "tracking")
+STATES = ("cold", "adapted")
+TR_MIN = 16
+ALPHA_MAX = 48 / 64
+E_THRESHOLDS = (8, 12, 16, 20)
 # The AGC holds the mean |x| at 32 half-LSB, so 16 ADC LSB
 ADC_MEAN = 16.0
-FORMS = ("acquisition y", "acquisition e", "symmetric", "tracking")
-# Alpha of each state after capture, as a share of its least-squares value
-ALPHA_SHARES = (0.0, 0.5, 1.0)
 GUARD = 64
+FIT_SYMBOLS = 1 << 18
+FIT_STEPS = 4
+# Zeros of the two forms may differ by as much as pi_code moves in one cycle
+FORM_STEP_LIMIT = 6
+MSE_LIMIT_DB = 0.5
 
 
 @dataclass(frozen=True)
@@ -46,8 +49,7 @@ class Profile:
 
 # Error-rate SNR of each profile
 # snr_db is floatrx.snr_for_ber() rounded to 0.1 dB, with MMSE taps and the slicer at alpha 0 on
-# the testbench and optical profiles and the Viterbi at the MMSE alpha on the long-reach profile,
-# as the tests of the raw profiles use them.
+# the testbench and optical profiles and the Viterbi at the MMSE alpha on the long-reach profile.
 PROFILES = (
     Profile("testbench", TESTBENCH_CTLE_SHAPE, TESTBENCH_CTLE_AMPLITUDE, UNIFORM_LEVELS, 20.1, False),
     Profile("long reach", LONG_REACH_CTLE_SHAPE, LONG_REACH_CTLE_AMPLITUDE, UNIFORM_LEVELS, 18.8, True),
@@ -55,18 +57,20 @@ PROFILES = (
 )
 
 
+def profile_named(name):
+    return next(p for p in PROFILES if p.name == name)
+
+
 @dataclass
 class Receiver:
-    """Equalizer and level state seen by the detector (taps in units of the register value 128)."""
+    """FFE taps (1.0 is the register value 128), detector levels and alpha."""
 
     taps: np.ndarray
     levels: np.ndarray
     alpha: float = 0.0
-    tau: float = 0.0
 
 
 def cold_receiver():
-    """Return the main-cursor-only start with the default levels."""
     taps = np.zeros(floatrx.N_TAPS)
     taps[floatrx.MAIN_TAP] = 1.0
     return Receiver(taps, DEFAULT_LEVELS.copy())
@@ -75,29 +79,31 @@ def cold_receiver():
 class Stimulus:
     """One symbol record and one noise record, reused at every phase."""
 
-    def __init__(self, profile, snr_db, count, seed=1):
+    def __init__(self, profile, count, snr_db=None, seed=1):
         cfg = profile.config(snr_db, seed)
         channel = Channel(replace(cfg, n_lanes=1))
         self.profile = profile
-        self.snr_db = snr_db
+        self.snr_db = cfg.snr_db
         self.pulse = Pulse(cfg.shape)
         self.symbols = np.asarray(SymbolSource(seed=seed).levels(count), dtype=np.int64)
         self.values = channel.tx_levels[self.symbols]
         self.noise = np.random.default_rng(seed + 7919).normal(0.0, channel.noise_sigma, count)
         self.amplitude = cfg.amplitude
+        self.cache = {}
 
-    def adc(self, step):
-        """Return the ADC samples at a phase in interpolator steps from the pulse peak, the AGC settled."""
-        cursors = self.pulse.cursors(step / STEPS_PER_UI)
-        pre = self.pulse.pre
-        analog = self.amplitude * np.convolve(self.values, cursors)[pre: pre + len(self.values)] + self.noise
-        gain = ADC_MEAN / np.mean(np.abs(analog[GUARD:-GUARD]))
-        return np.clip(np.floor(gain * analog + 0.5), ADC_MIN, ADC_MAX)
+    def x(self, step):
+        """Return x in half-LSB at a phase in steps from the pulse peak, with the AGC settled."""
+        if step not in self.cache:
+            cursors = self.pulse.cursors(step / STEPS_PER_UI)
+            pre = self.pulse.pre
+            analog = self.amplitude * np.convolve(self.values, cursors)[pre: pre + len(self.values)] + self.noise
+            gain = ADC_MEAN / np.mean(np.abs(analog[GUARD:-GUARD]))
+            self.cache[step] = 2.0 * np.clip(np.floor(gain * analog + 0.5), ADC_MIN, ADC_MAX)
+        return self.cache[step]
 
-    def equalized(self, step, receiver):
-        """Return y, with x in half-LSB as the FFE sees it."""
-        x = 2.0 * self.adc(step)
-        return np.convolve(x, receiver.taps)[floatrx.MAIN_TAP: floatrx.MAIN_TAP + len(x)]
+
+def equalize(x, taps):
+    return np.convolve(x, taps)[floatrx.MAIN_TAP: floatrx.MAIN_TAP + len(x)]
 
 
 def decide(y, levels, alpha):
@@ -106,9 +112,9 @@ def decide(y, levels, alpha):
     if alpha == 0.0:
         return np.searchsorted(thresholds, y, side="left").astype(np.int64)
 
-    # compose the maps from the previous decision to this one by doubling
-    # Row n holds the composition of the last span maps, and once every row is constant the
-    # older decisions no longer matter, so the loop stops long before it covers the record.
+    # compose the maps from the previous decision by doubling
+    # Row n holds the composition of the last span maps. Once every row is constant the older
+    # decisions no longer matter, so the loop stops long before it spans the record.
     maps = np.stack([np.searchsorted(thresholds, y - alpha * level, side="left") for level in levels], axis=1)
     span = 1
     while span < len(y):
@@ -120,110 +126,162 @@ def decide(y, levels, alpha):
     return maps[:, 0].astype(np.int64)
 
 
-def detector(y, receiver):
-    """Return each form's mean P and contributing lanes per word, the tracking form's level power,
-    and the share of words with enough outer transitions and the e form's mean P over those words."""
+def normalize(total, count, minimum):
+    """Return the per-word P of the loop: the sum scaled by 64 over the leading one of its count."""
+    scale = 64.0 / 2.0 ** np.floor(np.log2(np.maximum(count, 1)))
+    return np.where(count >= minimum, total * scale, 0.0)
+
+
+def detector(x, receiver, symbols):
+    """Return the per-word means of both forms and the receiver figures at one phase."""
     levels = receiver.levels
+    y = equalize(x, receiver.taps)
     d = decide(y, levels, receiver.alpha)
     level = levels[d]
     before = np.concatenate([[levels[0]], level[:-1]])
     e = y - level - receiver.alpha * before
 
-    # pair each lane with the lane before it
+    # pair every lane with the lane before it
+    x_now, x_then = x[1:], x[:-1]
     d_now, d_then = d[1:], d[:-1]
-    y_now, y_then = y[1:], y[:-1]
-    e_now, e_then = e[1:], e[:-1]
     a_now, a_then = level[1:], level[:-1]
     transition = d_now != d_then
     outer = ((d_now == 3) & (d_then == 0)) | ((d_now == 0) & (d_then == 3))
-    outer_sum = levels[0] + levels[3]
+    term = x_now * a_then - x_then * a_now
+    per_tau = x_now * a_now / 64.0
 
-    terms = {
-        "acquisition y": (np.where(outer, -(y_now + y_then) * a_now, 0.0), outer),
-        "acquisition e": (np.where(outer, -(e_now + e_then + outer_sum) * a_now, 0.0), outer),
-        "symmetric": (np.where(transition, e_now * a_then - e_then * a_now, 0.0), transition),
-        "tracking": (np.where(transition, (receiver.tau / 64.0 * a_now - e_then) * a_now, 0.0), transition),
-    }
-    keep = slice(GUARD, len(y) - 1 - GUARD)
-    result = {form: (N_LANES * float(np.mean(p[keep])), N_LANES * float(np.mean(used[keep])))
-              for form, (p, used) in terms.items()}
-    result["level power"] = N_LANES * float(np.mean(np.where(transition, a_now ** 2, 0.0)[keep]))
-
-    # count whole words for the outer-transition minimum
-    words = (len(y) - 1 - 2 * GUARD) // N_LANES
+    # cut the record into words
+    words = (len(x) - 1 - 2 * GUARD) // N_LANES
     span = slice(GUARD, GUARD + words * N_LANES)
-    counts = outer[span].reshape(words, N_LANES).sum(axis=1)
-    sums = terms["acquisition e"][0][span].reshape(words, N_LANES).sum(axis=1)
-    ok = counts >= ACQ_TR_MIN
-    result["outer ok"] = float(np.mean(ok))
-    result["acquisition e per ok word"] = float(np.sum(sums[ok]) / max(int(np.sum(ok)), 1))
-    return result
+
+    def word_sums(values):
+        return values[span].reshape(words, N_LANES).sum(axis=1)
+
+    n_tracking = word_sums(transition.astype(float))
+    n_acquisition = word_sums(outer.astype(float))
+    minimum_acquisition = max(1, TR_MIN >> 4)
+    point = {
+        "tracking": float(np.mean(normalize(word_sums(np.where(transition, term, 0.0)), n_tracking, TR_MIN))),
+        "acquisition": float(np.mean(normalize(word_sums(np.where(outer, term, 0.0)), n_acquisition,
+                                               minimum_acquisition))),
+        "per tau": float(np.mean(normalize(word_sums(np.where(transition, per_tau, 0.0)), n_tracking, TR_MIN))),
+        "transitions": float(np.mean(n_tracking)),
+        "outer": float(np.mean(n_acquisition)),
+        "informative": float(np.mean(n_acquisition >= minimum_acquisition)),
+        "symbol errors": float(np.mean(d[span] != symbols[span])),
+    }
+    for threshold in E_THRESHOLDS:
+        point[f"ne {threshold}"] = float(np.mean(word_sums(np.abs(e[1:]) > threshold)))
+
+    # measure the MSE against the transmitted symbols over the level power
+    goal = levels[symbols] + receiver.alpha * np.concatenate([[levels[symbols[0]]], levels[symbols[:-1]]])
+    power = float(np.mean(levels[symbols[span]] ** 2))
+    point["mse db"] = float(10 * np.log10(np.mean((y[span] - goal[span]) ** 2) / power))
+    return point
+
+
+def adapted_receiver(stimulus, step, count=FIT_SYMBOLS):
+    """Return the least-squares taps, levels and alpha at a phase, with c[4] at 128 and c[5] at 0.
+
+    The levels are a common gain times the transmitted levels, where the level estimator settles
+    on a linear channel, and the fit uses the transmitted symbols. c[5] holds while alpha adapts.
+    """
+    x = stimulus.x(step)[:count]
+    symbol = stimulus.values[:count]
+    before = np.concatenate([[symbol[0]], symbol[:-1]])
+    held = {floatrx.MAIN_TAP: 1.0, floatrx.MAIN_TAP + 1: 0.0}
+    free = [k for k in range(floatrx.N_TAPS) if k not in held]
+    width = len(free)
+
+    # solve y = gain * (a[n] + alpha * a[n-1]) for the free taps, gain and gain * alpha
+    rows = slice(GUARD, len(x) - GUARD)
+    matrix = np.empty((rows.stop - rows.start, width + 2), order="F")
+    for column, k in enumerate(free):
+        matrix[:, column] = x[rows.start + floatrx.MAIN_TAP - k: rows.stop + floatrx.MAIN_TAP - k]
+    matrix[:, width] = -symbol[rows]
+    matrix[:, width + 1] = -before[rows]
+    fixed = x[rows.start: rows.stop]
+    gram = matrix.T @ matrix
+    right = matrix.T @ -fixed
+    solution = np.linalg.solve(gram, right)
+    alpha = solution[width + 1] / solution[width]
+
+    # hold alpha at its bound and solve for the taps and the gain alone
+    if not 0.0 <= alpha <= ALPHA_MAX:
+        alpha = min(max(alpha, 0.0), ALPHA_MAX)
+        blend = np.zeros((width + 2, width + 1))
+        blend[:width + 1, :width + 1] = np.eye(width + 1)
+        blend[width + 1, width] = alpha
+        solution = blend @ np.linalg.solve(blend.T @ gram @ blend, blend.T @ right)
+
+    taps = np.zeros(floatrx.N_TAPS)
+    taps[floatrx.MAIN_TAP] = 1.0
+    taps[free] = solution[:width]
+    levels = solution[width] * np.asarray(stimulus.profile.tx_levels)
+    return Receiver(taps, levels, float(alpha))
 
 
 class Sweep:
-    """Detector outputs over the phase for one stimulus, kept per step.
+    """Detector figures over the phase for one stimulus and one receiver state, kept per step."""
 
-    receiver_at gives the receiver state at each phase in steps, fixed or adapted there.
-    """
-
-    def __init__(self, stimulus, receiver_at, tau=None, points=None):
+    def __init__(self, stimulus, state):
         self.stimulus = stimulus
-        self.receiver_at = receiver_at
-        self.tau = tau
-        self.points = {} if points is None else points
+        self.state = state
+        self.points = {}
+        self.receivers = {}
+        self.cold = cold_receiver()
 
-    def with_tau(self, tau):
-        """Return the same sweep with the tracking form at another tau, sharing the points."""
-        return Sweep(self.stimulus, self.receiver_at, tau, self.points)
+    def receiver(self, step):
+        if self.state == "cold":
+            return self.cold
+        if step not in self.receivers:
+            self.receivers[step] = adapted_receiver(self.stimulus, step)
+        return self.receivers[step]
 
-    def at(self, step):
-        """Return {form: (mean P per word, contributing lanes per word)} at a phase in steps."""
+    def at(self, step, receiver=None):
+        if receiver is not None:
+            return detector(self.stimulus.x(step), receiver, self.stimulus.symbols)
         if step not in self.points:
-            receiver = self.receiver_at(step)
-            self.points[step] = detector(self.stimulus.equalized(step, receiver), receiver)
-        point = self.points[step]
-        if self.tau is None:
-            return point
-
-        # move the tracking form to this sweep's tau, which is linear in tau
-        shift = (self.tau - self.receiver_at(step).tau) / 64.0 * point["level power"]
-        return dict(point, tracking=(point["tracking"][0] + shift, point["tracking"][1]))
+            self.points[step] = detector(self.stimulus.x(step), self.receiver(step), self.stimulus.symbols)
+        return self.points[step]
 
     def value(self, step, form):
-        return self.at(step)[form][0]
+        return self.at(step)[form]
 
     def table(self):
         return [(step, self.at(step)) for step in TABLE_STEPS]
 
-    def zeros(self, form, fit_steps=4):
-        """Return the zeros of one form as (step, slope in P per step per word), found step by step."""
+    def slope(self, step, form, receiver=None):
+        """Return the straight-line slope of P over the 8 steps around a phase."""
+        around = range(step - FIT_STEPS + 1, step + FIT_STEPS + 1)
+        values = [self.at(s, receiver)[form] for s in around]
+        return float(np.polyfit(np.asarray(around, dtype=float), values, 1)[0])
+
+    def zeros(self, form):
+        """Return the zeros of one form as (step, slope in P per step per word), located step by step."""
         coarse = [self.value(step, form) for step in TABLE_STEPS]
         found = []
         for k in range(len(TABLE_STEPS) - 1):
             if np.sign(coarse[k]) == np.sign(coarse[k + 1]):
                 continue
-
-            # refine the bracket at every step
             low, high = TABLE_STEPS[k], TABLE_STEPS[k + 1]
             fine = [(step, self.value(step, form)) for step in range(low, high + 1)]
             for (s0, p0), (s1, p1) in zip(fine[:-1], fine[1:]):
                 if np.sign(p0) != np.sign(p1):
-                    zero = s0 + p0 / (p0 - p1) * (s1 - s0)
-                    around = range(s0 - fit_steps + 1, s0 + fit_steps + 1)
-                    values = [self.value(step, form) for step in around]
-                    slope = float(np.polyfit(np.asarray(around, dtype=float), values, 1)[0])
-                    found.append((wrap_step(zero), slope))
+                    zero = s0 + p0 / (p0 - p1)
+                    found.append((wrap_step(zero), self.slope(s0, form)))
         return found
 
     def slip_mean(self, form):
-        """Return the mean of P over one UI of uniform phase from the 1/16 UI table."""
+        """Return the mean P over one UI of uniform phase from the 1/16 UI table."""
         return float(np.mean([self.value(step, form) for step in TABLE_STEPS[:-1]]))
 
-    def zero_tau(self, step):
-        """Return the tau (in 1/64) at which the tracking form reads zero at a phase."""
-        point = self.at(step)
-        tau = self.receiver_at(step).tau if self.tau is None else self.tau
-        return tau - 64.0 * point["tracking"][0] / point["level power"]
+    def best_mse(self):
+        """Return the least MSE over the phase and its step, located step by step around the table minimum."""
+        start = min(TABLE_STEPS, key=lambda step: self.value(step, "mse db"))
+        around = range(start - TABLE_STEP + 1, start + TABLE_STEP)
+        best = min(around, key=lambda step: self.value(step, "mse db"))
+        return best, self.value(best, "mse db")
 
 
 def wrap_step(step):
@@ -236,63 +294,8 @@ def stable(zeros):
     return [z for z in zeros if z[1] < 0]
 
 
-def adapted_receiver(stimulus, step, tau=0.0, alpha_share=None, fit_symbols=1 << 18):
-    """Return the least-squares taps, levels and alpha at a phase, with c[4] at 128 and c[3], c[5] at 0.
-
-    The levels are a common gain times the transmitted levels, which is where the level estimator
-    settles on this linear channel, and the fit uses the transmitted symbols. With alpha_share
-    given, alpha is held at that share of its least-squares value and the taps and the gain are
-    fitted again around it.
-    """
-    x = 2.0 * stimulus.adc(step)[:fit_symbols]
-    symbol = stimulus.values[:fit_symbols]
-    before = np.concatenate([[symbol[0]], symbol[:-1]])
-    held = {floatrx.MAIN_TAP: 1.0, floatrx.MAIN_TAP - 1: 0.0, floatrx.MAIN_TAP + 1: 0.0}
-    free = [k for k in range(floatrx.N_TAPS) if k not in held]
-    count = len(free)
-
-    # solve y = gain * (a[n] + alpha * a[n-1]) for the free taps, gain and gain * alpha
-    rows = slice(GUARD, len(x) - GUARD)
-    matrix = np.empty((rows.stop - rows.start, count + 2), order="F")
-    for column, k in enumerate(free):
-        matrix[:, column] = x[rows.start + floatrx.MAIN_TAP - k: rows.stop + floatrx.MAIN_TAP - k]
-    matrix[:, count] = -symbol[rows]
-    matrix[:, count + 1] = -before[rows]
-    fixed = sum(value * x[rows.start + floatrx.MAIN_TAP - k: rows.stop + floatrx.MAIN_TAP - k]
-                for k, value in held.items())
-    gram = matrix.T @ matrix
-    right = matrix.T @ -fixed
-    solution = np.linalg.solve(gram, right)
-    alpha = solution[count + 1] / solution[count]
-
-    # hold alpha at its share and solve for the taps and the gain alone
-    if alpha_share is not None:
-        alpha *= alpha_share
-        blend = np.zeros((count + 2, count + 1))
-        blend[:count + 1, :count + 1] = np.eye(count + 1)
-        blend[count + 1, count] = alpha
-        solution = blend @ np.linalg.solve(blend.T @ gram @ blend, blend.T @ right)
-
-    taps = np.zeros(floatrx.N_TAPS)
-    for k, value in held.items():
-        taps[k] = value
-    taps[free] = solution[:count]
-    levels = solution[count] * np.asarray(stimulus.profile.tx_levels)
-    return Receiver(taps, levels, alpha, tau)
-
-
-class Fits:
-    """Receiver states fitted at each phase with alpha at one share, kept per step."""
-
-    def __init__(self, stimulus, alpha_share):
-        self.stimulus = stimulus
-        self.alpha_share = alpha_share
-        self.states = {}
-
-    def __call__(self, step):
-        if step not in self.states:
-            self.states[step] = adapted_receiver(self.stimulus, step, alpha_share=self.alpha_share)
-        return self.states[step]
+def nearest(zeros, step):
+    return min(zeros, key=lambda z: abs(wrap_step(z[0] - step)), default=None)
 
 
 def error_rate(profile, snr_db, symbols, seed=5):
@@ -302,220 +305,145 @@ def error_rate(profile, snr_db, symbols, seed=5):
     return floatrx.run(cfg, symbols, alpha, profile.mlse).ber, alpha
 
 
-def summarize(sweep, form):
-    zeros = sweep.zeros(form)
-    good = stable(zeros)
-    return dict(zeros=zeros, stable=good, slip=sweep.slip_mean(form),
-                kd=good[0][1] if len(good) == 1 else None,
-                low=min(sweep.value(s, form) for s in TABLE_STEPS),
-                high=max(sweep.value(s, form) for s in TABLE_STEPS))
+def summarize(sweep):
+    """Return the zeros, Kd, slip mean and receiver figures of both forms of one sweep."""
+    result = {"profile": sweep.stimulus.profile.name, "state": sweep.state, "snr_db": sweep.stimulus.snr_db,
+              "symbols": len(sweep.stimulus.symbols), "forms": {}}
+    for form in FORMS:
+        zeros = sweep.zeros(form)
+        good = stable(zeros)
+        main = nearest(good, 0.0)
+        result["forms"][form] = {
+            "zeros": zeros, "stable": good, "zero": None if main is None else main[0],
+            "kd": None if main is None else main[1], "slip": sweep.slip_mean(form),
+            "low": min(sweep.value(s, form) for s in TABLE_STEPS),
+            "high": max(sweep.value(s, form) for s in TABLE_STEPS),
+        }
+    acquisition = result["forms"]["acquisition"]
+    tracking = result["forms"]["tracking"]
+    if acquisition["zero"] is not None and tracking["zero"] is not None:
+        result["distance"] = wrap_step(tracking["zero"] - acquisition["zero"])
+    if tracking["zero"] is not None:
+        step = int(round(tracking["zero"]))
+        point = sweep.at(step)
+        result["steps per tau"] = -point["per tau"] / tracking["kd"]
+        result["at zero"] = {key: point[key] for key in point if key.startswith("ne") or key in (
+            "transitions", "outer", "informative", "symbol errors", "mse db")}
+        if sweep.state == "adapted":
+            receiver = sweep.receiver(step)
+            best_step, best_db = sweep.best_mse()
+            result["mse"] = {"zero": point["mse db"], "best": best_db, "best step": best_step,
+                             "loss": point["mse db"] - best_db}
+            result["receiver"] = {"taps": np.round(128 * receiver.taps).astype(int).tolist(),
+                                  "levels": np.round(receiver.levels, 1).tolist(),
+                                  "alpha": round(64 * receiver.alpha, 1)}
 
-
-def nearest(zeros, step):
-    """Return the zero nearest a phase in steps, or None."""
-    return min(zeros, key=lambda z: abs(wrap_step(z[0] - step)), default=None)
-
-
-def accepts(summary, drive=SWEEP_DRIVE):
-    """Return whether a form has exactly one stable zero and a slip mean below a third of its drive."""
-    return len(summary["stable"]) == 1 and abs(summary["slip"]) < drive / 3
-
-
-def accepts_e(sweep):
-    """Return whether the e form passes the rule above against its own drive and reaches that drive
-    both ways over informative words, as a sweep running both ways needs."""
-    low, high = ok_word_range(sweep)
-    return accepts(summarize(sweep, "acquisition e"), ACQ_DRIVE) and high >= ACQ_DRIVE and low <= -ACQ_DRIVE
-
-
-def cold_sweep(profile, snr_db, symbols, seed=1):
-    """Return the sweep at the main-cursor-only start."""
-    receiver = cold_receiver()
-    return Sweep(Stimulus(profile, snr_db, symbols, seed), lambda step: receiver)
-
-
-def outer_words(sweep):
-    """Return the mean share of words with enough outer transitions over one UI of uniform phase."""
-    return float(np.mean([sweep.at(step)["outer ok"] for step in TABLE_STEPS[:-1]]))
-
-
-def ok_word_range(sweep):
-    """Return the least and largest mean P of the e form over informative words on the table."""
-    values = [sweep.at(step)["acquisition e per ok word"] for step in TABLE_STEPS]
-    return min(values), max(values)
-
-
-def change_sweeps(stimulus, acquisition_zero, refit):
-    """Return the sweeps of the y form's first round at the state reached at its zero.
-
-    "fixed" keeps the taps, levels and alpha fitted at that zero at every phase, and "refit" is
-    the sweep refitted at every phase with alpha free, both with tau 0. The "aligned" sweeps take
-    the whole tau that puts the tracking zero nearest the acquisition zero.
-    """
-    step = int(round(acquisition_zero))
-    receiver = adapted_receiver(stimulus, step)
-    sweeps = {"fixed": Sweep(stimulus, lambda _: receiver), "refit": refit}
-    for name in ("fixed", "refit"):
-        tau = float(np.round(sweeps[name].zero_tau(step)))
-        sweeps[name + " aligned"] = sweeps[name].with_tau(tau)
-    return sweeps
-
-
-@dataclass
-class State:
-    """The e form after capture with alpha at one share, refitted per phase and held at its zero."""
-
-    alpha_share: float
-    refit: Sweep
-    zero: float = None
-    held: Sweep = None
-
-
-def state_sweeps(stimulus, start, shares=ALPHA_SHARES):
-    """Follow the e form's zero from a phase through the states after capture.
-
-    The refit sweep of a state fits the taps, levels and alpha again at every phase, as they
-    follow a slow phase change, and its stable zero nearest the zero of the state before is where
-    the loop settles. The held sweep keeps the state fitted at that zero at every phase, as the
-    loop sees it over a slip or a step of the phase.
-    """
-    states = []
-    place = start
-    for share in shares:
-        fits = Fits(stimulus, share)
-        state = State(share, Sweep(stimulus, fits))
-        found = nearest(stable(state.refit.zeros("acquisition e")), place)
-        if found is not None:
-            place = found[0]
-            receiver = fits(int(round(place)))
-            state.zero = place
-            state.held = Sweep(stimulus, lambda _, held=receiver: held)
-        states.append(state)
-    return states
-
-
-def tracking_distance(state):
-    """Return the stable tracking zeros (tau 0) of a state, held and refitted, as steps from its e zero."""
-    result = {}
-    for name, sweep in (("held", state.held), ("refit", state.refit)):
-        result[name] = [(wrap_step(z - state.zero), k) for z, k in stable(sweep.zeros("tracking"))]
+            # hold the state of the zero over the phase, as the loop sees a fast phase change or a slip
+            result["held kd"] = {form: sweep.slope(step, form, receiver) for form in FORMS}
+            held = [sweep.at(s, receiver) for s in TABLE_STEPS]
+            result["held table"] = [[s, point] for s, point in zip(TABLE_STEPS, held)]
+            result["held slip"] = {key: float(np.mean([point[key] for point in held[:-1]]))
+                                   for key in held[0] if key in FORMS or key.startswith("ne")}
+    result["table"] = [[step, point] for step, point in sweep.table()]
+    if sweep.state == "adapted":
+        result["mse table"] = [[step, sweep.value(step, "mse db")] for step in TABLE_STEPS]
     return result
 
 
-def cold_case(profile, snr_db, symbols):
-    """Sweep one profile at one SNR from the cold start and through the states after capture."""
-    lines = [f"{profile.name} at {snr_db:.1f} dB, cold start"]
-    sweep = cold_sweep(profile, snr_db, symbols)
-    lines += format_table(sweep, with_outer=True)
-    results = {form: summarize(sweep, form) for form in FORMS}
-    lines += [describe(form, results[form]) for form in FORMS]
-    spread = max(abs(point["acquisition e"][0] - point["acquisition y"][0]) for _, point in sweep.table())
-    low, high = ok_word_range(sweep)
-    lines.append(f"    e form against y form: largest difference of P {spread:.2e}")
-    lines.append(f"    words with at least {ACQ_TR_MIN} outer transition: {outer_words(sweep):.3f} over one UI; "
-                 f"e form P per such word from {low:.0f} to {high:.0f} against {ACQ_DRIVE}")
-    acquisition = results["acquisition y"]
-    lines.append(f"    acceptance of the y form against {SWEEP_DRIVE}: {'pass' if accepts(acquisition) else 'FAIL'}")
-    lines.append(f"    acceptance of the e form against {ACQ_DRIVE}: {'pass' if accepts_e(sweep) else 'FAIL'}")
-    if not acquisition["stable"]:
-        return lines
+def checks(summary):
+    """Return the acceptance checks of one sweep as (name, passed, detail)."""
+    result = []
+    for form in FORMS:
+        found = summary["forms"][form]["stable"]
+        result.append((f"one stable zero of the {form} form", len(found) == 1,
+                       ", ".join(f"{z:+.1f}" for z, _ in found) or "none"))
+    distance = summary.get("distance")
+    result.append(("zeros of the two forms within 6 steps",
+                   distance is not None and abs(distance) <= FORM_STEP_LIMIT,
+                   "no zero" if distance is None else f"{distance:+.1f} steps"))
+    if summary["state"] == "adapted":
+        mse = summary.get("mse")
+        result.append(("adapted MSE at the tracking zero within 0.5 dB of the best phase",
+                       mse is not None and mse["loss"] <= MSE_LIMIT_DB,
+                       "no zero" if mse is None else f"{mse['loss']:.2f} dB"))
+    return result
 
-    # follow the e form's zero through the states after capture
-    zero = acquisition["stable"][0][0]
-    states = state_sweeps(sweep.stimulus, zero)
-    for state in states:
-        lines += describe_state(state)
 
-    # sweep the y form's first-round state, fitted at its cold zero
-    sweeps = change_sweeps(sweep.stimulus, zero, states[-1].refit)
-    receiver = sweeps["fixed"].receiver_at(0)
-    taps = np.round(128 * receiver.taps).astype(int).tolist()
-    lines.append(f"  y form, adapted at step {zero:+.1f}: taps {taps}, levels {np.round(receiver.levels, 1).tolist()}, "
-                 f"alpha {receiver.alpha * 64:.1f}/64")
-    lines += format_table(sweeps["fixed"])
-    fixed = {form: summarize(sweeps["fixed"], form) for form in FORMS}
-    lines += [describe(form, fixed[form]) for form in FORMS]
-    for name in ("fixed", "fixed aligned", "refit", "refit aligned"):
-        tau = sweeps[name].tau or 0.0
-        summary = summarize(sweeps[name], "tracking")
-        lines.append(describe(f"tracking, {name}, tau {tau:.0f}", summary))
-        for place, kd in summary["stable"]:
-            lines.append(f"      zero {wrap_step(place - zero):+.1f} steps from the acquisition zero, "
-                         f"Kd acquisition / tracking {acquisition['stable'][0][1] / kd:.2f}")
+def sweep_case(profile, state, symbols, snr_db=None):
+    sweep = Sweep(Stimulus(profile, symbols, snr_db), state)
+    return summarize(sweep)
+
+
+def report(summary):
+    """Return the printed lines of one sweep."""
+    lines = [f"{summary['profile']} at {summary['snr_db']:.1f} dB, {summary['state']} state, "
+             f"{summary['symbols']} symbols per phase"]
+    header = f"    {'phase/UI':>8} {'step':>5} {'P acq':>9} {'outer':>6} {'inform':>6} {'P trk':>9} {'trans':>6}"
+    if summary["state"] == "adapted":
+        header += f" {'MSE dB':>7}"
+    lines.append(header)
+    for step, point in summary["table"]:
+        line = (f"    {step / STEPS_PER_UI:8.4f} {step:5d} {point['acquisition']:9.0f} {point['outer']:6.1f} "
+                f"{point['informative']:6.3f} {point['tracking']:9.0f} {point['transitions']:6.1f}")
+        if summary["state"] == "adapted":
+            line += f" {point['mse db']:7.2f}"
+        lines.append(line)
+    for form in FORMS:
+        found = summary["forms"][form]
+        zeros = ", ".join(f"{z:+.1f} ({'stable' if k < 0 else 'unstable'}, {k:+.0f})" for z, k in found["zeros"])
+        lines.append(f"    {form:<12} zeros at step {zeros or 'none'}; slip mean {found['slip']:.0f}; "
+                     f"P from {found['low']:.0f} to {found['high']:.0f}")
+    if "steps per tau" in summary:
+        lines.append(f"    tracking zero moves {summary['steps per tau']:+.3f} steps per unit of tau")
+    if "mse" in summary:
+        mse = summary["mse"]
+        lines.append(f"    MSE {mse['zero']:.2f} dB at the tracking zero, best {mse['best']:.2f} dB at step "
+                     f"{mse['best step']:+d}, loss {mse['loss']:.2f} dB")
+        held = summary["held kd"]
+        lines.append(f"    held at the zero: Kd acquisition {held['acquisition']:+.0f}, tracking {held['tracking']:+.0f}; "
+                     f"receiver {summary['receiver']}")
+        slip = summary["held slip"]
+        lines.append("    held over one UI: " + ", ".join(f"{key} {value:.1f}" for key, value in slip.items()))
+    if "at zero" in summary:
+        lines.append(f"    at the tracking zero: {json.dumps({k: round(v, 3) for k, v in summary['at zero'].items()})}")
+    for name, passed, detail in checks(summary):
+        lines.append(f"    {name}: {'pass' if passed else 'FAIL'} ({detail})")
     return lines
-
-
-def describe_state(state):
-    """Return the report lines of one state after capture."""
-    lines = [f"  e form, alpha at {state.alpha_share:.1f} of its fit, refitted at every phase"]
-    lines.append(describe("acquisition e, refit", summarize(state.refit, "acquisition e")))
-    if state.zero is None:
-        lines.append("    no stable zero to settle at")
-        return lines
-    receiver = state.held.receiver_at(0)
-    taps = np.round(128 * receiver.taps).astype(int).tolist()
-    lines.append(f"    settles at step {state.zero:+.1f}: taps {taps}, levels {np.round(receiver.levels, 1).tolist()}, "
-                 f"alpha {receiver.alpha * 64:.1f}/64")
-    lines += format_table(state.held)
-    held = summarize(state.held, "acquisition e")
-    lines.append(describe("acquisition e, held", held))
-    kd = nearest(stable(held["zeros"]), state.zero)
-    low, high = ok_word_range(state.held)
-    lines.append(f"    held: Kd at the settled zero {'none' if kd is None else f'{kd[1]:.1f}'}, words with at least "
-                 f"{ACQ_TR_MIN} outer transition {outer_words(state.held):.3f}, P per such word from {low:.0f} "
-                 f"to {high:.0f}, acceptance against {ACQ_DRIVE}: {'pass' if accepts_e(state.held) else 'FAIL'}")
-    lines.append(describe("tracking, held, tau 0", summarize(state.held, "tracking")))
-    lines.append(describe("tracking, refit, tau 0", summarize(state.refit, "tracking")))
-    for name, found in tracking_distance(state).items():
-        text = ", ".join(f"{place:+.1f} (Kd {kd:.1f})" for place, kd in found) or "none"
-        lines.append(f"    stable tracking zeros, {name}, in steps from the e zero: {text}")
-    return lines
-
-
-def format_table(sweep, with_outer=False):
-    lines = [f"    {'phase/UI':>8} {'step':>5} " + " ".join(f"{form + ' P':>15} {'lanes':>6}" for form in FORMS)
-             + (f" {'ok words':>8}" if with_outer else "")]
-    for step, point in sweep.table():
-        lines.append(f"    {step / STEPS_PER_UI:8.4f} {step:5d} " +
-                     " ".join(f"{point[form][0]:15.0f} {point[form][1]:6.1f}" for form in FORMS)
-                     + (f" {point['outer ok']:8.3f}" if with_outer else ""))
-    return lines
-
-
-def describe(name, summary):
-    zeros = ", ".join(f"{z:+.1f} ({'stable' if k < 0 else 'unstable'}, {k:+.1f})" for z, k in summary["zeros"])
-    kd = "none" if summary["kd"] is None else f"{summary['kd']:.1f}"
-    return (f"    {name:<30} zeros at step {zeros or 'none'}; Kd {kd} P/step/word; slip mean "
-            f"{summary['slip']:.0f} ({summary['slip'] / ACQ_DRIVE:+.3f} of {ACQ_DRIVE}, "
-            f"{summary['slip'] / SWEEP_DRIVE:+.3f} of {SWEEP_DRIVE}); "
-            f"P from {summary['low']:.0f} to {summary['high']:.0f}")
 
 
 def run_case(arguments):
-    return cold_case(*arguments)
+    return sweep_case(*arguments)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--symbols", type=int, default=1 << 20, help="symbols per phase")
-    parser.add_argument("--ber-symbols", type=int, default=1_000_000, help="symbols of each BER check")
+    parser.add_argument("--ber-symbols", type=int, default=1_000_000, help="symbols of each BER check, 0 skips it")
     parser.add_argument("--jobs", type=int, default=2, help="parallel cases")
+    parser.add_argument("--profiles", nargs="*", default=[p.name for p in PROFILES])
+    parser.add_argument("--states", nargs="*", default=list(STATES))
+    parser.add_argument("--json", help="file for the summaries")
     args = parser.parse_args()
     start = time.time()
 
     # check the operating points
-    for profile in PROFILES:
+    profiles = [profile_named(name) for name in args.profiles]
+    for profile in profiles if args.ber_symbols else ():
         ber, alpha = error_rate(profile, profile.snr_db, args.ber_symbols // (4 if profile.mlse else 1))
         receiver = f"Viterbi at alpha {alpha * 64:.0f}/64" if profile.mlse else "slicer at alpha 0"
         print(f"{profile.name}: {receiver}, BER {ber:.3g} at {profile.snr_db} dB "
               f"({time.time() - start:.0f} s)", flush=True)
 
-    # sweep every profile at its error-rate SNR and 2 dB below
-    cases = [(profile, snr_db, args.symbols) for profile in PROFILES
-             for snr_db in (profile.snr_db, profile.snr_db - 2.0)]
+    # sweep every profile in every state
+    cases = [(profile, state, args.symbols) for state in args.states for profile in profiles]
+    results = []
     with multiprocessing.Pool(args.jobs) as pool:
-        for lines in pool.imap(run_case, cases):
-            print("\n" + "\n".join(lines) + f"\n  ({time.time() - start:.0f} s)", flush=True)
+        for summary in pool.imap(run_case, cases):
+            results.append(summary)
+            print("\n" + "\n".join(report(summary)) + f"\n  ({time.time() - start:.0f} s)", flush=True)
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump(results, handle, indent=1)
 
 
 if __name__ == "__main__":
