@@ -89,17 +89,17 @@ class Stimulus:
         self.values = channel.tx_levels[self.symbols]
         self.noise = np.random.default_rng(seed + 7919).normal(0.0, channel.noise_sigma, count)
         self.amplitude = cfg.amplitude
-        self.cache = {}
+        self.last = (None, None)
 
     def x(self, step):
         """Return x in half-LSB at a phase in steps from the pulse peak, with the AGC settled."""
-        if step not in self.cache:
+        if self.last[0] != step:
             cursors = self.pulse.cursors(step / STEPS_PER_UI)
             pre = self.pulse.pre
             analog = self.amplitude * np.convolve(self.values, cursors)[pre: pre + len(self.values)] + self.noise
             gain = ADC_MEAN / np.mean(np.abs(analog[GUARD:-GUARD]))
-            self.cache[step] = 2.0 * np.clip(np.floor(gain * analog + 0.5), ADC_MIN, ADC_MAX)
-        return self.cache[step]
+            self.last = (step, 2.0 * np.clip(np.floor(gain * analog + 0.5), ADC_MIN, ADC_MAX))
+        return self.last[1]
 
 
 def equalize(x, taps):

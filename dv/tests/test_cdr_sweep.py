@@ -1,6 +1,8 @@
-"""Checks of the channel CTLE and the acquisition detector sweeps"""
+"""Checks of the channel CTLE and the CDR detector sweeps"""
 
+import functools
 import sys
+import time
 from dataclasses import replace
 from pathlib import Path
 
@@ -11,32 +13,42 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import simrun  # noqa: E402
-from model import cdr_sweep, floatrx  # noqa: E402
+from model import cdr_linear, cdr_sweep, floatrx  # noqa: E402
+from model.cdr_sweep import FORM_STEP_LIMIT  # noqa: E402
 from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE,  # noqa: E402
                            LONG_REACH_SHAPE, OPTICAL_CTLE_SHAPE, TESTBENCH_AMPLITUDE, TESTBENCH_CTLE_AMPLITUDE,
                            TESTBENCH_CTLE_SHAPE, TESTBENCH_SHAPE, PulseShape, ctle_peaking, ctle_zero,
                            matched_amplitude, residual_distortion, rule_peaking)
 
-SWEEP_SYMBOLS = 1 << 17
+# Sweep the adapted state on a short record
+# On the adapted state 2^17 symbols per phase agree with the 2^20 sweep (python3 -m model.cdr_sweep)
+# within 0.1 step in the zeros, 1 % in Kd and 0.02 dB in the MSE. The cold state keeps the full
+# record, because its long-reach margin lies within one degree of the limit.
+SWEEP_SYMBOLS = {"cold": 1 << 20, "adapted": 1 << 17}
 
 CTLE_PROFILES = [
     ("testbench", TESTBENCH_SHAPE, TESTBENCH_AMPLITUDE, TESTBENCH_CTLE_SHAPE, TESTBENCH_CTLE_AMPLITUDE),
     ("long reach", LONG_REACH_SHAPE, LONG_REACH_AMPLITUDE, LONG_REACH_CTLE_SHAPE, LONG_REACH_CTLE_AMPLITUDE),
 ]
 
-# The testbench profile at its error-rate SNR has a second, weak stable zero of the acquisition form
-KNOWN = {"testbench": "two stable zeros of the acquisition form at 20.1 dB, near steps +8 and +45"}
-KNOWN_E_COLD = {
-    "testbench": "two stable zeros of the e form at 20.1 dB, as for the y form, which it equals at the cold start",
-    "long reach": "the mean P per informative word reaches -1,955 at most, short of the drive -2,304",
+COLD_TRACKING = "the tracking form has three stable zeros on the cold state, where it is never used"
+KNOWN_ZEROS = {
+    ("acquisition", "cold", "testbench"): "a second stable zero at step +45.0 (Kd -1,663) on the cold state",
+    ("tracking", "cold", "testbench"): COLD_TRACKING,
+    ("tracking", "cold", "long reach"): COLD_TRACKING,
+    ("tracking", "cold", "optical"): COLD_TRACKING,
 }
-KNOWN_E_ADAPTED = {
-    "testbench": "slip mean -2,848 with the adapted state held, beyond a third of 2,304",
-    "long reach": "no stable zero of the e form with alpha adapted at every phase, P stays below zero",
-    "optical": "a second stable zero near step +61 with the adapted state held",
+KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
+KNOWN_MARGIN = {
+    ("acquisition", "cold", name): "the proportional factor of the acquisition form cannot go below 1, "
+                                   "which leaves 41 to 44 degrees at the cold-state Kd"
+    for name in ("testbench", "long reach", "optical")
 }
-# The form change may move the phase by as much as pi_code moves in one cycle
-FORM_STEP_LIMIT = 6
+ZERO_CASES = [(form, state, profile.name) for form in cdr_sweep.FORMS for state in cdr_sweep.STATES
+              for profile in cdr_sweep.PROFILES]
+MARGIN_CASES = [("acquisition", state, profile.name) for state in cdr_sweep.STATES for profile in cdr_sweep.PROFILES] + \
+    [("tracking", "adapted", profile.name) for profile in cdr_sweep.PROFILES]
+PAIR_CASES = [(state, profile.name) for state in cdr_sweep.STATES for profile in cdr_sweep.PROFILES]
 
 
 def check(condition, message):
@@ -96,76 +108,87 @@ def test_error_rate_snr(profile):
     assert 3e-5 < ber < 3e-4
 
 
-@pytest.mark.parametrize("profile", [pytest.param(p, marks=simrun.known_failure(KNOWN[p.name]))
-                                     if p.name in KNOWN else p for p in cdr_sweep.PROFILES],
+def marked(cases, known):
+    return [pytest.param(*case, marks=simrun.known_failure(known[case])) if case in known else case
+            for case in cases]
+
+
+def case_id(case):
+    return "-".join(str(part).replace(" ", "_") for part in case)
+
+
+@functools.lru_cache(maxsize=None)
+def sweep_summary(state, name):
+    """Return the summary of one profile and state, swept once per test session."""
+    start = time.time()
+    summary = cdr_sweep.sweep_case(cdr_sweep.profile_named(name), state, SWEEP_SYMBOLS[state])
+    print(f"swept {name}, {state} state, in {time.time() - start:.1f} s")
+    for line in cdr_sweep.report(summary):
+        print(line)
+    return summary
+
+
+def describe_zeros(found):
+    return ", ".join(f"{z:+.1f} (slope {k:+.0f})" for z, k in found["zeros"]) or "none"
+
+
+@pytest.mark.parametrize("form,state,name", marked(ZERO_CASES, KNOWN_ZEROS), ids=[case_id(c) for c in ZERO_CASES])
+def test_one_stable_zero(form, state, name):
+    found = sweep_summary(state, name)["forms"][form]
+    print(f"{name}, {state} state, {form} form: zeros at step {describe_zeros(found)}")
+    check(len(found["stable"]) == 1, f"{len(found['stable'])} stable zeros")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_forms_share_zero(state, name):
+    summary = sweep_summary(state, name)
+    distance = summary.get("distance")
+    print(f"{name}, {state} state: acquisition zero {summary['forms']['acquisition']['zero']}, tracking zero "
+          f"{summary['forms']['tracking']['zero']}, distance {distance}")
+    check(distance is not None, "a form without a stable zero near the pulse peak")
+    check(abs(distance) <= FORM_STEP_LIMIT, f"zeros {distance:+.1f} steps apart")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_slip_mean(state, name):
+    cfg = cdr_linear.register_defaults()
+    drive = cfg["cdr_sweep_step"] << cfg["cdr_acq_ki_shift"]
+    summary = sweep_summary(state, name)
+
+    # judge a slip on the state that the loop holds while it slips
+    # The taps and alpha hold while the loop is not captured, so the adapted state is held at its zero.
+    if state == "cold":
+        found = summary["forms"]["acquisition"]
+        slip, low, high = found["slip"], found["low"], found["high"]
+    else:
+        slip = summary["held slip"]["acquisition"]
+        values = [point["acquisition"] for _, point in summary["held table"]]
+        low, high = min(values), max(values)
+    print(f"{name}, {state} state: acquisition slip mean {slip:.0f}, P from {low:.0f} to {high:.0f}, "
+          f"against the drive {drive} of the sweep")
+    check(abs(slip) < drive / 3, f"slip mean {slip:.0f} against a third of {drive}")
+    check(high >= drive and low <= -drive, f"P from {low:.0f} to {high:.0f} against {drive}")
+
+
+@pytest.mark.parametrize("name", [pytest.param(p.name, marks=simrun.known_failure(KNOWN_MSE[p.name]))
+                                  if p.name in KNOWN_MSE else p.name for p in cdr_sweep.PROFILES],
                          ids=[p.name for p in cdr_sweep.PROFILES])
-def test_acquisition_sweep(profile):
-    sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
-    summary = cdr_sweep.summarize(sweep, "acquisition y")
-    for step, point in sweep.table():
-        print(f"  {step:4d} P {point['acquisition y'][0]:8.0f} over {point['acquisition y'][1]:5.1f} lanes")
-    zeros = ", ".join(f"{z:+.1f} (slope {k:+.1f})" for z, k in summary["zeros"])
-    print(f"{profile.name} at {profile.snr_db} dB: zeros at step {zeros}; slip mean {summary['slip']:.0f} "
-          f"against {cdr_sweep.SWEEP_DRIVE}")
-    check(len(summary["stable"]) == 1, f"{len(summary['stable'])} stable zeros")
-    check(abs(summary["slip"]) < cdr_sweep.SWEEP_DRIVE / 3, f"slip mean {summary['slip']:.0f}")
+def test_adapted_mse_at_zero(name):
+    mse = sweep_summary("adapted", name).get("mse")
+    check(mse is not None, "no tracking zero")
+    print(f"{name}: MSE {mse['zero']:.2f} dB at the tracking zero, best {mse['best']:.2f} dB at step "
+          f"{mse['best step']:+d}")
+    check(mse["loss"] <= cdr_sweep.MSE_LIMIT_DB, f"{mse['loss']:.2f} dB above the best phase")
 
 
-def marked(known):
-    return [pytest.param(p, marks=simrun.known_failure(known[p.name])) if p.name in known else p
-            for p in cdr_sweep.PROFILES]
-
-
-def describe_zeros(summary):
-    return ", ".join(f"{z:+.1f} (slope {k:+.1f})" for z, k in summary["zeros"]) or "none"
-
-
-@pytest.mark.parametrize("profile", marked(KNOWN_E_COLD), ids=[p.name for p in cdr_sweep.PROFILES])
-def test_e_form_cold_start(profile):
-    sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
-    drive = cdr_sweep.ACQ_DRIVE
-    for step, point in sweep.table():
-        print(f"  {step:4d} P {point['acquisition e'][0]:8.0f} over {point['acquisition e'][1]:5.1f} lanes, "
-              f"{point['outer ok']:.3f} of words informative, {point['acquisition e per ok word']:8.0f} per such word")
-
-    # compare with the y form, which the e form equals at alpha 0 and the default levels
-    spread = max(abs(point["acquisition e"][0] - point["acquisition y"][0]) for _, point in sweep.table())
-    print(f"{profile.name}: largest difference from the y form {spread:.2e}")
-    assert spread < 1e-6
-
-    # judge the zeros, the slip mean and the reach against the drive
-    summary = cdr_sweep.summarize(sweep, "acquisition e")
-    low, high = cdr_sweep.ok_word_range(sweep)
-    print(f"{profile.name} at {profile.snr_db} dB: zeros at step {describe_zeros(summary)}; slip mean "
-          f"{summary['slip']:.0f} against {drive}; P per informative word from {low:.0f} to {high:.0f}; "
-          f"informative words {cdr_sweep.outer_words(sweep):.3f} over one UI")
-    check(len(summary["stable"]) == 1, f"{len(summary['stable'])} stable zeros")
-    check(abs(summary["slip"]) < drive / 3, f"slip mean {summary['slip']:.0f}")
-    check(high >= drive and low <= -drive, f"P per informative word from {low:.0f} to {high:.0f}")
-
-
-@pytest.mark.parametrize("profile", marked(KNOWN_E_ADAPTED), ids=[p.name for p in cdr_sweep.PROFILES])
-def test_e_form_adapted(profile):
-    sweep = cdr_sweep.cold_sweep(profile, profile.snr_db, SWEEP_SYMBOLS)
-    cold = cdr_sweep.stable(sweep.zeros("acquisition e"))
-    print(f"{profile.name} at {profile.snr_db} dB: stable cold-start zeros {cold}")
-    assert cold
-
-    # settle at the refitted zero with alpha adapted, then hold that state over the phase
-    state, = cdr_sweep.state_sweeps(sweep.stimulus, cold[0][0], shares=(1.0,))
-    check(state.zero is not None, "no stable zero of the refitted e form")
-    held = cdr_sweep.summarize(state.held, "acquisition e")
-    receiver = state.held.receiver_at(0)
-    print(f"  settled at step {state.zero:+.1f}, alpha {receiver.alpha * 64:.1f}/64; held zeros at step "
-          f"{describe_zeros(held)}; slip mean {held['slip']:.0f} against {cdr_sweep.ACQ_DRIVE}")
-
-    # compare with the tracking form at tau 0 on the held state
-    tracking = [(cdr_sweep.wrap_step(z - state.zero), k) for z, k in cdr_sweep.stable(state.held.zeros("tracking"))]
-    print(f"  stable tracking zeros (tau 0) in steps from the e zero: {tracking}")
-    step = cdr_sweep.nearest(tracking, 0.0)
-    check(step is not None and abs(step[0]) <= FORM_STEP_LIMIT, f"tracking zero {step} from the e zero")
-    check(len(held["stable"]) == 1, f"{len(held['stable'])} stable zeros with the state held")
-    check(abs(held["slip"]) < cdr_sweep.ACQ_DRIVE / 3, f"slip mean {held['slip']:.0f}")
-    low, high = cdr_sweep.ok_word_range(state.held)
-    check(high >= cdr_sweep.ACQ_DRIVE and low <= -cdr_sweep.ACQ_DRIVE,
-          f"P per informative word from {low:.0f} to {high:.0f}")
+@pytest.mark.parametrize("form,state,name", marked(MARGIN_CASES, KNOWN_MARGIN),
+                         ids=[case_id(c) for c in MARGIN_CASES])
+def test_loop_margin(form, state, name):
+    kd = sweep_summary(state, name)["forms"][form]["kd"]
+    check(kd is not None, "no stable zero")
+    loop = cdr_linear.form_loop(form, -kd)
+    crossover, margin, peaking = loop.margins()
+    print(f"{name}, {state} state, {form} form: Kd {-kd:.0f}, crossover {crossover / 1e6:.2f} MHz, "
+          f"phase margin {margin:.1f} degrees, peaking {peaking:.2f} dB")
+    check(loop.stable(), "unstable loop")
+    check(margin >= cdr_linear.MARGIN_MIN_DEG, f"phase margin {margin:.1f} degrees")
