@@ -1,33 +1,30 @@
 CDR detector sweeps
 ===================
 
-From a main-cursor-only start the eye is closed and most decisions are
-wrong, so the tracking form of the phase detector (see CDR (jw_cdr) in
-:doc:`spec`) reads a large bias at almost every phase. The specification
-therefore gives the detector an acquisition form for the cold start. It is
-Mueller-Muller over transitions between the two outer levels, on ``e`` and
-the outer levels (the e form):
+The phase detector of ``jw_cdr`` works on the FFE input. The samples ``x``
+after the baseline subtract are delayed to meet the decisions of the same
+symbols, and a lane with a transition contributes
 
 .. code-block:: text
 
-   o[i]  = (d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3)
-   pa[i] = o[i] ? -(e[i] + e[i-1] + level[0] + level[3]) * level[d[i]] : 0
+   x[i]*A[i-1] - x[i-1]*A[i]
 
-It reads zero where ``h(1) - alpha = h(-1)``. At the cold start ``alpha`` is
-0 and it equals the first proposal on the equalized samples (the y form),
-which reads zero where ``h(1) = h(-1)``:
+with ``A`` the level value of the decision ``d``. The acquisition form counts
+only transitions between the two outer levels, and the tracking form counts
+every transition and can add the offset term ``x[i]*tau_level[d[i]]``. The
+exact definition is in CDR (jw_cdr) of :doc:`spec`. The ``h(0)`` terms cancel
+between the two lanes of a pair, so the mean of both forms is ``E[a*A]``
+times ``h(1) - h(-1)`` of the pulse at the ADC. Both forms are therefore zero
+where the first precursor and the first postcursor of the unequalized pulse
+are equal, and negative when the sampling point is late. No FFE tap, level or
+``alpha`` moves that zero. They change only the decisions, and with them the
+gain and the noise of the detector.
 
-.. code-block:: text
-
-   pa[i] = o[i] ? -(y[i] + y[i-1]) * level[d[i]] : 0
-
-The symmetric form ``p = e[n]*A[n-1] - e[n-1]*A[n]``, with ``A`` the level
-value of ``d`` and counted over every transition, was the alternative. This
-page gives floating-point sweeps of these forms and of the tracking form over
-the sampling phase on the channel profiles behind a CTLE, at the cold start
-and in the states that the equalizer passes through after capture. The block
-in this revision has the tracking form only, so the acquisition figures
-describe the specified detector ahead of the RTL.
+Each form's sum over a word is normalized by its count of contributing
+transitions, a shift by the position of the count's leading one, so ``P`` is
+64 times the mean term per transition, times 1 to 2. The loop gain then
+follows neither the eye opening nor the form, and the sweep rate that the
+loop can follow is the same on a closed and an open eye.
 
 Channel profiles with a CTLE
 ----------------------------
@@ -125,693 +122,613 @@ A sweep holds one record of 2^20 symbols and one record of noise, and
 samples them at every phase, so the points of a sweep differ only by the
 phase. At each phase the analog gain is set so that the mean ``|x|`` is 16
 ADC LSB (32 half-LSB, the AGC target), and the samples are rounded and
-clipped to six bits. At the cold start the FFE has ``c[4]`` = 128 alone, so
-``y`` is ``x`` in half-LSB and its mean ``|y|`` is 32. The levels are the
-defaults (-48, -16, 16 and 48), the thresholds are their midpoints,
-``alpha`` and ``tau`` are 0, and ``e = y - level[d]``. ``P`` is the mean sum
-of the terms over a word of 144 lanes, and the lane counts are the mean
-number of contributing lanes per word. Saturated lanes are not marked.
-
-A word is informative in the acquisition form when it holds at least
-``cdr_tr_min >> 4`` outer transitions, which is 1 at the register defaults.
-Only informative words move the integrator and the sweep, so the mean ``P``
-over informative words is what the integrator holds against the sweep. The
-informative share is the fraction of such words.
-
-A zero is a sign change between two points of the 1/16 UI table, located
-again at every interpolator step (1/128 UI) inside that interval. Its slope
-is a straight-line fit over the 8 steps around it, in ``P`` per step per
-word, which is the detector gain ``Kd``. A zero is stable where the slope is
-negative, because ``P`` is negative when the sampling point is late and the
-loop moves the phase toward a stable zero. The slip mean is the mean of the
-16 table points from -0.5 to +0.4375 UI, against the drive that cancels the
-sweep. The drive is ``sweep_step * 2**acq_ki_shift`` (2,304) for the
-acquisition form and ``sweep_step * 2**ki_shift`` (4,608) for the tracking
-form at the register defaults. The y form was judged against 4,608, because
-it was proposed before the acquisition form had its own integral shift.
-
-A form is accepted when it has exactly one stable zero and a slip mean below
-a third of its drive. The e form must also reach its drive in both
-directions with its mean ``P`` over informative words, because the sweep
-runs both ways.
-
-Cold-start sweeps
------------------
-
-At the cold start the e form gives exactly the ``P`` of the y form at every
-phase, because ``alpha`` is 0 and the levels are the defaults, so the
-acquisition column and the acquisition rows below hold for both. The tables
-give the sweeps at the error-rate SNR.
-
-Testbench profile at 20.1 dB:
-
-==========  =============  ===========  ===========  ==========  ===========  ===========
-Phase (UI)  Acquisition P  Outer lanes  Symmetric P  Tracking P  Transitions  Informative
-==========  =============  ===========  ===========  ==========  ===========  ===========
-   -0.5000           -634          1.3       -6,398      -8,368         91.4        0.737
-   -0.4375            420          1.0        5,933      -1,991         95.1        0.626
-   -0.3750            988          2.0        6,364        -825         96.3        0.865
-   -0.3125            939          3.3          856      -2,171         95.7        0.965
-   -0.2500            226          4.0       -6,215      -4,555         95.3        0.981
-   -0.1875            359          4.3       -7,782      -5,173         96.0        0.984
-   -0.1250          3,037          6.2        5,146        -151         96.6        0.998
-   -0.0625          4,195          8.7       13,326       1,105         97.7        1.000
-   +0.0000          2,565          9.8        8,807      -2,907         98.5        1.000
-   +0.0625             67          9.6          139      -6,969         97.8        1.000
-   +0.1250         -2,168          8.3       -7,096      -8,725         95.7        1.000
-   +0.1875         -3,089          6.2       -7,255      -6,495         93.6        0.998
-   +0.2500         -1,526          3.9        2,524        -763         93.6        0.978
-   +0.3125            152          3.3        7,267         719         92.8        0.965
-   +0.3750           -325          3.6          466      -4,051         91.2        0.971
-   +0.4375         -1,031          2.8       -7,965      -9,013         90.5        0.941
-==========  =============  ===========  ===========  ==========  ===========  ===========
-
-Long-reach profile at 18.8 dB:
-
-==========  =============  ===========  ===========  ==========  ===========  ===========
-Phase (UI)  Acquisition P  Outer lanes  Symmetric P  Tracking P  Transitions  Informative
-==========  =============  ===========  ===========  ==========  ===========  ===========
-   -0.5000           -536          1.3       -5,875      -7,626         90.0        0.735
-   -0.4375             48          0.7        2,849      -3,278         93.7        0.512
-   -0.3750            542          1.2        5,837      -1,143         95.1        0.698
-   -0.3125            715          2.2        1,616      -2,379         94.8        0.887
-   -0.2500            409          3.0       -3,971      -4,461         94.3        0.953
-   -0.1875            124          3.3       -6,865      -5,305         94.2        0.961
-   -0.1250          1,160          3.9       -1,075      -2,271         94.2        0.980
-   -0.0625          2,472          5.5        6,788         699         94.1        0.996
-   +0.0000          2,079          6.6        6,758        -462         94.0        0.999
-   +0.0625            552          6.8        1,612      -3,200         93.2        0.999
-   +0.1250         -1,044          6.1       -3,415      -4,998         91.8        0.997
-   +0.1875         -1,924          4.7       -4,304      -4,584         90.7        0.991
-   +0.2500         -1,337          3.2          771      -2,117         91.1        0.955
-   +0.3125            -79          2.6        4,908      -1,022         90.8        0.928
-   +0.3750            -24          2.8        1,063      -3,924         89.1        0.938
-   +0.4375           -540          2.4       -5,632      -7,595         88.1        0.907
-==========  =============  ===========  ===========  ==========  ===========  ===========
-
-Optical profile at 20.7 dB:
-
-==========  =============  ===========  ===========  ==========  ===========  ===========
-Phase (UI)  Acquisition P  Outer lanes  Symmetric P  Tracking P  Transitions  Informative
-==========  =============  ===========  ===========  ==========  ===========  ===========
-   -0.5000           -337          0.6       -6,797      -8,649         91.6        0.428
-   -0.4375            232          0.5        3,685      -2,905         94.9        0.380
-   -0.3750            700          1.4        3,331      -2,211         96.6        0.758
-   -0.3125            991          2.8       -1,964      -3,570         96.4        0.939
-   -0.2500            617          3.8       -6,983      -5,115         95.7        0.978
-   -0.1875            290          4.3       -5,741      -5,088         95.9        0.985
-   -0.1250          2,113          5.6        6,787        -568         96.1        0.995
-   -0.0625          3,422          7.5       13,582         524         97.3        1.000
-   +0.0000          2,202          8.5        8,866      -3,142         98.3        1.000
-   +0.0625             63          8.4           41      -7,071         97.9        1.000
-   +0.1250         -1,876          7.3       -7,630      -9,087         95.8        0.999
-   +0.1875         -2,626          5.6       -8,693      -7,433         93.3        0.995
-   +0.2500         -1,190          4.0         -193      -2,459         92.7        0.980
-   +0.3125            -49          3.5        5,765        -200         91.6        0.969
-   +0.3750           -666          3.3        1,124      -3,775         91.0        0.962
-   +0.4375           -941          2.0       -6,813      -8,419         91.2        0.870
-==========  =============  ===========  ===========  ==========  ===========  ===========
-
-The zeros, in interpolator steps from the pulse peak, at the error-rate SNR
-and 2 dB below:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Profile
-     - SNR
-     - Form (acquisition is y and e)
-     - Stable zeros (Kd)
-     - Unstable zeros
-     - Slip mean over 4,608
-     - Accepted
-   * - Testbench
-     - 20.1 dB
-     - acquisition
-     - +8.2 (-310), +44.9 (-77)
-     - -59.4, +38.3
-     - +0.057
-     - no
-   * -
-     -
-     - symmetric
-     - -39.0, +8.1, +48.4
-     - -60.0, -18.7, +30.2
-     - +0.110
-     - no
-   * -
-     -
-     - tracking
-     - -5.3 (-456), +41.8 (-442)
-     - -15.7, +33.3
-     - -0.818
-     - no
-   * - Testbench
-     - 18.1 dB
-     - acquisition
-     - +8.2 (-293)
-     - -59.3
-     - +0.058
-     - yes
-   * -
-     -
-     - symmetric
-     - -40.2, +8.1, +48.5
-     - -60.0, -19.6, +30.5
-     - +0.097
-     - no
-   * -
-     -
-     - tracking
-     - -7.1 (-220), +40.1 (-246)
-     - -13.6, +35.4
-     - -0.810
-     - no
-   * - Long reach
-     - 18.8 dB
-     - acquisition
-     - +10.6 (-207)
-     - -56.6
-     - +0.036
-     - yes
-   * -
-     -
-     - symmetric
-     - -37.6, +10.3, +49.2
-     - -58.5, -15.1, +31.1
-     - +0.014
-     - no
-   * -
-     -
-     - tracking
-     - -1.6 (-258)
-     - -11.0
-     - -0.728
-     - no
-   * - Long reach
-     - 16.8 dB
-     - acquisition
-     - +10.6 (-195)
-     - -57.0
-     - +0.039
-     - yes
-   * -
-     -
-     - symmetric
-     - -38.5, +10.3, +49.2
-     - -58.5, -15.9, +31.0
-     - +0.024
-     - no
-   * -
-     -
-     - tracking
-     - none
-     - none
-     - -0.720
-     - no
-   * - Optical
-     - 20.7 dB
-     - acquisition
-     - +8.2 (-267)
-     - -59.8
-     - +0.040
-     - yes
-   * -
-     -
-     - symmetric
-     - -42.9, +8.0, +49.1
-     - -59.1, -19.9, +32.2
-     - -0.022
-     - no
-   * -
-     -
-     - tracking
-     - -6.4 (-352)
-     - -14.8
-     - -0.938
-     - no
-   * - Optical
-     - 18.7 dB
-     - acquisition
-     - +8.2 (-259)
-     - -59.7
-     - +0.043
-     - yes
-   * -
-     -
-     - symmetric
-     - -43.6, +8.1, +49.2
-     - -59.1, -20.7, +32.6
-     - -0.015
-     - no
-   * -
-     -
-     - tracking
-     - none
-     - none
-     - -0.922
-     - no
-
-The acquisition form has one stable zero on every profile, near the phase
-where ``h(1) = h(-1)``, except on the testbench profile at 20.1 dB. There a
-second stable zero near step +45 has a quarter of the main zero's slope and
-a peak ``P`` of about 150 beside it. It is gone 2 dB lower, where more
-noise smooths the sweep. Its slip mean is 4 % to 6 % of 4,608, or 7 % to
-12 % of 2,304, everywhere. The e form fails its acceptance where the y form
-does, and also on the long-reach profile, which does not reach its drive
-(see below).
-The symmetric form has three stable zeros on every profile, so it is not
-usable from the cold start. The tracking form is biased by 72 % to 94 % of
-4,608 over a slip, because most decisions are wrong.
-
-The acquisition form counts few lanes, 0.5 to 10 outer transitions per
-word, so the informative share is 0.38 to 1.00 over the phase. It is lowest
-near -0.45 UI, where the outer eye is most closed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Profile
-     - SNR
-     - Informative share over one UI
-     - ``P`` per word
-     - ``P`` per informative word
-     - Largest ``P`` per informative word over 2,304
-   * - Testbench
-     - 20.1 dB
-     - 0.938
-     - -3,089 to 4,195
-     - -3,096 to 4,195
-     - 1.82
-   * - Testbench
-     - 18.1 dB
-     - 0.950
-     - -2,856 to 3,813
-     - -2,864 to 3,813
-     - 1.65
-   * - Long reach
-     - 18.8 dB
-     - 0.902
-     - -1,924 to 2,472
-     - -1,942 to 2,481
-     - 1.08
-   * - Long reach
-     - 16.8 dB
-     - 0.920
-     - -1,753 to 2,300
-     - -1,768 to 2,307
-     - 1.00
-   * - Optical
-     - 20.7 dB
-     - 0.890
-     - -2,626 to 3,422
-     - -2,638 to 3,424
-     - 1.49
-   * - Optical
-     - 18.7 dB
-     - 0.912
-     - -2,448 to 3,181
-     - -2,457 to 3,183
-     - 1.38
-
-With ``acq_ki_shift`` at 5 the testbench and optical profiles reach the drive
-of 2,304 in both directions. The long-reach profile reaches it only with a
-positive ``P``, with no margin 2 dB below its error-rate SNR, and never with
-a negative one (-1,942 at most). The loop on it can therefore follow the
-first, downward pass of the sweep but not a pass upward. Because ``P`` is
-zero on a word without outer transitions, the mean over informative words is
-the mean per word divided by the informative share, and the two differ by
-less than 1 % where ``P`` is largest.
-
-The y form at the form change
------------------------------
-
-The loop changes to the tracking form once the equalizer has adapted. For
-the y form this state is modelled by the least-squares fit at its cold-start
-zero (the stable zero nearest the pulse peak), with ``c[4]`` at 128 and
-``c[3]`` and ``c[5]`` at 0, because ``c[3]`` holds ``pre`` while the CDR is enabled and
-``c[5]`` holds while ``alpha`` adapts. The levels are a common gain times
-the transmitted levels, and ``alpha`` is fitted with them. The fit takes the
-transmitted symbols. Decisions come from the 1-tap DFE on the ``1+alpha*D``
-target with thresholds at the midpoints of the fitted levels, and
-``e = y - level[d] - alpha * level[d_prev]``.
-
-The fit leaves the taps close to the start (``c[0]`` to ``c[2]`` and
-``c[6]`` within 3 of 0), outer levels of 45.7 to 47.2 and ``alpha`` of 13/64 on the
-testbench and optical profiles and 15/64 on the long-reach profile. The
-tracking form is swept twice, with these taps held at every phase (fixed)
-and with the fit repeated at every phase (re-fitted), as the taps would
-follow a slow phase change.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Profile
-     - SNR
-     - Acquisition zero
-     - Tracking, fixed, ``tau`` 0
-     - Tracking, re-fitted, ``tau`` 0 (distance, Kd)
-     - Kd acquisition over tracking
-     - Acquisition form at this state
-   * - Testbench
-     - 20.1 dB
-     - +8.2
-     - no zero, ``P`` -21,869 to -23
-     - -29.5 (-37.7, -349), and +39.8 (+31.6, -643)
-     - 0.89
-     - stable zero +10.2, slip mean +0.91
-   * - Testbench
-     - 18.1 dB
-     - +8.2
-     - no zero
-     - -29.6 (-37.8, -336), and +38.5 (+30.3, -379)
-     - 0.87
-     - stable zero +13.2, slip mean +0.90
-   * - Long reach
-     - 18.8 dB
-     - +10.6
-     - no zero, ``P`` -16,520 to -830
-     - -35.3 (-45.9, -260), and +35.6 (+25.0, -285)
-     - 0.80
-     - no zero, ``P`` 773 to 12,179
-   * - Long reach
-     - 16.8 dB
-     - +10.6
-     - no zero
-     - -36.4 (-47.0, -200)
-     - 0.97
-     - no zero, ``P`` 1,122 to 11,133
-   * - Optical
-     - 20.7 dB
-     - +8.2
-     - no zero, ``P`` -21,256 to -1,961
-     - -29.5 (-37.7, -350)
-     - 0.76
-     - stable zeros +10.6 and +46.3, slip mean +0.80
-   * - Optical
-     - 18.7 dB
-     - +8.2
-     - no zero
-     - -29.6 (-37.8, -339)
-     - 0.76
-     - no zero, ``P`` 25 to 10,940
-
-The Kd ratio compares the acquisition form at the cold start with the
-tracking form re-fitted at its zero nearest the acquisition zero. It lies
-between 0.76 and 0.97, within the factor of 2 that one pair of ``kp_shift``
-and ``ki_shift`` allows for both forms.
-
-With ``tau`` at 0 the tracking form settles 38 to 47 steps (0.29 to 0.37
-UI) earlier than the acquisition form, where the first precursor of the
-re-fitted equalizer is zero, so the loop steps by that much at the change.
-The second stable zero, 25 to 32 steps late on the testbench and long-reach
-profiles, lies where the eye is closed. With the taps held, the tracking form has no zero at all. Its most negative
-``P`` lies at the acquisition zero, because later phases close the eye of a
-filter with ``c[3]`` at 0. For the same reason no ``tau`` puts a stable
-tracking zero at the acquisition zero. The whole ``tau`` nearest to it (11
-on the testbench and optical profiles at the error-rate SNR) leaves ``P``
-positive at every phase, and on the long-reach profile ``tau`` 8 gives a
-zero 15 steps early (re-fitted).
-
-The y form must not stay in use once ``alpha`` has adapted. On
-the long-reach profile and on the optical profile 2 dB below its error-rate
-SNR it has no zero at the adapted state, and elsewhere it is biased by 80 %
-to 91 % of 4,608 over a slip. The cause is the target: at an outer
-transition ``y[i] + y[i-1]`` keeps ``alpha`` times the two previous levels,
-so the sum of the equalized samples should have ``alpha * level[d[i-1]]``
-and ``alpha * level[d[i-2]]`` removed. The e form removes them.
-
-The e form after capture
-------------------------
-
-After capture the taps, the levels and ``alpha`` adapt while the loop keeps
-the acquisition form. Three states are swept on each profile, with the taps
-and levels fitted as in the previous section (``c[3]`` and ``c[5]`` at 0,
-``c[4]`` at 128, a common gain on the transmitted levels):
+clipped to six bits. Phases are given in interpolator steps (1/128 UI) from
+the peak of the pulse, and a positive step samples later. Two receiver states
+are swept:
 
 .. list-table::
    :header-rows: 1
 
    * - State
-     - ``alpha``
-   * - Taps adapted, ``alpha`` 0
-     - held at 0 while the taps and levels are fitted
-   * - Half
-     - held at half its least-squares value at the same phase
+     - FFE
+     - Levels and ``alpha``
+     - Decisions
+   * - Cold
+     - ``c[4]`` = 128 alone, so ``y`` = ``x``
+     - -48, -16, 16 and 48, ``alpha`` 0
+     - slicer at the midpoints
    * - Adapted
-     - fitted with the taps and levels
+     - least-squares fit at every phase, ``c[4]`` at 128, ``c[5]`` at 0
+       (it holds while ``alpha`` adapts), the other 22 taps free, four of
+       them precursors
+     - a common gain times the transmitted levels, and ``alpha`` fitted
+       with them (0 to 48/64)
+     - 1-tap DFE on the ``1+alpha*D`` target
 
-The least-squares fit on the transmitted symbols stands in for the
-sign-sign LMS and the level estimator, which these sweeps do not run. Each
-state is swept twice. In the refitted sweep the state is fitted again at every phase, as
-the taps follow a slow phase change, and its stable zero is where the loop
-and the taps settle together. The zero is taken nearest the settled zero of
-the state before, starting from the cold-start zero. In the held sweep the
-state fitted at that zero is kept at every phase, which is what the loop
-sees over a step or a slip, so Kd, the slip mean and the acceptance come
-from it. On the adapted state the tracking form is swept with ``tau`` 0, held
-and refitted, and its stable zero nearest the settled e zero gives the step
-of the form change.
+The fit of the adapted state takes the first 2^18 symbols and the transmitted
+symbols. It stands in for the sign-sign LMS and the level estimator, which
+these sweeps do not run, and which settle on the same levels on a linear
+channel.
 
-Phases are in interpolator steps from the pulse peak, Kd is in ``P`` per step
-per word, and the slip mean is given over 2,304 and over 4,608.
+``P`` is the mean over the words of a record of the per-word value that the
+loop takes. It is 0 on a word whose count of contributing transitions is
+below the form's minimum (16 in the tracking form and 1 in the acquisition
+form, at the reset value of ``cdr_tr_min``). The floor of the normalization
+shift is left out, and no lane is marked as saturated. A word is informative
+in the acquisition form when it has at least one outer transition.
+
+A zero is a sign change between two points of the 1/16 UI table, located
+again at every step inside that interval. Its slope, a straight-line fit over
+the 8 steps around it in ``P`` per step per word, is the detector gain
+``Kd``. A zero is stable where the slope is negative. The slip mean is the
+mean of the 16 table points from -0.5 to +0.4375 UI, which is what a loop
+that slips at a constant rate sees. The MSE is the mean square of ``y`` less
+its target, taken from the transmitted symbols, over the mean square of the
+levels, so that a change of the eye gain with the phase does not count.
+
+The sweeps are judged by four rules:
+
+* Every form has exactly one stable zero in every state.
+* The zeros of the two forms lie within 6 steps of each other, the most that
+  ``pi_code`` moves in one cycle.
+* The adapted MSE at the tracking zero is within 0.5 dB of the best phase.
+* The slip mean of the acquisition form stays below a third of the sweep
+  drive ``sweep_step * 2**acq_ki_shift`` (24,576 at the reset values), and
+  its ``P`` reaches that drive in both directions. A slip on the adapted
+  state is judged on the held receiver.
+
+Cold state
+----------
+
+On the cold state the eye is closed, and 13 % to 20 % of the decisions are
+wrong at the zero. The acquisition form counts 0.5 to 10 outer transitions
+per word, and 0.38 to 1.00 of the words are informative.
+
+Testbench profile at 20.1 dB:
+
+.. table::
+
+   ==========  =============  =====  ===========  ==========  ===========
+   Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
+   ==========  =============  =====  ===========  ==========  ===========
+      -0.5000        -23,885    1.3        0.737      -6,398         91.4
+      -0.4375         18,262    1.0        0.626       5,934         95.1
+      -0.3750         30,854    2.0        0.865       6,366         96.3
+      -0.3125         21,316    3.3        0.965         855         95.7
+      -0.2500          4,464    4.0        0.981      -6,216         95.3
+      -0.1875          6,599    4.3        0.984      -7,782         96.0
+      -0.1250         41,269    6.2        0.998       5,146         96.6
+      -0.0625         41,477    8.7        1.000      13,326         97.8
+      +0.0000         22,911    9.8        1.000       8,807         98.5
+      +0.0625            674    9.6        1.000         139         97.8
+      +0.1250        -22,149    8.3        1.000      -7,096         95.7
+      +0.1875        -41,640    6.2        0.998      -7,256         93.6
+      +0.2500        -29,574    3.9        0.978       2,524         93.6
+      +0.3125          3,494    3.3        0.965       7,267         92.8
+      +0.3750         -6,912    3.6        0.971         466         91.2
+      +0.4375        -26,109    2.8        0.941      -7,966         90.5
+      +0.5000        -24,204    1.3        0.746      -6,392         91.5
+   ==========  =============  =====  ===========  ==========  ===========
+
+Long-reach profile at 18.8 dB:
+
+.. table::
+
+   ==========  =============  =====  ===========  ==========  ===========
+   Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
+   ==========  =============  =====  ===========  ==========  ===========
+      -0.5000        -20,208    1.3        0.735      -5,875         90.0
+      -0.4375          2,334    0.7        0.512       2,850         93.7
+      -0.3750         21,766    1.2        0.698       5,838         95.1
+      -0.3125         21,349    2.2        0.887       1,617         94.8
+      -0.2500          9,838    3.0        0.953      -3,971         94.3
+      -0.1875          2,871    3.3        0.961      -6,865         94.2
+      -0.1250         23,272    3.9        0.980      -1,076         94.2
+      -0.0625         37,397    5.5        0.996       6,788         94.1
+      +0.0000         26,472    6.6        0.999       6,758         94.0
+      +0.0625          6,881    6.8        0.999       1,612         93.2
+      +0.1250        -14,243    6.1        0.997      -3,416         91.8
+      +0.1875        -32,458    4.7        0.991      -4,305         90.7
+      +0.2500        -30,084    3.2        0.955         770         91.1
+      +0.3125         -1,847    2.6        0.928       4,907         90.8
+      +0.3750           -542    2.8        0.938       1,063         89.1
+      +0.4375        -15,272    2.4        0.907      -5,632         88.1
+      +0.5000        -20,287    1.3        0.734      -5,874         90.1
+   ==========  =============  =====  ===========  ==========  ===========
+
+Optical profile at 20.7 dB:
+
+.. table::
+
+   ==========  =============  =====  ===========  ==========  ===========
+   Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
+   ==========  =============  =====  ===========  ==========  ===========
+      -0.5000        -16,762    0.6        0.428      -6,797         91.6
+      -0.4375         12,163    0.5        0.380       3,685         94.9
+      -0.3750         25,858    1.4        0.758       3,332         96.6
+      -0.3125         25,394    2.8        0.939      -1,963         96.4
+      -0.2500         12,494    3.8        0.978      -6,984         95.7
+      -0.1875          5,275    4.3        0.985      -5,741         95.9
+      -0.1250         31,471    5.6        0.995       6,788         96.1
+      -0.0625         38,819    7.5        1.000      13,583         97.3
+      +0.0000         22,125    8.5        1.000       8,866         98.3
+      +0.0625            698    8.4        1.000          41         97.9
+      +0.1250        -21,726    7.3        0.999      -7,631         95.8
+      +0.1875        -38,874    5.6        0.995      -8,693         93.3
+      +0.2500        -22,838    4.0        0.980        -192         92.7
+      +0.3125           -966    3.5        0.969       5,765         91.6
+      +0.3750        -15,130    3.3        0.962       1,123         91.0
+      +0.4375        -29,568    2.0        0.870      -6,814         91.2
+      +0.5000        -17,096    0.6        0.435      -6,781         91.7
+   ==========  =============  =====  ===========  ==========  ===========
+
+Adapted state
+-------------
+
+On the adapted state the receiver is fitted again at every phase, as the
+taps, the levels and ``alpha`` follow a slow phase change. The held column
+keeps the receiver fitted at the tracking zero at every phase. That is what
+the loop sees over a fast phase change or a slip, because the taps and
+``alpha`` hold while the loop is not captured. The row at +0.5 UI differs
+from the row at -0.5 UI, because the anchored main tap then sits one symbol
+further along the pulse.
+
+Testbench profile at 20.1 dB:
+
+.. table::
+
+   ==========  =============  ==========  ========  ==================
+   Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
+   ==========  =============  ==========  ========  ==================
+      -0.5000        150,174     104,087    -14.54              -9,753
+      -0.4375        123,722      89,128    -15.80              13,137
+      -0.3750        109,384      78,618    -16.79              24,835
+      -0.3125         98,543      70,183    -17.83              30,690
+      -0.2500         86,334      60,739    -18.66              37,364
+      -0.1875         72,725      50,373    -19.19              41,541
+      -0.1250         56,818      38,737    -19.40              43,886
+      -0.0625         38,563      26,074    -19.38              35,939
+      +0.0000         19,473      13,127    -19.24              19,202
+      +0.0625            380         190    -19.00                 380
+      +0.1250        -18,819     -12,825    -18.57             -18,896
+      +0.1875        -37,826     -25,767    -17.86             -37,409
+      +0.2500        -55,349     -37,907    -16.66             -53,747
+      +0.3125        -70,267     -48,072    -14.60             -37,488
+      +0.3750        -81,624     -54,579    -11.49             -14,365
+      +0.4375        -89,613     -56,114     -7.76             -18,213
+      +0.5000        -89,465     -53,894     -4.18             -10,182
+   ==========  =============  ==========  ========  ==================
+
+Long-reach profile at 18.8 dB:
+
+.. table::
+
+   ==========  =============  ==========  ========  ==================
+   Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
+   ==========  =============  ==========  ========  ==================
+      -0.5000        151,105     100,449    -13.60              -5,659
+      -0.4375        123,260      87,880    -14.76               9,433
+      -0.3750        106,910      76,799    -15.59              22,763
+      -0.3125         97,129      69,148    -16.45              30,009
+      -0.2500         85,885      60,384    -17.12              34,280
+      -0.1875         73,106      50,674    -17.56              36,343
+      -0.1250         58,358      39,901    -17.74              38,139
+      -0.0625         41,513      28,112    -17.72              34,359
+      +0.0000         23,483      15,825    -17.54              22,122
+      +0.0625          5,271       3,476    -17.23               5,185
+      +0.1250        -12,883      -8,842    -16.72             -12,786
+      +0.1875        -30,693     -20,871    -15.93             -30,219
+      +0.2500        -47,539     -32,000    -14.68             -45,917
+      +0.3125        -62,270     -41,066    -12.70             -38,375
+      +0.3750        -73,976     -46,462     -9.92             -17,288
+      +0.4375        -81,835     -48,429     -6.72             -12,039
+      +0.5000        -80,024     -47,236     -3.67              -5,867
+   ==========  =============  ==========  ========  ==================
+
+Optical profile at 20.7 dB:
+
+.. table::
+
+   ==========  =============  ==========  ========  ==================
+   Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
+   ==========  =============  ==========  ========  ==================
+      -0.5000        149,579     105,850    -15.01             -16,146
+      -0.4375        122,259      90,470    -16.46              27,231
+      -0.3750        107,637      79,517    -17.53              32,993
+      -0.3125         96,862      70,792    -18.60              33,689
+      -0.2500         84,747      61,097    -19.42              37,004
+      -0.1875         70,921      50,291    -19.89              38,428
+      -0.1250         54,452      38,115    -20.01              39,787
+      -0.0625         36,378      25,341    -19.96              33,145
+      +0.0000         18,270      12,708    -19.84              17,954
+      +0.0625            344         190    -19.61                 344
+      +0.1250        -17,734     -12,462    -19.20             -17,763
+      +0.1875        -35,976     -25,268    -18.50             -35,053
+      +0.2500        -53,519     -37,719    -17.27             -49,675
+      +0.3125        -68,884     -48,512    -15.11             -35,647
+      +0.3750        -81,142     -55,949    -11.83             -21,910
+      +0.4375        -90,888     -58,415     -7.96             -31,863
+      +0.5000        -94,422     -56,377     -4.31             -15,799
+   ==========  =============  ==========  ========  ==================
+
+At the tracking zero the fit gives these receivers:
 
 .. list-table::
    :header-rows: 1
 
    * - Profile
-     - SNR
-     - State (``alpha``)
-     - Settled zero
-     - Stable zeros, held (Kd)
-     - Slip mean, held
-     - Tracking zero, held and refitted (from the e zero)
+     - ``c[0]`` to ``c[6]``, the others 0
+     - Levels
+     - ``alpha``
+     - Symbol error rate
    * - Testbench
-     - 20.1 dB
-     - cold start (0)
-     - +8.2
-     - +8.2 (-310), +44.9 (-77)
-     - +0.113, +0.057
-     -
-   * -
-     -
-     - taps adapted (0)
-     - +7.6
-     - +7.6 (-367), +43.6 (-67)
-     - +0.154, +0.077
-     -
-   * -
-     -
-     - half (8.4/64)
-     - -2.5
-     - -43.5 (-123), -2.6 (-471)
-     - -0.046, -0.023
-     -
-   * -
-     -
-     - adapted (30.9/64)
-     - -31.1
-     - -31.0 (-379)
-     - -1.225, -0.613
-     - -28.7 (+2.4), -29.5 (+1.6)
+     - 1, -3, 10, -27, 128, 0, 1
+     - -45.1, -15.0, 15.0, 45.1
+     - 13.6/64
+     - 5.5e-5
+   * - Long reach
+     - 1, -5, 14, -33, 128, 0, -1
+     - -43.4, -14.5, 14.5, 43.4
+     - 16.2/64
+     - 1.2e-3
+   * - Optical
+     - 1, -3, 10, -28, 128, 0, 1
+     - -43.8, -16.8, 16.8, 43.8
+     - 13.8/64
+     - 6.5e-5
+
+Zeros and detector gain
+-----------------------
+
+The zeros in steps from the pulse peak, with ``Kd`` in parentheses, from the
+1/16 UI tables above and the located steps between them. The slip mean of
+the acquisition form is given as a share of the drive of 24,576, on the held
+receiver for the adapted state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - State
+     - Form
+     - Stable zeros (Kd)
+     - Unstable zeros
+     - Slip mean
    * - Testbench
-     - 18.1 dB
-     - cold start (0)
-     - +8.2
-     - +8.2 (-293)
-     - +0.115, +0.058
-     -
+     - cold
+     - acquisition
+     - +8.2 (-2,845), +45.0 (-1,663)
+     - -59.4, +38.2
+     - 2,566 (0.104)
    * -
      -
-     - taps adapted (0)
-     - +7.6
-     - +7.6 (-344)
-     - +0.151, +0.075
-     -
+     - tracking
+     - -39.0 (-855), +8.1 (-1,068), +48.4 (-1,135)
+     - -60.0, -18.7, +30.2
+     - 507
    * -
-     -
-     - half (8.4/64)
-     - -2.6
-     - -41.3 (-20), -2.7 (-437)
-     - -0.068, -0.034
-     -
-   * -
-     -
-     - adapted (31.6/64)
-     - -31.9
-     - -32.0 (-367)
-     - -1.263, -0.631
-     - -28.4 (+3.4), -29.6 (+2.2)
-   * - Long reach
-     - 18.8 dB
-     - cold start (0)
-     - +10.6
-     - +10.6 (-207)
-     - +0.071, +0.036
-     -
-   * -
-     -
-     - taps adapted (0)
-     - +9.1
-     - +9.1 (-295)
-     - +0.127, +0.064
-     -
-   * -
-     -
-     - half (9.7/64)
-     - -2.5
-     - -43.1 (-105), -2.4 (-391)
-     - -0.048, -0.024
-     -
-   * -
-     -
-     - adapted (40.0/64)
-     - -40.2
-     - -40.0 (-319)
-     - -1.565, -0.782
-     - -32.6 (+7.6), -35.3 (+4.9)
-   * - Long reach
-     - 16.8 dB
-     - cold start (0)
-     - +10.6
-     - +10.6 (-195)
-     - +0.078, +0.039
-     -
-   * -
-     -
-     - taps adapted (0)
-     - +9.1
-     - +9.1 (-270)
-     - +0.129, +0.064
-     -
-   * -
-     -
-     - half (9.8/64)
-     - -2.6
-     - -2.7 (-350)
-     - -0.074, -0.037
-     -
-   * -
-     -
      - adapted
-     - none, refitted ``P`` -5,376 to -261
+     - acquisition
+     - +8.2 (-2,391)
+     - none
+     - 3,569 held (0.145), 25,164 refitted
+   * -
      -
+     - tracking
+     - +8.1 (-1,621)
+     - none
+     - 1,304 held, 18,499 refitted
+   * - Long reach
+     - cold
+     - acquisition
+     - +10.7 (-2,612)
+     - -56.6
+     - 2,345 (0.095)
+   * -
      -
-     - refitted -36.4
+     - tracking
+     - -37.6 (-694), +10.3 (-680), +49.2 (-861)
+     - -58.5, -15.1, +31.1
+     - 67
+   * -
+     - adapted
+     - acquisition
+     - +10.3 (-2,272)
+     - none
+     - 4,397 held (0.179), 28,552 refitted
+   * -
+     -
+     - tracking
+     - +10.3 (-1,542)
+     - none
+     - 1,564 held, 20,936 refitted
    * - Optical
-     - 20.7 dB
-     - cold start (0)
-     - +8.2
-     - +8.2 (-267)
-     - +0.080, +0.040
-     -
+     - cold
+     - acquisition
+     - +8.3 (-2,761)
+     - -59.8
+     - 1,777 (0.072)
    * -
      -
-     - taps adapted (0)
-     - +7.6
-     - +7.6 (-310)
-     - +0.112, +0.056
-     -
+     - tracking
+     - -42.9 (-668), +8.0 (-1,103), +49.1 (-1,019)
+     - -59.1, -19.9, +32.2
+     - -102
+   * -
+     - adapted
+     - acquisition
+     - +8.2 (-2,246)
+     - none
+     - 3,282 held (0.134), 24,582 refitted
    * -
      -
-     - half (8.5/64)
-     - -2.6
-     - -2.7 (-425)
-     - -0.021, -0.011
-     -
-   * -
-     -
-     - adapted (31.1/64)
-     - -31.1
-     - -31.0 (-372), +60.6 (-148)
-     - -1.089, -0.544
-     - -28.9 (+2.2), -29.5 (+1.6)
+     - tracking
+     - +8.1 (-1,571)
+     - none
+     - 809 held, 18,503 refitted
+
+On every profile and in both states the two forms read zero within 0.4 step
+of each other, at +8.1 to +10.7 steps, where ``h(1) = h(-1)``. The adapted
+receiver does not move the zero by more than 0.4 step from the cold state,
+as expected of a detector on ``x``. The form change therefore moves the
+phase by less than half a step at ``tau`` 0.
+
+The acquisition form has one stable zero on every profile and in both
+states, except on the testbench profile in the cold state. There a second
+stable zero lies at +45.0 steps (0.352 UI), 36.8 steps after the main zero,
+with 58 % of its slope. A cold start from that phase is tested at the top
+level (``test_top_cdr.py``). The tracking form has three stable zeros in the cold state, 38 to
+51 steps apart. The loop never uses it in that state, because the form
+change waits for the error count of the lock detector. In the adapted state the tracking form
+has one stable zero on every profile.
+
+The held ``Kd`` at the adapted zero is within 3 % of the refitted one
+(-2,391, -2,241 and -2,242 for the acquisition form and -1,618, -1,496 and
+-1,567 for the tracking form), so the taps do not take part in the loop
+dynamics. The acquisition ``Kd`` falls by 13 % to 19 % from the cold state to
+the adapted state, and the tracking ``Kd`` of the adapted state is 0.68 to
+0.70 of the acquisition ``Kd`` there.
+
+MSE against phase
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Tracking zero
+     - MSE at the zero
+     - Best phase
+     - Best MSE
+     - Loss
+   * - Testbench
+     - +8.1
+     - -19.00 dB
+     - -14
+     - -19.41 dB
+     - 0.42 dB
+   * - Long reach
+     - +10.3
+     - -17.12 dB
+     - -13
+     - -17.75 dB
+     - 0.63 dB
    * - Optical
-     - 18.7 dB
-     - cold start (0)
-     - +8.2
-     - +8.2 (-259)
-     - +0.086, +0.043
-     -
+     - +8.1
+     - -19.61 dB
+     - -16
+     - -20.01 dB
+     - 0.40 dB
+
+The best phase lies 22 to 24 steps (0.17 to 0.19 UI) before the zero of
+the detector on all three profiles. The MSE stays within 0.25 dB of the best
+from -24 to 0 steps and rises steeply beyond +0.25 UI. The testbench and
+optical profiles are within 0.5 dB at the zero, and the long-reach profile
+misses that by 0.13 dB. A programmed ``tau`` can move the tracking zero
+toward the best phase (see below).
+
+Offset of the tracking zero
+---------------------------
+
+The offset term adds ``tau/64`` times ``x[i]*A[i]`` over the transitions of
+the tracking form, and moves its zero to ``h(-1) - h(1) = (tau/64)*h(0)``.
+On the adapted state the zero moves later by 1.154 steps per unit of ``tau``
+on the testbench profile, 1.130 on the long-reach profile and 1.155 on the
+optical profile, from the slope of the offset term at the zero over ``Kd``.
+The acquisition form has no offset term, so at the form change the phase
+moves by the zero distance of the table above (under 0.1 step on the adapted
+state) plus about 1.15 steps per unit of ``tau``. A ``tau`` of 4 moves it by
+about 4.6 steps, and ``|tau|`` must stay at 5 or less to keep the move within
+the 6 steps that ``pi_code`` moves in one cycle. On the long-reach profile a
+``tau`` of -4 moves the tracking zero about 4.5 steps earlier, to about +5.8,
+where the MSE interpolated from the table is about 0.44 dB above the best.
+
+Loop gains and margins
+----------------------
+
+The linearized loop (``python3 -m model.cdr_linear``) takes the whole delay
+from a sample to the sample that it moves: 16 cycles in the block from
+``adc_data`` to ``pi_code`` and 2 in the interpolator and ADC model of the
+testbench. ``test_top_loop_model.py`` compares it with the integer loop of
+the model. At the reset values the tracking form has a
+proportional factor of 1 (``kp_gain`` 0, ``kp_shift`` 0) and an integral
+factor of 2^-8 (``ki_shift`` 8), and the acquisition form a proportional
+factor of 1 (``acq_kp_gain`` 0) and an integral factor of 2^-8
+(``acq_ki_shift`` 8). The normalized detector gain is large enough that no
+left shift of the proportional term is needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form and state
+     - Profile
+     - Kd
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Peaking
+   * - Tracking, adapted
+     - testbench, long reach, optical
+     - 1,621, 1,542, 1,571
+     - 1.40 to 1.47 MHz
+     - 56.0 to 56.8 degrees
+     - 11.0 to 11.4 dB
+     - 1.26 to 1.28 dB
+   * - Acquisition, adapted
+     - testbench, long reach, optical
+     - 2,391, 2,272, 2,246
+     - 2.02 to 2.15 MHz
+     - 47.2 to 49.0 degrees
+     - 7.6 to 8.1 dB
+     - 1.64 to 2.03 dB
+   * - Acquisition, cold
+     - testbench
+     - 2,845
+     - 2.56 MHz
+     - 41.2 degrees
+     - 6.1 dB
+     - 3.72 dB
    * -
-     -
-     - taps adapted (0)
-     - +7.6
-     - +7.6 (-295)
-     - +0.114, +0.057
-     -
+     - long reach
+     - 2,612
+     - 2.35 MHz
+     - 44.3 degrees
+     - 6.8 dB
+     - 2.79 dB
    * -
-     -
-     - half (8.4/64)
-     - -2.6
-     - -2.7 (-393)
-     - -0.034, -0.017
-     -
-   * -
-     -
-     - adapted (31.8/64)
-     - -32.0
-     - -32.0 (-357), +59.6 (-107)
-     - -1.163, -0.581
-     - -28.6 (+3.4), -29.6 (+2.4)
+     - optical
+     - 2,761
+     - 2.48 MHz
+     - 42.3 degrees
+     - 6.3 dB
+     - 3.37 dB
 
-The e form moves its zero from about +8 at the cold start, through about -3
-at half ``alpha``, to about -31 once ``alpha`` has adapted on the testbench
-and optical profiles. There the tracking form at ``tau`` 0 reads zero 2.2 to
-3.4 steps later on the held state (1.6 to 2.4 refitted), at the error-rate
-SNR and 2 dB below. The form change is therefore a step of at most 3.4 steps
-on these profiles, within the 6 steps that ``pi_code`` can move in one
-cycle, where the y form left a step of 38 to 47 steps. The refitted slope at
-the adapted zero is -59 to -70, so the taps and the phase settle there
-together, but five to six times more slowly than the held slope of -357
-to -379 suggests.
+The acquisition form misses 45 degrees in the cold state on every profile.
+Its proportional term is a left shift of ``P``, so its factor cannot go below
+1, and the integral shift cannot rise past 8 without halving the sweep rate
+that the loop can follow. A right shift of the acquisition proportional term
+by one, with the same integral factor, would give 48.1 to 48.5 degrees for
+``Kd`` of 2,242 to 2,845.
 
-On the long-reach profile the answer is no. At 18.8 dB the refitted sweep
-only just reaches zero (largest ``P`` 14 per word, slope -24) at -40.2 with
-``alpha`` at 40/64, and the held tracking zero is 7.6 steps later. At
-16.8 dB the refitted ``P`` of the adapted state is negative at every phase,
-so the phase keeps moving early while ``alpha`` adapts and there is no
-settled zero to change forms from.
+The reset values were chosen as follows:
 
-Note the following about the states on the way:
+* A proportional factor of 2 in the tracking form would leave 38 to 40
+  degrees, and ``ki_shift`` of 7 and 6 gives 47 and 33 degrees.
+* ``acq_kp_gain`` of 1 would leave 2 to 20 degrees in the acquisition form,
+  and ``acq_ki_shift`` of 7 costs a further 5 to 7 degrees.
+* The sweep drive ``sweep_step * 2**acq_ki_shift`` is 24,576 at
+  ``sweep_step`` 96. It is 0.59 to 0.76 of the largest cold-state ``P`` in
+  each direction, so the loop can follow the sweep in both directions, and
+  the cold slip mean is 0.07 to 0.10 of it.
+* The largest proportional term is 0.64 step per cycle on the cold state
+  and 0.82 on the held adapted state, so with ``freq`` at the top of the
+  sweep (3.8 steps per cycle) the 6-step clamp does not act.
 
-* At half ``alpha`` the tracking form at ``tau`` 0 has no zero within 36
-  steps of the e zero, and none at all on the long-reach profile at 16.8 dB
-  and on the optical profile. The form change must therefore wait until
-  ``alpha`` has adapted, and not only until the error count has dropped.
-* Held, the e form has a second, weaker stable zero near -43 at half
-  ``alpha`` on the testbench profile and on the long-reach profile at
-  18.8 dB, and near +60 once ``alpha`` has adapted on the optical profile.
-  A slip or a large step on these states can end there.
-* Held on the adapted state, the slip mean is -1.09 to -1.57 times 2,304
-  wherever the zero settles. A sweep that resumes on the acquisition form
-  after a loss of lock, before the banks are restored, is pulled negative by
-  more than the sweep step on a slipping loop, so it cannot pass upward.
-  With the taps adapted and ``alpha`` at 0 or at half its value, the slip
-  mean stays within 16 % of 2,304.
+The jitter transfer of the linearized tracking loop at the reset values,
+from the phase of the channel to ``pi_code``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kd
+     - 0.25 MHz
+     - 0.5 MHz
+     - 1 MHz
+     - 2 MHz
+     - 4 MHz
+     - Peaking
+   * - 1,542
+     - +0.85 dB
+     - +1.26 dB
+     - +1.01 dB
+     - -0.78 dB
+     - -5.90 dB
+     - 1.28 dB
+   * - 1,621
+     - +0.81 dB
+     - +1.22 dB
+     - +1.08 dB
+     - -0.38 dB
+     - -5.26 dB
+     - 1.26 dB
+   * - 1,180
+     - +1.10 dB
+     - +1.47 dB
+     - +0.32 dB
+     - -3.20 dB
+     - -9.11 dB
+     - 1.48 dB
+
+The last row is the gain that ``cdr_linear.detector_gain`` finds at 23 dB
+with the designed taps and the default levels on the testbench profile. The
+top-level jitter-transfer test forms its prediction from the gain that it
+measures in the same way.
+
+Slip on the adapted state
+-------------------------
+
+After a loss of lock the taps and ``alpha`` hold, and the sweep resumes in
+the acquisition form on the adapted receiver. Held over one UI, its slip mean
+is 3,282 to 4,397, or 0.13 to 0.18 of the drive, and it reaches -45,917 to
+-53,747 and 38,139 to 43,886 in the two directions. A slipping loop therefore
+pulls against the sweep by less than a fifth of the drive, far below the
+12/16 that ``capture_frac`` asks of a capture, and the sweep can pass in both
+directions before the banks are restored.
+
+Lock detector settings
+----------------------
+
+``NE`` at ``lock_e_thr`` 12, per 128-cycle window of 144 lanes, separates a
+loop that tracks from one that slips:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - NE per window
+   * - Adapted, at the tracking zero
+     - 10 (optical), 27 (testbench), 137 (long reach)
+   * - Adapted, held, within 10 steps of the zero
+     - 70 to 433
+   * - Adapted, held and slipping over one UI
+     - 2,467 to 2,639
+   * - Cold, at the zero
+     - 3,549 to 4,087
+
+``lock_e_max`` at 1,024 leaves a factor of 2.4 against a slip and 7.5 against
+a tracking loop on the long-reach profile. At 2,048 the count of a slipping
+loop on the adapted state would exceed the limit by only 20 % to 29 %.
 
 Running the sweeps
 ------------------
 
-The figures on this page come from the sweep script, run from ``dv/``:
+The figures on this page come from the sweep script and the linearized loop.
+You can run both from ``dv/``:
 
 .. code-block:: text
 
-   python3 -m model.cdr_sweep
+   python3 -m model.cdr_sweep --json sweep.json
+   python3 -m model.cdr_linear --tracking 1621 1542 1571 --acquisition 2391 2272 2246 2845 2612 2761
 
-It checks the BER at each error-rate SNR, then prints the 1/16 UI table,
-the zeros, slopes and slip means of every form, the informative share, the
-three states after capture and the y form at the form change, for each
-profile at the error-rate SNR and 2 dB below. It took 13 to 15 minutes with two
-worker processes (``--jobs``, default 2) on a shared machine. ``--symbols``
-sets the symbols per phase (default 2^20).
+The sweep script checks the BER at each error-rate SNR, then prints the
+1/16 UI tables, the zeros, slopes and slip means of both forms, the MSE
+against phase, the held receiver and the acceptance checks of every profile
+in both states. It took 83 seconds with two worker processes (``--jobs``,
+default 2) and one thread each (``OMP_NUM_THREADS=1``). ``--symbols`` sets
+the symbols per phase (default 2^20). The linearized loop takes the reset
+values of the register model, and you can replace one with ``--set`` (for
+example ``--set cdr_ki_shift=7``).
 
 ``dv/tests/test_cdr_sweep.py`` checks the CTLE rule and amplitudes, the
-long-reach ``alpha`` and the BER at each error-rate SNR, with 2^17 symbols
-per phase in the sweeps. On each profile at its error-rate SNR it applies
-the acceptance rule to the y form and to the e form at the cold start, and
-checks that the e form equals the y form there. On the adapted state it
-checks that the held tracking zero lies within 6 steps of the settled e
-zero, and applies the acceptance rule to the held e form. The file takes
-about 55 seconds in one process. Its failing cases are listed in
-:doc:`known_issues`.
+long-reach ``alpha`` and the BER at each error-rate SNR. On the sweeps it
+checks one stable zero per form and state, the two zeros within 6 steps, the
+slip mean and the reach of the acquisition form against the drive, the
+adapted MSE at the tracking zero and the phase margins at the register reset
+values. It sweeps the cold state with 2^20 symbols per phase, because the
+long-reach margin there lies within one degree of the limit, and the adapted
+state with 2^17, which agrees with 2^20 within 0.1 step in the zeros, 1 % in
+``Kd`` and 0.02 dB in the MSE. The file took 57 seconds with two processes
+(``pytest -n 2``). Its expected failures are the second acquisition zero of
+the testbench profile and the three tracking zeros in the cold state, the
+long-reach MSE and the acquisition margins in the cold state, and they are
+listed in :doc:`known_issues`.
