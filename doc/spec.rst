@@ -20,7 +20,8 @@ Data path
    adc_data -> jw_adc_front -> jw_agc_baseline -> jw_ffe -> jw_dfe -+-> jw_mlse -> jw_output -> out_data
                (S1, S2)        (S3)               (S7)      (S10)   |   (MLSE_EN)   (+2)
                                   ^  sum of e  <-------------------+
-                                                                    +-> jw_cdr -> pi_code (S15)
+                                                                    +-> jw_cdr -> pi_code (S16)
+               x from S3, delayed 7 cycles to meet d and e of its word ----^
                jw_level_est turns the threshold bank into the tables of jw_dfe, jw_cdr, jw_mlse
 
 Lane 0 of a word is the earliest symbol and lane ``N_LANES-1`` the latest.
@@ -83,7 +84,11 @@ updates its register at the end of cycle ``c``.
      - ``jw_front_est``
      - estimator terms, lane sums and the update of word ``m``, applied at
        the end of ``t_m + 13``
-   * - S15
+   * - S14
+     - ``jw_cdr``
+     - detector output ``P``, ``NTR``, ``NE`` and the form flag; loop update
+       at the end of ``t_m + 14``
+   * - S16
      - ``jw_cdr``
      - phase accumulator and ``pi_code``
    * - S15
@@ -1204,52 +1209,70 @@ transitions do not steer the phase.
 CDR (jw_cdr)
 ------------
 
-The CDR starts from a closed eye. It sweeps its frequency integrator with an
-acquisition form of the phase detector that needs only the outer-level
-decisions, captures when its integral term cancels the sweep, keeps the
-acquisition form while the FFE, the levels and ``alpha`` adapt, and changes
-to the tracking form once the error count shows an open eye. Lock is then
-declared from the frequency movement and the error count.
+The CDR starts from a closed eye. Its phase detector works on the FFE input
+``x``, so its zero depends on the pulse at the ADC and on no FFE tap, level
+or ``alpha``. It sweeps its frequency integrator with an acquisition form of
+the detector that needs only the outer-level decisions, captures when its
+integral term cancels the sweep, keeps the acquisition form while the FFE,
+the levels and ``alpha`` adapt, and changes to the tracking form once the
+error count shows an open eye. Lock is then declared from the frequency
+movement and the error count.
 
 Phase detector
 ~~~~~~~~~~~~~~
 
-For lane ``i`` of the S10 word, with lane ``i-1`` of lane 0 taken as the
-previous word (``d_prev`` from the DFE, and the error and ``sat_lane`` bit of
-its last lane, which the CDR keeps every cycle):
+The detector takes the S10 word ``m`` in cycle ``t_m + 10`` together with the
+S3 samples ``x`` of the same word, which ``jw_cdr`` delays by 7 cycles. For
+lane ``i``, with ``A[i] = level[d[i]]`` and ``K[a] = tau_level[a]`` from the
+detector's active tables:
 
 .. code-block:: text
 
    q[i]  = !sat_lane[i] && !sat_lane[i-1]
    tr[i] = q[i] && (d[i] != d[i-1])
    o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
-   pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
-   pa[i] = o[i]  ? -(e[i] + e[i-1] + level[0] + level[3]) * level[d[i]] : 0
-   P     = tracking ? sum of pt[i] : sum of pa[i]
+   pt[i] = tr[i] ? x[i]*(A[i-1] + K[d[i]]) - x[i-1]*A[i] : 0
+   pa[i] = o[i]  ? x[i]*A[i-1] - x[i-1]*A[i]             : 0
+   S     = tracking ? sum of pt[i] : sum of pa[i]
    NTR   = tracking ? sum of tr[i] : sum of o[i]
+   P     = NTR == 0 ? 0 : (S <<< 6) >>> msb(NTR)
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
+
+``msb(n)`` is ``floor(log2(n))``, the position of the leading one of ``n``.
+Lane ``i-1`` of lane 0 is the last lane of the previous word. ``d_prev``
+comes from the DFE, and the CDR keeps ``x``, the error and the ``sat_lane``
+bit of the last lane of every S10 word, valid or not. ``rst_n`` clears them.
+``x`` is 7-bit signed in half-LSB, and ``level`` and ``K`` are 8-bit signed,
+so a lane needs two products (``x[i]`` by the 9-bit factor ``A[i-1] +
+K[d[i]]`` and ``x[i-1]`` by ``A[i]``). At 144 lanes ``S`` fits in 23 bits and
+``P`` in 29 bits, so neither wraps.
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
 ``n-1``, so it is left out when either lane is marked (see Saturated lanes).
 ``NTR`` counts the transitions that the form uses, so a word without outer
 transitions, for example on a pattern without them or with the outer levels
-clipped, holds the loop in the acquisition form instead of driving it
-blind.
+clipped, holds the loop in the acquisition form instead of driving it blind.
+The detector takes new ``level`` and ``tau_level`` tables on the word that
+carries ``thr_mark`` or ``upd_mark``, like the other consumers of the tables.
 
-The tracking form ``pt`` is zero on average where the first precursor of the
-equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
-``pa`` is Mueller-Muller over transitions between the outer levels on ``y``
-less the postcursor part of the reference, ``e[i] + level[d[i]] = y[i] -
-alpha*level[d[i-1]]``. For such a transition ``level[d[i]] +
-level[d[i-1]]`` is ``level[0] + level[3]``, and the mean of the sum is
-``level[d[i]]`` times ``h(-1) - (h(1) - alpha)``. The form is therefore zero
-on average where ``h(1) - alpha = h(-1)``, which is ``h(1) = h(-1)`` at the
-cold start and moves toward the tracking zero ``h(-1) = 0`` as ``alpha``
-takes up the first postcursor. It depends on the decisions only through the
-outer levels, which are right on most such transitions even when the eye is
-closed. Both forms are negative when the sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
-in cycle ``t_m + 13``.
+The ``h(0)`` terms of a transition and of the reverse transition cancel, as
+does an offset common to ``x``, so with ``K`` = 0 the mean of both forms is
+``E[a*A]`` times ``h(1) - h(-1)`` of the pulse at the ADC. Both forms are
+therefore zero where the first postcursor and the first precursor of the
+unequalized pulse are equal, and negative when the sampling point is late.
+``K`` moves only the tracking zero, to ``h(-1) - h(1) = (tau/64)*h(0)``.
+``tau`` (register ``TAU``, 0 at reset) is the offset of the tracking zero, and
+the acquisition form never uses it, so a nonzero ``tau`` makes the phase
+step at the form change. :doc:`cdr` gives that step per unit of ``tau`` on
+the channel profiles, and you must keep it within the 6 steps that
+``pi_code`` can move in one cycle.
+
+The normalization makes ``P`` 64 times the mean term per counted transition,
+times 1 to 2, so the loop gain follows neither the eye opening nor the form.
+With 64 to 127 transitions ``P`` equals ``S``. ``P``, ``NTR``, ``NE`` and the
+form flag of word ``m`` are in the detector's output register in cycle
+``t_m + 14``. The normalization shift has a stage of its own.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1262,49 +1285,51 @@ and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
 limit is then a held word. The top of the sweep is
 ``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
-of cycle ``t_m + 13``:
+of cycle ``t_m + 14``:
 
 .. code-block:: text
 
    if (first)  freq = acq ? top : 0,  dir = acq
-   prop  = form ? pd >>> kp_shift : pd <<< acq_kp_gain
+   prop  = form ? rsh(pd <<< kp_gain, kp_shift) : pd <<< acq_kp_gain
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   iterm = ok ? pd >>> (form ? ki_shift : acq_ki_shift) : 0
+   iterm = ok ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
    f1    = freq + iterm + (ok ? sweep : 0)
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
    if (sweep != 0 && f1 >= top)  dir = 1
    if (sweep != 0 && f1 <= -top) dir = 0
 
-``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
-detector used for word ``m``. The acquisition form has its own integral
-shift, because at the cold start the largest mean of ``pa`` over the phase
-is about 2,000 to 4,000 on the channel profiles (see :doc:`cdr`), below the
-drive ``sweep_step * 2**ki_shift`` that the integrator needs to follow the
-sweep at the tracking gain. The doubled integral gain alone would leave the
-loop with a phase margin of about 10 degrees at the whole loop delay, so the
-proportional term of an acquisition-form word is scaled up by
-``2**acq_kp_gain`` (4 at reset), which gives about 50 degrees on the
-linearized loop for a detector gain of 250 to 350 per step per word.
-``first`` is true in the first cycle with
-``cdr_enable`` set after a cycle with it clear, and in the first cycle after
-the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
-``dir`` are replaced by the preset before anything else is formed, so
-acquisition always starts at the top of the sweep and moves down, and one
-pass covers every offset in the range. ``inc`` uses ``freq`` after the preset
-and before this update. When ``cdr_enable`` is clear, ``inc``, ``freq``,
-``dir`` and ``at_limit`` are 0. The sweep turns at ``top``, so it also turns
-where ``freq_limit`` is below ``sweep_limit``.
+   rsh(v, s) = s == 0 ? v : (v + 2**(s-1)) >>> s
 
-The CDR keeps the error and the ``sat_lane`` bit of the last lane of every
-S10 word, valid or not, and ``rst_n`` clears them. At the end of
-cycle ``t_m + 14`` the phase accumulator adds ``inc`` modulo 2^23, and
-``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in cycle
-``t_m + 15``. This is 5 cycles from the detector input and 15 cycles from
-``adc_data``. The clamp keeps every change of ``pi_code`` within 6 steps, and
-``freq`` never wraps. The sticky status bit and interrupt ``FREQ_LIMIT`` are
-set whenever ``at_limit`` is true.
+``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
+detector used for word ``m``. ``rsh`` rounds half up, so a ``P`` that is zero
+on average gives proportional and integral terms that are zero on average.
+A plain ``>>>`` would move the balance point of the integrator by half a unit
+per word. ``kp_gain`` is a left shift of the tracking-form proportional term
+for a detector gain too small for ``kp_shift`` 0. The reset gains and their
+margins on the linearized loop are derived in :doc:`cdr`.
+
+``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
+with it clear, and in the first cycle after the data-path reset if
+``cdr_enable`` is set then. In that cycle ``freq`` and ``dir`` are replaced
+by the preset before anything else is formed, so acquisition always starts
+at the top of the sweep and moves down, and one pass covers every offset in
+the range. ``inc`` uses ``freq`` after the preset and before this update.
+When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and ``at_limit`` are
+0. The sweep turns at ``top``, so it also turns where ``freq_limit`` is below
+``sweep_limit``.
+
+At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
+2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
+cycle ``t_m + 16``. This is 6 cycles from the detector input, the cycle in
+which the word's decisions enter the detector with ``x`` already delayed to
+meet them, and 16 cycles from ``adc_data``. The 7-cycle delay of ``x`` lies
+before the detector input and is not part of the 6. The interpolator and ADC
+of the testbench add 2 cycles, so the whole loop is 18 cycles. The clamp
+keeps every change of ``pi_code`` within 6 steps, and ``freq`` never wraps.
+The sticky status bit and interrupt ``FREQ_LIMIT`` are set whenever
+``at_limit`` is true.
 
 A word that is invalid or has too few transitions therefore leaves the
 integrator and the sweep where they are, while the phase keeps moving at
@@ -1315,7 +1340,7 @@ Capture and lock
 ~~~~~~~~~~~~~~~~
 
 The lock detector works one cycle behind the loop. The loop registers, at the
-end of cycle ``t_m + 13``, the terms of word ``m`` that the lock detector
+end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
 needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
 changed against its value after the preset (so the preset itself is no
 turn), and the pull
@@ -1326,7 +1351,7 @@ turn), and the pull
    need = (sweep_step * capture_frac) >> 4
 
 with ``dir`` before the update. The lock detector adds them to the window
-totals at the end of cycle ``t_m + 14``. A slipping loop beyond the lock-in
+totals at the end of cycle ``t_m + 15``. A slipping loop beyond the lock-in
 edge pulls against the sweep for part of every beat, so ``need`` must stay
 well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
 at the loop delay to keep the bias small (see Start-up budget).
@@ -1423,7 +1448,7 @@ adaptation hold see the new values from the next cycle. ``LOCK_LOST`` is set
 in the cycle after the judging cycle in which ``cdr_lock`` clears, and the
 restore request is a one-cycle pulse in the cycle after the judging cycle
 that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
-the loop fields are used in cycle ``t_m + 13``, and the window fields in the
+the loop fields are used in cycle ``t_m + 14``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
 loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
 ``cdr_lock``, the run counters and the run sum, the timers, the window
@@ -1448,12 +1473,13 @@ Start-up budget
 ~~~~~~~~~~~~~~~
 
 Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
-at any offset up to 200 ppm. One ppm is 1,208 units of ``freq`` at 144 lanes,
-so 200 ppm is 241,592 units, and the top of the sweep at the reset values is
-``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top
-and moves down, so the offset at the far end of the range is reached last.
-The table gives the parts of the start at the reset values, where a window
-is 128 cycles (18,432 UI).
+at any offset up to 200 ppm, and the worst start must leave at least a tenth
+of that. One ppm is 1,208 units of ``freq`` at 144 lanes, so 200 ppm is
+241,592 units, and the top of the sweep at the reset values is
+``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top and
+moves down, so the offset at the far end of the range is reached last. The
+table gives the parts of the start from the far end at the reset values,
+where a window is 128 cycles (18,432 UI).
 
 .. list-table::
    :header-rows: 1
@@ -1461,37 +1487,45 @@ is 128 cycles (18,432 UI).
    * - Part
      - Rule
      - UI
+     - Source
    * - Sweep across the range
-     - 491,448 units at 72 per informative word, about 94 % of the words
-       informative at the cold start
-     - about 1,050,000 at the nominal rate
+     - 491,448 units at 96 per informative word, with 0.890 to 0.938 of the
+       words informative over one UI at the cold start, and a slipping loop
+       pulling against the sweep by 0.072 to 0.104 of its drive
+     - 785,900 to 828,500 at the nominal rate, 877,500 to 903,400 with the
+       slip pull
+     - floating-point sweeps (:doc:`cdr`)
    * - Capture confirmation
-     - ``lock_count`` windows with a run sum above 0
-     - 55,296
+     - ``lock_count`` windows with a run sum above 0, after the window in
+       progress
+     - up to 73,728
+     - register values
    * - Adaptation to the form change
-     - ``form_count`` windows that pass the error count, after the taps and
-       ``alpha`` have opened the eye
-     - at least 36,864
+     - the taps, the levels and ``alpha`` open the eye, then ``form_count``
+       windows pass the error count
+     - 36,864 plus the adaptation
+     - register values, the adaptation not yet measured
    * - Lock windows
      - ``lock_count`` good windows in the tracking form
      - 55,296
+     - register values
 
-The sweep moves more slowly than its nominal rate, because a slipping loop
-pulls against it for part of every beat. On the cycle-accurate model alone
-in closed loop with the testbench profile behind its CTLE at 23 dB, from
-twelve starts at -200 to +200 ppm, the sweep averaged about 46 units per
-cycle, and lock came at 221,040 to 257,904 UI at the near end of the range
-and at 1,603,440 to 1,677,168 UI at the far end, of which 1.49 to 1.57
-million UI were sweep. The worst of these starts leaves 16 % of the budget.
-A false capture costs ``capture_timeout`` windows (1.77 million UI at the
-reset values) before the sweep resumes, so the budget holds only with capture
-on the first pass.
+The known parts add up to 1,069,248 UI at most, which leaves 730,752 UI for
+the adaptation from the cold start to the error count and for the extra
+slow-down of the sweep near the lock-in edge, where a slipping loop pulls
+against the sweep for longer than the slip mean over one UI shows. Neither
+is measured yet. The lock runs of the cycle-accurate model
+(``test_top_loop_model.py``) and the cold starts of the top-level tests
+(``test_top_cdr.py``) measure the whole start against the budget. A false
+capture costs ``capture_timeout`` windows (1.77 million UI at the reset
+values) before the sweep resumes, so the budget holds only with capture on
+the first pass.
 
 The loop gains of both forms follow from the linearized loop with the whole
-loop delay (``dv/model/cdr_linear.py``). For a detector gain of 250 to 350
-per step per word, the tracking form at ``kp_shift`` 0 and ``ki_shift`` 6 has
-a phase margin of about 20 degrees and 9 dB of peaking, and the acquisition
-form at ``acq_kp_gain`` 2 and ``acq_ki_shift`` 5 about 50 degrees and 3 dB.
+loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
+values the tracking form and the acquisition form on the adapted state have
+more than 45 degrees of phase margin, but the acquisition form on the cold
+state has only 41 to 44 degrees (see :doc:`cdr`).
 
 Windowed MLSE (jw_mlse)
 -----------------------
@@ -1685,11 +1719,11 @@ Latency summary
    * - ``adc_data`` to ``d`` and ``e``
      - 10
    * - Phase detector input to ``pi_code``
-     - 5
+     - 6
    * - ``adc_data`` to an adaptive tap update at the FFE
      - 15
    * - ``adc_data`` to ``pi_code``
-     - 15
+     - 16
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 0
      - 12
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 1
