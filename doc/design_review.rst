@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -50,8 +50,11 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_top_full.py`` ``lock_plus_200_gaps_burst``, ``lock_minus_200_precoded``, ``lock_other_offsets``
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
-     - ``c[3]`` held at a programmed value while the CDR loop is closed
-     - ``jw_ffe_adapt_checker`` ``a_pre_hold``; ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
+     - the phase detector works on the FFE input, so no tap moves its zero,
+       and ``c[3]`` adapts like every tap but the anchored main cursor (the
+       earlier hold of ``c[3]`` is removed)
+     - ``test_cdr_sweep.py`` ``test_forms_share_zero`` (the zero moves by at
+       most 0.4 step from the cold to the adapted state); ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
      - the common part of the level updates is removed exactly and the
@@ -478,30 +481,41 @@ covering test does not exist yet or does not pass says so in the last column.
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop
      - high
-     - not fixed; the proposal restores the banks at the loss of lock and
-       counts no capture window while a restore is pending
-     - listed in the known issues
+     - answered by the detector on the FFE input: held at its adapted
+       zero, its acquisition form has a slip mean of 3,282 to 4,397 per
+       word on the three profiles, 0.13 to 0.18 of the sweep drive of
+       24,576, far below the 12/16 of the drive that a capture needs (see
+       :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held);
+       ``test_top_cdr.py`` ``offset_step``
    * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
        acquisition loop has a phase margin of about 10 degrees at the loop
        delay
      - high
      - the proportional term of an acquisition-form word is scaled up by
-       ``2**acq_kp_gain`` (4 at reset), about 50 degrees on the linearized
-       loop
-     - ``test_top_cdr.py`` cold starts; linearized loop margins in the
-       specification
+       ``2**acq_kp_gain``; with the normalized detector on the FFE input
+       ``acq_kp_gain`` resets to 0 and ``acq_ki_shift`` to 8, which gives 47
+       to 49 degrees on the adapted state and 41 to 44 degrees on the cold
+       state (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_loop_margin``, whose cold-state cases
+       are expected failures; ``test_top_cdr.py`` cold starts
    * - M3. Outer levels whose sum is not 0 bias the acquisition form by
        about ``-s**2/2`` per outer transition
      - medium
-     - not fixed; the level mean is 0 at reset, and a symmetric multiplier
-       is proposed
-     - listed in the known issues
+     - removed, because the acquisition form on the FFE input,
+       ``x[i]*A[i-1] - x[i-1]*A[i]``, is antisymmetric: the ``h(0)`` terms of
+       a 0-to-3 transition, ``h(0)*(a3*A0 - a0*A3)``, and of a 3-to-0
+       transition, ``h(0)*(a0*A3 - a3*A0)``, add up to 0 for any levels, and
+       so do the terms of an offset common to ``x``
+     - reading of the specification
    * - M4. The floor of the integral shift moves the balance point of the
        loop by half an integral unit per word, which removes the marginal
        zero of the long-reach profile
      - medium
-     - not fixed
-     - listed in the known issues
+     - the proportional and integral shifts round half up (``rsh``), so a
+       ``P`` that is zero on average moves neither the phase nor the
+       integrator
+     - ``test_cdr_unit.py``
    * - M5. The start-up budget that the specification refers to was missing
      - medium
      - written in the specification from the model runs
@@ -517,3 +531,53 @@ covering test does not exist yet or does not pass says so in the last column.
      - the minimum and both shifts follow the form that the detector used
        for the word
      - reading of the specification
+   * - D1. With windows at the frequency limit left out of capture, a start
+       at an offset equal to the integrator limit (200 ppm) never captures,
+       because the integrator is clamped in most cycles, and the taps never
+       start
+     - high
+     - capture takes the integral term before the clamp and counts windows
+       at the limit; only a window with a sweep turn is left out
+     - ``test_top_cdr.py`` ``limit_cold_start``, a cold start at an offset
+       equal to the limit with and without 0.04 UI of jitter
+   * - D2. The acquisition gain changes several-fold with the eye: an open
+       eye gives about 18 outer transitions per word and a closed one 0.5 to
+       10, so the sweep rate that the loop can follow changes from one
+       channel to another
+     - high
+     - each form's sum is normalized by the leading one of its transition
+       count, and the start is budgeted on the closed-eye profiles; the
+       acquisition ``Kd`` is 2,612 to 2,845 per step per word on the cold
+       state and 2,246 to 2,391 on the adapted state (see :doc:`cdr`)
+     - ``test_top_loop_model.py`` model lock runs and ``test_top_cdr.py``
+       cold starts on the testbench and long-reach profiles, against the
+       two-million-UI budget
+   * - D3. An offset term in both forms gives them different zeros, about 5
+       steps apart at an offset of 1/8, so the form change moves the phase
+       after the FFE has adapted
+     - medium
+     - ``tau`` is 0 at reset and acts only in the tracking form; the
+       specification states the move at the form change, about 1.15 steps
+       per unit of ``tau`` on the adapted state (see :doc:`cdr`)
+     - ``test_top_cdr.py`` ``form_change_offset``, a form change with a
+       nonzero ``tau`` followed by the loop; ``test_cdr_sweep.py``
+       ``test_forms_share_zero`` at ``tau`` 0
+   * - D4. A swap marker and, two cycles later, a restore marker toggle the
+       epoch back, so a stale update from the accumulators before the swap
+       is taken
+     - medium
+     - a restore copies the committed copy, waits while the bank is in
+       flight and puts the bank in flight like a swap, so a swap and a
+       restore are never both in flight on one bank
+     - ``test_top_cdr.py`` ``exact_restore_against_swap``, a restore while a
+       swap marker is in flight and the reverse, with every stale update
+       dropped
+   * - D5. Counted from the ``x`` input of the delay inside the CDR, the
+       CDR latency is 12 to 14 cycles and breaks the limit of 12
+     - low
+     - the limit is counted from the cycle in which the decisions enter the
+       detector with ``x`` already delayed to meet them, 6 cycles to
+       ``pi_code``; ``adc_data`` to ``pi_code`` is 16 cycles, and the
+       data-path drawing shows the ``x`` path
+     - ``test_cdr_unit.py``, the detector-to-``pi_code`` latency in the
+       cycle-accurate comparison
