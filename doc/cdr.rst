@@ -722,7 +722,7 @@ example ``--set cdr_ki_shift=7``).
 ``dv/tests/test_cdr_sweep.py`` checks the CTLE rule and amplitudes, the
 long-reach ``alpha`` and the BER at each error-rate SNR. On the sweeps it
 checks one stable zero per form and state, the two zeros within 6 steps, the
-slip mean and the reach of the acquisition form against the drive, the
+zero of the adapted state within 6 steps of the cold-state zero, the slip mean and the reach of the acquisition form against the drive, the
 adapted MSE at the tracking zero and the phase margins at the register reset
 values. It sweeps the cold state with 2^20 symbols per phase, because the
 long-reach margin there lies within one degree of the limit, and the adapted

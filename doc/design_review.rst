@@ -53,8 +53,8 @@ covering test does not exist yet or does not pass says so in the last column.
      - the phase detector works on the FFE input, so no tap moves its zero,
        and ``c[3]`` adapts like every tap but the anchored main cursor (the
        earlier hold of ``c[3]`` is removed)
-     - ``test_cdr_sweep.py`` ``test_forms_share_zero`` (the zero moves by at
-       most 0.4 step from the cold to the adapted state); ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
+     - ``test_cdr_sweep.py`` ``test_zero_kept_by_adaptation`` (the zero
+       moves by at most 0.4 step from the cold to the adapted state); ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
      - the common part of the level updates is removed exactly and the

@@ -149,6 +149,15 @@ def test_forms_share_zero(state, name):
     check(abs(distance) <= FORM_STEP_LIMIT, f"zeros {distance:+.1f} steps apart")
 
 
+@pytest.mark.parametrize("name", [p.name for p in cdr_sweep.PROFILES], ids=[p.name for p in cdr_sweep.PROFILES])
+def test_zero_kept_by_adaptation(name):
+    start = sweep_summary("cold", name)["forms"]["acquisition"]["zero"]
+    end = sweep_summary("adapted", name)["forms"]["tracking"]["zero"]
+    print(f"{name}: acquisition zero {start} on the cold state, tracking zero {end} on the adapted state")
+    check(start is not None and end is not None, "a form without a stable zero near the pulse peak")
+    check(abs(cdr_sweep.wrap_step(end - start)) <= FORM_STEP_LIMIT, f"zero moved {end - start:+.1f} steps")
+
+
 @pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
 def test_slip_mean(state, name):
     cfg = cdr_linear.register_defaults()
