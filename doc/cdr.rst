@@ -727,7 +727,7 @@ adapted MSE at the tracking zero and the phase margins at the register reset
 values. It sweeps the cold state with 2^20 symbols per phase, because the
 long-reach margin there lies within one degree of the limit, and the adapted
 state with 2^17, which agrees with 2^20 within 0.1 step in the zeros, 1 % in
-``Kd`` and 0.02 dB in the MSE. The file took 57 seconds with two processes
+``Kd`` and 0.02 dB in the MSE. The file took 62 seconds with two processes
 (``pytest -n 2``). Its expected failures are the second acquisition zero of
 the testbench profile and the three tracking zeros in the cold state, the
 long-reach MSE and the acquisition margins in the cold state, and they are

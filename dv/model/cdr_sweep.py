@@ -13,15 +13,19 @@ from model.channel import (ADC_MAX, ADC_MIN, LONG_REACH_CTLE_AMPLITUDE, LONG_REA
                            OPTICAL_CTLE_AMPLITUDE, OPTICAL_CTLE_SHAPE, OPTICAL_LEVELS, STEPS_PER_UI,
                            TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, UNIFORM_LEVELS, Channel,
                            ChannelConfig, Pulse, PulseShape, SymbolSource)
+from model.regs import LEVEL_CTRL, RegisterFile
 
 N_LANES = 144
 TABLE_STEP = STEPS_PER_UI // 16
 TABLE_STEPS = tuple(range(-STEPS_PER_UI // 2, STEPS_PER_UI // 2 + 1, TABLE_STEP))
-DEFAULT_LEVELS = floatrx.LEVEL_UNIT * np.asarray(UNIFORM_LEVELS)
 FORMS = ("acquisition", "tracking")
 STATES = ("cold", "adapted")
-TR_MIN = 16
-ALPHA_MAX = 48 / 64
+
+# Take the levels, the transition minimum and the largest alpha at their reset values
+RESET = RegisterFile()
+DEFAULT_LEVELS = np.asarray(RESET.shadow_thr().level, dtype=float)
+TR_MIN = RESET.cfg()["cdr_tr_min"]
+ALPHA_MAX = ((RESET.values[LEVEL_CTRL] >> 24) & 0x3F) / 64
 E_THRESHOLDS = (8, 12, 16, 20)
 # The AGC holds the mean |x| at 32 half-LSB, so 16 ADC LSB
 ADC_MEAN = 16.0
@@ -400,8 +404,8 @@ def report(summary):
         lines.append(f"    MSE {mse['zero']:.2f} dB at the tracking zero, best {mse['best']:.2f} dB at step "
                      f"{mse['best step']:+d}, loss {mse['loss']:.2f} dB")
         held = summary["held kd"]
-        lines.append(f"    held at the zero: Kd acquisition {held['acquisition']:+.0f}, tracking {held['tracking']:+.0f}; "
-                     f"receiver {summary['receiver']}")
+        lines.append(f"    held at the zero: Kd acquisition {held['acquisition']:+.0f}, "
+                     f"tracking {held['tracking']:+.0f}; receiver {summary['receiver']}")
         slip = summary["held slip"]
         lines.append("    held over one UI: " + ", ".join(f"{key} {value:.1f}" for key, value in slip.items()))
     if "at zero" in summary:

@@ -46,8 +46,8 @@ KNOWN_MARGIN = {
 }
 ZERO_CASES = [(form, state, profile.name) for form in cdr_sweep.FORMS for state in cdr_sweep.STATES
               for profile in cdr_sweep.PROFILES]
-MARGIN_CASES = [("acquisition", state, profile.name) for state in cdr_sweep.STATES for profile in cdr_sweep.PROFILES] + \
-    [("tracking", "adapted", profile.name) for profile in cdr_sweep.PROFILES]
+MARGIN_CASES = [("acquisition", state, profile.name) for state in cdr_sweep.STATES
+                for profile in cdr_sweep.PROFILES] + [("tracking", "adapted", profile.name) for profile in cdr_sweep.PROFILES]
 PAIR_CASES = [(state, profile.name) for state in cdr_sweep.STATES for profile in cdr_sweep.PROFILES]
 
 
