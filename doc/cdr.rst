@@ -540,8 +540,10 @@ moves by the zero distance of the table above (under 0.1 step on the adapted
 state) plus about 1.15 steps per unit of ``tau``. A ``tau`` of 4 moves it by
 about 4.6 steps, and ``|tau|`` must stay at 5 or less to keep the move within
 the 6 steps that ``pi_code`` moves in one cycle. On the long-reach profile a
-``tau`` of -4 moves the tracking zero about 4.5 steps earlier, to about +5.8,
-where the MSE interpolated from the table is about 0.44 dB above the best.
+``tau`` of -4 moves the tracking zero 4.6 steps earlier, to +5.7, where the
+MSE is 0.43 dB above the best, and a ``tau`` of -3 moves it to +6.9 with
+0.48 dB (``python3 -m model.cdr_sweep --profiles "long reach" --states
+adapted --tau -4``).
 
 Loop gains and margins
 ----------------------

@@ -228,9 +228,10 @@ def adapted_receiver(stimulus, step, count=FIT_SYMBOLS):
 class Sweep:
     """Detector figures over the phase for one stimulus and one receiver state, kept per step."""
 
-    def __init__(self, stimulus, state):
+    def __init__(self, stimulus, state, tau=0):
         self.stimulus = stimulus
         self.state = state
+        self.tau = tau
         self.points = {}
         self.receivers = {}
         self.cold = cold_receiver()
@@ -249,8 +250,14 @@ class Sweep:
             self.points[step] = detector(self.stimulus.x(step), self.receiver(step), self.stimulus.symbols)
         return self.points[step]
 
+    def term(self, point, form):
+        """Return one form's P of a point, the tracking form with this sweep's tau."""
+        if form == "tracking":
+            return point[form] + self.tau * point["per tau"]
+        return point[form]
+
     def value(self, step, form):
-        return self.at(step)[form]
+        return self.term(self.at(step), form)
 
     def table(self):
         return [(step, self.at(step)) for step in TABLE_STEPS]
@@ -258,7 +265,7 @@ class Sweep:
     def slope(self, step, form, receiver=None):
         """Return the straight-line slope of P over the 8 steps around a phase."""
         around = range(step - FIT_STEPS + 1, step + FIT_STEPS + 1)
-        values = [self.at(s, receiver)[form] for s in around]
+        values = [self.term(self.at(s, receiver), form) for s in around]
         return float(np.polyfit(np.asarray(around, dtype=float), values, 1)[0])
 
     def zeros(self, form):
@@ -312,7 +319,7 @@ def error_rate(profile, snr_db, symbols, seed=5):
 def summarize(sweep):
     """Return the zeros, Kd, slip mean and receiver figures of both forms of one sweep."""
     result = {"profile": sweep.stimulus.profile.name, "state": sweep.state, "snr_db": sweep.stimulus.snr_db,
-              "symbols": len(sweep.stimulus.symbols), "forms": {}}
+              "symbols": len(sweep.stimulus.symbols), "tau": sweep.tau, "forms": {}}
     for form in FORMS:
         zeros = sweep.zeros(form)
         good = stable(zeros)
@@ -346,7 +353,8 @@ def summarize(sweep):
             result["held kd"] = {form: sweep.slope(step, form, receiver) for form in FORMS}
             held = [sweep.at(s, receiver) for s in TABLE_STEPS]
             result["held table"] = [[s, point] for s, point in zip(TABLE_STEPS, held)]
-            result["held slip"] = {key: float(np.mean([point[key] for point in held[:-1]]))
+            result["held slip"] = {key: float(np.mean([sweep.term(point, key) if key in FORMS else point[key]
+                                                       for point in held[:-1]]))
                                    for key in held[0] if key in FORMS or key.startswith("ne")}
     result["table"] = [[step, point] for step, point in sweep.table()]
     if sweep.state == "adapted":
@@ -373,22 +381,23 @@ def checks(summary):
     return result
 
 
-def sweep_case(profile, state, symbols, snr_db=None):
-    sweep = Sweep(Stimulus(profile, symbols, snr_db), state)
+def sweep_case(profile, state, symbols, snr_db=None, tau=0):
+    sweep = Sweep(Stimulus(profile, symbols, snr_db), state, tau)
     return summarize(sweep)
 
 
 def report(summary):
     """Return the printed lines of one sweep."""
     lines = [f"{summary['profile']} at {summary['snr_db']:.1f} dB, {summary['state']} state, "
-             f"{summary['symbols']} symbols per phase"]
+             f"{summary['symbols']} symbols per phase, tau {summary['tau']}"]
     header = f"    {'phase/UI':>8} {'step':>5} {'P acq':>9} {'outer':>6} {'inform':>6} {'P trk':>9} {'trans':>6}"
     if summary["state"] == "adapted":
         header += f" {'MSE dB':>7}"
     lines.append(header)
     for step, point in summary["table"]:
         line = (f"    {step / STEPS_PER_UI:8.4f} {step:5d} {point['acquisition']:9.0f} {point['outer']:6.1f} "
-                f"{point['informative']:6.3f} {point['tracking']:9.0f} {point['transitions']:6.1f}")
+                f"{point['informative']:6.3f} {point['tracking'] + summary['tau'] * point['per tau']:9.0f} "
+                f"{point['transitions']:6.1f}")
         if summary["state"] == "adapted":
             line += f" {point['mse db']:7.2f}"
         lines.append(line)
@@ -426,6 +435,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="parallel cases")
     parser.add_argument("--profiles", nargs="*", default=[p.name for p in PROFILES])
     parser.add_argument("--states", nargs="*", default=list(STATES))
+    parser.add_argument("--tau", type=int, default=0, help="offset of the tracking zero, in 1/64")
     parser.add_argument("--json", help="file for the summaries")
     args = parser.parse_args()
     start = time.time()
@@ -439,7 +449,7 @@ def main():
               f"({time.time() - start:.0f} s)", flush=True)
 
     # sweep every profile in every state
-    cases = [(profile, state, args.symbols) for state in args.states for profile in profiles]
+    cases = [(profile, state, args.symbols, None, args.tau) for state in args.states for profile in profiles]
     results = []
     with multiprocessing.Pool(args.jobs) as pool:
         for summary in pool.imap(run_case, cases):
