@@ -1303,12 +1303,12 @@ of cycle ``t_m + 14``:
    rsh(v, s) = s == 0 ? v : (v + 2**(s-1)) >>> s
 
 ``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
-detector used for word ``m``. ``rsh`` rounds half up, so a ``P`` that is zero
-on average gives proportional and integral terms that are zero on average.
-A plain ``>>>`` would move the balance point of the integrator by half a unit
-per word. ``kp_gain`` is a left shift of the tracking-form proportional term
-for a detector gain too small for ``kp_shift`` 0. The reset gains and their
-margins on the linearized loop are derived in :doc:`cdr`.
+detector used for word ``m``. ``rsh`` rounds to the nearest value, halves
+up. A plain ``>>>`` would bias the terms by half a unit per word and move the
+balance point of the integrator. ``kp_gain`` is a left shift of the
+tracking-form proportional term for a detector gain too small for
+``kp_shift`` 0. The reset gains and their margins on the linearized loop are
+derived in :doc:`cdr`.
 
 ``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
 with it clear, and in the first cycle after the data-path reset if
