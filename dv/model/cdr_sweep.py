@@ -13,6 +13,7 @@ from model.channel import (ADC_MAX, ADC_MIN, LONG_REACH_CTLE_AMPLITUDE, LONG_REA
                            OPTICAL_CTLE_AMPLITUDE, OPTICAL_CTLE_SHAPE, OPTICAL_LEVELS, STEPS_PER_UI,
                            TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, UNIFORM_LEVELS, Channel,
                            ChannelConfig, Pulse, PulseShape, SymbolSource)
+from model.fixed import CDR_NORM_MSB_MIN
 from model.regs import LEVEL_CTRL, RegisterFile
 
 N_LANES = 144
@@ -35,6 +36,12 @@ FIT_STEPS = 4
 # Zeros of the two forms may differ by as much as pi_code moves in one cycle
 FORM_STEP_LIMIT = 6
 MSE_LIMIT_DB = 0.5
+# freq units per ppm at 144 lanes, 2**16 per step and 128 steps per UI
+FREQ_PER_PPM = (1 << 16) * STEPS_PER_UI * N_LANES * 1e-6
+FAR_END_PPM = 200
+# A side lobe must stay below this share of the sweep drive
+SIDE_LOBE_LIMIT = 0.5
+norm_msb_min = CDR_NORM_MSB_MIN
 
 
 @dataclass(frozen=True)
@@ -131,8 +138,11 @@ def decide(y, levels, alpha):
 
 
 def normalize(total, count, minimum):
-    """Return the per-word P of the loop: the sum scaled by 64 over the leading one of its count."""
-    scale = 64.0 / 2.0 ** np.floor(np.log2(np.maximum(count, 1)))
+    """Return the per-word P of the loop: the sum scaled by 64 over the leading one of its count.
+
+    Counts below 2**CDR_NORM_MSB_MIN get the scale of that count.
+    """
+    scale = 64.0 / 2.0 ** np.maximum(np.floor(np.log2(np.maximum(count, 1))), norm_msb_min)
     return np.where(count >= minimum, total * scale, 0.0)
 
 
@@ -309,6 +319,59 @@ def nearest(zeros, step):
     return min(zeros, key=lambda z: abs(wrap_step(z[0] - step)), default=None)
 
 
+def per_informative(point):
+    return point["acquisition"] / point["informative"] if point["informative"] else 0.0
+
+
+def lobes(table, zero, measure=None):
+    """Return the main-lobe peak and the largest P outside it, per informative word, for each sweep direction.
+
+    table holds (step, point) over one UI with the last row repeating the first, and zero is the
+    stable zero of the acquisition form. A downward sweep is held by the positive lobe before the
+    zero, an upward sweep by the negative lobe after it. With measure, a function from a step to a
+    point, every peak is located again at 2-step spacing within half a table step.
+    """
+    steps = [step for step, _ in table[:-1]]
+    values = np.array([per_informative(point) for _, point in table[:-1]])
+    count = len(values)
+
+    def peak(k, sign):
+        if measure is None:
+            return float(values[k]), steps[k]
+        around = [(values[k], steps[k])] + [(per_informative(measure(steps[k] + offset)), steps[k] + offset)
+                                             for offset in (-4, -2, 2, 4)]
+        value, step = max(around, key=lambda item: sign * item[0])
+        return float(value), wrap_step(step)
+
+    # find the sign change from + to - next to the zero
+    crossings = [k for k in range(count) if values[k] > 0 >= values[(k + 1) % count]]
+    if not crossings:
+        return None
+    start = min(crossings, key=lambda k: abs(wrap_step(steps[k] + TABLE_STEP / 2 - zero)))
+
+    # walk each main lobe away from the zero while it keeps its sign
+    positive = []
+    k = start
+    while values[k] > 0 and len(positive) < count:
+        positive.append(k)
+        k = (k - 1) % count
+    negative = []
+    k = (start + 1) % count
+    while values[k] < 0 and len(negative) < count:
+        negative.append(k)
+        k = (k + 1) % count
+
+    result = {}
+    for direction, lobe, sign in (("downward", positive, 1.0), ("upward", negative, -1.0)):
+        outside = [k for k in range(count) if k not in lobe and sign * values[k] > 0]
+        main, main_step = peak(max(lobe, key=lambda k: sign * values[k]), sign)
+        side, side_step = 0.0, None
+        if outside:
+            side, side_step = peak(max(outside, key=lambda k: sign * values[k]), sign)
+        result[direction] = {"main": main, "main step": main_step, "side": side, "side step": side_step}
+    return result
+
+
 def error_rate(profile, snr_db, symbols, seed=5):
     """Return the floating-point receiver's BER on a profile at an SNR, and the alpha it used."""
     cfg = profile.config(snr_db, seed)
@@ -357,13 +420,48 @@ def summarize(sweep):
                                                        for point in held[:-1]]))
                                    for key in held[0] if key in FORMS or key.startswith("ne")}
     result["table"] = [[step, point] for step, point in sweep.table()]
+
+    # judge the sweep on the state that the loop holds while it slips
+    if sweep.state == "cold" and acquisition["zero"] is not None:
+        result["lobes"] = lobes(result["table"], acquisition["zero"], sweep.at)
+    elif "held table" in result:
+        result["lobes"] = lobes(result["held table"], tracking["zero"], lambda s: sweep.at(s, receiver))
     if sweep.state == "adapted":
         result["mse table"] = [[step, sweep.value(step, "mse db")] for step in TABLE_STEPS]
     return result
 
 
-def checks(summary):
+def describe_side(lobe):
+    if lobe["side step"] is None:
+        return "none of the same sign"
+    return f"{lobe['side']:+.0f} at step {lobe['side step']:+d}"
+
+
+def sweep_drive(cfg=None):
+    """Return the P per informative word that cancels the sweep step in the integrator."""
+    cfg = cfg or RESET.cfg()
+    return cfg["cdr_sweep_step"] << cfg["cdr_acq_ki_shift"]
+
+
+def sweep_time(summary, cfg=None):
+    """Return the UI of a cold sweep from the top to the far end at 200 ppm, nominal and with the slip pull.
+
+    The sweep moves only on informative words, and a slipping loop pulls against it by its slip
+    mean per informative word over the integral shift.
+    """
+    cfg = cfg or RESET.cfg()
+    top = min(cfg["cdr_sweep_limit"], cfg["cdr_freq_limit"])
+    span = top + round(FAR_END_PPM * FREQ_PER_PPM)
+    share = float(np.mean([point["informative"] for _, point in summary["table"][:-1]]))
+    pull = abs(summary["forms"]["acquisition"]["slip"]) / share / 2 ** cfg["cdr_acq_ki_shift"]
+    step = cfg["cdr_sweep_step"]
+    return {"span": span, "informative": share, "pull": pull / step,
+            "nominal": span / step / share * N_LANES, "pulled": span / (step - pull) / share * N_LANES}
+
+
+def checks(summary, drive=None):
     """Return the acceptance checks of one sweep as (name, passed, detail)."""
+    drive = drive or sweep_drive()
     result = []
     for form in FORMS:
         found = summary["forms"][form]["stable"]
@@ -373,6 +471,15 @@ def checks(summary):
     result.append(("zeros of the two forms within 6 steps",
                    distance is not None and abs(distance) <= FORM_STEP_LIMIT,
                    "no zero" if distance is None else f"{distance:+.1f} steps"))
+    found = summary.get("lobes")
+    for direction in ("downward", "upward"):
+        lobe = None if found is None else found[direction]
+        result.append((f"main lobe holds the drive {drive} on a {direction} sweep",
+                       lobe is not None and abs(lobe["main"]) >= drive,
+                       "no lobe" if lobe is None else f"{lobe['main']:+.0f}"))
+        result.append((f"side lobes below half the drive on a {direction} sweep",
+                       lobe is not None and np.sign(lobe["main"]) * lobe["side"] < SIDE_LOBE_LIMIT * drive,
+                       "no lobe" if lobe is None else describe_side(lobe)))
     if summary["state"] == "adapted":
         mse = summary.get("mse")
         result.append(("adapted MSE at the tracking zero within 0.5 dB of the best phase",
@@ -417,6 +524,9 @@ def report(summary):
                      f"tracking {held['tracking']:+.0f}; receiver {summary['receiver']}")
         slip = summary["held slip"]
         lines.append("    held over one UI: " + ", ".join(f"{key} {value:.1f}" for key, value in slip.items()))
+    for direction, lobe in (summary.get("lobes") or {}).items():
+        lines.append(f"    {direction} sweep, P per informative word: main lobe {lobe['main']:+.0f} at step "
+                     f"{lobe['main step']:+d}, largest outside {describe_side(lobe)}")
     if "at zero" in summary:
         lines.append(f"    at the tracking zero: {json.dumps({k: round(v, 3) for k, v in summary['at zero'].items()})}")
     for name, passed, detail in checks(summary):
@@ -436,9 +546,16 @@ def main():
     parser.add_argument("--profiles", nargs="*", default=[p.name for p in PROFILES])
     parser.add_argument("--states", nargs="*", default=list(STATES))
     parser.add_argument("--tau", type=int, default=0, help="offset of the tracking zero, in 1/64")
+    parser.add_argument("--norm-msb-min", type=int, default=CDR_NORM_MSB_MIN,
+                        help="least leading-one position of the normalization")
     parser.add_argument("--json", help="file for the summaries")
     args = parser.parse_args()
     start = time.time()
+
+    # set the floor before the pool forks
+    global norm_msb_min
+    norm_msb_min = args.norm_msb_min
+    print(f"normalization floor {norm_msb_min}, sweep drive {sweep_drive()}", flush=True)
 
     # check the operating points
     profiles = [profile_named(name) for name in args.profiles]
@@ -455,6 +572,14 @@ def main():
         for summary in pool.imap(run_case, cases):
             results.append(summary)
             print("\n" + "\n".join(report(summary)) + f"\n  ({time.time() - start:.0f} s)", flush=True)
+
+    # time the cold sweep across the range
+    for summary in results:
+        if summary["state"] == "cold":
+            budget = sweep_time(summary)
+            print(f"{summary['profile']}: sweep of {budget['span']} units, {budget['informative']:.3f} of the words "
+                  f"informative, slip pull {budget['pull']:.3f} of the step, {budget['nominal']:,.0f} UI nominal, "
+                  f"{budget['pulled']:,.0f} UI with the pull", flush=True)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(results, handle, indent=1)
