@@ -7,6 +7,7 @@ import numpy as np
 
 from model.cdr import CdrLoop
 from model.channel import Channel
+from model.fixed import CDR_NORM_MSB_MIN
 from model.regs import RegisterFile
 
 CLOCK_HZ = 368.9e6
@@ -31,9 +32,7 @@ def msb(count):
 
 def register_defaults():
     """Return the loop fields at their reset values, as the data path sees them."""
-    cfg = RegisterFile().cfg()
-    cfg.setdefault("cdr_kp_gain", 0)
-    return cfg
+    return RegisterFile().cfg()
 
 
 @dataclass
@@ -104,7 +103,7 @@ class SimpleFront:
             term = x * level_prev - x_prev * level_now
         total = int(np.where(used, term, 0).sum())
         count = int(used.sum())
-        p = 0 if count == 0 else (total << 6) >> msb(count)
+        p = 0 if count == 0 else (total << 6) >> max(msb(count), CDR_NORM_MSB_MIN)
         self.carry_d = int(d[-1])
         self.carry_x = int(x[-1])
         return p, count, d, e
@@ -145,8 +144,8 @@ def detector_gain(cfg, taps, tables=None, span=8, words=200, tracking=True):
 class LinearLoop:
     """Small-signal loop of the loop filter with the whole loop delay.
 
-    The proportional gain is 2**(kp_gain - kp_shift) and the integral gain 2**-ki_shift; the
-    acquisition form is kp_gain = acq_kp_gain, kp_shift = 0 and ki_shift = acq_ki_shift.
+    The proportional gain is 2**(kp_gain - kp_shift) and the integral gain 2**-ki_shift. The
+    acquisition form takes acq_kp_gain, acq_kp_shift and acq_ki_shift in their place.
     """
 
     kd: float
@@ -222,7 +221,8 @@ def tracking_loop(kd, cfg=None, **delays):
 
 def acquisition_loop(kd, cfg=None, **delays):
     cfg = cfg or register_defaults()
-    return LinearLoop(kd, 0, cfg["cdr_acq_ki_shift"], kp_gain=cfg["cdr_acq_kp_gain"], **delays)
+    return LinearLoop(kd, cfg["cdr_acq_kp_shift"], cfg["cdr_acq_ki_shift"], kp_gain=cfg["cdr_acq_kp_gain"],
+                      **delays)
 
 
 def form_loop(form, kd, cfg=None, **delays):
@@ -334,7 +334,8 @@ def main():
     cfg = register_defaults()
     cfg.update({name: int(value, 0) for name, value in (item.split("=") for item in args.set)})
     print("reset values: " + ", ".join(f"{name} {cfg[name]}" for name in (
-        "cdr_kp_gain", "cdr_kp_shift", "cdr_ki_shift", "cdr_acq_kp_gain", "cdr_acq_ki_shift")), flush=True)
+        "cdr_kp_gain", "cdr_kp_shift", "cdr_ki_shift", "cdr_acq_kp_gain", "cdr_acq_kp_shift",
+        "cdr_acq_ki_shift")), flush=True)
     for form, gains in (("tracking", args.tracking), ("acquisition", args.acquisition)):
         for kd in gains:
             print(describe(form, kd, cfg), flush=True)
