@@ -23,7 +23,7 @@ from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_CTLE_AMPLITUDE, LONG
 # Sweep the adapted state on a short record
 # On the adapted state 2^17 symbols per phase agree with the 2^20 sweep (python3 -m model.cdr_sweep)
 # within 0.1 step in the zeros, 1 % in Kd and 0.02 dB in the MSE. The cold state keeps the full
-# record, because its long-reach margin lies within one degree of the limit.
+# record, because its long-reach lobes lie within 5 % of the sweep drive.
 SWEEP_SYMBOLS = {"cold": 1 << 20, "adapted": 1 << 17}
 
 CTLE_PROFILES = [
@@ -33,17 +33,16 @@ CTLE_PROFILES = [
 
 COLD_TRACKING = "the tracking form has three stable zeros on the cold state, where it is never used"
 KNOWN_ZEROS = {
-    ("acquisition", "cold", "testbench"): "a second stable zero at step +45.0 (Kd -1,663) on the cold state",
+    ("acquisition", "cold", "testbench"): "a second stable zero at step +44.9 (Kd -613) on the cold state",
     ("tracking", "cold", "testbench"): COLD_TRACKING,
     ("tracking", "cold", "long reach"): COLD_TRACKING,
     ("tracking", "cold", "optical"): COLD_TRACKING,
 }
 KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
-KNOWN_MARGIN = {
-    ("acquisition", "cold", name): "the proportional factor of the acquisition form cannot go below 1, "
-                                   "which leaves 41 to 44 degrees at the cold-state Kd"
-    for name in ("testbench", "long reach", "optical")
-}
+KNOWN_REACH = {("cold", "long reach"): "the acquisition P of the long-reach cold state reaches only -15,393 per "
+                                        "word against the drive of 16,384"}
+KNOWN_SIDE_LOBES = {("cold", "testbench"): "the upward side lobe of the testbench cold state reaches -9,250 per "
+                                           "informative word, 0.56 of the drive of 16,384"}
 ZERO_CASES = [(form, state, profile.name) for form in cdr_sweep.FORMS for state in cdr_sweep.STATES
               for profile in cdr_sweep.PROFILES]
 MARGIN_CASES = [("acquisition", state, profile.name) for state in cdr_sweep.STATES
@@ -158,7 +157,7 @@ def test_zero_kept_by_adaptation(name):
     check(abs(cdr_sweep.wrap_step(end - start)) <= FORM_STEP_LIMIT, f"zero moved {end - start:+.1f} steps")
 
 
-@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+@pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_REACH), ids=[case_id(c) for c in PAIR_CASES])
 def test_slip_mean(state, name):
     cfg = cdr_linear.register_defaults()
     drive = cfg["cdr_sweep_step"] << cfg["cdr_acq_ki_shift"]
@@ -179,6 +178,23 @@ def test_slip_mean(state, name):
     check(high >= drive and low <= -drive, f"P from {low:.0f} to {high:.0f} against {drive}")
 
 
+@pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_SIDE_LOBES), ids=[case_id(c) for c in PAIR_CASES])
+def test_side_lobes(state, name):
+    drive = cdr_sweep.sweep_drive(cdr_linear.register_defaults())
+    found = sweep_summary(state, name).get("lobes")
+    check(found is not None, "no acquisition zero to find the main lobes from")
+
+    # compare the largest P outside each main lobe with half the drive
+    failed = []
+    for direction, lobe in found.items():
+        sign = np.sign(lobe["main"])
+        print(f"{name}, {state} state, {direction} sweep: main lobe {lobe['main']:+.0f}, largest outside "
+              f"{cdr_sweep.describe_side(lobe)}, drive {drive}")
+        if sign * lobe["side"] >= cdr_sweep.SIDE_LOBE_LIMIT * drive:
+            failed.append(f"{direction} side lobe {lobe['side']:+.0f} against half of {drive}")
+    check(not failed, "; ".join(failed))
+
+
 @pytest.mark.parametrize("name", [pytest.param(p.name, marks=simrun.known_failure(KNOWN_MSE[p.name]))
                                   if p.name in KNOWN_MSE else p.name for p in cdr_sweep.PROFILES],
                          ids=[p.name for p in cdr_sweep.PROFILES])
@@ -190,8 +206,7 @@ def test_adapted_mse_at_zero(name):
     check(mse["loss"] <= cdr_sweep.MSE_LIMIT_DB, f"{mse['loss']:.2f} dB above the best phase")
 
 
-@pytest.mark.parametrize("form,state,name", marked(MARGIN_CASES, KNOWN_MARGIN),
-                         ids=[case_id(c) for c in MARGIN_CASES])
+@pytest.mark.parametrize("form,state,name", MARGIN_CASES, ids=[case_id(c) for c in MARGIN_CASES])
 def test_loop_margin(form, state, name):
     kd = sweep_summary(state, name)["forms"][form]["kd"]
     check(kd is not None, "no stable zero")
