@@ -22,9 +22,15 @@ gain and the noise of the detector.
 
 Each form's sum over a word is normalized by its count of contributing
 transitions, a shift by the position of the count's leading one, so ``P`` is
-64 times the mean term per transition, times 1 to 2. The loop gain then
-follows neither the eye opening nor the form, and the sweep rate that the
-loop can follow is the same on a closed and an open eye.
+64 times the mean term per transition, times 1 to 2. The shift is never less
+than ``CDR_NORM_MSB_MIN`` (3), so a word with fewer than 8 transitions is
+scaled as if it had 8. Without that floor the one to three outer transitions
+of a word near the middle of a closed eye would be scaled by 32 or 64, and
+those phases would form side lobes strong enough to hold the sweep. On the
+cold state a word holds 0.5 to 10 outer transitions, so there ``P`` is 8
+times the sum on almost every word. On an open eye the normalization sets
+the gain, and the acquisition ``Kd`` of the cold and the adapted state differ
+by less than a factor of 1.5.
 
 Channel profiles with a CTLE
 ----------------------------
@@ -153,8 +159,8 @@ channel.
 ``P`` is the mean over the words of a record of the per-word value that the
 loop takes. It is 0 on a word whose count of contributing transitions is
 below the form's minimum (16 in the tracking form and 1 in the acquisition
-form, at the reset value of ``cdr_tr_min``). The floor of the normalization
-shift is left out, and no lane is marked as saturated. A word is informative
+form, at the reset value of ``cdr_tr_min``). The normalization includes its
+floor, and no lane is marked as saturated. A word is informative
 in the acquisition form when it has at least one outer transition.
 
 A zero is a sign change between two points of the 1/16 UI table, located
@@ -173,9 +179,18 @@ The sweeps are judged by four rules:
   ``pi_code`` moves in one cycle.
 * The adapted MSE at the tracking zero is within 0.5 dB of the best phase.
 * The slip mean of the acquisition form stays below a third of the sweep
-  drive ``sweep_step * 2**acq_ki_shift`` (24,576 at the reset values), and
-  its ``P`` reaches that drive in both directions. A slip on the adapted
-  state is judged on the held receiver.
+  drive ``sweep_step * 2**acq_ki_shift`` (16,384 at the reset values), and
+  its ``P`` reaches that drive in both directions.
+* In each sweep direction the main lobe of the acquisition form holds the
+  drive, and no side lobe reaches half of it. A downward sweep is held by
+  the positive lobe before the stable zero and an upward sweep by the
+  negative lobe after it. The main lobe is the stretch of table points of
+  that sign next to the zero, and a side lobe is any point of that sign
+  outside it. Both are taken per informative word, because the sweep and
+  the integrator move only on informative words, and each peak is located
+  again at 2-step spacing within half a table step.
+
+A slip and the lobes on the adapted state are judged on the held receiver.
 
 Cold state
 ----------
@@ -191,23 +206,23 @@ Testbench profile at 20.1 dB:
    ==========  =============  =====  ===========  ==========  ===========
    Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
    ==========  =============  =====  ===========  ==========  ===========
-      -0.5000        -23,885    1.3        0.737      -6,398         91.4
-      -0.4375         18,262    1.0        0.626       5,934         95.1
-      -0.3750         30,854    2.0        0.865       6,366         96.3
-      -0.3125         21,316    3.3        0.965         855         95.7
-      -0.2500          4,464    4.0        0.981      -6,216         95.3
-      -0.1875          6,599    4.3        0.984      -7,782         96.0
-      -0.1250         41,269    6.2        0.998       5,146         96.6
-      -0.0625         41,477    8.7        1.000      13,326         97.8
-      +0.0000         22,911    9.8        1.000       8,807         98.5
-      +0.0625            674    9.6        1.000         139         97.8
-      +0.1250        -22,149    8.3        1.000      -7,096         95.7
-      +0.1875        -41,640    6.2        0.998      -7,256         93.6
-      +0.2500        -29,574    3.9        0.978       2,524         93.6
-      +0.3125          3,494    3.3        0.965       7,267         92.8
-      +0.3750         -6,912    3.6        0.971         466         91.2
-      +0.4375        -26,109    2.8        0.941      -7,966         90.5
-      +0.5000        -24,204    1.3        0.746      -6,392         91.5
+      -0.5000         -5,069    1.3        0.737      -6,398         91.4
+      -0.4375          3,364    1.0        0.626       5,934         95.1
+      -0.3750          7,905    2.0        0.865       6,366         96.3
+      -0.3125          7,509    3.3        0.965         855         95.7
+      -0.2500          1,809    4.0        0.981      -6,216         95.3
+      -0.1875          2,875    4.3        0.984      -7,782         96.0
+      -0.1250         24,280    6.2        0.998       5,146         96.6
+      -0.0625         33,138    8.7        1.000      13,326         97.8
+      +0.0000         19,896    9.8        1.000       8,807         98.5
+      +0.0625            521    9.6        1.000         139         97.8
+      +0.1250        -17,166    8.3        1.000      -7,096         95.7
+      +0.1875        -24,698    6.2        0.998      -7,256         93.6
+      +0.2500        -12,208    3.9        0.978       2,524         93.6
+      +0.3125          1,214    3.3        0.965       7,267         92.8
+      +0.3750         -2,602    3.6        0.971         466         91.2
+      +0.4375         -8,247    2.8        0.941      -7,966         90.5
+      +0.5000         -5,089    1.3        0.746      -6,392         91.5
    ==========  =============  =====  ===========  ==========  ===========
 
 Long-reach profile at 18.8 dB:
@@ -217,23 +232,23 @@ Long-reach profile at 18.8 dB:
    ==========  =============  =====  ===========  ==========  ===========
    Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
    ==========  =============  =====  ===========  ==========  ===========
-      -0.5000        -20,208    1.3        0.735      -5,875         90.0
-      -0.4375          2,334    0.7        0.512       2,850         93.7
-      -0.3750         21,766    1.2        0.698       5,838         95.1
-      -0.3125         21,349    2.2        0.887       1,617         94.8
-      -0.2500          9,838    3.0        0.953      -3,971         94.3
-      -0.1875          2,871    3.3        0.961      -6,865         94.2
-      -0.1250         23,272    3.9        0.980      -1,076         94.2
-      -0.0625         37,397    5.5        0.996       6,788         94.1
-      +0.0000         26,472    6.6        0.999       6,758         94.0
-      +0.0625          6,881    6.8        0.999       1,612         93.2
-      +0.1250        -14,243    6.1        0.997      -3,416         91.8
-      +0.1875        -32,458    4.7        0.991      -4,305         90.7
-      +0.2500        -30,084    3.2        0.955         770         91.1
-      +0.3125         -1,847    2.6        0.928       4,907         90.8
-      +0.3750           -542    2.8        0.938       1,063         89.1
-      +0.4375        -15,272    2.4        0.907      -5,632         88.1
-      +0.5000        -20,287    1.3        0.734      -5,874         90.1
+      -0.5000         -4,289    1.3        0.735      -5,875         90.0
+      -0.4375            386    0.7        0.512       2,850         93.7
+      -0.3750          4,338    1.2        0.698       5,838         95.1
+      -0.3125          5,722    2.2        0.887       1,617         94.8
+      -0.2500          3,269    3.0        0.953      -3,971         94.3
+      -0.1875            995    3.3        0.961      -6,865         94.2
+      -0.1250          9,285    3.9        0.980      -1,076         94.2
+      -0.0625         19,776    5.5        0.996       6,788         94.1
+      +0.0000         16,608    6.6        0.999       6,758         94.0
+      +0.0625          4,409    6.8        0.999       1,612         93.2
+      +0.1250         -8,347    6.1        0.997      -3,416         91.8
+      +0.1875        -15,393    4.7        0.991      -4,305         90.7
+      +0.2500        -10,700    3.2        0.955         770         91.1
+      +0.3125           -629    2.6        0.928       4,907         90.8
+      +0.3750           -191    2.8        0.938       1,063         89.1
+      +0.4375         -4,323    2.4        0.907      -5,632         88.1
+      +0.5000         -4,256    1.3        0.734      -5,874         90.1
    ==========  =============  =====  ===========  ==========  ===========
 
 Optical profile at 20.7 dB:
@@ -243,23 +258,23 @@ Optical profile at 20.7 dB:
    ==========  =============  =====  ===========  ==========  ===========
    Phase (UI)  Acquisition P  Outer  Informative  Tracking P  Transitions
    ==========  =============  =====  ===========  ==========  ===========
-      -0.5000        -16,762    0.6        0.428      -6,797         91.6
-      -0.4375         12,163    0.5        0.380       3,685         94.9
-      -0.3750         25,858    1.4        0.758       3,332         96.6
-      -0.3125         25,394    2.8        0.939      -1,963         96.4
-      -0.2500         12,494    3.8        0.978      -6,984         95.7
-      -0.1875          5,275    4.3        0.985      -5,741         95.9
-      -0.1250         31,471    5.6        0.995       6,788         96.1
-      -0.0625         38,819    7.5        1.000      13,583         97.3
-      +0.0000         22,125    8.5        1.000       8,866         98.3
-      +0.0625            698    8.4        1.000          41         97.9
-      +0.1250        -21,726    7.3        0.999      -7,631         95.8
-      +0.1875        -38,874    5.6        0.995      -8,693         93.3
-      +0.2500        -22,838    4.0        0.980        -192         92.7
-      +0.3125           -966    3.5        0.969       5,765         91.6
-      +0.3750        -15,130    3.3        0.962       1,123         91.0
-      +0.4375        -29,568    2.0        0.870      -6,814         91.2
-      +0.5000        -17,096    0.6        0.435      -6,781         91.7
+      -0.5000         -2,693    0.6        0.428      -6,797         91.6
+      -0.4375          1,858    0.5        0.380       3,685         94.9
+      -0.3750          5,602    1.4        0.758       3,332         96.6
+      -0.3125          7,925    2.8        0.939      -1,963         96.4
+      -0.2500          4,936    3.8        0.978      -6,984         95.7
+      -0.1875          2,318    4.3        0.985      -5,741         95.9
+      -0.1250         16,897    5.6        0.995       6,788         96.1
+      -0.0625         27,252    7.5        1.000      13,583         97.3
+      +0.0000         17,419    8.5        1.000       8,866         98.3
+      +0.0625            505    8.4        1.000          41         97.9
+      +0.1250        -14,956    7.3        0.999      -7,631         95.8
+      +0.1875        -20,995    5.6        0.995      -8,693         93.3
+      +0.2500         -9,520    4.0        0.980        -192         92.7
+      +0.3125           -391    3.5        0.969       5,765         91.6
+      +0.3750         -5,329    3.3        0.962       1,123         91.0
+      +0.4375         -7,526    2.0        0.870      -6,814         91.2
+      +0.5000         -2,742    0.6        0.435      -6,781         91.7
    ==========  =============  =====  ===========  ==========  ===========
 
 Adapted state
@@ -280,23 +295,23 @@ Testbench profile at 20.1 dB:
    ==========  =============  ==========  ========  ==================
    Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
    ==========  =============  ==========  ========  ==================
-      -0.5000        150,174     104,087    -14.54              -9,753
-      -0.4375        123,722      89,128    -15.80              13,137
-      -0.3750        109,384      78,618    -16.79              24,835
-      -0.3125         98,543      70,183    -17.83              30,690
-      -0.2500         86,334      60,739    -18.66              37,364
-      -0.1875         72,725      50,373    -19.19              41,541
-      -0.1250         56,818      38,737    -19.40              43,886
-      -0.0625         38,563      26,074    -19.38              35,939
-      +0.0000         19,473      13,127    -19.24              19,202
-      +0.0625            380         190    -19.00                 380
-      +0.1250        -18,819     -12,825    -18.57             -18,896
-      +0.1875        -37,826     -25,767    -17.86             -37,409
-      +0.2500        -55,349     -37,907    -16.66             -53,747
-      +0.3125        -70,267     -48,072    -14.60             -37,488
-      +0.3750        -81,624     -54,579    -11.49             -14,365
-      +0.4375        -89,613     -56,114     -7.76             -18,213
-      +0.5000        -89,465     -53,894     -4.18             -10,182
+      -0.5000        149,527     104,087    -14.54              -4,847
+      -0.4375        123,409      89,128    -15.80               6,085
+      -0.3750        109,089      78,618    -16.79              13,283
+      -0.3125         98,248      70,183    -17.83              24,169
+      -0.2500         86,075      60,739    -18.66              35,203
+      -0.1875         72,511      50,373    -19.19              40,877
+      -0.1250         56,653      38,737    -19.40              43,682
+      -0.0625         38,453      26,074    -19.38              35,839
+      +0.0000         19,421      13,127    -19.24              19,151
+      +0.0625            384         190    -19.00                 384
+      +0.1250        -18,757     -12,825    -18.57             -18,834
+      +0.1875        -37,709     -25,767    -17.86             -37,267
+      +0.2500        -55,185     -37,907    -16.66             -51,771
+      +0.3125        -70,062     -48,072    -14.60             -27,089
+      +0.3750        -81,418     -54,579    -11.49              -8,115
+      +0.4375        -89,401     -56,114     -7.76              -9,178
+      +0.5000        -89,269     -53,894     -4.18              -5,049
    ==========  =============  ==========  ========  ==================
 
 Long-reach profile at 18.8 dB:
@@ -306,23 +321,23 @@ Long-reach profile at 18.8 dB:
    ==========  =============  ==========  ========  ==================
    Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
    ==========  =============  ==========  ========  ==================
-      -0.5000        151,105     100,449    -13.60              -5,659
-      -0.4375        123,260      87,880    -14.76               9,433
-      -0.3750        106,910      76,799    -15.59              22,763
-      -0.3125         97,129      69,148    -16.45              30,009
-      -0.2500         85,885      60,384    -17.12              34,280
-      -0.1875         73,106      50,674    -17.56              36,343
-      -0.1250         58,358      39,901    -17.74              38,139
-      -0.0625         41,513      28,112    -17.72              34,359
-      +0.0000         23,483      15,825    -17.54              22,122
-      +0.0625          5,271       3,476    -17.23               5,185
-      +0.1250        -12,883      -8,842    -16.72             -12,786
-      +0.1875        -30,693     -20,871    -15.93             -30,219
-      +0.2500        -47,539     -32,000    -14.68             -45,917
-      +0.3125        -62,270     -41,066    -12.70             -38,375
-      +0.3750        -73,976     -46,462     -9.92             -17,288
-      +0.4375        -81,835     -48,429     -6.72             -12,039
-      +0.5000        -80,024     -47,236     -3.67              -5,867
+      -0.5000        149,618     100,449    -13.60              -3,134
+      -0.4375        122,929      87,880    -14.76               4,838
+      -0.3750        106,659      76,799    -15.59              14,015
+      -0.3125         96,854      69,148    -16.45              24,844
+      -0.2500         85,626      60,384    -17.12              32,560
+      -0.1875         72,896      50,674    -17.56              35,838
+      -0.1250         58,188      39,901    -17.74              37,957
+      -0.0625         41,394      28,112    -17.72              34,279
+      +0.0000         23,422      15,825    -17.54              22,062
+      +0.0625          5,262       3,476    -17.23               5,178
+      +0.1250        -12,835      -8,842    -16.72             -12,739
+      +0.1875        -30,589     -20,871    -15.93             -30,056
+      +0.2500        -47,381     -32,000    -14.68             -43,915
+      +0.3125        -62,052     -41,066    -12.70             -28,780
+      +0.3750        -73,727     -46,462     -9.92             -10,115
+      +0.4375        -81,587     -48,429     -6.72              -6,590
+      +0.5000        -79,887     -47,236     -3.67              -3,206
    ==========  =============  ==========  ========  ==================
 
 Optical profile at 20.7 dB:
@@ -332,23 +347,23 @@ Optical profile at 20.7 dB:
    ==========  =============  ==========  ========  ==================
    Phase (UI)  Acquisition P  Tracking P  MSE (dB)  Held acquisition P
    ==========  =============  ==========  ========  ==================
-      -0.5000        149,579     105,850    -15.01             -16,146
-      -0.4375        122,259      90,470    -16.46              27,231
-      -0.3750        107,637      79,517    -17.53              32,993
-      -0.3125         96,862      70,792    -18.60              33,689
-      -0.2500         84,747      61,097    -19.42              37,004
-      -0.1875         70,921      50,291    -19.89              38,428
-      -0.1250         54,452      38,115    -20.01              39,787
-      -0.0625         36,378      25,341    -19.96              33,145
-      +0.0000         18,270      12,708    -19.84              17,954
-      +0.0625            344         190    -19.61                 344
-      +0.1250        -17,734     -12,462    -19.20             -17,763
-      +0.1875        -35,976     -25,268    -18.50             -35,053
-      +0.2500        -53,519     -37,719    -17.27             -49,675
-      +0.3125        -68,884     -48,512    -15.11             -35,647
-      +0.3750        -81,142     -55,949    -11.83             -21,910
-      +0.4375        -90,888     -58,415     -7.96             -31,863
-      +0.5000        -94,422     -56,377     -4.31             -15,799
+      -0.5000        148,659     105,850    -15.01              -6,103
+      -0.4375        121,973      90,470    -16.46              10,407
+      -0.3750        107,341      79,517    -17.53              16,054
+      -0.3125         96,573      70,792    -18.60              25,245
+      -0.2500         84,494      61,097    -19.42              35,077
+      -0.1875         70,714      50,291    -19.89              37,845
+      -0.1250         54,295      38,115    -20.01              39,571
+      -0.0625         36,275      25,341    -19.96              33,060
+      +0.0000         18,221      12,708    -19.84              17,909
+      +0.0625            349         190    -19.61                 349
+      +0.1250        -17,675     -12,462    -19.20             -17,706
+      +0.1875        -35,858     -25,268    -18.50             -34,946
+      +0.2500        -53,354     -37,719    -17.27             -48,062
+      +0.3125        -68,663     -48,512    -15.11             -26,767
+      +0.3750        -80,958     -55,949    -11.83             -12,273
+      +0.4375        -90,671     -58,415     -7.96             -13,953
+      +0.5000        -94,211     -56,377     -4.31              -6,143
    ==========  =============  ==========  ========  ==================
 
 At the tracking zero the fit gives these receivers:
@@ -382,7 +397,7 @@ Zeros and detector gain
 
 The zeros in steps from the pulse peak, with ``Kd`` in parentheses, from the
 1/16 UI tables above and the located steps between them. The slip mean of
-the acquisition form is given as a share of the drive of 24,576, on the held
+the acquisition form is given as a share of the drive of 16,384, on the held
 receiver for the adapted state.
 
 .. list-table::
@@ -397,9 +412,9 @@ receiver for the adapted state.
    * - Testbench
      - cold
      - acquisition
-     - +8.2 (-2,845), +45.0 (-1,663)
-     - -59.4, +38.2
-     - 2,566 (0.104)
+     - +8.2 (-2,423), +44.9 (-613)
+     - -59.4, +38.3
+     - 2,033 (0.124)
    * -
      -
      - tracking
@@ -409,9 +424,9 @@ receiver for the adapted state.
    * -
      - adapted
      - acquisition
-     - +8.2 (-2,391)
+     - +8.2 (-2,384)
      - none
-     - 3,569 held (0.145), 25,164 refitted
+     - 3,848 held (0.235), 25,077 refitted
    * -
      -
      - tracking
@@ -421,9 +436,9 @@ receiver for the adapted state.
    * - Long reach
      - cold
      - acquisition
-     - +10.7 (-2,612)
+     - +10.6 (-1,651)
      - -56.6
-     - 2,345 (0.095)
+     - 1,307 (0.080)
    * -
      -
      - tracking
@@ -433,9 +448,9 @@ receiver for the adapted state.
    * -
      - adapted
      - acquisition
-     - +10.3 (-2,272)
+     - +10.3 (-2,265)
      - none
-     - 4,397 held (0.179), 28,552 refitted
+     - 4,765 held (0.291), 28,417 refitted
    * -
      -
      - tracking
@@ -445,9 +460,9 @@ receiver for the adapted state.
    * - Optical
      - cold
      - acquisition
-     - +8.3 (-2,761)
+     - +8.2 (-2,119)
      - -59.8
-     - 1,777 (0.072)
+     - 1,456 (0.089)
    * -
      -
      - tracking
@@ -457,9 +472,9 @@ receiver for the adapted state.
    * -
      - adapted
      - acquisition
-     - +8.2 (-2,246)
+     - +8.2 (-2,239)
      - none
-     - 3,282 held (0.134), 24,582 refitted
+     - 3,482 held (0.213), 24,482 refitted
    * -
      -
      - tracking
@@ -468,26 +483,113 @@ receiver for the adapted state.
      - 809 held, 18,503 refitted
 
 On every profile and in both states the two forms read zero within 0.4 step
-of each other, at +8.1 to +10.7 steps, where ``h(1) = h(-1)``. The adapted
+of each other, at +8.0 to +10.6 steps, where ``h(1) = h(-1)``. The adapted
 receiver does not move the zero by more than 0.4 step from the cold state,
 as expected of a detector on ``x``. The form change therefore moves the
 phase by less than half a step at ``tau`` 0.
 
 The acquisition form has one stable zero on every profile and in both
 states, except on the testbench profile in the cold state. There a second
-stable zero lies at +45.0 steps (0.352 UI), 36.8 steps after the main zero,
-with 58 % of its slope. A cold start from that phase is tested at the top
+stable zero lies at +44.9 steps (0.351 UI), 36.7 steps after the main zero,
+with 25 % of its slope (58 % without the floor of the normalization). A cold start from that phase is tested at the top
 level (``test_top_cdr.py``). The tracking form has three stable zeros in the cold state, 38 to
 51 steps apart. The loop never uses it in that state, because the form
 change waits for the error count of the lock detector. In the adapted state the tracking form
 has one stable zero on every profile.
 
 The held ``Kd`` at the adapted zero is within 3 % of the refitted one
-(-2,391, -2,241 and -2,242 for the acquisition form and -1,618, -1,496 and
+(-2,384, -2,235 and -2,235 for the acquisition form and -1,618, -1,496 and
 -1,567 for the tracking form), so the taps do not take part in the loop
-dynamics. The acquisition ``Kd`` falls by 13 % to 19 % from the cold state to
-the adapted state, and the tracking ``Kd`` of the adapted state is 0.68 to
-0.70 of the acquisition ``Kd`` there.
+dynamics. The acquisition ``Kd`` is 1,651 to 2,423 on the cold state and
+2,239 to 2,384 on the adapted state. The long-reach profile, whose closed eye
+has the fewest outer transitions, gains the most when the eye opens. The
+tracking ``Kd`` of the adapted state is 0.68 to 0.70 of the acquisition
+``Kd`` there.
+
+Lobes and the sweep drive
+-------------------------
+
+The sweep moves the integrator by ``sweep_step`` on every informative word,
+and a loop that tracks cancels it with its integral term. The loop can
+therefore hold the sweep only where the mean ``P`` per informative word
+reaches the drive ``sweep_step * 2**acq_ki_shift``. A side lobe that reaches
+the drive would hold the sweep at a phase far from the zero, where the eye
+stays closed and lock never follows. The table gives the peaks of the
+acquisition form per informative word, with their share of the drive of
+16,384 in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - State
+     - Downward, main lobe
+     - Downward, side lobe
+     - Upward, main lobe
+     - Upward, side lobe
+   * - Testbench
+     - cold
+     - +33,625 (2.05)
+     - +1,532 (0.09)
+     - -24,746 (1.51)
+     - -9,250 (0.565)
+   * -
+     - adapted, held
+     - +43,916 (2.68)
+     - none
+     - -51,771 (3.16)
+     - none
+   * - Long reach
+     - cold
+     - +20,389 (1.24)
+     - none
+     - -15,664 (0.956)
+     - none
+   * -
+     - adapted, held
+     - +37,957 (2.32)
+     - none
+     - -43,915 (2.68)
+     - none
+   * - Optical
+     - cold
+     - +27,263 (1.66)
+     - none
+     - -21,091 (1.29)
+     - none
+   * -
+     - adapted, held
+     - +39,571 (2.42)
+     - none
+     - -48,062 (2.93)
+     - none
+
+Only the testbench cold state has side lobes. The floor keeps its upward
+side lobe at 0.37 of its own main lobe, against 0.86 without the floor. The
+drive must suit all three profiles, though, and the long-reach main lobes of
+the cold state are the weakest. No drive meets both rules on an upward sweep
+of the cold state, because the testbench side lobe of -9,250 needs a drive
+above 18,500 and the long-reach main lobe of -15,664 a drive below 15,664. A
+floor of 2 makes this worse (-18,396 against -28,905, a ratio of 0.64
+against 0.59), and a floor of 4 or more gives the cold state the same shape
+at half the scale.
+
+``sweep_step`` 64 at ``acq_ki_shift`` 8 gives a drive of 16,384. It holds
+every downward sweep on the cold state, the first pass of every start, by a
+factor of 1.24 or more, and every sweep on the held adapted state by 2.3 or
+more. It misses two rules on the cold state, both on upward sweeps, which a
+start makes only after its first pass has failed or after a bank restore:
+
+* The long-reach main lobe reaches 0.956 of the drive, 4.4 % short, so a
+  long-reach cold state cannot capture on an upward sweep.
+* The testbench side lobe at +58 steps reaches 0.565 of the drive, 13 %
+  above half of it. It stays below the drive, so it slows an upward sweep
+  but cannot hold it.
+
+A ``sweep_step`` of 72 would bring the side lobe to 0.502 of the drive, and
+it would leave the long-reach upward lobe 15 % short and the long-reach
+downward pass with only 1.11. A step below 64 stretches the sweep past the
+start-up budget (see Start-up budget in :doc:`spec`).
 
 MSE against phase
 -----------------
@@ -524,15 +626,22 @@ The best phase lies 22 to 24 steps (0.17 to 0.19 UI) before the zero of
 the detector on all three profiles. The MSE stays within 0.25 dB of the best
 from -24 to 0 steps and rises steeply beyond +0.25 UI. The testbench and
 optical profiles are within 0.5 dB at the zero, and the long-reach profile
-misses that by 0.13 dB. A programmed ``tau`` can move the tracking zero
-toward the best phase (see below).
+misses that by 0.13 dB at ``tau`` 0. On that profile you can program a
+``tau`` of -4, which moves the tracking zero to +5.7 steps, where the MSE is
+0.43 dB above the best (see below).
 
 Offset of the tracking zero
 ---------------------------
 
 The offset term adds ``tau/64`` times ``x[i]*A[i]`` over the transitions of
-the tracking form, and moves its zero to ``h(-1) - h(1) = (tau/64)*h(0)``.
-On the adapted state the zero moves later by 1.154 steps per unit of ``tau``
+the tracking form. With uniform levels it moves the zero to
+``h(-1) - h(1) = (tau/64)*(h(0) - h(1)/3)``. The ``h(1)`` part is there
+because the term is counted only on transitions, where the mean product of
+the previous and the present symbol is -1/3 of the mean square of the
+present one. With the first postcursor at 0.27 to
+0.37 of ``h(0)`` this is 9 % to 12 % less than ``(tau/64)*h(0)``, and
+non-uniform levels change the coefficient again, so take the move from the
+sweeps. On the adapted state the zero moves later by 1.154 steps per unit of ``tau``
 on the testbench profile, 1.130 on the long-reach profile and 1.155 on the
 optical profile, from the slope of the offset term at the zero over ``Kd``.
 The acquisition form has no offset term, so at the form change the phase
@@ -552,10 +661,10 @@ The linearized loop (``python3 -m model.cdr_linear``) takes the whole delay
 from a sample to the sample that it moves: 16 cycles in the block from
 ``adc_data`` to ``pi_code`` and 2 in the interpolator and ADC model of the
 testbench. ``test_top_loop_model.py`` compares it with the integer loop of
-the model. At the reset values the tracking form has a
-proportional factor of 1 (``kp_gain`` 0, ``kp_shift`` 0) and an integral
-factor of 2^-8 (``ki_shift`` 8), and the acquisition form a proportional
-factor of 1 (``acq_kp_gain`` 0) and an integral factor of 2^-8
+the model. At the reset values the tracking form has a proportional factor
+of 1 (``kp_gain`` 0, ``kp_shift`` 0) and an integral factor of 2^-8
+(``ki_shift`` 8). The acquisition form has a proportional factor of 1/2
+(``acq_kp_gain`` 0, ``acq_kp_shift`` 1) and an integral factor of 2^-8
 (``acq_ki_shift`` 8). The normalized detector gain is large enough that no
 left shift of the proportional term is needed.
 
@@ -563,68 +672,50 @@ left shift of the proportional term is needed.
    :header-rows: 1
 
    * - Form and state
-     - Profile
      - Kd
      - Crossover
      - Phase margin
      - Gain margin
      - Peaking
    * - Tracking, adapted
-     - testbench, long reach, optical
-     - 1,621, 1,542, 1,571
-     - 1.40 to 1.47 MHz
-     - 56.0 to 56.8 degrees
-     - 11.0 to 11.4 dB
-     - 1.26 to 1.28 dB
+     - 1,496 to 1,621
+     - 1.36 to 1.47 MHz
+     - 56.0 to 57.2 degrees
+     - 11.0 to 11.7 dB
+     - 1.26 to 1.30 dB
    * - Acquisition, adapted
-     - testbench, long reach, optical
-     - 2,391, 2,272, 2,246
-     - 2.02 to 2.15 MHz
-     - 47.2 to 49.0 degrees
-     - 7.6 to 8.1 dB
-     - 1.64 to 2.03 dB
+     - 2,235 to 2,384
+     - 1.09 to 1.15 MHz
+     - 48.5 degrees
+     - 13.4 to 13.9 dB
+     - 2.84 to 2.92 dB
    * - Acquisition, cold
-     - testbench
-     - 2,845
-     - 2.56 MHz
-     - 41.2 degrees
-     - 6.1 dB
-     - 3.72 dB
-   * -
-     - long reach
-     - 2,612
-     - 2.35 MHz
-     - 44.3 degrees
-     - 6.8 dB
-     - 2.79 dB
-   * -
-     - optical
-     - 2,761
-     - 2.48 MHz
-     - 42.3 degrees
-     - 6.3 dB
-     - 3.37 dB
+     - 1,651 to 2,423
+     - 0.84 to 1.16 MHz
+     - 46.9 to 48.5 degrees
+     - 13.2 to 16.5 dB
+     - 2.82 to 3.39 dB
 
-The acquisition form misses 45 degrees in the cold state on every profile.
-Its proportional term is a left shift of ``P``, so its factor cannot go below
-1, and the integral shift cannot rise past 8 without halving the sweep rate
-that the loop can follow. A right shift of the acquisition proportional term
-by one, with the same integral factor, would give 48.1 to 48.5 degrees for
-``Kd`` of 2,242 to 2,845.
+The ranges cover the refitted and the held ``Kd`` of the three profiles. The
+lowest acquisition margin belongs to the long-reach cold state, whose
+``Kd`` of 1,651 brings the crossover closest to the integral corner.
 
 The reset values were chosen as follows:
 
 * A proportional factor of 2 in the tracking form would leave 38 to 40
   degrees, and ``ki_shift`` of 7 and 6 gives 47 and 33 degrees.
-* ``acq_kp_gain`` of 1 would leave 2 to 20 degrees in the acquisition form,
-  and ``acq_ki_shift`` of 7 costs a further 5 to 7 degrees.
-* The sweep drive ``sweep_step * 2**acq_ki_shift`` is 24,576 at
-  ``sweep_step`` 96. It is 0.59 to 0.76 of the largest cold-state ``P`` in
-  each direction, so the loop can follow the sweep in both directions, and
-  the cold slip mean is 0.07 to 0.10 of it.
-* The largest proportional term is 0.64 step per cycle on the cold state
-  and 0.82 on the held adapted state, so with ``freq`` at the top of the
-  sweep (3.8 steps per cycle) the 6-step clamp does not act.
+* An acquisition proportional factor of 1 (``acq_kp_shift`` 0) would give
+  46.8 to 55.7 degrees at the ``Kd`` above, but it drops below 45 degrees
+  above a ``Kd`` of about 2,570, which the cold state reaches without the
+  floor. The factor of 1/2 holds 46.9 to 48.5 degrees over the whole range.
+  ``acq_ki_shift`` of 7 gives 30 to 32 degrees, and 9 gives 59 to 60
+  degrees but needs half the ``sweep_step`` for the same drive, which
+  doubles the sweep.
+* ``sweep_step`` 64 gives a drive of 16,384, chosen from the lobes above.
+  The cold slip mean is 0.08 to 0.12 of it.
+* The largest proportional term is 0.25 step per cycle on the cold state and
+  0.40 on the held adapted state, so with ``freq`` at the top of the sweep
+  (3.8 steps per cycle) the 6-step clamp does not act.
 
 The jitter transfer of the linearized tracking loop at the reset values,
 from the phase of the channel to ``pi_code``:
@@ -671,9 +762,9 @@ Slip on the adapted state
 
 After a loss of lock the taps and ``alpha`` hold, and the sweep resumes in
 the acquisition form on the adapted receiver. Held over one UI, its slip mean
-is 3,282 to 4,397, or 0.13 to 0.18 of the drive, and it reaches -45,917 to
--53,747 and 38,139 to 43,886 in the two directions. A slipping loop therefore
-pulls against the sweep by less than a fifth of the drive, far below the
+is 3,482 to 4,765, or 0.21 to 0.29 of the drive, and it reaches -43,915 to
+-51,771 and 37,957 to 43,682 in the two directions. A slipping loop therefore
+pulls against the sweep by less than a third of the drive, far below the
 12/16 that ``capture_frac`` asks of a capture, and the sweep can pass in both
 directions before the banks are restored.
 
@@ -710,27 +801,37 @@ You can run both from ``dv/``:
 .. code-block:: text
 
    python3 -m model.cdr_sweep --json sweep.json
-   python3 -m model.cdr_linear --tracking 1621 1542 1571 --acquisition 2391 2272 2246 2845 2612 2761
+   python3 -m model.cdr_linear --tracking 1496 1542 1571 1618 1621 --acquisition 1651 2119 2235 2265 2384 2423
 
 The sweep script checks the BER at each error-rate SNR, then prints the
-1/16 UI tables, the zeros, slopes and slip means of both forms, the MSE
-against phase, the held receiver and the acceptance checks of every profile
-in both states. It took 83 seconds with two worker processes (``--jobs``,
-default 2) and one thread each (``OMP_NUM_THREADS=1``). ``--symbols`` sets
-the symbols per phase (default 2^20). The linearized loop takes the reset
-values of the register model, and you can replace one with ``--set`` (for
-example ``--set cdr_ki_shift=7``).
+1/16 UI tables, the zeros, slopes and slip means of both forms, the lobes in
+both sweep directions, the MSE against phase, the held receiver and the
+acceptance checks of every profile in both states, and last the time of a
+cold sweep across the range on each profile. It took 98 seconds with two
+worker processes (``--jobs``, default 2) and one thread each
+(``OMP_NUM_THREADS=1``). ``--symbols`` sets the symbols per phase (default
+2^20), and ``--norm-msb-min`` replaces the floor of the normalization (the
+comparison with a floor of 2 above used ``--states cold --norm-msb-min 2``).
+The linearized loop takes the reset values of the register model, and you
+can replace one with ``--set`` (for example ``--set cdr_ki_shift=7``).
 
 ``dv/tests/test_cdr_sweep.py`` checks the CTLE rule and amplitudes, the
 long-reach ``alpha`` and the BER at each error-rate SNR. On the sweeps it
 checks one stable zero per form and state, the two zeros within 6 steps, the
-zero of the adapted state within 6 steps of the cold-state zero, the slip mean and the reach of the acquisition form against the drive, the
-adapted MSE at the tracking zero and the phase margins at the register reset
-values. It sweeps the cold state with 2^20 symbols per phase, because the
-long-reach margin there lies within one degree of the limit, and the adapted
-state with 2^17, which agrees with 2^20 within 0.1 step in the zeros, 1 % in
-``Kd`` and 0.02 dB in the MSE. The file took 62 seconds with two processes
-(``pytest -n 2``). Its expected failures are the second acquisition zero of
-the testbench profile and the three tracking zeros in the cold state, the
-long-reach MSE and the acquisition margins in the cold state, and they are
-listed in :doc:`known_issues`.
+zero of the adapted state within 6 steps of the cold-state zero, the slip
+mean and the reach of the acquisition form against the drive, the side lobes
+against half the drive, the adapted MSE at the tracking zero and the phase
+margins at the register reset values. It sweeps the cold state with 2^20
+symbols per phase, because the long-reach lobes there lie within 5 % of the
+drive, and the adapted state with 2^17, which agrees with 2^20 within 0.1
+step in the zeros, 1 % in ``Kd`` and 0.02 dB in the MSE. The file took 56
+seconds with two processes (``pytest -n 2``), 45 cases passing. Its seven
+expected failures are listed in :doc:`known_issues`:
+
+* the second acquisition zero of the testbench cold state,
+* the three tracking zeros of the cold state on each profile,
+* the reach of the long-reach cold state against the drive (-15,393 per
+  word against 16,384),
+* the upward side lobe of the testbench cold state (0.565 of the drive),
+* the long-reach adapted MSE at the tracking zero (0.63 dB above the best
+  phase at ``tau`` 0).
