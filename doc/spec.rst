@@ -1235,17 +1235,18 @@ detector's active tables:
    pa[i] = o[i]  ? x[i]*A[i-1] - x[i-1]*A[i]             : 0
    S     = tracking ? sum of pt[i] : sum of pa[i]
    NTR   = tracking ? sum of tr[i] : sum of o[i]
-   P     = NTR == 0 ? 0 : (S <<< 6) >>> msb(NTR)
+   P     = NTR == 0 ? 0 : (S <<< 6) >>> max(msb(NTR), CDR_NORM_MSB_MIN)
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
 
-``msb(n)`` is ``floor(log2(n))``, the position of the leading one of ``n``.
+``msb(n)`` is ``floor(log2(n))``, the position of the leading one of ``n``,
+and ``CDR_NORM_MSB_MIN`` is a package constant, 3.
 Lane ``i-1`` of lane 0 is the last lane of the previous word. ``d_prev``
 comes from the DFE, and the CDR keeps ``x``, the error and the ``sat_lane``
 bit of the last lane of every S10 word, valid or not. ``rst_n`` clears them.
 ``x`` is 7-bit signed in half-LSB, and ``level`` and ``K`` are 8-bit signed,
 so a lane needs two products (``x[i]`` by the 9-bit factor ``A[i-1] +
 K[d[i]]`` and ``x[i-1]`` by ``A[i]``). At 144 lanes ``S`` fits in 23 bits and
-``P`` in 29 bits, so neither wraps.
+``P`` in 26 bits, so neither wraps.
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
@@ -1261,7 +1262,9 @@ does an offset common to ``x``, so with ``K`` = 0 the mean of both forms is
 ``E[a*A]`` times ``h(1) - h(-1)`` of the pulse at the ADC. Both forms are
 therefore zero where the first postcursor and the first precursor of the
 unequalized pulse are equal, and negative when the sampling point is late.
-``K`` moves only the tracking zero, to ``h(-1) - h(1) = (tau/64)*h(0)``.
+``K`` moves only the tracking zero. With uniform levels the zero moves to
+``h(-1) - h(1) = (tau/64)*(h(0) - h(1)/3)``, because on a transition ``x[i]``
+also carries ``h(1)`` times the previous symbol.
 ``tau`` (register ``TAU``, 0 at reset) is the offset of the tracking zero, and
 the acquisition form never uses it, so a nonzero ``tau`` makes the phase
 step at the form change. :doc:`cdr` gives that step per unit of ``tau`` on
@@ -1270,7 +1273,13 @@ the channel profiles, and you must keep it within the 6 steps that
 
 The normalization makes ``P`` 64 times the mean term per counted transition,
 times 1 to 2, so the loop gain follows neither the eye opening nor the form.
-With 64 to 127 transitions ``P`` equals ``S``. ``P``, ``NTR``, ``NE`` and the
+With 64 to 127 transitions ``P`` equals ``S``. A word with fewer than 8
+counted transitions is scaled by 8, as if it had 8. This limits the boost
+of the one to three outer transitions that a word holds near the middle of
+a closed eye, which would otherwise form side lobes strong enough to hold
+the sweep away from the zero. On a closed eye, where the acquisition form
+counts 0.5 to 10 outer transitions per word, ``P`` is therefore 8 times
+``S`` on almost every word. ``P``, ``NTR``, ``NE`` and the
 form flag of word ``m`` are in the detector's output register in cycle
 ``t_m + 14``. The normalization shift has a stage of its own.
 
@@ -1290,7 +1299,7 @@ of cycle ``t_m + 14``:
 .. code-block:: text
 
    if (first)  freq = acq ? top : 0,  dir = acq
-   prop  = form ? rsh(pd <<< kp_gain, kp_shift) : pd <<< acq_kp_gain
+   prop  = form ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
    iterm = ok ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
@@ -1305,10 +1314,14 @@ of cycle ``t_m + 14``:
 ``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
 detector used for word ``m``. ``rsh`` rounds to the nearest value, halves
 up. A plain ``>>>`` would bias the terms by half a unit per word and move the
-balance point of the integrator. ``kp_gain`` is a left shift of the
-tracking-form proportional term for a detector gain too small for
-``kp_shift`` 0. The reset gains and their margins on the linearized loop are
-derived in :doc:`cdr`.
+balance point of the integrator. ``kp_gain`` and ``acq_kp_gain`` are left
+shifts of the proportional term for a detector gain too small for a right
+shift of 0. The acquisition form resets to a right shift of 1
+(``acq_kp_shift``), because a factor of 1 keeps 45 degrees of phase margin
+only up to a detector gain of about 2,570 per step per word, just above the
+largest gain of the sweeps. The
+reset gains and their margins on the linearized loop are derived in
+:doc:`cdr`.
 
 ``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
 with it clear, and in the first cycle after the data-path reset if
@@ -1489,12 +1502,12 @@ where a window is 128 cycles (18,432 UI).
      - UI
      - Source
    * - Sweep across the range
-     - 491,448 units at 96 per informative word, with 0.890 to 0.938 of the
+     - 491,448 units at 64 per informative word, with 0.890 to 0.938 of the
        words informative over one UI at the cold start, and a slipping loop
-       pulling against the sweep by 0.072 to 0.104 of its drive
-     - 785,900 to 828,500 at the nominal rate, 877,500 to 903,400 with the
-       slip pull
-     - floating-point sweeps (:doc:`cdr`)
+       pulling against the sweep by 0.088 to 0.132 of its step
+     - 1,178,800 to 1,242,800 at the nominal rate, 1,344,700 to 1,380,700
+       with the slip pull
+     - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`)
    * - Capture confirmation
      - ``lock_count`` windows with a run sum above 0, after the window in
        progress
@@ -1510,22 +1523,30 @@ where a window is 128 cycles (18,432 UI).
      - 55,296
      - register values
 
-The known parts add up to 1,069,248 UI at most, which leaves 730,752 UI for
-the adaptation from the cold start to the error count and for the extra
-slow-down of the sweep near the lock-in edge, where a slipping loop pulls
-against the sweep for longer than the slip mean over one UI shows. Neither
-is measured yet. The lock runs of the cycle-accurate model
+The known parts add up to 1,546,563 UI at most. Keeping a tenth of the
+budget, that leaves 253,437 UI (1,760 cycles) for the adaptation from the
+cold start to the error count and for the extra slow-down of the sweep near
+the lock-in edge, where a slipping loop pulls against the sweep for longer
+than the slip mean over one UI shows. Neither is measured by the sweeps. The lock runs of the cycle-accurate model
 (``test_top_loop_model.py``) and the cold starts of the top-level tests
 (``test_top_cdr.py``) measure the whole start against the budget. A false
 capture costs ``capture_timeout`` windows (1.77 million UI at the reset
 values) before the sweep resumes, so the budget holds only with capture on
 the first pass.
 
+The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
+it sets the drive ``sweep_step * 2**acq_ki_shift`` that the main lobe of the
+acquisition form must hold. A smaller step would lower the drive below the
+weak long-reach lobes of the cold state, but at 60 the sweep alone takes up
+to 1,483,700 UI, which leaves about 150,000 UI for the adaptation, and the
+long-reach upward lobe would still hold the drive by only 2 %. The lobes and
+the choice of 64 are given in :doc:`cdr`.
+
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
-values the tracking form and the acquisition form on the adapted state have
-more than 45 degrees of phase margin, but the acquisition form on the cold
-state has only 41 to 44 degrees (see :doc:`cdr`).
+values the tracking form has 56.0 to 57.2 degrees of phase margin and the
+acquisition form 46.9 to 48.5 degrees on the cold and the adapted state
+(see :doc:`cdr`).
 
 Windowed MLSE (jw_mlse)
 -----------------------
