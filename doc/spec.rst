@@ -139,7 +139,7 @@ is exact integer arithmetic.
      - 8-bit signed, ``y`` units, ``a`` = 0 to 3 from the lowest level, ``j`` = 0 to 2
    * - Target ``alpha``
      - 6-bit unsigned, ``alpha/64``
-   * - Precursor target ``tau``
+   * - Offset of the tracking zero ``tau``
      - 8-bit signed, ``tau/64``
    * - References and speculative thresholds
      - 9-bit signed
@@ -619,9 +619,6 @@ You set it up in ``ADAPT_CTRL``, ``ADAPT_FREEZE``, ``ADAPT_LANES`` and
    * - ``anchor``
      - ``ADAPT_ANCHOR[8:0]``
      - value of ``c[4]``, signed
-   * - ``pre``
-     - ``ADAPT_ANCHOR[24:16]``
-     - value of ``c[3]`` while ``cdr_enable`` is set, signed
 
 Sign products
 ~~~~~~~~~~~~~
@@ -709,7 +706,6 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    base = tap_mark ? stage[k] * 2**16 : A[k]
    if (!done)                      A[k] = base
    else if (k == 4)                A[k] = anchor * 2**16
-   else if (k == 3 && cdr_enable)  A[k] = pre * 2**16
    else if (freeze[k])             A[k] = base
    else if (k == 5 && alpha_on)    A[k] = base
    else {
@@ -720,8 +716,8 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    if (tap_mark) epoch = !epoch
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
-cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
-``cdr_enable``, ``freeze``, ``alpha_on`` and ``L`` are used as they are in
+cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``,
+``freeze``, ``alpha_on`` and ``L`` are used as they are in
 cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
 ``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
 postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
@@ -730,8 +726,9 @@ because ``e = y - ref``, so a positive correlation of ``e`` with
 ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
 ``base`` and 0. ``c[4]`` takes the anchor value
-at every update, and ``c[3]`` takes ``pre`` at every update while the CDR
-loop is closed, so their freeze bits have no effect then.
+at every update, so its freeze bit has no effect. Every other tap adapts
+while the CDR loop is closed, because the CDR detector works on the FFE
+input and no tap can move its zero.
 
 Updates
 ~~~~~~~
@@ -1032,28 +1029,29 @@ differ until then.
 Starting the adaptation from cold
 ---------------------------------
 
-From a main-cursor-only start the taps are ``c[4]`` at the anchor and 0
-elsewhere, and the levels are the defaults. The eye is closed at first, so
-decisions are often wrong until the levels and ``alpha`` have moved. Start the
-block as follows:
+A cold start programs nothing about the channel. The taps, the levels and
+``alpha`` start from their reset banks: ``c[4]`` = 128, the reset value of
+the anchor, every other tap 0, and the default levels and ``alpha``. The eye
+is closed at first, so decisions are often wrong until the taps, the levels
+and ``alpha`` have moved. Start the block as follows:
 
-#. Program ``ADAPT_ANCHOR`` and the same ``c[4]`` in the tap shadow, then swap
-   the tap bank, because the anchor only acts at a tap update.
-#. Keep the reset values of ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2),
-   ``ADAPT_FREEZE`` (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
-   ``alpha_shift`` = 10), or choose your own within the rules below.
+#. Keep the reset values of the tap and threshold banks, of ``ADAPT_ANCHOR``
+   (``c[4]`` = 128), ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2), ``ADAPT_FREEZE``
+   (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8, ``alpha_shift`` =
+   10), or choose your own adaptation settings within the rules below.
 #. Enable the CDR with acquisition: write ``CDR_CTRL`` with
-   ``cdr_acq_enable`` alone first, then with ``cdr_enable`` as well, so that a
-   disabled cycle with acquisition on clears the detector form flag. Then set
-   ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
+   ``cdr_acq_enable`` alone first (2), then with ``cdr_enable`` as well (3),
+   so that a disabled cycle with acquisition on clears the detector form
+   flag.
+#. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
    ``alpha`` start when the CDR reports capture.
 
-On the testbench profile behind its CTLE the tracking form has no zero near
-the acquisition zero while ``c[3]`` is held at 0, so the cold-start cases
-program the main cursor ``c[4]`` = 176 and hold ``c[3]`` at -29, the values
-of the designed taps of that profile, through ``ADAPT_ANCHOR`` and the tap
-shadow. A start without that knowledge of the channel is not yet shown to
-lock (see :doc:`known_issues`).
+The CDR detector works on the FFE input, so its zero is the same on the
+closed eye of the cold start and on the adapted eye, and no tap is held at a
+value of the channel while the loops run. The acquisition form captures on
+the closed eye, the taps, the levels and ``alpha`` open it, and the detector
+changes to its tracking form once the error count passes (see CDR
+(jw_cdr)).
 
 The levels must move at least as fast as the taps, so keep ``level_shift`` at
 or below ``s``. One sign moves a level by ``2**-level_shift`` and a tap by
