@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -482,9 +482,9 @@ covering test does not exist yet or does not pass says so in the last column.
        the bottom of the range captures a slipping loop
      - high
      - answered by the detector on the FFE input: held at its adapted
-       zero, its acquisition form has a slip mean of 3,282 to 4,397 per
-       word on the three profiles, 0.13 to 0.18 of the sweep drive of
-       24,576, far below the 12/16 of the drive that a capture needs (see
+       zero, its acquisition form has a slip mean of 3,482 to 4,765 per
+       word on the three profiles, 0.21 to 0.29 of the sweep drive of
+       16,384, far below the 12/16 of the drive that a capture needs (see
        :doc:`cdr`)
      - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held);
        ``test_top_cdr.py`` ``offset_step``
@@ -494,11 +494,11 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the proportional term of an acquisition-form word is scaled up by
        ``2**acq_kp_gain``; with the normalized detector on the FFE input
-       ``acq_kp_gain`` resets to 0 and ``acq_ki_shift`` to 8, which gives 47
-       to 49 degrees on the adapted state and 41 to 44 degrees on the cold
-       state (see :doc:`cdr`)
-     - ``test_cdr_sweep.py`` ``test_loop_margin``, whose cold-state cases
-       are expected failures; ``test_top_cdr.py`` cold starts
+       the acquisition form resets to ``acq_kp_gain`` 0, ``acq_kp_shift`` 1
+       and ``acq_ki_shift`` 8 (see E1), which gives 46.9 to 48.5 degrees on
+       the cold and the adapted state (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_loop_margin``; ``test_top_cdr.py`` cold
+       starts
    * - M3. Outer levels whose sum is not 0 bias the acquisition form by
        about ``-s**2/2`` per outer transition
      - medium
@@ -546,9 +546,10 @@ covering test does not exist yet or does not pass says so in the last column.
        channel to another
      - high
      - each form's sum is normalized by the leading one of its transition
-       count, and the start is budgeted on the closed-eye profiles; the
-       acquisition ``Kd`` is 2,612 to 2,845 per step per word on the cold
-       state and 2,246 to 2,391 on the adapted state (see :doc:`cdr`)
+       count, floored at 8 transitions (see E2), and the start is budgeted
+       on the closed-eye profiles; the acquisition ``Kd`` is 1,651 to 2,423
+       per step per word on the cold state and 2,239 to 2,384 on the adapted
+       state (see :doc:`cdr`)
      - ``test_top_loop_model.py`` model lock runs and ``test_top_cdr.py``
        cold starts on the testbench and long-reach profiles, against the
        two-million-UI budget
@@ -581,3 +582,74 @@ covering test does not exist yet or does not pass says so in the last column.
        data-path drawing shows the ``x`` path
      - ``test_cdr_unit.py``, the detector-to-``pi_code`` latency in the
        cycle-accurate comparison
+   * - E1. The normalized acquisition form has a detector gain of about
+       2,600 to 2,850 per step per word on the cold state, and its
+       proportional term is only a left shift of ``P``, so its factor cannot
+       go below 1; with the whole loop delay of 18 cycles the reset
+       ``acq_kp_gain`` of 2 is unstable, and no ``acq_ki_shift`` reaches 45
+       degrees while the sweep drive stays below the lobes of every profile
+     - high
+     - the acquisition proportional term gets a rounded right shift of its
+       own, ``rsh(pd <<< acq_kp_gain, acq_kp_shift)``, with
+       ``acq_kp_shift`` in ``CDR_GAIN`` bits 23:21 and reset to 1; with
+       ``acq_kp_gain`` 0 and ``acq_ki_shift`` 8 the acquisition form has
+       46.9 to 48.5 degrees of phase margin on the cold and the adapted state
+       of the three profiles (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_loop_margin`` (acquisition form, cold
+       and adapted state) and ``test_slip_mean``; ``test_top_cdr.py`` cold
+       starts
+   * - E2. The normalization scales a word with one to three outer
+       transitions by 32 or 64, against 8 at the main zero, so the closed-eye
+       phases of the cold state form side lobes nearly as strong as the main
+       lobes; an upward sweep is held there 0.3 to 0.5 UI from the zero,
+       slides to a second stable zero where lock never follows, and the
+       capture timeout then costs 1.77 million UI
+     - medium
+     - the shift is at least ``CDR_NORM_MSB_MIN`` (3, a package constant), so
+       a word with fewer than 8 transitions is scaled as if it had 8, and
+       ``sweep_step`` is 64 (drive 16,384); the largest side lobe, testbench
+       cold state on an upward sweep, falls to -9,250 per informative word
+       against its main lobe of -24,746 and stays below the drive, so no
+       side lobe can hold the sweep; it still reaches 0.565 of the drive
+       against the rule of half, and the long-reach cold main lobe holds only
+       0.956 of the drive on an upward sweep, because no single drive meets
+       both (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_side_lobes`` and ``test_slip_mean``,
+       whose testbench and long-reach cold cases are expected failures;
+       ``test_top_cdr.py`` ``cold_start_minus_200``, the upward-pass cold
+       start at -200 ppm
+   * - E3. The tracking zero with a nonzero ``tau`` is not at ``h(-1) - h(1)
+       = (tau/64)*h(0)``, because the offset term is counted on transitions
+       only and ``x[i]`` also carries ``h(1)``; at a negative ``tau`` the
+       stated move is 11 % to 13 % too large
+     - low
+     - the specification states the zero as ``(tau/64)*(h(0) - h(1)/3)`` for
+       uniform levels and gives the move per unit of ``tau`` from the
+       floating-point sweeps of each profile (1.130 to 1.155 steps on the
+       adapted state)
+     - ``test_top_cdr.py`` ``form_change_offset``, whose expected move comes
+       from the tracking zero of the model at each ``tau``
+   * - E4. With the AGC well above its target most outer symbols clip, the
+       saturated-lane rule drops their terms, and the outer transitions that
+       remain reverse the slope of the acquisition form; the normalization
+       would keep the reversed drive at full gain
+     - low
+     - no change of the rule, which predates the detector on the FFE input;
+       the floor of E2 scales a word with fewer than 8 outer transitions as
+       if it had 8, so the transitions lost to clipping lower the gain of
+       the reversed drive again as they did before the normalization; the
+       overshoot at which the slope reverses is not measured on the model
+     - none; no test runs the acquisition with the AGC above its target
+   * - E5. The stage of its own for the normalization shift costs one cycle
+       of loop delay and phase margin at every setting, and counted from
+       ``x`` at S3 the CDR takes 13 cycles
+     - medium
+     - not changed; the cycle costs 0.9 to 1.5 degrees at the reset gains,
+       and both forms keep 45 degrees with the whole delay of 18 cycles
+       (46.9 degrees or more in acquisition, 56.0 or more in tracking); the
+       latency limit is counted from the decisions at the
+       detector input (6 cycles, see D5), and the stage keeps the shifter
+       out of the loop update; merging the shift into ``rsh`` would win the
+       cycle back if a later change needs the margin
+     - ``test_cdr_sweep.py`` ``test_loop_margin`` at 18 cycles;
+       ``test_cdr_unit.py``, the detector-to-``pi_code`` latency
