@@ -172,7 +172,7 @@ that slips at a constant rate sees. The MSE is the mean square of ``y`` less
 its target, taken from the transmitted symbols, over the mean square of the
 levels, so that a change of the eye gain with the phase does not count.
 
-The sweeps are judged by four rules:
+The sweeps are judged by five rules:
 
 * Every form has exactly one stable zero in every state.
 * The zeros of the two forms lie within 6 steps of each other, the most that
