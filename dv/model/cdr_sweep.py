@@ -474,10 +474,10 @@ def checks(summary, drive=None):
     found = summary.get("lobes")
     for direction in ("downward", "upward"):
         lobe = None if found is None else found[direction]
-        result.append((f"main lobe holds the drive {drive} on a {direction} sweep",
+        result.append((f"{direction} sweep, main lobe holds the drive {drive}",
                        lobe is not None and abs(lobe["main"]) >= drive,
                        "no lobe" if lobe is None else f"{lobe['main']:+.0f}"))
-        result.append((f"side lobes below half the drive on a {direction} sweep",
+        result.append((f"{direction} sweep, side lobes below half the drive",
                        lobe is not None and np.sign(lobe["main"]) * lobe["side"] < SIDE_LOBE_LIMIT * drive,
                        "no lobe" if lobe is None else describe_side(lobe)))
     if summary["state"] == "adapted":
