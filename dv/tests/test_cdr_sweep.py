@@ -42,7 +42,7 @@ KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB abov
 KNOWN_REACH = {("cold", "long reach"): "the acquisition P of the long-reach cold state reaches only -15,393 per "
                                         "word against the drive of 16,384"}
 KNOWN_SIDE_LOBES = {("cold", "testbench"): "the upward side lobe of the testbench cold state reaches -9,250 per "
-                                           "informative word, 0.56 of the drive of 16,384"}
+                                           "informative word, 0.565 of the drive of 16,384"}
 ZERO_CASES = [(form, state, profile.name) for form in cdr_sweep.FORMS for state in cdr_sweep.STATES
               for profile in cdr_sweep.PROFILES]
 MARGIN_CASES = [("acquisition", state, profile.name) for state in cdr_sweep.STATES
