@@ -486,7 +486,7 @@ writes.
    * - 0x220
      - ``TAU``
      - RW
-     - 7:0 offset of the tracking-form zero of the CDR, signed (0)
+     - 7:0 signed offset of the tracking-form zero of the CDR (0)
    * - 0x224
      - ``THR_MODE``
      - RW
@@ -522,7 +522,7 @@ writes.
    * - 0x30C
      - ``ADAPT_ANCHOR``
      - RW
-     - 8:0 main-cursor anchor c[4], signed (128)
+     - 8:0 signed main-cursor anchor c[4] (128)
    * - 0x310
      - ``LEVEL_MEAN``
      - RW
@@ -587,9 +587,9 @@ disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
      - ``CDR_GAIN``
      - RW
      - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (8), the
-       integral shift of the acquisition form, 23:21 acq_kp_shift (1) and
-       26:24 acq_kp_gain (0), the rounded right shift and the left shift of
-       its proportional term, 30:28 kp_gain (0), the left shift of the
+       integral shift of the acquisition form, 23:21 acq_kp_shift (1), the
+       rounded right shift of its proportional term, 26:24 acq_kp_gain (0),
+       the left shift of that term, 30:28 kp_gain (0), the left shift of the
        tracking-form proportional term
    * - 0x408
      - ``CDR_TR_MIN``
