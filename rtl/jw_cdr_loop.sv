@@ -86,11 +86,14 @@ module jw_cdr_loop
   assign ok_o = valid_i && enable_i && count_ok;
 
   // Preset the integrator in the first enabled cycle
+  // The sweep starts at the bottom of its range and moves up. The negated limits are formed
+  // beside the compare that picks the smaller one, so that the negation does not lengthen the
+  // path into freq_base.
   logic first;
   logic sweep_below;
   filter_t freq_limit;
   filter_t sweep_limit;
-  filter_t sweep_top;
+  filter_t sweep_bottom;
   filter_t freq_base;
   logic dir_base;
 
@@ -98,9 +101,9 @@ module jw_cdr_loop
   assign sweep_limit = filter_t'(sweep_limit_i);
   assign first = enable_i && !enable_q;
   assign sweep_below = sweep_limit_i < freq_limit_i;
-  assign sweep_top = sweep_below ? sweep_limit : freq_limit;
-  assign freq_base = (first && acq_enable_i) ? sweep_top : filter_t'(freq_q);
-  assign dir_base = first ? acq_enable_i : dir_q;
+  assign sweep_bottom = sweep_below ? -sweep_limit : -freq_limit;
+  assign freq_base = (first && acq_enable_i) ? sweep_bottom : filter_t'(freq_q);
+  assign dir_base = !first && dir_q;
 
   // Form the proportional term
   prop_t  pd_wide;
