@@ -2,7 +2,8 @@
 #
 # The detector and the lock detector are cut, so the loop filter sees any detector output and
 # any capture state. The induction needs two steps, from the loop input through the registered
-# terms of the increment to the phase accumulator; depth 4 leaves a margin.
+# terms of the increment to the phase accumulator; depth 4 leaves a margin. A second loop filter
+# on free inputs checks where the sweep starts and its first direction.
 
 [tasks]
 prove

@@ -3,7 +3,8 @@
 module jw_cdr_formal
   import jw_rxdsp_pkg::*;
 #(
-    parameter int N_LANES = 16
+    parameter int N_LANES = 16,
+    parameter int COUNT_W = $clog2(N_LANES + 1)
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -16,7 +17,13 @@ module jw_cdr_formal
     input jw_flags_t                    flags_i,
     input logic           [N_LANES-1:0] sat_lane_i,
     input logic                         sat_over_i,
-    input jw_thr_tables_t               tables_i
+    input jw_thr_tables_t               tables_i,
+    input logic                         loop_valid_i,
+    input logic signed    [   PD_W-1:0] loop_pd_i,
+    input logic           [COUNT_W-1:0] loop_tr_count_i,
+    input logic           [COUNT_W-1:0] loop_err_count_i,
+    input logic                         loop_tracking_i,
+    input logic                         loop_captured_i
 );
 
   localparam int STEP_MAX = PI_STEP_MAX * (2 ** PH_FRAC);
@@ -93,6 +100,87 @@ module jw_cdr_formal
     end
   end
 
+  // Drive a second loop filter from free detector and lock terms
+  logic loop_ok;
+  logic signed [FREQ_W-1:0] loop_freq;
+  logic loop_turn;
+
+  jw_cdr_loop #(
+      .LANE_COUNT_W(COUNT_W)
+  ) u_loop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .released_i      (rst_n),
+      .enable_i        (cfg_i.cdr_enable),
+      .acq_enable_i    (cfg_i.cdr_acq_enable),
+      .kp_shift_i      (cfg_i.cdr_kp_shift),
+      .ki_shift_i      (cfg_i.cdr_ki_shift),
+      .acq_ki_shift_i  (cfg_i.cdr_acq_ki_shift),
+      .acq_kp_gain_i   (cfg_i.cdr_acq_kp_gain),
+      .acq_kp_shift_i  (cfg_i.cdr_acq_kp_shift),
+      .kp_gain_i       (cfg_i.cdr_kp_gain),
+      .tr_min_i        (cfg_i.cdr_tr_min),
+      .freq_limit_i    (cfg_i.cdr_freq_limit),
+      .sweep_step_i    (cfg_i.cdr_sweep_step),
+      .sweep_limit_i   (cfg_i.cdr_sweep_limit),
+      .capture_frac_i  (cfg_i.capture_frac),
+      .valid_i         (loop_valid_i),
+      .pd_sum_i        (loop_pd_i),
+      .tr_count_i      (loop_tr_count_i),
+      .err_count_i     (loop_err_count_i),
+      .tracking_i      (loop_tracking_i),
+      .captured_i      (loop_captured_i),
+      .ok_o            (loop_ok),
+      .inc_o           (),
+      .freq_o          (loop_freq),
+      .at_limit_o      (),
+      .lock_ok_o       (),
+      .lock_err_count_o(),
+      .lock_freq_o     (),
+      .lock_turn_o     (loop_turn),
+      .lock_pull_o     ()
+  );
+
+  // Follow the first enabled cycle
+  // The loop there takes no word, or a word with a detector sum of 0, so the next freq is known
+  // without a model of the integral term.
+  logic enable_q;
+  logic first;
+  logic sweep_on;
+  logic signed [FREQ_W-1:0] limit;
+  logic signed [FREQ_W-1:0] sweep_top;
+  logic signed [FREQ_W-1:0] swept;
+  logic preset_held_q;
+  logic preset_swept_q;
+  logic signed [FREQ_W-1:0] preset_freq_q;
+  logic signed [FREQ_W-1:0] swept_freq_q;
+
+  assign first = cfg_i.cdr_enable && !enable_q;
+  assign sweep_on = cfg_i.cdr_acq_enable && !loop_captured_i && (cfg_i.cdr_sweep_step != '0);
+  assign limit = FREQ_W'(cfg_i.cdr_freq_limit);
+  assign sweep_top = (cfg_i.cdr_sweep_limit < cfg_i.cdr_freq_limit) ?
+      FREQ_W'(cfg_i.cdr_sweep_limit) : limit;
+  assign swept = -sweep_top + FREQ_W'(cfg_i.cdr_sweep_step);
+
+  always_ff @(posedge clk) begin
+    enable_q <= rst_n && cfg_i.cdr_enable;
+    preset_held_q <= rst_n && first && cfg_i.cdr_acq_enable && !loop_ok;
+    preset_swept_q <= rst_n && first && sweep_on && loop_ok && (loop_pd_i == '0);
+    preset_freq_q <= -sweep_top;
+    swept_freq_q <= (swept > limit) ? limit : swept;
+  end
+
+  // Start the sweep at the bottom, moving up, with no turn
+  always_comb begin
+    if (started_q && rst_n && preset_held_q) begin
+      assert (loop_freq == preset_freq_q);
+      assert (!loop_turn);
+    end
+    if (started_q && rst_n && preset_swept_q) begin
+      assert (loop_freq == swept_freq_q);
+    end
+  end
+
   // Reach both wraps and both limits
   always_comb begin
     if (started_q && rst_phase_n) begin
@@ -102,6 +190,10 @@ module jw_cdr_formal
     if (started_q && rst_n && freq_bound != '0) begin
       cover (cdr_formal_freq == freq_bound);
       cover (cdr_formal_freq == -freq_bound);
+    end
+    if (started_q && rst_n) begin
+      cover (preset_held_q && loop_freq != '0);
+      cover (preset_swept_q && loop_freq > preset_freq_q);
     end
   end
 

@@ -10,7 +10,10 @@ module jw_cdr_checker
     input logic                           rst_n,
     input logic                           rst_phase_n,
     input logic                           enable_i,
+    input logic                           acq_enable_i,
     input logic        [      FREQ_W-2:0] freq_limit_i,
+    input logic        [            15:0] sweep_step_i,
+    input logic        [      FREQ_W-2:0] sweep_limit_i,
     input logic        [        PI_W-1:0] pi_code_i,
     input logic signed [      FREQ_W-1:0] freq_i,
     input logic signed [        PH_W-1:0] inc_i,
@@ -21,6 +24,7 @@ module jw_cdr_checker
     input logic                           at_limit_i,
     input logic                           valid_s14,
     input logic                           ok_s14,
+    input logic                           turn_s15,
     input logic signed [        PD_W-1:0] pd_s14,
     input logic        [LANE_COUNT_W-1:0] tr_count_s14,
     input jw_x_t       [     N_LANES-1:0] x_i,
@@ -154,6 +158,48 @@ module jw_cdr_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       enable_i && at_limit_i && ok_s14 && (pd_s14 != '0));
 
+  // Follow the first enabled cycle
+  // A held word or a word with a detector sum of 0 leaves freq at a value known from the
+  // configuration alone.
+  logic first;
+  logic signed [FREQ_W-1:0] limit;
+  logic signed [FREQ_W-1:0] sweep_top;
+  logic signed [FREQ_W-1:0] swept;
+  logic enable_q;
+  logic signed [FREQ_W-1:0] bottom_q;
+  logic signed [FREQ_W-1:0] swept_q;
+
+  assign first = enable_i && !enable_q;
+  assign limit = FREQ_W'(freq_limit_i);
+  assign sweep_top = (sweep_limit_i < freq_limit_i) ? FREQ_W'(sweep_limit_i) : limit;
+  assign swept = -sweep_top + FREQ_W'(sweep_step_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      bottom_q <= '0;
+      swept_q  <= '0;
+    end else begin
+      enable_q <= enable_i;
+      bottom_q <= -sweep_top;
+      swept_q  <= (swept > limit) ? limit : swept;
+    end
+  end
+
+  // Start the sweep at the bottom, moving up
+  a_preset_at_bottom :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first && acq_enable_i && !ok_s14 |=> freq_i == bottom_q);
+
+  a_preset_no_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first && acq_enable_i && !ok_s14 |=> !turn_s15);
+
+  a_first_sweep_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first && acq_enable_i && !captured_i && (sweep_step_i != '0) && ok_s14 && (pd_s14 == '0)
+      |=> freq_i == swept_q);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -161,23 +207,27 @@ endmodule
 bind jw_cdr jw_cdr_checker #(
     .N_LANES(N_LANES)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rst_phase_n (rst_phase_n),
-    .enable_i    (cfg_i.cdr_enable),
-    .freq_limit_i(cfg_i.cdr_freq_limit),
-    .pi_code_i   (pi_code_o),
-    .freq_i      (freq_o),
-    .inc_i       (loop_phase_inc_s15),
-    .phase_i     (phase_o),
-    .lock_i      (lock_o),
-    .captured_i  (captured_o),
-    .lock_lost_i (lock_lost_o),
-    .at_limit_i  (freq_at_limit_o),
-    .valid_s14   (detector_loop_valid_s14),
-    .ok_s14      (loop_ok_s14),
-    .pd_s14      (detector_loop_pd_s14),
-    .tr_count_s14(detector_loop_tr_count_s14),
-    .x_i         (x_i),
-    .x_s10       (delay_detector_x_s10)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rst_phase_n  (rst_phase_n),
+    .enable_i     (cfg_i.cdr_enable),
+    .acq_enable_i (cfg_i.cdr_acq_enable),
+    .freq_limit_i (cfg_i.cdr_freq_limit),
+    .sweep_step_i (cfg_i.cdr_sweep_step),
+    .sweep_limit_i(cfg_i.cdr_sweep_limit),
+    .pi_code_i    (pi_code_o),
+    .freq_i       (freq_o),
+    .inc_i        (loop_phase_inc_s15),
+    .phase_i      (phase_o),
+    .lock_i       (lock_o),
+    .captured_i   (captured_o),
+    .lock_lost_i  (lock_lost_o),
+    .at_limit_i   (freq_at_limit_o),
+    .valid_s14    (detector_loop_valid_s14),
+    .ok_s14       (loop_ok_s14),
+    .turn_s15     (loop_lock_turn_s15),
+    .pd_s14       (detector_loop_pd_s14),
+    .tr_count_s14 (detector_loop_tr_count_s14),
+    .x_i          (x_i),
+    .x_s10        (delay_detector_x_s10)
 );
