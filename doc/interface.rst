@@ -572,6 +572,13 @@ form, because the form flag reads 1 while acquisition is off and only a
 disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
 ``sweep_step`` must not be 0, because the loop then never captures.
 
+The sweep starts at the bottom of its range and moves up. In the first
+cycle with ``cdr_enable`` set, ``freq`` is loaded with -min(``sweep_limit``,
+``freq_limit``) if ``cdr_acq_enable`` is set, and with 0 otherwise. The sweep
+turns down when ``freq`` reaches the top of the range and up again when it
+reaches the bottom. The load at the start does not count as a turn in the
+lock detector.
+
 .. list-table:: CDR
    :header-rows: 1
 
