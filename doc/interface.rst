@@ -593,8 +593,8 @@ lock detector.
    * - 0x404
      - ``CDR_GAIN``
      - RW
-     - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (8), the
-       integral shift of the acquisition form, 23:21 acq_kp_shift (1), the
+     - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (7), the
+       integral shift of the acquisition form, 23:21 acq_kp_shift (0), the
        rounded right shift of its proportional term, 26:24 acq_kp_gain (0),
        the left shift of that term, 30:28 kp_gain (0), the left shift of the
        tracking-form proportional term
