@@ -572,6 +572,13 @@ form, because the form flag reads 1 while acquisition is off and only a
 disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
 ``sweep_step`` must not be 0, because the loop then never captures.
 
+The sweep starts at the bottom of its range and moves up. In the first
+cycle with ``cdr_enable`` set, ``freq`` is loaded with -min(``sweep_limit``,
+``freq_limit``) if ``cdr_acq_enable`` is set, and with 0 otherwise. The sweep
+turns down when ``freq`` reaches the top of the range and up again when it
+reaches the bottom. The load at the start does not count as a turn in the
+lock detector.
+
 .. list-table:: CDR
    :header-rows: 1
 
@@ -586,8 +593,8 @@ disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
    * - 0x404
      - ``CDR_GAIN``
      - RW
-     - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (8), the
-       integral shift of the acquisition form, 23:21 acq_kp_shift (1), the
+     - 4:0 kp_shift (0), 12:8 ki_shift (8), 20:16 acq_ki_shift (7), the
+       integral shift of the acquisition form, 23:21 acq_kp_shift (0), the
        rounded right shift of its proportional term, 26:24 acq_kp_gain (0),
        the left shift of that term, 30:28 kp_gain (0), the left shift of the
        tracking-form proportional term
