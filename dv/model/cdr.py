@@ -132,7 +132,7 @@ class CdrLoop:
         # preset in the first enabled cycle
         freq, direction = self.freq, self.direction
         if not self.enabled:
-            freq, direction = (top if acq else 0), int(acq)
+            freq, direction = (-top if acq else 0), 0
 
         # proportional path and integrator
         minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
@@ -153,7 +153,7 @@ class CdrLoop:
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
 
-        # turn the sweep at the top
+        # turn the sweep at either end
         new_direction = direction
         if sweep != 0 and f1 >= top:
             new_direction = 1
