@@ -608,7 +608,7 @@ async def integrator_limit(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def sweep_preset_and_turn(dut):
-    """The first enabled cycle presets freq to the top, and the sweep turns at min(sweep, freq limit)"""
+    """The first enabled cycle presets freq to the bottom going up, and the sweep turns at +-min(sweep, freq limit)"""
     bench = Bench(dut, 105)
     await bench.start()
     for sweep_limit, freq_limit in ((30000, 100000), (90000, 25000)):
@@ -627,12 +627,16 @@ async def sweep_preset_and_turn(dut):
                 word.valid = False
             got = await bench.step(word)
             freqs.append(got["freq"])
-        assert freqs[1] == top, f"freq after the preset is {freqs[1]}"
-        assert [f for f in freqs if f != top][0] < top, "the sweep did not start downward"
-        turns = sum(1 for a, b, c in zip(freqs, freqs[1:], freqs[2:]) if (b - a) * (c - b) < 0)
+        assert freqs[1] == -top, f"freq after the preset is {freqs[1]}"
+        assert [f for f in freqs[1:] if f != -top][0] > -top, "the sweep did not start upward"
         assert max(freqs) == top and min(freqs) == -top, "sweep did not reach its top"
-        assert turns >= 3, f"only {turns} reversals"
-        dut._log.info("sweep turned %d times", turns)
+
+        # drop held words, then the turns must alternate, at +top going up and at -top coming down
+        moves = [f for index, f in enumerate(freqs[1:]) if index == 0 or f != freqs[index]]
+        turns = [b for a, b, c in zip(moves, moves[1:], moves[2:]) if (b - a) * (c - b) < 0]
+        assert len(turns) >= 3, f"only {len(turns)} reversals"
+        assert turns == [top if k % 2 == 0 else -top for k in range(len(turns))], f"turns at {turns}"
+        dut._log.info("sweep turned %d times, first at %d", len(turns), turns[0])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -841,21 +845,21 @@ async def pull_capture(dut):
     dut._log.info("zero P: pull is -need, no capture")
     results = await bench.run(outer_words(bench, 120, 0))
     assert not any(r["captured"] for r in results), "captured with a negative run sum"
-    dut._log.info("P against the sweep: pull above need, capture after three windows")
-    results = await bench.run(outer_words(bench, 60, 2))
+    dut._log.info("P against the upward sweep: pull above need, capture after three windows")
+    results = await bench.run(outer_words(bench, 60, -2))
     assert results[-1]["captured"], "no capture with a positive run sum"
     assert not results[-1]["tracking"], "tracking set before the form run"
     dut._log.info("a window with a turn never counts toward capture")
     bench.cfg.update(cdr_enable=0, cdr_sweep_limit=1500, cdr_sweep_step=1000)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
-    results = await bench.run(outer_words(bench, 200, 2))
+    results = await bench.run(outer_words(bench, 200, -2))
     assert not any(r["captured"] for r in results), "captured across sweep turns"
     dut._log.info("pull capture matches the model")
 
 
 async def capture_acq(bench, **settings):
-    """Enable the loop with acquisition on and capture it with P against the sweep"""
+    """Enable the loop with acquisition on and capture it with P against the upward sweep"""
     bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
                      cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=72,
                      cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=2,
@@ -866,7 +870,7 @@ async def capture_acq(bench, **settings):
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for _ in range(20):
-        await bench.run(outer_words(bench, 8, 2, error=30))
+        await bench.run(outer_words(bench, 8, -2, error=30))
         if bench.last["captured"]:
             return
     raise AssertionError("the loop did not capture")
@@ -1007,7 +1011,7 @@ async def datapath_reset_holds_phase(dut):
     bench.cfg.update(cdr_acq_enable=1, cdr_sweep_step=100, cdr_sweep_limit=70000)
     await bench.reset(1)
     got = await bench.run(drive_words(bench, 10, post=-4))
-    assert got[1]["freq"] == 70000, "no preset after the reset"
+    assert got[1]["freq"] == -70000, "no preset after the reset"
     dut._log.info("resets match the model")
 
 
@@ -1072,7 +1076,7 @@ async def window_total_clamps(dut):
     await bench.start()
     loop = bench.model.loop
 
-    # Pin freq at -limit with a large negative P, so that the pull is about +2**20 a word
+    # Hold freq at the preset -limit with a large negative P, so that the pull is about +2**20 a word
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
                      cdr_acq_kp_gain=0, cdr_acq_ki_shift=0, cdr_tr_min=16, cdr_freq_limit=100000,
                      cdr_sweep_step=1000, cdr_sweep_limit=200000, capture_frac=0, lock_window=2,
@@ -1081,7 +1085,7 @@ async def window_total_clamps(dut):
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     await bench.run([clamp_word(bench, -1) for _ in range(30)])
-    assert loop.direction == 0 and loop.freq == -100000, "the sweep did not turn onto the lower limit"
+    assert loop.direction == 0 and loop.freq == -100000, "freq left the lower limit"
 
     # Two turn-free windows of 4,096 words: a wrapped total would read negative and never capture
     dut._log.info("positive pull over two windows of 4096 words")
@@ -1197,7 +1201,7 @@ async def random_regression(dut):
     bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
-    for phase, words, flag in (("capture", lambda: outer_words(bench, 1, 4), "captured"),
+    for phase, words, flag in (("capture", lambda: outer_words(bench, 1, -4), "captured"),
                                ("lock", lambda: quiet_words(bench, 1), "lock"),
                                ("loss", lambda: [bench.random_word(e_span=128)], "lock_lost")):
         for count in range(2000):
