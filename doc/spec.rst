@@ -1039,10 +1039,15 @@ and ``alpha`` have moved. Start the block as follows:
    (``c[4]`` = 128), ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2), ``ADAPT_FREEZE``
    (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8, ``alpha_shift`` =
    10), or choose your own adaptation settings within the rules below.
+#. Enable the AGC (``AGC_CTRL`` bit 0) and wait until it has settled. On
+   the testbench and long-reach profiles the gain code is within one step
+   of its final value about 300 cycles after the first valid word.
 #. Enable the CDR with acquisition: write ``CDR_CTRL`` with
    ``cdr_acq_enable`` alone first (2), then with ``cdr_enable`` as well (3),
    so that a disabled cycle with acquisition on clears the detector form
-   flag.
+   flag. The CDR must wait for the AGC, because with the gain still at its
+   reset value the eye reaches the detector at about three quarters of the
+   default levels and the acquisition lobes stay below the sweep drive.
 #. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
    ``alpha`` start when the CDR reports capture.
 
@@ -1296,7 +1301,7 @@ of cycle ``t_m + 14``:
 
 .. code-block:: text
 
-   if (first)  freq = acq ? top : 0,  dir = acq
+   if (first)  freq = acq ? -top : 0,  dir = 0
    prop  = form ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
@@ -1314,22 +1319,32 @@ detector used for word ``m``. ``rsh`` rounds to the nearest value, halves
 up. A plain ``>>>`` would bias the terms by half a unit per word and move the
 balance point of the integrator. ``kp_gain`` and ``acq_kp_gain`` are left
 shifts of the proportional term for a detector gain too small for a right
-shift of 0. The acquisition form resets to a right shift of 1
-(``acq_kp_shift``), because a factor of 1 keeps 45 degrees of phase margin
-only up to a detector gain of about 2,570 per step per word, just above the
-largest gain of the sweeps. The
-reset gains and their margins on the linearized loop are derived in
-:doc:`cdr`.
+shift of 0. The acquisition form resets to a proportional factor of 1
+(``acq_kp_shift`` 0) and an integral shift of 7 (``acq_ki_shift`` 7), which
+capture the most cold starts on the cycle-accurate model. The architecture
+asks 45 degrees of phase margin of the tracking loop only. The acquisition
+form keeps 40.5 to 47.1 degrees on the linearized loop over the detector
+gains of the sweeps (1,651 to 2,423) and 35.2 degrees at a gain of 2,900
+(``python3 -m model.cdr_linear --acquisition 1651 2423 2900``). The reset
+gains and their margins are derived in :doc:`cdr`.
 
 ``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
 with it clear, and in the first cycle after the data-path reset if
 ``cdr_enable`` is set then. In that cycle ``freq`` and ``dir`` are replaced
 by the preset before anything else is formed, so acquisition always starts
-at the top of the sweep and moves down, and one pass covers every offset in
-the range. ``inc`` uses ``freq`` after the preset and before this update.
-When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and ``at_limit`` are
-0. The sweep turns at ``top``, so it also turns where ``freq_limit`` is below
-``sweep_limit``.
+at the bottom of the sweep (``-top``) and moves up, and one pass covers every
+offset in the range. ``inc`` uses ``freq`` after the preset and before this
+update. When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and
+``at_limit`` are 0. The sweep turns down at ``+top`` and up at ``-top``, so it
+also turns where ``freq_limit`` is below ``sweep_limit``.
+
+The sweep starts at the bottom because the mean ``P`` of the acquisition form
+over a beat of a slipping loop is positive on the channel profiles, so it
+speeds an upward sweep and drags a downward one. On cold starts of the
+cycle-accurate model at ``acq_ki_shift`` 7 (``run_case`` of
+``test_top_loop_model.py``, 144 lanes, 23 dB, ``sweep_step`` 48 to 80), the
+sweep runs 13 to 25 units per informative word faster than the step going up
+and 14 to 21 units slower going down.
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1487,10 +1502,13 @@ Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
 at any offset up to 200 ppm, and the worst start must leave at least a tenth
 of that. One ppm is 1,208 units of ``freq`` at 144 lanes, so 200 ppm is
 241,592 units, and the top of the sweep at the reset values is
-``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top and
-moves down, so the offset at the far end of the range is reached last. The
-table gives the parts of the start from the far end at the reset values,
-where a window is 128 cycles (18,432 UI).
+``sweep_limit`` = 249,856 units (206.8 ppm). The sweep runs up from
+``-top``, so a channel offset of +200 ppm (``freq`` about -241,600) is the
+near end of the range and -200 ppm (about +241,600) the far end, which is
+reached last. Lock time is counted from the first valid word, so the wait
+for the AGC is part of the budget. The table gives the parts of the start
+from the far end at the reset values, where a window is 128 cycles
+(18,432 UI).
 
 .. list-table::
    :header-rows: 1
@@ -1499,13 +1517,18 @@ where a window is 128 cycles (18,432 UI).
      - Rule
      - UI
      - Source
+   * - AGC settling
+     - the CDR is enabled 308 cycles after the first valid word
+     - 44,352
+     - cold-start order (``test_top_loop_model.py``)
    * - Sweep across the range
      - 491,448 units at 64 per informative word, with 0.890 to 0.938 of the
        words informative over one UI at the cold start, and a slipping loop
-       pulling against the sweep by 0.088 to 0.132 of its step
-     - 1,178,800 to 1,242,800 at the nominal rate, 1,344,700 to 1,380,700
+       speeding the upward sweep to 77.4 to 86.1 units per informative word
+     - 1,178,800 to 1,242,800 at the nominal rate, 876,300 to 1,027,300
        with the slip pull
-     - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`)
+     - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`) and
+       free upward passes of cold starts on the cycle-accurate model
    * - Capture confirmation
      - ``lock_count`` windows with a run sum above 0, after the window in
        progress
@@ -1521,16 +1544,63 @@ where a window is 128 cycles (18,432 UI).
      - 55,296
      - register values
 
-The known parts add up to 1,546,563 UI at most. Keeping a tenth of the
-budget, that leaves 253,437 UI (1,760 cycles) for the adaptation from the
-cold start to the error count and for the extra slow-down of the sweep near
-the lock-in edge, where a slipping loop pulls against the sweep for longer
-than the slip mean over one UI shows. Neither is measured by the sweeps. The lock runs of the cycle-accurate model
+The known parts add up to 1,237,540 UI at most. Keeping a tenth of the
+budget, that leaves 562,460 UI (3,906 cycles) for the adaptation from the
+cold start to the error count and for the slow-down of the sweep near the
+lock-in edge, where the loop starts to hold the sweep. Neither is measured
+by the sweeps. The lock runs of the cycle-accurate model
 (``test_top_loop_model.py``) and the cold starts of the top-level tests
 (``test_top_cdr.py``) measure the whole start against the budget. A false
 capture costs ``capture_timeout`` windows (1.77 million UI at the reset
 values) before the sweep resumes, so the budget holds only with capture on
 the first pass.
+
+The table gives the cold starts of the cycle-accurate model at the reset
+values, at 4 phases (0, 0.25, 0.5 and 0.75 UI) per profile and offset, 144
+lanes and 23 dB (``python dv/tests/test_top_loop_model.py --phases 4``). Lock
+time is counted from the first valid word. Every start that locks tracks
+within 0.61 steps RMS and holds lock over 2,048 cycles. The 16 phases of the
+full set (``JW_LOCK_FULL=1``) were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Testbench, locked
+     - Testbench, worst lock
+     - Long reach, locked
+     - Long reach, worst lock
+   * - -200 ppm
+     - 4 of 4
+     - 1,279,440 UI (36.0 % left)
+     - 4 of 4
+     - 1,445,328 UI (27.7 % left)
+   * - -100 ppm
+     - 4 of 4
+     - 1,648,080 UI (17.6 % left)
+     - 4 of 4
+     - 1,187,280 UI (40.6 % left)
+   * - 0
+     - 4 of 4
+     - 800,208 UI (60.0 % left)
+     - 2 of 4
+     - 910,800 UI (54.5 % left)
+   * - +100 ppm
+     - 4 of 4
+     - 523,728 UI (73.8 % left)
+     - 4 of 4
+     - 689,616 UI (65.5 % left)
+   * - +200 ppm
+     - 4 of 4
+     - 892,368 UI (55.4 % left)
+     - 1 of 4
+     - 357,840 UI (82.1 % left)
+
+The long-reach near end (+200 ppm) misses capture on the first pass at 0,
+0.25 and 0.5 UI, and the sweep then runs the whole range up and back. At 0
+ppm the long-reach starts at 0 and 0.5 UI miss the first pass and capture
+only at 1,961,424 and 1,979,856 UI. These five starts are known failures of
+the full set.
 
 The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
 it sets the drive ``sweep_step * 2**acq_ki_shift`` that the main lobe of the
@@ -1542,9 +1612,8 @@ the choice of 64 are given in :doc:`cdr`.
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
-values the tracking form has 56.0 to 57.2 degrees of phase margin and the
-acquisition form 46.9 to 48.5 degrees on the cold and the adapted state
-(see :doc:`cdr`).
+values the tracking form has 56.0 to 57.2 degrees of phase margin on the
+adapted state. The acquisition margins are given under Loop filter.
 
 Windowed MLSE (jw_mlse)
 -----------------------
