@@ -397,8 +397,8 @@ Zeros and detector gain
 
 The zeros in steps from the pulse peak, with ``Kd`` in parentheses, from the
 1/16 UI tables above and the located steps between them. The slip mean of
-the acquisition form is given as a share of the drive of 16,384, on the held
-receiver for the adapted state.
+the acquisition form is given as a share of the drive of 16,384
+(``acq_ki_shift`` 8), on the held receiver for the adapted state.
 
 .. list-table::
    :header-rows: 1
@@ -574,22 +574,14 @@ floor of 2 makes this worse (-18,396 against -28,905, a ratio of 0.64
 against 0.59), and a floor of 4 or more gives the cold state the same shape
 at half the scale.
 
-``sweep_step`` 64 at ``acq_ki_shift`` 8 gives a drive of 16,384. It holds
-every downward sweep on the cold state, the first pass of every start, by a
-factor of 1.24 or more, and every sweep on the held adapted state by 2.3 or
-more. It misses two rules on the cold state, both on upward sweeps, which a
-start makes only after its first pass has failed or after a bank restore:
-
-* The long-reach main lobe reaches 0.956 of the drive, 4.4 % short, so a
-  long-reach cold state cannot capture on an upward sweep.
-* The testbench side lobe at +58 steps reaches 0.565 of the drive, 13 %
-  above half of it. It stays below the drive, so it slows an upward sweep
-  but cannot hold it.
-
-A ``sweep_step`` of 72 would bring the side lobe to 0.502 of the drive, and
-it would leave the long-reach upward lobe 15 % short and the long-reach
-downward pass with only 1.11. A step below 64 stretches the sweep past the
-start-up budget (see Start-up budget in :doc:`spec`).
+The shares in the table were taken at ``acq_ki_shift`` 8. At the reset
+values (``sweep_step`` 64, ``acq_ki_shift`` 7) the drive is 8,192, so every
+share doubles. The first pass of a start is an upward sweep, which the cold
+main lobes hold by 1.91 (long reach) to 3.02 (testbench). The testbench
+upward side lobe at +58 steps then reaches 1.13 times the drive, so on the
+floating-point sweeps it could hold an upward sweep away from the zero. No
+testbench cold start of the cycle-accurate model stopped there (see Start-up
+budget in :doc:`spec`).
 
 MSE against phase
 -----------------
