@@ -605,15 +605,15 @@ lock detector.
    * - 0x40C
      - ``CDR_FREQ_LIMIT``
      - RW
-     - 22:0 freq_limit (0x040000, 4 steps per cycle)
+     - 22:0 freq_limit (0x042000, 4.125 steps per cycle)
    * - 0x410
      - ``CDR_SWEEP_STEP``
      - RW
-     - 15:0 sweep_step (64)
+     - 15:0 sweep_step (48)
    * - 0x414
      - ``CDR_SWEEP_LIMIT``
      - RW
-     - 22:0 sweep_limit (0x03D000)
+     - 22:0 sweep_limit (0x040000)
    * - 0x418
      - ``LOCK_CTRL``
      - RW

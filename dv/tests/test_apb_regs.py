@@ -61,16 +61,16 @@ CONTROL_REGS = [
     ("LEVEL_LANES", 0x318, "RW", {}),
     ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
-    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 6, "ACQ_KI_SHIFT": 5, "ACQ_KP_GAIN": 2}),
+    ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 8, "ACQ_KI_SHIFT": 7}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
-    ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x040000}),
-    ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 72}),
-    ("CDR_SWEEP_LIMIT", 0x414, "RW", {"VALUE": 0x03D000}),
+    ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x042000}),
+    ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 48}),
+    ("CDR_SWEEP_LIMIT", 0x414, "RW", {"VALUE": 0x040000}),
     ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 7, "LOCK_COUNT": 3, "LOSS_COUNT": 4}),
     ("LOCK_MIN_WORDS", 0x41C, "RW", {"VALUE": 64}),
     ("LOCK_FREQ_THR", 0x424, "RW", {"VALUE": 8192}),
     ("LOCK_E_THR", 0x428, "RW", {"VALUE": 12}),
-    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 2048}),
+    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 1024}),
     ("CDR_FREQ", 0x430, "RO", {}),
     ("CDR_PHASE", 0x434, "RO", {}),
     ("CDR_CAPTURE", 0x438, "RW", {"FRAC": 12}),
@@ -129,14 +129,15 @@ FIELDS = {
                    "STEP_SHIFT": (8, 4), "DECIM_SHIFT": (12, 4), "LEAK_SHIFT": (16, 8)},
     "ADAPT_FREEZE": {"TAPS": (0, 24)},
     "ADAPT_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
-    "ADAPT_ANCHOR": {"MAIN": (0, 9), "PRE": (16, 9)},
+    "ADAPT_ANCHOR": {"MAIN": (0, 9)},
     "LEVEL_MEAN": {"VALUE": (0, 8)},
     "LEVEL_CTRL": {"LEVEL_SHIFT": (0, 4), "ALPHA_SHIFT": (4, 4), "DEC_SHIFT": (8, 3),
                    "LEVEL_FREEZE": (16, 1), "ALPHA_FREEZE": (17, 1), "ALPHA_MAX": (24, 6)},
     "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
-    "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5), "ACQ_KP_GAIN": (24, 3)},
+    "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5), "ACQ_KP_SHIFT": (21, 3),
+                 "ACQ_KP_GAIN": (24, 3), "KP_GAIN": (28, 3)},
     "CDR_TR_MIN": {"VALUE": (0, 8)},
     "CDR_FREQ_LIMIT": {"VALUE": (0, 23)},
     "CDR_SWEEP_STEP": {"VALUE": (0, 16)},
@@ -180,6 +181,8 @@ CFG_MAP = {
     ("CDR_GAIN", "KI_SHIFT"): "cdr_ki_shift",
     ("CDR_GAIN", "ACQ_KI_SHIFT"): "cdr_acq_ki_shift",
     ("CDR_GAIN", "ACQ_KP_GAIN"): "cdr_acq_kp_gain",
+    ("CDR_GAIN", "ACQ_KP_SHIFT"): "cdr_acq_kp_shift",
+    ("CDR_GAIN", "KP_GAIN"): "cdr_kp_gain",
     ("CDR_TR_MIN", "VALUE"): "cdr_tr_min",
     ("CDR_FREQ_LIMIT", "VALUE"): "cdr_freq_limit",
     ("CDR_SWEEP_STEP", "VALUE"): "cdr_sweep_step",
@@ -870,7 +873,7 @@ async def test_byte_strobes(dut):
     await tb.write(level, 0x77, 0b1110)
     assert await tb.read_value(level) == DEFAULT_LEVELS[2] & 0xFF
     await tb.write(HDR.reg("CDR_GAIN"), 0x1F1F, 0b0010)
-    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x02051F00
+    assert await tb.read_value(HDR.reg("CDR_GAIN")) == 0x00071F00
     dut._log.info("byte writes of storage registers checked")
 
     # IRQ_STATUS clears only from strobed bytes

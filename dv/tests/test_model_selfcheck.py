@@ -600,12 +600,12 @@ def test_top_freq_limit_timing():
     words = rng.integers(-32, 32, (120, n_lanes))
     reads = (regs.STATUS, regs.IRQ_STATUS, regs.CDR_FREQ)
 
-    # the sweep starts at the preset top, which is the limit here, and turns at -limit
+    # the sweep starts at the preset bottom, which is -limit here, and turns at +limit
     trace = record(model, 100, lambda c: words[c], lambda c: 1, {20: (regs.IRQ_STATUS, 2, 0x1)},
                    reads=reads)
     freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
-    assert freq[0] == limit
-    first = freq.index(-limit)
+    assert freq[0] == -limit
+    first = freq.index(limit)
     event = first - 1
     assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 0]
     assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
@@ -619,7 +619,7 @@ def test_top_freq_limit_timing():
     trace = record(model, 21, lambda c: words[100], lambda c: 0, writes, reads=reads)
     assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 20)] == [0, 1, 1, 1, 1, 0]
     assert trace[17][regs.IRQ_STATUS] & 2
-    assert trace[19][regs.CDR_FREQ] == limit
+    assert fixed.wrap_signed(trace[19][regs.CDR_FREQ], 32) == -limit
     assert trace[20][regs.CDR_FREQ] == 0
     assert not trace[20][regs.IRQ_STATUS] & 2
 
@@ -796,24 +796,24 @@ def run_loop(loop, cfg, cycles, p_sum=0, ne=0):
 
 
 def test_cdr_preset_and_capture_sum():
-    """The first enabled cycle presets the top, and capture needs a positive run sum."""
+    """The first enabled cycle presets the bottom going up, and capture needs a positive run sum."""
     cfg = acq_cfg()
     loop = cdr.CdrLoop()
     run_loop(loop, cfg, 1)
-    assert loop.freq == (1 << 20) - 64 and loop.direction == 1 and not loop.terms["turn"]
+    assert loop.freq == -(1 << 20) + 64 and loop.direction == 0 and not loop.terms["turn"]
 
     # an integral term that cancels the sweep captures after two windows of four cycles
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 12, p_sum=64)
+    trace = run_loop(loop, cfg, 12, p_sum=-64)
     captured = [state[0] for _, state in trace]
     assert captured.index(True) == 7
 
     # half the sweep is not more than capture_frac/16 of it, so the run sum stays at 0
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 40, p_sum=32)
+    trace = run_loop(loop, cfg, 40, p_sum=-32)
     assert not any(state[0] for _, state in trace)
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 40, p_sum=33)
+    trace = run_loop(loop, cfg, 40, p_sum=-33)
     assert any(state[0] for _, state in trace)
 
 
@@ -825,14 +825,14 @@ def test_cdr_turn_window_and_form_change():
         loop = cdr.CdrLoop()
         captured = False
         for _ in range(64):
-            loop.filter(40 if loop.direction or not loop.enabled else -40, 1, 0, True, cfg, False)
+            loop.filter(40 if loop.direction else -40, 1, 0, True, cfg, False)
             captured = captured or loop.captured
         assert captured == expected, f"top {top}: captured {captured}"
 
     # without turns the loop captures, then tracks after form_count windows with no error
     cfg = acq_cfg(lock_e_max=10)
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 40, p_sum=64)
+    trace = run_loop(loop, cfg, 40, p_sum=-64)
     states = [state for _, state in trace]
     first_capture = next(i for i, s in enumerate(states) if s[0])
     first_tracking = next(i for i, s in enumerate(states) if s[1])
@@ -844,7 +844,7 @@ def test_cdr_capture_timeout_restore():
     """A capture that does not reach lock is dropped with a one-cycle restore request."""
     cfg = acq_cfg(capture_timeout=3, lock_e_max=10)
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 24, p_sum=64, ne=100)
+    trace = run_loop(loop, cfg, 24, p_sum=-64, ne=100)
     states = [state for _, state in trace]
     restores = [index for index, (events, _) in enumerate(trace) if events["restore"]]
     assert states[7][0] and states[18][0] and not states[19][0]
