@@ -179,7 +179,7 @@ The sweeps are judged by five rules:
   ``pi_code`` moves in one cycle.
 * The adapted MSE at the tracking zero is within 0.5 dB of the best phase.
 * The slip mean of the acquisition form stays below a third of the sweep
-  drive ``sweep_step * 2**acq_ki_shift`` (8,192 at the reset values), and
+  drive ``sweep_step * 2**acq_ki_shift`` (6,144 at the reset values), and
   its ``P`` reaches that drive in both directions.
 * In each sweep direction the main lobe of the acquisition form holds the
   drive, and no side lobe reaches half of it. A downward sweep is held by
@@ -397,8 +397,8 @@ Zeros and detector gain
 
 The zeros in steps from the pulse peak, with ``Kd`` in parentheses, from the
 1/16 UI tables above and the located steps between them. The slip mean of
-the acquisition form is given as a share of the drive of 16,384
-(``acq_ki_shift`` 8), on the held receiver for the adapted state.
+the acquisition form is given as a share of the drive of 6,144 at the reset
+values, on the held receiver for the adapted state.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +414,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +8.2 (-2,423), +44.9 (-613)
      - -59.4, +38.3
-     - 2,033 (0.124)
+     - 2,033 (0.331)
    * -
      -
      - tracking
@@ -426,7 +426,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +8.2 (-2,384)
      - none
-     - 3,848 held (0.235), 25,077 refitted
+     - 3,848 held (0.626), 25,077 refitted
    * -
      -
      - tracking
@@ -438,7 +438,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +10.6 (-1,651)
      - -56.6
-     - 1,307 (0.080)
+     - 1,307 (0.213)
    * -
      -
      - tracking
@@ -450,7 +450,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +10.3 (-2,265)
      - none
-     - 4,765 held (0.291), 28,417 refitted
+     - 4,765 held (0.776), 28,417 refitted
    * -
      -
      - tracking
@@ -462,7 +462,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +8.2 (-2,119)
      - -59.8
-     - 1,456 (0.089)
+     - 1,456 (0.237)
    * -
      -
      - tracking
@@ -474,7 +474,7 @@ the acquisition form is given as a share of the drive of 16,384
      - acquisition
      - +8.2 (-2,239)
      - none
-     - 3,482 held (0.213), 24,482 refitted
+     - 3,482 held (0.567), 24,482 refitted
    * -
      -
      - tracking
@@ -515,8 +515,8 @@ therefore hold the sweep only where the mean ``P`` per informative word
 reaches the drive ``sweep_step * 2**acq_ki_shift``. A side lobe that reaches
 the drive would hold the sweep at a phase far from the zero, where the eye
 stays closed and lock never follows. The table gives the peaks of the
-acquisition form per informative word, with their share of the drive of
-16,384 in parentheses.
+acquisition form per informative word, with their share of the reset drive
+of 6,144 (``sweep_step`` 48, ``acq_ki_shift`` 7) in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -529,39 +529,39 @@ acquisition form per informative word, with their share of the drive of
      - Upward, side lobe
    * - Testbench
      - cold
-     - +33,625 (2.05)
-     - +1,532 (0.09)
-     - -24,746 (1.51)
-     - -9,250 (0.565)
+     - +33,625 (5.47)
+     - +1,532 (0.25)
+     - -24,746 (4.03)
+     - -9,250 (1.51)
    * -
      - adapted, held
-     - +43,916 (2.68)
+     - +43,916 (7.15)
      - none
-     - -51,771 (3.16)
+     - -51,771 (8.43)
      - none
    * - Long reach
      - cold
-     - +20,389 (1.24)
+     - +20,389 (3.32)
      - none
-     - -15,664 (0.956)
+     - -15,664 (2.55)
      - none
    * -
      - adapted, held
-     - +37,957 (2.32)
+     - +37,957 (6.18)
      - none
-     - -43,915 (2.68)
+     - -43,915 (7.15)
      - none
    * - Optical
      - cold
-     - +27,263 (1.66)
+     - +27,263 (4.44)
      - none
-     - -21,091 (1.29)
+     - -21,091 (3.43)
      - none
    * -
      - adapted, held
-     - +39,571 (2.42)
+     - +39,571 (6.44)
      - none
-     - -48,062 (2.93)
+     - -48,062 (7.82)
      - none
 
 Only the testbench cold state has side lobes. The floor keeps its upward
@@ -574,14 +574,26 @@ floor of 2 makes this worse (-18,396 against -28,905, a ratio of 0.64
 against 0.59), and a floor of 4 or more gives the cold state the same shape
 at half the scale.
 
-The shares in the table were taken at ``acq_ki_shift`` 8. At the reset
-values (``sweep_step`` 64, ``acq_ki_shift`` 7) the drive is 8,192, so every
-share doubles. The first pass of a start is an upward sweep, which the cold
-main lobes hold by 1.91 (long reach) to 3.02 (testbench). The testbench
-upward side lobe at +58 steps then reaches 1.13 times the drive, so on the
-floating-point sweeps it could hold an upward sweep away from the zero. No
-testbench cold start of the cycle-accurate model stopped there (see Start-up
-budget in :doc:`spec`).
+Every start begins with an upward sweep on the cold state, so the upward
+columns of the cold state set the drive. At 6,144 the cold main lobes hold
+the upward sweep by 2.55 (long reach) to 4.03 (testbench). The testbench
+upward side lobe at +58 steps reaches -9,250, 1.51 times the drive, which
+misses the rule that a side lobe stay below half the drive. On the
+floating-point sweeps it can hold an upward sweep about 50 steps past the
+zero, where the eye stays closed and lock never follows. None of the 40
+testbench cold starts of the cycle-accurate model stopped there (see Start-up
+budget in :doc:`spec`). The downward columns apply only after a turn at the
+top or a loss of lock. There the cold main lobes hold 3.32 to 5.47 times the
+drive, and the one downward side lobe (+1,532) stays at 0.25 of it.
+
+The drive also sets the time of the start. With ``acq_ki_shift`` fixed by the
+loop, the drive follows ``sweep_step``, and the sweep across the range takes
+most of the start-up budget. At 48 per informative word alone the far end
+would not leave a tenth of the budget, and it is the slip pull of a slipping
+loop, which speeds the upward sweep, that brings it inside. A larger step
+holds the weak long-reach main lobe by less, and at 64 it missed a long-reach
+near-end start on the cycle-accurate model. The figures are given in
+Start-up budget of :doc:`spec`.
 
 MSE against phase
 -----------------
@@ -705,12 +717,12 @@ The reset values were chosen as follows:
   drive of a given ``sweep_step``. A factor of 1/2 with ``acq_ki_shift`` 8
   would hold 46.9 to 48.5 degrees, and a factor of 1/2 with
   ``acq_ki_shift`` 7 only 30 to 32 degrees.
-* ``sweep_step`` 64 at ``acq_ki_shift`` 7 gives a drive of 8,192. The cold
-  slip mean is 0.16 to 0.24 of it, and it speeds the upward sweep of the
+* ``sweep_step`` 48 at ``acq_ki_shift`` 7 gives a drive of 6,144. The cold
+  slip mean is 0.21 to 0.33 of it, and it speeds the upward sweep of the
   first pass.
 * The largest proportional term is 0.25 step per cycle on the cold state and
-  0.40 on the held adapted state, so with ``freq`` at the top of the sweep
-  (3.8 steps per cycle) the 6-step clamp does not act.
+  0.40 on the held adapted state, so with ``freq`` at ``freq_limit`` (4.125
+  steps per cycle) the 6-step clamp does not act.
 
 The jitter transfer of the linearized tracking loop at the reset values,
 from the phase of the channel to ``pi_code``:
@@ -757,11 +769,17 @@ Slip on the adapted state
 
 After a loss of lock the taps and ``alpha`` hold, and the sweep resumes in
 the acquisition form on the adapted receiver. Held over one UI, its slip mean
-is 3,482 to 4,765, or 0.21 to 0.29 of the drive, and it reaches -43,915 to
--51,771 and 37,957 to 43,682 in the two directions. A slipping loop therefore
-pulls against the sweep by less than a third of the drive, far below the
-12/16 that ``capture_frac`` asks of a capture, and the sweep can pass in both
-directions before the banks are restored.
+is 3,482 to 4,765, or 0.57 to 0.78 of the drive of 6,144, and it reaches
+-43,915 to -51,771 and 37,957 to 43,682 in the two directions. A capture
+needs the integral term to cancel 12/16 of the sweep (``capture_frac``),
+which is 0.75 of the drive. The slip mean is positive, so it pulls with an
+upward sweep and cannot look like a capture there. On a downward sweep it
+pulls against the sweep, and on the long-reach profile (0.78) it exceeds
+what a capture needs. A downward pass over the adapted long-reach receiver,
+after a turn at the top, can therefore capture a slipping loop before the
+banks are restored. The testbench (0.63) and optical (0.57) profiles stay
+below the capture share. No run of the cycle-accurate model has measured
+this case.
 
 Lock detector settings
 ----------------------
@@ -817,18 +835,18 @@ zero of the adapted state within 6 steps of the cold-state zero, the slip
 mean and the reach of the acquisition form against the drive, the side lobes
 against half the drive, the adapted MSE at the tracking zero and the phase
 margins at the register reset values. It sweeps the cold state with 2^20
-symbols per phase, because the long-reach lobes there lie within 5 % of the
-drive, and the adapted state with 2^17, which agrees with 2^20 within 0.1
+symbols per phase, because the testbench slip mean there lies within 1 % of
+a third of the drive, and the adapted state with 2^17, which agrees with 2^20 within 0.1
 step in the zeros, 1 % in ``Kd`` and 0.02 dB in the MSE. At the reset
-values of ``acq_kp_shift`` 0 and ``acq_ki_shift`` 7 it took 111 seconds
-together with ``test_model_selfcheck.py`` (``pytest -n 2``), with 38 cases
-passing and 14 expected failures:
+values (``sweep_step`` 48, ``acq_kp_shift`` 0, ``acq_ki_shift`` 7) it took 85
+seconds together with ``test_model_selfcheck.py`` (``pytest -n 2``), with 72
+cases passing and 14 expected failures:
 
 * the second acquisition zero of the testbench cold state,
 * the three tracking zeros of the cold state on each profile,
 * the held slip mean of the adapted state on each profile, 3,461 to 4,740
-  against a third of the drive of 8,192,
-* the upward side lobe of the testbench cold state (1.13 times the drive),
+  against a third of the drive of 6,144,
+* the upward side lobe of the testbench cold state (1.51 times the drive),
 * the acquisition phase margin of the cold testbench and optical states and
   of the three adapted states (40.5 to 43.5 degrees),
 * the long-reach adapted MSE at the tracking zero (0.63 dB above the best

@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The direction of the acquisition sweep was changed after the cold starts of the cycle-accurate model (row S1). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -397,10 +397,14 @@ covering test does not exist yet or does not pass says so in the last column.
        ``test_cdr_unit.py`` ``pull_capture``
    * - C3. The lock budget has no room for a missed pass or a false capture
      - high
-     - the integrator is preset to the top of the sweep, so one downward
-       pass covers every offset; the start-up budget is in the
-       specification
-     - ``test_top_cdr.py`` cold starts (lock time against the budget)
+     - the preset to the top of the sweep with one downward pass is
+       superseded by row S1: the integrator is preset to the bottom of the
+       sweep and one upward pass covers every offset; the start-up budget is
+       in the specification, and a start that misses its first pass is not
+       recovered within it (3 of the 80 cold starts on the cycle-accurate
+       model, all long reach)
+     - ``test_top_cdr.py`` cold starts (lock time against the budget);
+       ``test_top_loop_model.py`` cold-start cases
    * - C4. Loss of lock never returns to the sweep
      - high
      - loss of lock clears ``captured`` and ``tracking`` and resumes the
@@ -481,23 +485,34 @@ covering test does not exist yet or does not pass says so in the last column.
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop
      - high
-     - answered by the detector on the FFE input: held at its adapted
-       zero, its acquisition form has a slip mean of 3,482 to 4,765 per
-       word on the three profiles, 0.21 to 0.29 of the sweep drive of
-       16,384, far below the 12/16 of the drive that a capture needs (see
-       :doc:`cdr`)
-     - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held);
+     - answered in part by the detector on the FFE input: held at its
+       adapted zero, its acquisition form has a slip mean of 3,482 to 4,765
+       per word on the three profiles, which is 0.57 to 0.78 of the reset
+       sweep drive of 6,144 against the 12/16 of the drive that a capture
+       needs; the long-reach mean (0.78) is above it, so a downward pass
+       over the adapted long-reach receiver, after a loss of lock and a turn
+       at the top, is not shown to be safe from a false capture; an upward
+       pass is not at risk, because the slip mean pulls with it
+       (floating-point sweeps, see :doc:`cdr`; no model run covers the case)
+     - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held, an
+       expected failure on each profile);
        ``test_top_cdr.py`` ``offset_step``
    * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
        acquisition loop has a phase margin of about 10 degrees at the loop
        delay
      - high
-     - the proportional term of an acquisition-form word is scaled up by
-       ``2**acq_kp_gain``; with the normalized detector on the FFE input
-       the acquisition form resets to ``acq_kp_gain`` 0, ``acq_kp_shift`` 1
-       and ``acq_ki_shift`` 8 (see E1), which gives 46.9 to 48.5 degrees on
-       the cold and the adapted state (see :doc:`cdr`)
-     - ``test_cdr_sweep.py`` ``test_loop_margin``; ``test_top_cdr.py`` cold
+     - the proportional term of an acquisition-form word is
+       ``rsh(pd <<< acq_kp_gain, acq_kp_shift)`` (see E1), and the
+       acquisition form resets to ``acq_kp_gain`` 0, ``acq_kp_shift`` 0 and
+       ``acq_ki_shift`` 7 (``CDR_GAIN`` 0x00070800), which capture the most
+       cold starts on the cycle-accurate model; on the linearized loop this
+       gives 40.5 to 47.1 degrees on the cold state and 40.9 to 42.4 on the
+       adapted state, below 45 degrees except on the long-reach cold state,
+       and the architecture asks 45 degrees of the tracking loop only, which
+       has 56.0 to 57.2 (see :doc:`cdr`); the E1 reset of ``acq_kp_shift`` 1
+       and ``acq_ki_shift`` 8 (46.9 to 48.5 degrees) is superseded
+     - ``test_cdr_sweep.py`` ``test_loop_margin``, whose acquisition cases
+       below 45 degrees are expected failures; ``test_top_cdr.py`` cold
        starts
    * - M3. Outer levels whose sum is not 0 bias the acquisition form by
        about ``-s**2/2`` per outer transition
@@ -591,10 +606,10 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the acquisition proportional term gets a rounded right shift of its
        own, ``rsh(pd <<< acq_kp_gain, acq_kp_shift)``, with
-       ``acq_kp_shift`` in ``CDR_GAIN`` bits 23:21 and reset to 1; with
-       ``acq_kp_gain`` 0 and ``acq_ki_shift`` 8 the acquisition form has
-       46.9 to 48.5 degrees of phase margin on the cold and the adapted state
-       of the three profiles (see :doc:`cdr`)
+       ``acq_kp_shift`` in ``CDR_GAIN`` bits 23:21; the first reset of
+       ``acq_kp_shift`` 1 with ``acq_ki_shift`` 8 gave 46.9 to 48.5 degrees
+       and is superseded by ``acq_kp_shift`` 0 with ``acq_ki_shift`` 7 (see
+       M2), which keeps the loop stable at 40.5 to 47.1 degrees
      - ``test_cdr_sweep.py`` ``test_loop_margin`` (acquisition form, cold
        and adapted state) and ``test_slip_mean``; ``test_top_cdr.py`` cold
        starts
@@ -606,18 +621,20 @@ covering test does not exist yet or does not pass says so in the last column.
        capture timeout then costs 1.77 million UI
      - medium
      - the shift is at least ``CDR_NORM_MSB_MIN`` (3, a package constant), so
-       a word with fewer than 8 transitions is scaled as if it had 8, and
-       ``sweep_step`` is 64 (drive 16,384); the largest side lobe, testbench
-       cold state on an upward sweep, falls to -9,250 per informative word
-       against its main lobe of -24,746 and stays below the drive, so no
-       side lobe can hold the sweep; it still reaches 0.565 of the drive
-       against the rule of half, and the long-reach cold main lobe holds only
-       0.956 of the drive on an upward sweep, because no single drive meets
-       both (see :doc:`cdr`)
-     - ``test_cdr_sweep.py`` ``test_side_lobes`` and ``test_slip_mean``,
-       whose testbench and long-reach cold cases are expected failures;
-       ``test_top_cdr.py`` ``cold_start_minus_200``, the upward-pass cold
-       start at -200 ppm
+       a word with fewer than 8 transitions is scaled as if it had 8; the
+       largest side lobe, testbench cold state on an upward sweep, falls to
+       -9,250 per informative word against its main lobe of -24,746; at the
+       reset drive of 6,144 (``sweep_step`` 48, ``acq_ki_shift`` 7) the cold
+       upward main lobes hold 2.55 (long reach) to 4.03 (testbench) times
+       the drive, but that side lobe reaches 1.51 times the drive, so it
+       misses the rule of half and can hold an upward sweep on the
+       floating-point sweeps; no single drive meets both rules (see
+       :doc:`cdr`), and none of the 40 testbench cold starts on the
+       cycle-accurate model stopped there
+     - ``test_cdr_sweep.py`` ``test_side_lobes``, whose testbench cold case
+       is an expected failure; ``test_top_loop_model.py`` cold-start cases;
+       ``test_top_cdr.py`` ``cold_start_minus_200``, the far end of the
+       upward sweep
    * - E3. The tracking zero with a nonzero ``tau`` is not at ``h(-1) - h(1)
        = (tau/64)*h(0)``, because the offset term is counted on transitions
        only and ``x[i]`` also carries ``h(1)``; at a negative ``tau`` the
@@ -644,12 +661,23 @@ covering test does not exist yet or does not pass says so in the last column.
        of loop delay and phase margin at every setting, and counted from
        ``x`` at S3 the CDR takes 13 cycles
      - medium
-     - not changed; the cycle costs 0.9 to 1.5 degrees at the reset gains,
-       and both forms keep 45 degrees with the whole delay of 18 cycles
-       (46.9 degrees or more in acquisition, 56.0 or more in tracking); the
-       latency limit is counted from the decisions at the
-       detector input (6 cycles, see D5), and the stage keeps the shifter
+     - not changed; on the linearized loop the cycle costs 1.3 to 1.4
+       degrees in the tracking form and 1.5 to 2.2 in the acquisition form
+       at the reset gains, and with the whole delay of 18 cycles the
+       tracking form keeps 56.0 degrees or more and the acquisition form
+       40.5 to 47.1 (see M2); the latency limit is counted from the
+       decisions at the detector input (6 cycles, see D5), and the stage keeps the shifter
        out of the loop update; merging the shift into ``rsh`` would win the
        cycle back if a later change needs the margin
      - ``test_cdr_sweep.py`` ``test_loop_margin`` at 18 cycles;
        ``test_cdr_unit.py``, the detector-to-``pi_code`` latency
+   * - S1. A downward sweep from the top is slowed by the positive slip
+       mean of the acquisition form, so the far end of the range at -200 ppm
+       is not reached within the budget at a sweep step that still captures
+     - high
+     - the sweep starts at the bottom and runs up, ``sweep_step`` 48,
+       ``sweep_limit`` 0x040000
+     - ``test_top_loop_model.py`` cold-start cases (the far end on both
+       profiles in CI, and the 80 starts of ``JW_LOCK_FULL=1 python
+       dv/tests/test_top_loop_model.py --phases 8``); ``test_top_cdr.py``
+       cold starts

@@ -1038,16 +1038,21 @@ and ``alpha`` have moved. Start the block as follows:
 #. Keep the reset values of the tap and threshold banks, of ``ADAPT_ANCHOR``
    (``c[4]`` = 128), ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2), ``ADAPT_FREEZE``
    (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8, ``alpha_shift`` =
-   10), or choose your own adaptation settings within the rules below.
+   10), or choose your own adaptation settings within the rules below. Keep
+   the reset values of ``CDR_GAIN``, ``CDR_SWEEP_STEP``, ``CDR_SWEEP_LIMIT``
+   and ``CDR_FREQ_LIMIT`` as well. If you change them, write them before the
+   CDR is enabled.
 #. Enable the AGC (``AGC_CTRL`` bit 0) and wait until it has settled. On
    the testbench and long-reach profiles the gain code is within one step
    of its final value about 300 cycles after the first valid word.
 #. Enable the CDR with acquisition: write ``CDR_CTRL`` with
    ``cdr_acq_enable`` alone first (2), then with ``cdr_enable`` as well (3),
    so that a disabled cycle with acquisition on clears the detector form
-   flag. The CDR must wait for the AGC, because with the gain still at its
-   reset value the eye reaches the detector at about three quarters of the
-   default levels and the acquisition lobes stay below the sweep drive.
+   flag. The sweep starts at ``-top`` with the enable and runs up. The CDR
+   must wait for the AGC, because with the gain still at its reset value the
+   eye reaches the detector at about three quarters of the default levels
+   and the acquisition lobes stay below the sweep drive. The wait is part of
+   the start-up budget (see CDR (jw_cdr)).
 #. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
    ``alpha`` start when the CDR reports capture.
 
@@ -1338,13 +1343,16 @@ update. When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and
 ``at_limit`` are 0. The sweep turns down at ``+top`` and up at ``-top``, so it
 also turns where ``freq_limit`` is below ``sweep_limit``.
 
-The sweep starts at the bottom because the mean ``P`` of the acquisition form
-over a beat of a slipping loop is positive on the channel profiles, so it
-speeds an upward sweep and drags a downward one. On cold starts of the
-cycle-accurate model at ``acq_ki_shift`` 7 (``run_case`` of
-``test_top_loop_model.py``, 144 lanes, 23 dB, ``sweep_step`` 48 to 80), the
-sweep runs 13 to 25 units per informative word faster than the step going up
-and 14 to 21 units slower going down.
+The sweep starts at the bottom because a slipping loop pulls it upward. Over
+a beat, the mean ``P`` of the acquisition form is positive on the channel
+profiles, about +1,700 to +3,200 per informative word, so it speeds an upward
+sweep and drags a downward one. On cold starts of the cycle-accurate model
+(``run_case`` of ``test_top_loop_model.py``, 144 lanes, 23 dB,
+``acq_ki_shift`` 7, ``sweep_step`` 48 to 80), an upward pass ran 13 to 25
+units per informative word faster than the step. A downward pass from the
+top, run on a copy of the model with the preset reversed, ran 14 to 21 units
+slower, and at a step that still captured it did not reach the far end of
+the range within the start-up budget.
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1501,14 +1509,17 @@ Start-up budget
 Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
 at any offset up to 200 ppm, and the worst start must leave at least a tenth
 of that. One ppm is 1,208 units of ``freq`` at 144 lanes, so 200 ppm is
-241,592 units, and the top of the sweep at the reset values is
-``sweep_limit`` = 249,856 units (206.8 ppm). The sweep runs up from
-``-top``, so a channel offset of +200 ppm (``freq`` about -241,600) is the
-near end of the range and -200 ppm (about +241,600) the far end, which is
-reached last. Lock time is counted from the first valid word, so the wait
-for the AGC is part of the budget. The table gives the parts of the start
-from the far end at the reset values, where a window is 128 cycles
-(18,432 UI).
+241,592 units. At the reset values the top of the sweep is ``sweep_limit`` =
+262,144 units (217.0 ppm). ``freq_limit`` is 270,336 units (223.8 ppm, 4.125
+steps per cycle) and lies 8,192 units above it, so the preset and the turns of
+the sweep stay clear of the frequency limit. The sweep runs up from ``-top``.
+A channel offset of +200 ppm (``freq`` about -241,600) is therefore the near
+end of the range, 20,552 units above the preset, which gives the loop time to
+pull the phase in before the sweep reaches the channel. An offset of -200 ppm
+(about +241,600) is the far end, reached last. Lock time is counted from the
+first valid word, so the wait for the AGC is part of the budget. The table
+gives the parts of a start from the far end at the reset values, where a
+window is 128 cycles (18,432 UI).
 
 .. list-table::
    :header-rows: 1
@@ -1522,10 +1533,11 @@ from the far end at the reset values, where a window is 128 cycles
      - 44,352
      - cold-start order (``test_top_loop_model.py``)
    * - Sweep across the range
-     - 491,448 units at 64 per informative word, with 0.890 to 0.938 of the
-       words informative over one UI at the cold start, and a slipping loop
-       speeding the upward sweep to 77.4 to 86.1 units per informative word
-     - 1,178,800 to 1,242,800 at the nominal rate, 876,300 to 1,027,300
+     - 503,736 units from -262,144 to +241,592 at 48 per informative word,
+       with 0.890 to 0.938 of the words informative over one UI at the cold
+       start, and a slipping loop speeding the upward sweep to 61.8 to 65.5
+       units per informative word
+     - 1,611,100 to 1,698,000 at the nominal rate, 1,180,700 to 1,318,800
        with the slip pull
      - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`) and
        free upward passes of cold starts on the cycle-accurate model
@@ -1544,23 +1556,36 @@ from the far end at the reset values, where a window is 128 cycles
      - 55,296
      - register values
 
-The known parts add up to 1,237,540 UI at most. Keeping a tenth of the
-budget, that leaves 562,460 UI (3,906 cycles) for the adaptation from the
-cold start to the error count and for the slow-down of the sweep near the
-lock-in edge, where the loop starts to hold the sweep. Neither is measured
-by the sweeps. The lock runs of the cycle-accurate model
+With the slip pull the known parts add up to 1,529,040 UI at most. Keeping a
+tenth of the budget, that leaves 270,960 UI (1,881 cycles) for the adaptation
+from the cold start to the error count and for the slow-down of the sweep
+near the lock-in edge, where the loop starts to hold the sweep. Neither is
+measured by the sweeps. At the nominal rate the known parts would reach
+1,908,240 UI, so the far end fits in the budget only because the slip pull
+speeds the upward sweep. The lock runs of the cycle-accurate model
 (``test_top_loop_model.py``) and the cold starts of the top-level tests
-(``test_top_cdr.py``) measure the whole start against the budget. A false
-capture costs ``capture_timeout`` windows (1.77 million UI at the reset
-values) before the sweep resumes, so the budget holds only with capture on
-the first pass.
+(``test_top_cdr.py``) measure the whole start against the budget.
+
+The budget holds only with capture on the first pass. A pass that goes
+through the channel without capturing runs on to the top, turns, and comes
+back down at about 31 to 33 units per informative word, because the slip pull
+now works against the sweep. A false capture costs ``capture_timeout``
+windows (1.77 million UI at the reset values) before the sweep resumes.
 
 The table gives the cold starts of the cycle-accurate model at the reset
-values, at 4 phases (0, 0.25, 0.5 and 0.75 UI) per profile and offset, 144
-lanes and 23 dB (``python dv/tests/test_top_loop_model.py --phases 4``). Lock
-time is counted from the first valid word. Every start that locks tracks
-within 0.61 steps RMS and holds lock over 2,048 cycles. The 16 phases of the
-full set (``JW_LOCK_FULL=1``) were not run.
+values, at 8 phases (0 to 0.875 UI in steps of 0.125 UI) per profile and
+offset, 144 lanes and 23 dB:
+
+.. code-block:: text
+
+   JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 8
+
+The register writes follow Starting the adaptation from cold, with the AGC
+enabled at cycle 6, ``CDR_CTRL`` written with 2 and 3 at cycles 318 and 320
+and the adaptation enabled at cycle 322, and the first valid word comes at
+cycle 12. A start meets the target when it locks with at least a tenth of the
+budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS. The
+other 8 phases of the full set (``--phases 16``) were not run.
 
 .. list-table::
    :header-rows: 1
@@ -1571,44 +1596,50 @@ full set (``JW_LOCK_FULL=1``) were not run.
      - Long reach, locked
      - Long reach, worst lock
    * - -200 ppm
-     - 4 of 4
-     - 1,279,440 UI (36.0 % left)
-     - 4 of 4
-     - 1,445,328 UI (27.7 % left)
+     - 8 of 8
+     - 1,463,760 UI (26.8 % left)
+     - 8 of 8
+     - 1,684,944 UI (15.8 % left)
    * - -100 ppm
-     - 4 of 4
-     - 1,648,080 UI (17.6 % left)
-     - 4 of 4
+     - 8 of 8
      - 1,187,280 UI (40.6 % left)
+     - 6 of 8
+     - 1,390,032 UI (30.5 % left)
    * - 0
-     - 4 of 4
-     - 800,208 UI (60.0 % left)
-     - 2 of 4
+     - 8 of 8
      - 910,800 UI (54.5 % left)
+     - 7 of 8
+     - 1,500,624 UI (25.0 % left)
    * - +100 ppm
-     - 4 of 4
-     - 523,728 UI (73.8 % left)
-     - 4 of 4
-     - 689,616 UI (65.5 % left)
+     - 8 of 8
+     - 634,320 UI (68.3 % left)
+     - 8 of 8
+     - 1,279,440 UI (36.0 % left)
    * - +200 ppm
-     - 4 of 4
-     - 892,368 UI (55.4 % left)
-     - 1 of 4
-     - 357,840 UI (82.1 % left)
+     - 8 of 8
+     - 1,058,256 UI (47.1 % left)
+     - 8 of 8
+     - 486,864 UI (75.7 % left)
 
-The long-reach near end (+200 ppm) misses capture on the first pass at 0,
-0.25 and 0.5 UI, and the sweep then runs the whole range up and back. At 0
-ppm the long-reach starts at 0 and 0.5 UI miss the first pass and capture
-only at 1,961,424 and 1,979,856 UI. These five starts are known failures of
-the full set.
+77 of the 80 starts lock, and all 77 meet the target. They hold lock over
+the 2,048 cycles and track within 0.66 steps RMS. The worst lock is 1,684,944
+UI (15.8 % left) at the long-reach far end. Three long-reach starts miss
+capture on the first pass: -100 ppm at 0.125 and 0.375 UI, and 0 ppm at 0.5
+UI. Their sweep reaches the top after 7,904 to 8,099 informative words,
+turns, and is still coming down at 134,183 to 139,370 when the budget runs
+out. The start-up budget is therefore not met at every start. Three more
+starts (testbench +200 ppm at 0.5 UI, long reach 0 ppm at 0.625 UI and +100
+ppm at 0.375 UI) capture on the first pass but change form 590,000 to
+780,000 UI later. They still leave at least 25 % of the budget, and the
+cause of the slow form change was not traced.
 
 The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
-it sets the drive ``sweep_step * 2**acq_ki_shift`` that the main lobe of the
-acquisition form must hold. A smaller step would lower the drive below the
-weak long-reach lobes of the cold state, but at 60 the sweep alone takes up
-to 1,483,700 UI, which leaves about 150,000 UI for the adaptation, and the
-long-reach upward lobe would still hold the drive by only 2 %. The lobes and
-the choice of 64 are given in :doc:`cdr`.
+it sets the drive ``sweep_step * 2**acq_ki_shift`` = 6,144 that the main lobe
+of the acquisition form must hold. Of the steps tried without holding the
+sweep after the enable (48 and 64, at -200 and +200 ppm and 4 phases on the
+cycle-accurate model), only 48 captured every near-end start, and 64 missed
+the long-reach near end at 0.5 UI. The lobes against the drive are given in
+:doc:`cdr`.
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
