@@ -590,7 +590,10 @@ The drive also sets the time of the start. With ``acq_ki_shift`` fixed by the
 loop, the drive follows ``sweep_step``, and the sweep across the range takes
 most of the start-up budget. At 48 per informative word alone the far end
 would not leave a tenth of the budget, and it is the slip pull of a slipping
-loop, which speeds the upward sweep, that brings it inside. A larger step
+loop, which speeds the upward sweep, that brings it inside. On the cold
+state the slip pull is 0.24 (long reach) to 0.35 (testbench) of the step,
+which puts the upward sweep at 59 to 65 units per informative word, close to
+the free upward passes of the cycle-accurate model. A larger step
 holds the weak long-reach main lobe by less, and at 64 it missed a long-reach
 near-end start on the cycle-accurate model. The figures are given in
 Start-up budget of :doc:`spec`.
@@ -820,7 +823,9 @@ The sweep script checks the BER at each error-rate SNR, then prints the
 1/16 UI tables, the zeros, slopes and slip means of both forms, the lobes in
 both sweep directions, the MSE against phase, the held receiver and the
 acceptance checks of every profile in both states, and last the time of a
-cold sweep across the range on each profile. It took 98 seconds with two
+cold sweep across the range on each profile. Its time with the pull takes
+the pull against the sweep, which holds for a downward sweep only. For the
+upward sweep of a cold start, add the pull to the step instead. It took 98 seconds with two
 worker processes (``--jobs``, default 2) and one thread each
 (``OMP_NUM_THREADS=1``). ``--symbols`` sets the symbols per phase (default
 2^20), and ``--norm-msb-min`` replaces the floor of the normalization (the
