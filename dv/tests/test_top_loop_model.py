@@ -22,7 +22,6 @@ from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE,  # 
 from model.top import TopModel  # noqa: E402
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
-LOOP = dict(kp_shift=0, ki_shift=6, lock_e_thr=12, lock_e_max=2048, lock_window=7, lock_count=3)
 
 # Targets of the requirements and the start-up budget
 LOCK_UI = 2_000_000
@@ -61,21 +60,29 @@ def test_channel_unwraps_code_steps():
 
 
 def test_linear_loop_matches_integer_loop():
-    cfg = ChannelConfig(shape=SHAPE, amplitude=5.5, snr_db=23.0)
+    """The integer loop at the reset tracking gains has the jitter transfer of the linearized loop."""
+    cfg = ChannelConfig(shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=SNR_DB)
     taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=100000))
     kd = cdr_linear.detector_gain(cfg, taps, words=150)
-    loop = cdr_linear.LinearLoop(kd, LOOP["kp_shift"], LOOP["ki_shift"])
-    print(f"detector gain {kd:.0f}, crossover {loop.margins()[0] / 1e6:.2f} MHz")
+    zero = cdr_linear.lock_point(cfg, taps, words=75)
+    loop = cdr_linear.tracking_loop(kd)
+    print(f"detector gain {kd:.0f}, tracking zero {zero:+.1f} steps, crossover {loop.margins()[0] / 1e6:.2f} MHz")
     assert loop.stable()
+
+    # Start at the tracking zero, because the loop runs without acquisition and the detector's
+    # mean over a slip is positive, so a start beyond the unstable zero slips for good.
     for freq in (1.0e6, 4.0e6):
-        run = ChannelConfig(shape=SHAPE, amplitude=5.5, snr_db=23.0, seed=4, phase0_ui=0.4, sj_amp_ui=0.04,
-                            sj_freq_hz=freq)
-        codes, _, _, _, _ = cdr_linear.acquire(run, taps, cycles=6000, filter_args=LOOP)
+        run = ChannelConfig(shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=SNR_DB,
+                            seed=4, phase0_ui=zero / 128, sj_amp_ui=0.04, sj_freq_hz=freq)
+        codes, _, _, _, _ = cdr_linear.acquire(run, taps, cycles=6000)
         steps = ((np.diff(codes) + 64) % 128) - 64
         phase = np.concatenate([[codes[0]], codes[0] + np.cumsum(steps)])[2500:]
+        wander = float(np.max(np.abs(phase - phase.mean())))
         measured = 20 * np.log10(abs(cdr_linear.fit_tone(phase, freq)) / (0.04 * 128))
         predicted = float(loop.transfer_db(freq))
-        print(f"{freq / 1e6:.1f} MHz: integer loop {measured:.2f} dB, linear loop {predicted:.2f} dB")
+        print(f"{freq / 1e6:.1f} MHz: integer loop {measured:.2f} dB, linear loop {predicted:.2f} dB, "
+              f"code within {wander:.0f} steps of its mean")
+        assert wander < 32, "the integer loop slips"
         assert abs(measured - predicted) < 0.5
 
 
