@@ -198,6 +198,7 @@ class RxEnv:
         self.log_writes = False
         self.read_skew = False
         self.skew_est = None
+        self.after_step = None
 
     # --- start and time
 
@@ -449,6 +450,8 @@ class RxEnv:
                 expected = self.model.step(rst_n, presetn, int(valid), samples, write, apb_read=self.read_done)
                 if self.compare:
                     self._check(expected, outputs)
+                if self.after_step is not None:
+                    self.after_step(write)
             if not rst_n and not presetn:
                 self.compare = True
             self._records(outputs)
@@ -618,26 +621,43 @@ def unpack(value, count):
     return np.unpackbits(raw, bitorder="little")[:count]
 
 
+# Fields of the shared CDR registers: name, register, low bit and width
+CDR_FIELDS = {
+    "kp_shift": (0x404, 0, 5), "ki_shift": (0x404, 8, 5), "acq_ki_shift": (0x404, 16, 5),
+    "acq_kp_gain": (0x404, 24, 3), "kp_gain": (0x404, 28, 3),
+    "tr_min": (0x408, 0, 8), "freq_limit": (0x40C, 0, 23), "sweep_step": (0x410, 0, 16),
+    "sweep_limit": (0x414, 0, 23),
+    "lock_window": (0x418, 0, 5), "lock_count": (0x418, 8, 8), "loss_count": (0x418, 16, 8),
+    "lock_min_words": (0x41C, 0, 16), "lock_freq_thr": (0x424, 0, 24), "lock_e_thr": (0x428, 0, 7),
+    "lock_e_max": (0x42C, 0, 24), "capture_frac": (0x438, 0, 4),
+    "form_count": (0x43C, 0, 8), "capture_timeout": (0x43C, 8, 8), "relock_timeout": (0x43C, 16, 8),
+}
+_DOCUMENTED = {}
+
+
+def documented_resets():
+    """Return the reset value of every register of doc/interface.rst, keyed by offset."""
+    if not _DOCUMENTED:
+        _DOCUMENTED.update({offset: reg.reset for offset, reg in parse_interface(144, False).items()})
+    return _DOCUMENTED
+
+
+def cdr_defaults():
+    """Return the documented reset value of every named CDR field."""
+    resets = documented_resets()
+    return {name: (resets[addr] >> low) & ((1 << width) - 1) for name, (addr, low, width) in CDR_FIELDS.items()}
+
+
 def config_writes(cfg):
-    """Return register writes for a dict of named CDR and output settings."""
-    kp = cfg.get("kp_shift")
-    writes = []
-    if kp is not None:
-        writes.append((0x404, kp | (cfg["ki_shift"] << 8) | (cfg.get("acq_ki_shift", 5) << 16)
-                       | (cfg.get("acq_kp_gain", 2) << 24)))
-    for key, addr in (("tr_min", 0x408), ("freq_limit", 0x40C), ("sweep_step", 0x410), ("sweep_limit", 0x414),
-                      ("lock_min_words", 0x41C), ("lock_freq_thr", 0x424),
-                      ("lock_e_thr", 0x428), ("lock_e_max", 0x42C)):
-        if key in cfg:
-            writes.append((addr, cfg[key]))
-    # fields left out of a shared register keep their reset values
-    if "lock_window" in cfg:
-        writes.append((0x418, cfg["lock_window"] | (cfg.get("lock_count", 3) << 8)
-                       | (cfg.get("loss_count", 4) << 16)))
-    if "capture_frac" in cfg:
-        writes.append((0x438, cfg["capture_frac"]))
-    acq = [name for name in ("form_count", "capture_timeout", "relock_timeout") if name in cfg]
-    if acq:
-        writes.append((0x43C, cfg.get("form_count", 2) | (cfg.get("capture_timeout", 96) << 8)
-                       | (cfg.get("relock_timeout", 96) << 16)))
-    return writes
+    """Return register writes for a dict of named CDR settings; other fields keep their reset values."""
+    unknown = set(cfg) - set(CDR_FIELDS)
+    if unknown:
+        raise KeyError(f"unknown CDR settings {sorted(unknown)}")
+    resets = documented_resets()
+    values = {}
+    for name, value in cfg.items():
+        addr, low, width = CDR_FIELDS[name]
+        mask = ((1 << width) - 1) << low
+        current = values.get(addr, resets[addr])
+        values[addr] = (current & ~mask) | ((int(value) << low) & mask)
+    return sorted(values.items())
