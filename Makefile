@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab formal test coverage synth pnr pnr-report gate mutants mutant-proofs clean
+.PHONY: all lint elab formal test test-full coverage synth pnr pnr-report gate mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -22,7 +22,12 @@ formal:
 # Build every simulated configuration first, then hand out the tests longest first, one at a time
 test:
 	$(PYTHON) dv/tests/simrun.py
-	$(PYTHON) -m pytest -v -n $(TEST_JOBS) --maxschedchunk 1 --durations 30 dv/tests
+	$(PYTHON) -m pytest -v -n $(TEST_JOBS) --maxschedchunk 1 --durations 30 -m "not full_only" dv/tests
+
+# Run every 144-lane top-level case on both builds and list the results per build (not run in CI)
+test-full:
+	$(PYTHON) dv/tests/simrun.py --builds vtop/n144_mlse vtop/n144_dfe
+	$(PYTHON) -m pytest -v -n $(TEST_JOBS) --maxschedchunk 1 --durations 0 -m lanes144 dv/tests
 
 # Merge the coverage files of the last make test, then check every module and cover point
 coverage:

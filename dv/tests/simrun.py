@@ -152,6 +152,29 @@ def run(build_name, toplevel, sources, test_module, parameters=None, testcase=No
     judge(test_module, results, exit_code)
 
 
+# The two builds that the 144-lane cases run on, by the suffix of their build folder
+FULL_BUILDS = {"mlse": 1, "dfe": 0}
+
+
+def full_size_params(cases, known=None, in_test=(), builds=tuple(FULL_BUILDS)):
+    """Return pytest parameters (build, case) of 144-lane cases for every build.
+
+    Every parameter is marked lanes144, which make test-full selects, and those not named in
+    in_test are also marked full_only, which make test leaves out. known maps (build, case) to
+    the reason of an expected failure.
+    """
+    params = []
+    for build in builds:
+        for case in cases:
+            marks = [pytest.mark.lanes144]
+            if (build, case) not in in_test:
+                marks.append(pytest.mark.full_only)
+            if (build, case) in (known or {}):
+                marks.append(known_failure(known[(build, case)]))
+            params.append(pytest.param(build, case, marks=marks, id=f"{build}-{case}"))
+    return params
+
+
 class CheckFailed(AssertionError):
     """A check of the test itself failed: the only outcome an expected failure may accept."""
 
@@ -213,8 +236,8 @@ BUILDS = [
 ]
 
 
-def build_all(jobs):
-    """Build every configuration of BUILDS, jobs at a time, largest first; returns the failures."""
+def build_all(jobs, builds=BUILDS):
+    """Build every configuration of a list like BUILDS, jobs at a time, largest first; returns the failures."""
     def build_one(entry):
         name, toplevel, filelist, parameters, extra = entry
         started = time.monotonic()
@@ -228,7 +251,7 @@ def build_all(jobs):
         return None
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        return [name for name in pool.map(build_one, BUILDS) if name]
+        return [name for name in pool.map(build_one, builds) if name]
 
 
 def clear_coverage():
@@ -242,13 +265,23 @@ def clear_coverage():
 def main():
     parser = argparse.ArgumentParser(description="Build every simulated configuration before the tests.")
     parser.add_argument("--jobs", type=int, default=MAKE_JOBS)
+    parser.add_argument("--builds", nargs="+", metavar="FOLDER",
+                        help="build only these folders of BUILDS and keep the coverage files of earlier runs")
     args = parser.parse_args()
-    clear_coverage()
-    failed = build_all(max(args.jobs, 1))
+    builds = BUILDS
+    if args.builds:
+        builds = [entry for entry in BUILDS if entry[0] in args.builds]
+        unknown = set(args.builds) - {entry[0] for entry in builds}
+        if unknown:
+            print(f"prebuild: no configuration {sorted(unknown)}")
+            return 1
+    else:
+        clear_coverage()
+    failed = build_all(max(args.jobs, 1), builds)
     if failed:
         print(f"prebuild: FAILED for {failed}")
         return 1
-    print(f"prebuild: {len(BUILDS)} configurations up to date")
+    print(f"prebuild: {len(builds)} configurations up to date")
     return 0
 
 
