@@ -8,11 +8,14 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import OUT_LAT, RxEnv, config_writes
-from model.channel import TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig
+from rxenv import OUT_LAT, RxEnv, cdr_defaults, config_writes
+from scipy.optimize import brentq
+
+from model.channel import STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, Pulse
 
 N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
+PHASES = [int(k) for k in os.environ.get("JW_CDR_PHASES", "0,1,2,3,4,5,6,7").split(",")]
 WATCHDOG_US = 200_000
 KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
 
@@ -23,20 +26,21 @@ HOLD_CYCLES = 2048
 
 # registers
 IRQ_STATUS, IRQ_ENABLE, STATUS, SWAP = 0x010, 0x014, 0x018, 0x020
-TAP_SHADOW, TAP_ACTIVE, THR_ACTIVE = 0x100, 0x180, 0x280
-ADAPT_CTRL, ADAPT_ANCHOR = 0x300, 0x30C
+TAP_ACTIVE, LEVEL, TAU, THR_ACTIVE = 0x180, 0x200, 0x220, 0x280
+ADAPT_CTRL, LEVEL_CTRL = 0x300, 0x314
 CDR_CTRL, CDR_FREQ, CDR_CAPTURE, CDR_ACQ = 0x400, 0x430, 0x438, 0x43C
 STATUS_LOCK, STATUS_CAPTURED, STATUS_LIMIT, STATUS_TRACKING = 0x1, 0x2, 0x4, 0x10
 
-# Cold start on the testbench profile behind its CTLE. c[4] is the main cursor of the designed
-# taps, so that the levels start near their reset values, and c[3] is held at the first
-# precursor of the designed taps, because the tracking form has no zero near the acquisition
-# zero while c[3] is held at 0 on this profile.
+# Cold start on the testbench profile behind its CTLE, from the reset banks: c[4] at the anchor's
+# reset value, every other tap 0, default levels and alpha.
 DESIGN_SNR = 23.0
-MAIN_TAP = 176
-FIRST_PRECURSOR = -29
-CDR_144 = dict()
-CDR_16 = dict(kp_shift=0, ki_shift=9, acq_ki_shift=8, tr_min=4, lock_e_max=2048 * 16 // 144)
+MAIN_CURSOR = 128
+DEFAULT_LEVELS = (-48, -16, 16, 48)
+
+# The detector sum is normalized by its transition count, so the loop gains do not depend on the
+# lane count and every build runs on the reset gains. Only the counts per word and per window are
+# scaled down to 16 lanes.
+CDR_16 = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * 16 // 144)
 
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
@@ -56,8 +60,8 @@ def signed(value, width=32):
 
 # --- start and watch
 
-async def cold_start(dut, seed, model=False, cdr=None, main=MAIN_TAP, pre=FIRST_PRECURSOR, **channel_args):
-    """Start from c[4] alone with every loop adapting, the CDR acquiring from its preset."""
+async def cold_start(dut, seed, model=False, cdr=None, **channel_args):
+    """Start from the reset banks with every loop adapting, the CDR acquiring from its preset."""
     channel = Channel(channel_config(seed, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
     env.status_log = []
@@ -65,14 +69,9 @@ async def cold_start(dut, seed, model=False, cdr=None, main=MAIN_TAP, pre=FIRST_
     if model:
         env.model.window_trace = []
     await env.start()
-    settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
+    settings = dict({} if N_LANES == 144 else CDR_16, **(cdr or {}))
     if settings:
         await env.program(config_writes(settings))
-
-    # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
-    await env.write(ADAPT_ANCHOR, (main & 0x1FF) | ((pre & 0x1FF) << 16))
-    await env.write(TAP_SHADOW + 4 * 4, main & 0x1FF)
-    await env.write(SWAP, 1)
 
     # acquisition before the enable, so that a disabled cycle clears the form flag
     await env.write(CDR_CTRL, 2)
@@ -81,8 +80,8 @@ async def cold_start(dut, seed, model=False, cdr=None, main=MAIN_TAP, pre=FIRST_
     ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
     await env.write(ADAPT_CTRL, ctrl)
     env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d, testbench CTLE profile at %.1f dB, "
-                 "%+.0f ppm, phase %.3f UI, c[4] %d, c[3] held at %d", env.cycle, N_LANES, MLSE_EN, seed,
-                 channel.cfg.snr_db, channel.cfg.ppm, channel.cfg.phase0_ui, main, pre)
+                 "%+.0f ppm, phase %.3f UI, jitter %.2f UI, reset banks", env.cycle, N_LANES, MLSE_EN, seed,
+                 channel.cfg.snr_db, channel.cfg.ppm, channel.cfg.phase0_ui, channel.cfg.sj_amp_ui)
     return env
 
 
@@ -177,40 +176,73 @@ def hold_level(env, first_cycle, last_cycle):
 
 # --- cold start at the full lane count
 
-async def cold_start_set(dut, cases, seed):
+async def cold_start_set(dut, cases):
     results = []
-    for index, (ppm, phase) in enumerate(cases):
-        env = await cold_start(dut, seed + index, phase0_ui=phase, ppm=ppm)
+    for ppm, phase, seed in cases:
+        env = await cold_start(dut, seed, phase0_ui=phase, ppm=ppm)
         results.append(await lock_budget(env, f"{ppm:+.0f} ppm, phase {phase:.3f} UI"))
         env.stop()
     for result in results:
-        env.log.info("%s: lock %s UI, RMS %s", result["label"], result["lock_ui"],
-                     f"{result['rms']:.2f}" if result["lock_ui"] is not None else "-")
+        dut._log.info("%s: lock %s UI, RMS %s", result["label"], result["lock_ui"],
+                      f"{result['rms']:.2f}" if result["lock_ui"] is not None else "-")
     check_locks(results)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def cold_start_minus_200(dut):
-    """Eight phases evenly over one UI at -200 ppm lock within two million UI."""
-    await cold_start_set(dut, [(-200.0, k / 8) for k in range(8)], 100)
+    """Phases evenly over one UI at -200 ppm lock within two million UI (JW_CDR_PHASES picks of eight)."""
+    await cold_start_set(dut, [(-200.0, k / 8, 100 + k) for k in PHASES])
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def cold_start_plus_200(dut):
-    """Eight phases evenly over one UI at +200 ppm lock within two million UI."""
-    await cold_start_set(dut, [(200.0, k / 8 + 1 / 16) for k in range(8)], 110)
+    """Phases evenly over one UI at +200 ppm lock within two million UI (JW_CDR_PHASES picks of eight)."""
+    await cold_start_set(dut, [(200.0, k / 8 + 1 / 16, 110 + k) for k in PHASES])
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def cold_start_other_offsets(dut):
     """Two phases at each of -100, 0 and +100 ppm lock within two million UI."""
-    await cold_start_set(dut, [(ppm, phase) for ppm in (-100.0, 0.0, 100.0) for phase in (0.2, 0.7)], 120)
+    phases = [(ppm, phase) for ppm in (-100.0, 0.0, 100.0) for phase in (0.2, 0.7)]
+    await cold_start_set(dut, [(ppm, phase, 120 + index) for index, (ppm, phase) in enumerate(phases)])
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def cold_start_mlse(dut):
     """One phase at each offset locks within two million UI on the MLSE build."""
-    await cold_start_set(dut, [(ppm, 0.35) for ppm in (-200.0, -100.0, 0.0, 100.0, 200.0)], 130)
+    offsets = (-200.0, -100.0, 0.0, 100.0, 200.0)
+    await cold_start_set(dut, [(ppm, 0.35, 130 + index) for index, ppm in enumerate(offsets)])
+
+
+# --- the integrator limit at the offset (D1)
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def limit_cold_start(dut):
+    """Offset and integrator limit both at 200 ppm, without and with 0.04 UI of jitter at 1 MHz: capture and lock."""
+    limit = int(round(200.0 * FREQ_PER_PPM))
+    results = []
+    failures = []
+    for index, jitter in enumerate((0.0, 0.04)):
+        label = f"limit and offset at 200 ppm, jitter {jitter:.2f} UI"
+        env = await cold_start(dut, 162 + index, phase0_ui=0.35, ppm=200.0, sj_amp_ui=jitter, sj_freq_hz=1.0e6,
+                               cdr=dict(freq_limit=limit))
+        await env.write(IRQ_ENABLE, 0x2)
+        result = await lock_budget(env, label)
+        irq = (await env.read(IRQ_STATUS)).rdata
+        freq = signed((await env.read(CDR_FREQ)).rdata)
+        captured = first_change(env, STATUS_CAPTURED, after=env.cdr_start)
+        env.log.info("%s: capture at %s UI, CDR_FREQ %d against the limit %d, IRQ_STATUS %#x", label,
+                     None if captured is None else ui(env, captured), freq, limit, irq)
+        if captured is None:
+            failures.append(f"{label}: no capture")
+        if not irq & 0x2:
+            failures.append(f"{label}: FREQ_LIMIT not raised")
+        if abs(freq) > limit:
+            failures.append(f"{label}: CDR_FREQ {freq} past the limit")
+        results.append(result)
+        env.stop()
+    assert not failures, "; ".join(failures)
+    check_locks(results)
 
 
 # --- the form change (C1)
@@ -257,6 +289,93 @@ async def form_change_single_level(dut):
     # data again: the form change and lock follow
     result = await lock_budget(env, "after the single-level run")
     check_locks([result])
+
+
+# --- a tracking zero offset after lock (D3)
+
+OFFSET_TAU = 8
+OFFSET_WINDOW = 4096
+OFFSET_SETTLE = 2048
+
+# Allow 1.5 steps between the measured and the predicted move. tau_level rounds tau times each
+# level to a whole unit, which changes the offset term by up to a tenth at tau 8, and the two
+# window means carry a few tenths of a step of noise each.
+OFFSET_TOLERANCE = 1.5
+
+
+def tracking_zero(cfg, tau, near=0.0):
+    """Phase in steps at which the tracking form has its stable zero, from the pulse at the ADC.
+
+    The mean of pt over the transitions, with A proportional to the transmitted level and
+    correct decisions, is (h(1) - h(-1))*S2 + tau/64*(h(0)*S2 + h(1)*Spq), where S2 and Spq
+    sum p*p and p*q over the ordered pairs p, q of unequal levels.
+    """
+    pulse = Pulse(cfg.shape)
+    levels = np.asarray(cfg.tx_levels, dtype=float)
+    pairs = [(p, q) for p in levels for q in levels if p != q]
+    s2 = sum(p * p for p, q in pairs)
+    spq = sum(p * q for p, q in pairs)
+
+    def mean(steps):
+        h_early, h_main, h_late = pulse.at(steps / STEPS_PER_UI + np.array([-1.0, 0.0, 1.0]))
+        return (h_late - h_early) * s2 + tau / 64 * (h_main * s2 + h_late * spq)
+
+    # take the falling zero nearest to near, scanned in quarter steps
+    grid = np.arange(near - 48.0, near + 48.0, 0.25)
+    values = np.array([mean(step) for step in grid])
+    falling = np.nonzero((values[:-1] > 0) & (values[1:] <= 0))[0]
+    assert len(falling), f"no stable tracking zero for tau {tau}"
+    index = falling[np.argmin(np.abs(grid[falling] - near))]
+    return brentq(mean, grid[index], grid[index + 1])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def form_change_offset(dut):
+    """A nonzero tau swapped in after lock moves the tracking zero, the loop follows it and keeps lock."""
+    env = await cold_start(dut, 142, phase0_ui=0.5, ppm=-100.0)
+    result = await lock_budget(env, "tau 0")
+    assert result["lock_ui"] is not None, "no lock before the tau change"
+    status = await poll_status(env, "tau 0")
+    assert status & STATUS_TRACKING, "locked outside the tracking form"
+    lock = env.lock_cycle(env.cdr_start)
+    await env.cycles(OFFSET_WINDOW)
+    before_start = env.cycle - OFFSET_WINDOW
+
+    # freeze the levels and alpha, so that the bank read back stays the active one
+    level_ctrl = (await env.read(LEVEL_CTRL)).rdata
+    await env.write(LEVEL_CTRL, level_ctrl | (0x3 << 16))
+    before_stop = env.cycle
+    await env.cycles(2 * OUT_LAT[bool(MLSE_EN)])
+    bank = [signed((await env.read(THR_ACTIVE + 4 * k)).rdata) for k in range(10)]
+
+    # copy the active bank to the shadow with the new tau, then swap the threshold bank
+    bank[(TAU - LEVEL) // 4] = OFFSET_TAU
+    for k, value in enumerate(bank):
+        await env.write(LEVEL + 4 * k, value & 0xFF)
+    swap = (await env.write(SWAP, 2)).done
+    env.log.info("threshold bank with tau %d swapped in at cycle %d: levels %s, alpha %d", OFFSET_TAU,
+                 swap - env.cdr_start, bank[0:4], bank[7])
+
+    # follow the move, then measure the settled phase
+    await env.cycles(OFFSET_SETTLE + OFFSET_WINDOW)
+    status = await poll_status(env, f"tau {OFFSET_TAU}")
+    after_start = swap + OFFSET_SETTLE
+    channel = env.channel
+    errors = [np.asarray(channel.sample_phase[first:last]) -
+              np.array([channel.ideal_phase_steps(c) for c in range(first, last)])
+              for first, last in ((before_start, before_stop), (after_start, after_start + OFFSET_WINDOW))]
+    move = float(errors[1].mean() - errors[0].mean())
+    rms = float(np.sqrt(np.mean((errors[1] - errors[1].mean()) ** 2)))
+    zero = tracking_zero(channel.cfg, 0)
+    expected = tracking_zero(channel.cfg, OFFSET_TAU, near=zero) - zero
+    held = all(env.trace_lock[lock:])
+    env.log.info("tau %d: phase moved %+.2f steps against %+.2f from the pulse (tolerance %.1f), RMS phase error "
+                 "%.2f steps after the move, lock held %s, tracking %d", OFFSET_TAU, move, expected,
+                 OFFSET_TOLERANCE, rms, held, status >> 4 & 1)
+    assert held, "lock dropped at the tau change"
+    assert status & STATUS_TRACKING, "the detector left the tracking form"
+    assert abs(move - expected) <= OFFSET_TOLERANCE, f"moved {move:+.2f} steps against {expected:+.2f}"
+    assert rms <= RMS_TARGET, f"RMS phase error {rms:.2f} steps after the move"
 
 
 # --- offset step after lock (C4)
@@ -359,11 +478,11 @@ async def false_capture_timeout(dut):
     env.log.info("capture dropped at %d UI; SWAP read %#x after it; active taps c[2..6] %s, levels %s, alpha %d",
                  ui(env, dropped), swap_seen, taps[2:7], levels, alpha)
     expected_taps = [0] * 24
-    expected_taps[4] = MAIN_TAP
+    expected_taps[4] = MAIN_CURSOR
     assert swap_seen == 0x3, "the restore did not put both banks in flight"
     assert taps == expected_taps, "the taps did not return to the committed bank"
     assert alpha == 0, "alpha did not return to the committed bank"
-    assert all(abs(a - b) <= 1 for a, b in zip(levels, (-48, -16, 16, 48))), "the levels did not return"
+    assert all(abs(a - b) <= 1 for a, b in zip(levels, DEFAULT_LEVELS)), "the levels did not return"
     if env.model is not None:
         env.assert_clean()
     if N_LANES != 144:
@@ -444,12 +563,48 @@ async def exact_turn_mid_window(dut):
     assert not any(w["captured"] == (False, True) for w in windows), "captured outside the sweep range"
 
 
+class MarkWatch:
+    """Follow the bank markers of the model and count the meetings of restores and swaps."""
+
+    def __init__(self, env):
+        self.env = env
+        self.kind = [None, None]
+        self.last = [(0, False), (0, False)]
+        self.restore_behind_swap = [0, 0]
+        self.swap_behind_restore = [0, 0]
+
+    def __call__(self, write):
+        model = self.env.model
+        swapped = write[1] if write is not None and write[0] & 0x3FFC == SWAP and write[2] & 1 else 0
+        for bank in range(2):
+            flight_before, pending_before = self.last[bank]
+            flight, pending = model.in_flight[bank], model.restore_pending[bank]
+
+            # name the marker sent in this cycle
+            if flight > 0 and flight >= flight_before:
+                if swapped >> bank & 1:
+                    self.kind[bank] = "swap"
+                elif pending_before and not pending:
+                    self.kind[bank] = "restore"
+                else:
+                    self.kind[bank] = "other"
+
+            # count the meetings
+            if pending and not pending_before and flight > 0 and self.kind[bank] == "swap":
+                self.restore_behind_swap[bank] += 1
+            if model.swap_access[bank] and flight > 0 and self.kind[bank] == "restore":
+                self.swap_behind_restore[bank] += 1
+            self.last[bank] = (flight, pending)
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def exact_restore_against_swap(dut):
-    """Restores from capture timeouts meet swap requests at random cycles, bit-exact against the model."""
+    """Restores meet swap markers and swaps meet restore markers on both banks, stale updates dropped, bit-exact."""
     env = await cold_start(dut, 182, model=True, phase0_ui=0.8, ppm=-150.0,
                            cdr=dict(capture_frac=0, lock_window=4, lock_count=1, form_count=8,
                                     capture_timeout=2, relock_timeout=0, lock_min_words=4))
+    watch = MarkWatch(env)
+    env.after_step = watch
     rng = np.random.default_rng(182)
     stop = env.cycle + 6000
     swaps = 0
@@ -458,23 +613,35 @@ async def exact_restore_against_swap(dut):
         await env.write(SWAP, int(rng.integers(1, 4)))
         swaps += 1
     counts = window_events(env)
-    env.log.info("%d swap requests against %d restore requests", swaps, counts["restores"])
+    model = env.model
+    env.log.info("%d swap requests against %d restore requests; restores requested behind a swap marker %s, "
+                 "cycles of a swap request behind a restore marker %s (tap, threshold bank); stale updates "
+                 "dropped: %d tap, %d level", swaps, counts["restores"], watch.restore_behind_swap,
+                 watch.swap_behind_restore, model.ffe_adapt.dropped, model.level_adapt.stale)
     env.assert_clean()
     assert counts["restores"] >= 5, "too few restores met the swaps"
+    assert min(watch.restore_behind_swap) > 0, "no restore was requested behind a swap marker on each bank"
+    assert min(watch.swap_behind_restore) > 0, "no swap request waited behind a restore marker on each bank"
+    assert model.ffe_adapt.dropped > 0, "no stale tap update met a marker"
 
 
 # --- runner
 
-CASES_144 = ["cold_start_minus_200", "cold_start_plus_200", "cold_start_other_offsets", "form_change_jitter",
-             "form_change_single_level", "offset_step", "limit_with_jitter", "limit_below_offset",
-             "false_capture_timeout"]
+CASES_144 = ["cold_start_minus_200", "cold_start_plus_200", "cold_start_other_offsets", "limit_cold_start",
+             "form_change_jitter", "form_change_single_level", "form_change_offset", "offset_step",
+             "limit_with_jitter", "limit_below_offset", "false_capture_timeout"]
 CASES_16 = ["exact_acquisition", "exact_turn_mid_window", "exact_restore_against_swap", "false_capture_timeout"]
 
+# Two of the eight phases, the first and the middle one, run at +-200 ppm in make test
+TWO_PHASES = (0, 4)
 
-def run_case(case, lanes, mlse):
+
+def run_case(case, lanes, mlse, phases=None):
+    extra_env = {"JW_CDR_LANES": str(lanes), "JW_CDR_MLSE": str(mlse)}
+    if phases is not None:
+        extra_env["JW_CDR_PHASES"] = ",".join(str(k) for k in phases)
     simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
-               "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case,
-               extra_env={"JW_CDR_LANES": str(lanes), "JW_CDR_MLSE": str(mlse)})
+               "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case, extra_env=extra_env)
 
 
 @pytest.mark.parametrize("case", CASES_16)
@@ -484,26 +651,39 @@ def test_top_cdr_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    "cold_start_plus_200": ("6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase error of 0.57 to "
-                            "0.84 steps; from 0.062 and 0.312 UI no lock comes within two million UI"),
-    "form_change_jitter": ("at -180 ppm with 0.04 UI of jitter at 1 MHz capture comes at 167,328 UI and the form "
-                           "change at 226,080 UI, but no lock within two million UI"),
-    "form_change_single_level": ("during a single-level run in the acquisition form, where no word has an outer "
-                                 "transition, CDR_FREQ moved from 225,190 to 230,130"),
-    "offset_step": ("after the step from +200 to -200 ppm lock is not regained and the phase slips (RMS 10,613 "
-                    "steps)"),
-    "limit_with_jitter": ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held, but the RMS phase "
-                          "error is 4.15 steps against 2"),
+    ("dfe", "cold_start_plus_200"): ("6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase error of "
+                                     "0.57 to 0.84 steps; from 0.062 and 0.312 UI no lock comes within two million "
+                                     "UI"),
+    ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz capture comes at 167,328 UI and "
+                                    "the form change at 226,080 UI, but no lock within two million UI"),
+    ("dfe", "form_change_single_level"): ("during a single-level run in the acquisition form, where no word has an "
+                                          "outer transition, CDR_FREQ moved from 225,190 to 230,130"),
+    ("dfe", "offset_step"): ("after the step from +200 to -200 ppm lock is not regained and the phase slips (RMS "
+                             "10,613 steps)"),
+    ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held, but the "
+                                   "RMS phase error is 4.15 steps against 2"),
 }
 
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=simrun.known_failure(FULL_KNOWN[case])) if case in FULL_KNOWN else case
-    for case in CASES_144])
-def test_top_cdr_full_sim(case):
-    run_case(case, 144, int(os.environ.get("JW_FULL_MLSE", "0")))
+# The cases of make test on the MLSE_EN = 0 build. The cold starts at +-200 ppm run there on the
+# MLSE_EN = 1 build from two phases each (test_top_cdr_two_phases_sim), and all eight phases on
+# both builds run in make test-full.
+IN_TEST = {("dfe", case) for case in ("cold_start_other_offsets", "form_change_jitter", "form_change_single_level",
+                                      "offset_step", "limit_with_jitter", "limit_below_offset",
+                                      "false_capture_timeout")}
 
 
-@pytest.mark.skipif(os.environ.get("JW_FULL_MLSE") != "1", reason="144-lane MLSE_EN = 1 runs with JW_FULL_MLSE=1")
-def test_top_cdr_mlse_sim():
-    run_case("cold_start_mlse", 144, 1)
+@pytest.mark.parametrize("build, case", simrun.full_size_params(CASES_144, FULL_KNOWN, IN_TEST))
+def test_top_cdr_full_sim(build, case):
+    run_case(case, 144, simrun.FULL_BUILDS[build])
+
+
+@pytest.mark.parametrize("build, case", [("mlse", "cold_start_minus_200"), ("mlse", "cold_start_plus_200")],
+                         ids=lambda value: value)
+def test_top_cdr_two_phases_sim(build, case):
+    run_case(case, 144, simrun.FULL_BUILDS[build], phases=TWO_PHASES)
+
+
+@pytest.mark.parametrize("build, case", simrun.full_size_params(["cold_start_mlse"], builds=("mlse",)))
+def test_top_cdr_mlse_sim(build, case):
+    run_case(case, 144, simrun.FULL_BUILDS[build])
