@@ -34,6 +34,7 @@ ALPHA_LONG_REACH = 0.3
 
 # registers
 SWAP, STATUS, BL_CTRL, BL_VALUE, SAT_LANE_LIMIT, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x064, 0x400
+STATUS_CAPTURED = 0x2
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
 LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
@@ -41,10 +42,12 @@ LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
 DESIGN_SNR = 23.0
-CDR_144 = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
-               lock_window=7, lock_count=3, loss_count=4, lock_min_words=64,
-               lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
-CDR_16 = dict(kp_shift=0, ki_shift=11, tr_min=4)
+MAIN_CURSOR = 128
+
+# The 144-lane cases run on the reset values of the CDR. The detector sum is normalized by its
+# transition count, so the gains hold at 16 lanes as well, and only the transition minimum per
+# word is scaled down there.
+CDR_16 = dict(tr_min=4)
 
 # FFE step shift 8 and 4-word periods; levels and alpha at shift 8, every word
 ADAPT_STEP = 8
@@ -75,24 +78,19 @@ def behind_ctle(channel_args):
     return channel_args
 
 
-def designed_anchor(cfg):
-    """c[4] and the held c[3] from the designed taps of the profile, as ADAPT_ANCHOR holds them."""
-    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=40000))
-    return (int(taps[4]) & 0x1FF) | ((int(taps[3]) & 0x1FF) << 16)
-
-
 def signed(value, width):
     return wrap_signed(int(value), width)
 
 
 # --- cold start
 
-async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None, anchor=None,
-                     level_mean=0, level_settings=None, record=False, **channel_args):
-    """Start from c[4] at the anchor, every other tap 0 and the default levels, CDR acquiring.
+async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None, level_mean=0,
+                     level_settings=None, record=False, **channel_args):
+    """Start from the reset banks (c[4] at the anchor, every other tap 0, default levels), CDR acquiring.
 
     Without ctrl and level_settings the start follows the specification's usage: the reset
-    values of ADAPT_CTRL, ADAPT_FREEZE and LEVEL_CTRL, with only the enables set.
+    values of ADAPT_CTRL, ADAPT_FREEZE and LEVEL_CTRL, with only the enables set. Nothing
+    about the channel is programmed.
     """
     channel_args = behind_ctle(channel_args)
     channel = Channel(channel_config(seed, **channel_args))
@@ -109,18 +107,12 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
     await env.start()
 
     # loops and adaptation settings
-    cdr_settings = dict(CDR_144 if N_LANES == 144 else CDR_16, **(cdr or {}))
+    cdr_settings = dict({} if N_LANES == 144 else CDR_16, **(cdr or {}))
     await env.program(config_writes(cdr_settings))
-    await env.write(LEVEL_MEAN, level_mean & 0xFF)
+    if level_mean:
+        await env.write(LEVEL_MEAN, level_mean & 0xFF)
     if level_settings is not None:
         await env.write(LEVEL_CTRL, level_settings)
-
-    # anchor and c[4] of the tap bank together, because the anchor acts only at a tap update
-    if anchor is None:
-        anchor = designed_anchor(channel.cfg) if N_LANES == 144 else 128
-    await env.write(ADAPT_ANCHOR, anchor)
-    await env.write(TAP_SHADOW + 4 * 4, anchor & 0x1FF)
-    await env.write(SWAP, 1)
     if baseline is not None:
         await env.write(BL_CTRL, baseline)
 
@@ -139,7 +131,8 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
 
 
 async def read_coefficients(env):
-    """Read the active taps, the active threshold bank and the baseline."""
+    """Read the active taps, the active threshold bank and the baseline, from the cycle of the call on."""
+    start = env.cycle
     taps = []
     for k in range(24):
         access = await env.read(TAP_ACTIVE + 4 * k)
@@ -151,7 +144,7 @@ async def read_coefficients(env):
     bank = ThrBank(level=tuple(values[0:4]), toff=tuple(values[4:7]), alpha=values[7], tau=values[8],
                    manual=values[9])
     baseline = signed((await env.read(BL_VALUE)).rdata, 32)
-    return {"cycle": env.cycle, "taps": np.array(taps), "bank": bank, "baseline": baseline}
+    return {"start": start, "cycle": env.cycle, "taps": np.array(taps), "bank": bank, "baseline": baseline}
 
 
 async def snapshots(env, stop_cycle, every=SNAPSHOT_CYCLES, label="run"):
@@ -169,12 +162,12 @@ async def snapshots(env, stop_cycle, every=SNAPSHOT_CYCLES, label="run"):
 
 
 def error_power(env, snap, words=MSE_WORDS):
-    """Mean e^2 in y units squared, from the recorded ADC words after a snapshot.
+    """Mean e^2 in y units squared, from the ADC words recorded from the first read of a snapshot on.
 
     The words pass the front (gain 1.0, offset 0), the baseline read in the snapshot, the FFE
     with the read taps and the DFE with the tables of the read bank, as the spec defines them.
     """
-    first = snap["cycle"]
+    first = snap["start"]
     stop = min(first + words, len(env.samples))
     samples = np.concatenate(env.samples[first - 2:stop]).astype(np.int64)
     baseline = snap["baseline"] >> 12
@@ -261,26 +254,63 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
 
 # --- tests: targets at the full lane count, model off
 
+async def wait_capture(env, limit):
+    """Read STATUS back to back until the capture bit is set; returns the cycle of that read or None."""
+    while env.cycle < limit:
+        access = await env.read(STATUS)
+        if access.rdata & STATUS_CAPTURED:
+            return access.done
+    return None
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def adaptation_target(dut):
-    """From the main-cursor start the MSE is within 0.5 dB of the converged MSE after one million UI."""
+    """From c[4] alone at capture, the MSE one million UI after capture is within 0.5 dB of the converged MSE."""
     env = await cold_start(dut, 31, record=True, phase0_ui=0.37, ppm=50.0)
-    total = 4 * ADAPT_UI // N_LANES + 2 * SNAPSHOT_CYCLES
-    found = await snapshots(env, env.cdr_start + total, label="adapting")
+    limit = env.cdr_start + LOCK_UI // N_LANES
+    target_cycles = -(-ADAPT_UI // N_LANES)
+
+    # Watch the capture up to the target instant. A capture dropped on the way restores the banks,
+    # so the count starts again at the next one.
+    found = []
+    while True:
+        capture = await wait_capture(env, limit)
+        assert capture is not None, f"no capture within {LOCK_UI} UI"
+        target = capture + target_cycles
+        env.log.info("capture at cycle %d (%d UI after the CDR start), target instant at cycle %d", capture,
+                     (capture - env.cdr_start) * N_LANES, target)
+        kept = True
+        while kept and env.cycle < target - 2 * SNAPSHOT_CYCLES:
+            found += await snapshots(env, env.cycle + SNAPSHOT_CYCLES, label="adapting")
+            kept = bool((await env.read(STATUS)).rdata & STATUS_CAPTURED)
+        if kept:
+            break
+        env.log.info("capture dropped at cycle %d, waiting for the next one", env.cycle)
+
+    # read the coefficients from exactly the target instant on
+    await env.cycles(target - env.cycle)
+    at_target_snap = await read_coefficients(env)
+    assert at_target_snap["start"] == target
+    assert (await env.read(STATUS)).rdata & STATUS_CAPTURED, "capture dropped before the target instant"
+    found.append(at_target_snap)
+
+    # converge over four million UI from the capture
+    stop = capture + 4 * ADAPT_UI // N_LANES
+    found += await snapshots(env, stop, label="adapting")
     await env.cycles(MSE_WORDS + 4)
-    curve = [((snap["cycle"] - env.cdr_start) * N_LANES, mse_db(env, snap)) for snap in found]
-    for ui, value in curve:
-        env.log.info("MSE at %d UI: %.2f dB", ui, value)
-    tail = [snap for snap in found if (snap["cycle"] - env.cdr_start) * N_LANES >= 3 * ADAPT_UI]
+    for snap in found:
+        env.log.info("MSE at %d UI after capture: %.2f dB", (snap["start"] - capture) * N_LANES, mse_db(env, snap))
+    at_target = mse_db(env, at_target_snap)
+    tail = [snap for snap in found if (snap["start"] - capture) * N_LANES >= 3 * ADAPT_UI]
     converged = 10 * np.log10(np.mean([error_power(env, snap) for snap in tail]))
-    at_target = next(value for ui, value in curve if ui >= ADAPT_UI)
-    env.log.info("MSE after %d UI %.2f dB, converged %.2f dB over the last quarter of %d UI (limit +%.1f dB)",
-                 ADAPT_UI, at_target, converged, 4 * ADAPT_UI, ADAPT_DB)
+    env.log.info("capture at cycle %d; MSE %.2f dB at capture + %d UI (cycle %d), converged %.2f dB over %d "
+                 "snapshots from capture + %d UI (limit +%.1f dB)", capture, at_target, target_cycles * N_LANES,
+                 target, converged, len(tail), 3 * ADAPT_UI, ADAPT_DB)
 
     # lock, and the converged MSE against the float receiver at the phase the CDR settled on
     lock = env.lock_cycle(env.cdr_start)
-    assert lock is not None, f"no lock within {4 * ADAPT_UI} UI"
-    error = phase_error(env, tail[0]["cycle"], env.cycle)
+    assert lock is not None, f"no lock within {4 * ADAPT_UI} UI of capture"
+    error = phase_error(env, tail[0]["start"], env.cycle)
     phase_ui = (env.channel.cfg.phase0_ui + float(error.mean()) / 128.0 + 0.5) % 1.0 - 0.5
     bank = tail[-1]["bank"]
     reference = float_mse_db(env.channel.cfg, bank.alpha / 64.0, phase_ui)
@@ -291,7 +321,8 @@ async def adaptation_target(dut):
                  "MMSE taps at %.3f UI and alpha %d/64: %.2f dB (limit 1 dB)", (lock - env.cdr_start) * N_LANES,
                  -relative, phase_ui, bank.alpha, -reference)
     assert abs(relative - reference) <= 1.0, f"converged MSE {relative:.2f} dB against {reference:.2f} dB"
-    assert at_target <= converged + ADAPT_DB, f"MSE {at_target:.2f} dB at {ADAPT_UI} UI, converged {converged:.2f} dB"
+    assert at_target <= converged + ADAPT_DB, \
+        f"MSE {at_target:.2f} dB at capture + {ADAPT_UI} UI, converged {converged:.2f} dB"
 
 
 def float_mse_db(cfg, alpha, phase_ui, count=100000):
@@ -361,25 +392,24 @@ async def optical_eye(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def long_run_loops(dut):
-    """After lock, c[3] stays at its value, the phase does not wander and the level mean holds (R7, R8)."""
-    anchor = designed_anchor(channel_config(36, **behind_ctle({})))
-    pre = signed(anchor >> 16, 9)
-    env = await cold_start(dut, 36, phase0_ui=0.81, ppm=150.0, dc_offset=1.5, baseline=1 | (6 << 4),
-                           anchor=anchor)
+    """After lock, with every tap but c[4] adapting, the phase does not wander, c[4] holds the anchor and the
+    level mean holds (R7, R8)."""
+    env = await cold_start(dut, 36, phase0_ui=0.81, ppm=150.0, dc_offset=1.5, baseline=1 | (6 << 4))
     lock, lock_ui = await wait_lock(env, "long run")
     found = await snapshots(env, env.cycle + LOCK_UI // N_LANES, label="long run")
     c3 = [int(snap["taps"][3]) for snap in found]
+    c4 = [int(snap["taps"][4]) for snap in found]
     sums = [sum(snap["bank"].level) for snap in found]
     baseline = [snap["baseline"] >> 12 for snap in found]
     error = phase_error(env, lock, env.cycle)
     reference = error[:2048].mean()
     wander = float(np.sqrt(np.mean((error - reference) ** 2)))
     blocks = [float(error[i:i + 2048].mean() - reference) for i in range(0, len(error) - 2047, 2048)]
-    env.log.info("long run: c[3] %d..%d (held at %d), level sum %d..%d (LEVEL_MEAN 0), baseline %s",
-                 min(c3), max(c3), pre, min(sums), max(sums), baseline[-4:])
+    env.log.info("long run: c[3] %d..%d, c[4] %d..%d (anchor %d), level sum %d..%d (LEVEL_MEAN 0), baseline %s",
+                 min(c3), max(c3), min(c4), max(c4), MAIN_CURSOR, min(sums), max(sums), baseline[-4:])
     env.log.info("long run: phase error RMS about the first 2048 cycles %.2f steps, block means %s", wander,
                  " ".join(f"{v:.1f}" for v in blocks))
-    assert all(value == pre for value in c3), f"c[3] left {pre}: {sorted(set(c3))}"
+    assert all(value == MAIN_CURSOR for value in c4), f"c[4] left the anchor: {sorted(set(c4))}"
     assert wander <= RMS_TARGET, f"phase wandered: RMS {wander:.2f} steps about its start"
     assert all(abs(total) <= 4 for total in sums), f"level sum left 0: {min(sums)}..{max(sums)}"
     assert abs(baseline[-1] - 3) <= 1 and max(baseline[-4:]) - min(baseline[-4:]) <= 1, \
@@ -420,9 +450,8 @@ async def steady_tables(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def cold_start_exact(dut):
     """Cold start with a DC offset and every loop on, bit-exact against the model from reset."""
-    pre = 3
     env = await cold_start(dut, 37, model=True, phase0_ui=0.2, ppm=40.0, dc_offset=1.0, baseline=1 | (5 << 4),
-                           anchor=128 | (pre << 16), ctrl=adapt_ctrl(step=6, dec=1), level_settings=LEVEL_FAST)
+                           ctrl=adapt_ctrl(step=6, dec=1), level_settings=LEVEL_FAST)
     await env.cycles(600)
     found = await snapshots(env, env.cycle + 3000, every=500, label="exact")
     updates = (await env.read(LEVEL_UPD_CNT)).rdata
@@ -430,7 +459,7 @@ async def cold_start_exact(dut):
     env.log.info("model: %d tap periods, %d tap updates sent, %d level updates, captured %d", model.ffe_adapt.periods,
                  model.ffe_adapt.sent, model.level_adapt.issued, int(model.cdr.captured))
     assert model.ffe_adapt.sent > 10 and updates > 2, "the loops did not adapt in the window"
-    assert all(int(snap["taps"][3]) == pre for snap in found[-3:]), "c[3] is not held at its value"
+    assert all(int(snap["taps"][4]) == MAIN_CURSOR for snap in found), "c[4] left the anchor"
     env.assert_clean()
 
 
@@ -701,14 +730,17 @@ def test_top_adapt_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    "error_rate_long_reach": ("the adapted alpha reaches 19/64 on the long-reach profile behind its CTLE, below the 0.3 "
-                              "(19.2/64) it must reach"),
-    "long_run_loops": "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
+    ("dfe", "error_rate_long_reach"): ("the adapted alpha reaches 19/64 on the long-reach profile behind its CTLE, "
+                                       "below the 0.3 (19.2/64) it must reach"),
+    ("dfe", "long_run_loops"): "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
 }
 
+# The cases of make test. The cold start, the adaptation target, the error rate and the long run
+# run on the MLSE_EN = 1 build, and the MLSE_EN = 0 build keeps the cases that only it runs there.
+IN_TEST = {("mlse", "adaptation_target"), ("mlse", "error_rate_adapting"), ("mlse", "long_run_loops"),
+           ("dfe", "error_rate_long_reach"), ("dfe", "optical_eye"), ("dfe", "steady_tables")}
 
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=simrun.known_failure(FULL_KNOWN[case]))
-    if case in FULL_KNOWN else case for case in FULL_CASES])
-def test_top_adapt_full_sim(case):
-    run_case(case, 144, int(os.environ.get("JW_FULL_MLSE", "0")))
+
+@pytest.mark.parametrize("build, case", simrun.full_size_params(FULL_CASES, FULL_KNOWN, IN_TEST))
+def test_top_adapt_full_sim(build, case):
+    run_case(case, 144, simrun.FULL_BUILDS[build])
