@@ -8,7 +8,7 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import RxEnv, config_writes
+from rxenv import RxEnv, cdr_defaults, config_writes
 from model.channel import TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig
 from model import cdr_linear, floatrx
 
@@ -24,9 +24,7 @@ KNOWN = os.environ.get("JW_KNOWN_ISSUES") == "1"
 SHAPE = TESTBENCH_CTLE_SHAPE
 AMPLITUDE = TESTBENCH_CTLE_AMPLITUDE
 DESIGN_SNR = 23.0
-CDR_DEFAULTS = dict(kp_shift=0, ki_shift=6, tr_min=16, freq_limit=0x040000, sweep_step=72, sweep_limit=0x03D000,
-                    lock_window=7, lock_count=3, loss_count=4, lock_min_words=64,
-                    lock_freq_thr=8192, lock_e_thr=12, lock_e_max=2048)
+CDR_DEFAULTS = cdr_defaults()
 JITTER_HZ = (0.25e6, 0.5e6, 1.0e6, 2.0e6, 4.0e6)
 JITTER_UI = 0.04
 
@@ -42,14 +40,15 @@ def register_taps():
 
 
 async def bring_up(dut, seed, model=False, precode=False, cdr=None, hold=None, **channel_args):
-    """Start the block on the channel with designed taps and the CDR in acquisition."""
+    """Start the block on the channel with designed taps and the CDR in acquisition at its reset settings."""
     channel = Channel(channel_config(seed, precode=precode, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=2000)
     if hold is not None:
         hold_from_reset(env, *hold)
     await env.start()
     await env.program_taps(register_taps())
-    await env.program(config_writes(dict(CDR_DEFAULTS, **(cdr or {}))))
+    if cdr:
+        await env.program(config_writes(cdr))
     await env.write(0x500, int(precode))
 
     # acquisition before the enable, so that a disabled cycle clears the form flag
@@ -263,15 +262,16 @@ async def integrator_limits(dut):
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"
 
 
-@pytest.mark.parametrize("case", [
-    "lock_plus_200_gaps_burst",
-    "lock_minus_200_precoded",
-    "lock_other_offsets",
-    "jitter_transfer",
-    "error_rate",
-    "single_level_runs",
-    "integrator_limits",
-])
-def test_top_full_sim(case):
-    simrun.run(f"vtop/n144_{'mlse' if MLSE_EN else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
-               "test_top_full", parameters={"N_LANES": N_LANES, "MLSE_EN": MLSE_EN}, testcase=case)
+FULL_CASES = ["lock_plus_200_gaps_burst", "lock_minus_200_precoded", "lock_other_offsets", "jitter_transfer",
+              "error_rate", "single_level_runs", "integrator_limits"]
+
+# Every case runs in make test on the MLSE_EN = 0 build, and on both builds in make test-full
+IN_TEST = {("dfe", case) for case in FULL_CASES}
+
+
+@pytest.mark.parametrize("build, case", simrun.full_size_params(FULL_CASES, in_test=IN_TEST))
+def test_top_full_sim(build, case):
+    mlse = simrun.FULL_BUILDS[build]
+    simrun.run(f"vtop/n144_{build}", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_full",
+               parameters={"N_LANES": N_LANES, "MLSE_EN": mlse}, testcase=case,
+               extra_env={"JW_FULL_MLSE": str(mlse)})
