@@ -489,7 +489,7 @@ async def false_capture_timeout(dut):
         return
 
     # with the capture test back at its reset value the loop captures and locks
-    await env.write(CDR_CAPTURE, 12)
+    await env.write(CDR_CAPTURE, cdr_defaults()["capture_frac"])
     env.cdr_start = dropped
     result = await lock_budget(env, "after the dropped capture")
     check_locks([result])
