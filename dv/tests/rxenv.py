@@ -624,7 +624,7 @@ def unpack(value, count):
 # Fields of the shared CDR registers: name, register, low bit and width
 CDR_FIELDS = {
     "kp_shift": (0x404, 0, 5), "ki_shift": (0x404, 8, 5), "acq_ki_shift": (0x404, 16, 5),
-    "acq_kp_gain": (0x404, 24, 3), "kp_gain": (0x404, 28, 3),
+    "acq_kp_shift": (0x404, 21, 3), "acq_kp_gain": (0x404, 24, 3), "kp_gain": (0x404, 28, 3),
     "tr_min": (0x408, 0, 8), "freq_limit": (0x40C, 0, 23), "sweep_step": (0x410, 0, 16),
     "sweep_limit": (0x414, 0, 23),
     "lock_window": (0x418, 0, 5), "lock_count": (0x418, 8, 8), "loss_count": (0x418, 16, 8),
