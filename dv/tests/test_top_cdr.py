@@ -42,13 +42,19 @@ DEFAULT_LEVELS = (-48, -16, 16, 48)
 # scaled down to 16 lanes.
 CDR_16 = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * 16 // 144)
 
+# A 16-lane word holds about two outer pairs. At the profile's amplitude the outer symbols reach
+# x = 36 against the default outer level of 48, so few of them are decided outer and most words
+# leave the acquisition form without a transition. The reduced cases raise the amplitude until the
+# outer symbols pass the outer threshold with margin, short of clipping the ADC.
+REDUCED_AMPLITUDE = 7.0
+
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 
 
 def channel_config(seed=1, **extra):
-    base = dict(n_lanes=N_LANES, seed=seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE,
-                snr_db=DESIGN_SNR)
+    amplitude = TESTBENCH_CTLE_AMPLITUDE if N_LANES == 144 else REDUCED_AMPLITUDE
+    base = dict(n_lanes=N_LANES, seed=seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=amplitude, snr_db=DESIGN_SNR)
     base.update(extra)
     return ChannelConfig(**base)
 
@@ -552,7 +558,7 @@ async def exact_turn_mid_window(dut):
     env = await cold_start(dut, 181, model=True, phase0_ui=0.1, ppm=200.0,
                            cdr=dict(sweep_step=step, sweep_limit=top, lock_window=window, lock_count=1,
                                     lock_min_words=8))
-    await run_watched(env, 40 << window, "exact turns")
+    await run_watched(env, 100 << window, "exact turns")
     windows = env.model.window_trace
     turned = [w for w in windows if w["turn"] and w["counted"]]
     env.log.info("%d windows judged, %d counted with a turn, their sums of pull %s", len(windows), len(turned),
