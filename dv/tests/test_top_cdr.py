@@ -299,13 +299,13 @@ async def form_change_single_level(dut):
 
 # --- a tracking zero offset after lock (D3)
 
-OFFSET_TAU = 8
+OFFSET_TAU = 4
 OFFSET_WINDOW = 4096
 OFFSET_SETTLE = 2048
 
-# Allow 1.5 steps between the measured and the predicted move. tau_level rounds tau times each
-# level to a whole unit, which changes the offset term by up to a tenth at tau 8, and the two
-# window means carry a few tenths of a step of noise each.
+# Allow 1.5 steps between the measured and the predicted move of about 4.6 steps. tau_level rounds
+# tau times each level to a whole unit, which changes the offset term by up to about 15 % at tau 4
+# on adapted levels, and the two window means carry a few tenths of a step of noise each.
 OFFSET_TOLERANCE = 1.5
 
 
