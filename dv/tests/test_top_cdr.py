@@ -114,12 +114,18 @@ def first_change(env, bit, value=True, after=0):
     return None
 
 
-async def wait_lock(env, label, limit_ui=LOCK_UI, every=32):
-    """Watch STATUS until cdr_lock; returns the lock cycle or None at the limit."""
+async def wait_lock(env, label, limit_ui=LOCK_UI, every=32, report=2048):
+    """Watch STATUS until cdr_lock, logging CDR_FREQ now and then; returns the lock cycle or None at the limit."""
     limit = env.cdr_start + limit_ui // N_LANES
+    reported = env.cycle
     while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
         await poll_status(env, label)
         await env.cycles(every)
+        if env.cycle - reported >= report:
+            reported = env.cycle
+            freq = signed((await env.read(CDR_FREQ)).rdata)
+            env.log.info("%s: %d UI, CDR_FREQ %d (%+.1f ppm of the sweep), STATUS %#x", label, ui(env, env.cycle),
+                         freq, freq / FREQ_PER_PPM, env.status)
     await poll_status(env, label)
     return env.lock_cycle(env.cdr_start)
 
