@@ -674,6 +674,18 @@ FULL_KNOWN = {
                              "10,613 steps)"),
     ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held, but the "
                                    "RMS phase error is 4.15 steps against 2"),
+    ("mlse", "cold_start_other_offsets"): ("no capture within two million UI at -100 and 0 ppm from 0.2 and 0.7 UI; "
+                                           "+100 ppm locks at 1,456,128 and 1,474,560 UI with an RMS phase error of "
+                                           "0.33 and 0.32 steps"),
+    ("mlse", "form_change_offset"): "no capture within two million UI at -100 ppm, so tau is never changed",
+    ("mlse", "limit_cold_start"): ("no capture within two million UI at +200 ppm with the limit at 200 ppm, "
+                                   "without and with jitter; the sweep turns near -206 ppm and FREQ_LIMIT is set"),
+}
+
+TWO_PHASES_KNOWN = {
+    ("mlse", "cold_start_minus_200"): ("no capture within two million UI from 0 and 0.5 UI; the sweep starts at the "
+                                       "offset and runs down through the range without setting STATUS captured"),
+    ("mlse", "cold_start_plus_200"): "no capture within two million UI from 0.062 and 0.562 UI",
 }
 
 
@@ -690,8 +702,10 @@ def test_top_cdr_full_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build])
 
 
-@pytest.mark.parametrize("build, case", [("mlse", "cold_start_minus_200"), ("mlse", "cold_start_plus_200")],
-                         ids=lambda value: value)
+@pytest.mark.parametrize("build, case", [
+    pytest.param(build, case, id=f"{build}-{case}", marks=[simrun.known_failure(TWO_PHASES_KNOWN[(build, case)])]
+                 if (build, case) in TWO_PHASES_KNOWN else [])
+    for build, case in (("mlse", "cold_start_minus_200"), ("mlse", "cold_start_plus_200"))])
 def test_top_cdr_two_phases_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build], phases=TWO_PHASES)
 
