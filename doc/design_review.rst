@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -50,8 +50,11 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_top_full.py`` ``lock_plus_200_gaps_burst``, ``lock_minus_200_precoded``, ``lock_other_offsets``
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
-     - ``c[3]`` held at a programmed value while the CDR loop is closed
-     - ``jw_ffe_adapt_checker`` ``a_pre_hold``; ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
+     - the phase detector works on the FFE input, so no tap moves its zero,
+       and ``c[3]`` adapts like every tap but the anchored main cursor (the
+       earlier hold of ``c[3]`` is removed)
+     - ``test_cdr_sweep.py`` ``test_zero_kept_by_adaptation`` (the zero
+       moves by at most 0.4 step from the cold to the adapted state); ``test_top_adapt.py`` ``long_run_loops`` is an expected failure (the phase wanders with every loop adapting), see the known issues
    * - R8. The baseline loop and the level estimator trade the DC offset
      - medium
      - the common part of the level updates is removed exactly and the
@@ -478,30 +481,41 @@ covering test does not exist yet or does not pass says so in the last column.
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop
      - high
-     - not fixed; the proposal restores the banks at the loss of lock and
-       counts no capture window while a restore is pending
-     - listed in the known issues
+     - answered by the detector on the FFE input: held at its adapted
+       zero, its acquisition form has a slip mean of 3,482 to 4,765 per
+       word on the three profiles, 0.21 to 0.29 of the sweep drive of
+       16,384, far below the 12/16 of the drive that a capture needs (see
+       :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held);
+       ``test_top_cdr.py`` ``offset_step``
    * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
        acquisition loop has a phase margin of about 10 degrees at the loop
        delay
      - high
      - the proportional term of an acquisition-form word is scaled up by
-       ``2**acq_kp_gain`` (4 at reset), about 50 degrees on the linearized
-       loop
-     - ``test_top_cdr.py`` cold starts; linearized loop margins in the
-       specification
+       ``2**acq_kp_gain``; with the normalized detector on the FFE input
+       the acquisition form resets to ``acq_kp_gain`` 0, ``acq_kp_shift`` 1
+       and ``acq_ki_shift`` 8 (see E1), which gives 46.9 to 48.5 degrees on
+       the cold and the adapted state (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_loop_margin``; ``test_top_cdr.py`` cold
+       starts
    * - M3. Outer levels whose sum is not 0 bias the acquisition form by
        about ``-s**2/2`` per outer transition
      - medium
-     - not fixed; the level mean is 0 at reset, and a symmetric multiplier
-       is proposed
-     - listed in the known issues
+     - removed, because the acquisition form on the FFE input,
+       ``x[i]*A[i-1] - x[i-1]*A[i]``, is antisymmetric: the ``h(0)`` terms of
+       a 0-to-3 transition, ``h(0)*(a3*A0 - a0*A3)``, and of a 3-to-0
+       transition, ``h(0)*(a0*A3 - a3*A0)``, add up to 0 for any levels, and
+       so do the terms of an offset common to ``x``
+     - reading of the specification
    * - M4. The floor of the integral shift moves the balance point of the
        loop by half an integral unit per word, which removes the marginal
        zero of the long-reach profile
      - medium
-     - not fixed
-     - listed in the known issues
+     - the proportional and integral shifts round half up (``rsh``), so a
+       ``P`` that is zero on average moves neither the phase nor the
+       integrator
+     - ``test_cdr_unit.py``
    * - M5. The start-up budget that the specification refers to was missing
      - medium
      - written in the specification from the model runs
@@ -517,3 +531,125 @@ covering test does not exist yet or does not pass says so in the last column.
      - the minimum and both shifts follow the form that the detector used
        for the word
      - reading of the specification
+   * - D1. With windows at the frequency limit left out of capture, a start
+       at an offset equal to the integrator limit (200 ppm) never captures,
+       because the integrator is clamped in most cycles, and the taps never
+       start
+     - high
+     - capture takes the integral term before the clamp and counts windows
+       at the limit; only a window with a sweep turn is left out
+     - ``test_top_cdr.py`` ``limit_cold_start``, a cold start at an offset
+       equal to the limit with and without 0.04 UI of jitter
+   * - D2. The acquisition gain changes several-fold with the eye: an open
+       eye gives about 18 outer transitions per word and a closed one 0.5 to
+       10, so the sweep rate that the loop can follow changes from one
+       channel to another
+     - high
+     - each form's sum is normalized by the leading one of its transition
+       count, floored at 8 transitions (see E2), and the start is budgeted
+       on the closed-eye profiles; the acquisition ``Kd`` is 1,651 to 2,423
+       per step per word on the cold state and 2,239 to 2,384 on the adapted
+       state (see :doc:`cdr`)
+     - ``test_top_loop_model.py`` model lock runs and ``test_top_cdr.py``
+       cold starts on the testbench and long-reach profiles, against the
+       two-million-UI budget
+   * - D3. An offset term in both forms gives them different zeros, about 5
+       steps apart at an offset of 1/8, so the form change moves the phase
+       after the FFE has adapted
+     - medium
+     - ``tau`` is 0 at reset and acts only in the tracking form; the
+       specification states the move at the form change, about 1.15 steps
+       per unit of ``tau`` on the adapted state (see :doc:`cdr`)
+     - ``test_top_cdr.py`` ``form_change_offset``, a form change with a
+       nonzero ``tau`` followed by the loop; ``test_cdr_sweep.py``
+       ``test_forms_share_zero`` at ``tau`` 0
+   * - D4. A swap marker and, two cycles later, a restore marker toggle the
+       epoch back, so a stale update from the accumulators before the swap
+       is taken
+     - medium
+     - a restore copies the committed copy, waits while the bank is in
+       flight and puts the bank in flight like a swap, so a swap and a
+       restore are never both in flight on one bank
+     - ``test_top_cdr.py`` ``exact_restore_against_swap``, a restore while a
+       swap marker is in flight and the reverse, with every stale update
+       dropped
+   * - D5. Counted from the ``x`` input of the delay inside the CDR, the
+       CDR latency is 12 to 14 cycles and breaks the limit of 12
+     - low
+     - the limit is counted from the cycle in which the decisions enter the
+       detector with ``x`` already delayed to meet them, 6 cycles to
+       ``pi_code``; ``adc_data`` to ``pi_code`` is 16 cycles, and the
+       data-path drawing shows the ``x`` path
+     - ``test_cdr_unit.py``, the detector-to-``pi_code`` latency in the
+       cycle-accurate comparison
+   * - E1. The normalized acquisition form has a detector gain of about
+       2,600 to 2,850 per step per word on the cold state, and its
+       proportional term is only a left shift of ``P``, so its factor cannot
+       go below 1; with the whole loop delay of 18 cycles the reset
+       ``acq_kp_gain`` of 2 is unstable, and no ``acq_ki_shift`` reaches 45
+       degrees while the sweep drive stays below the lobes of every profile
+     - high
+     - the acquisition proportional term gets a rounded right shift of its
+       own, ``rsh(pd <<< acq_kp_gain, acq_kp_shift)``, with
+       ``acq_kp_shift`` in ``CDR_GAIN`` bits 23:21 and reset to 1; with
+       ``acq_kp_gain`` 0 and ``acq_ki_shift`` 8 the acquisition form has
+       46.9 to 48.5 degrees of phase margin on the cold and the adapted state
+       of the three profiles (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_loop_margin`` (acquisition form, cold
+       and adapted state) and ``test_slip_mean``; ``test_top_cdr.py`` cold
+       starts
+   * - E2. The normalization scales a word with one to three outer
+       transitions by 32 or 64, against 8 at the main zero, so the closed-eye
+       phases of the cold state form side lobes nearly as strong as the main
+       lobes; an upward sweep is held there 0.3 to 0.5 UI from the zero,
+       slides to a second stable zero where lock never follows, and the
+       capture timeout then costs 1.77 million UI
+     - medium
+     - the shift is at least ``CDR_NORM_MSB_MIN`` (3, a package constant), so
+       a word with fewer than 8 transitions is scaled as if it had 8, and
+       ``sweep_step`` is 64 (drive 16,384); the largest side lobe, testbench
+       cold state on an upward sweep, falls to -9,250 per informative word
+       against its main lobe of -24,746 and stays below the drive, so no
+       side lobe can hold the sweep; it still reaches 0.565 of the drive
+       against the rule of half, and the long-reach cold main lobe holds only
+       0.956 of the drive on an upward sweep, because no single drive meets
+       both (see :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_side_lobes`` and ``test_slip_mean``,
+       whose testbench and long-reach cold cases are expected failures;
+       ``test_top_cdr.py`` ``cold_start_minus_200``, the upward-pass cold
+       start at -200 ppm
+   * - E3. The tracking zero with a nonzero ``tau`` is not at ``h(-1) - h(1)
+       = (tau/64)*h(0)``, because the offset term is counted on transitions
+       only and ``x[i]`` also carries ``h(1)``; at a negative ``tau`` the
+       stated move is 11 % to 13 % too large
+     - low
+     - the specification states the zero as ``(tau/64)*(h(0) - h(1)/3)`` for
+       uniform levels and gives the move per unit of ``tau`` from the
+       floating-point sweeps of each profile (1.130 to 1.155 steps on the
+       adapted state)
+     - ``test_top_cdr.py`` ``form_change_offset``, whose expected move comes
+       from the tracking zero of the model at each ``tau``
+   * - E4. With the AGC well above its target most outer symbols clip, the
+       saturated-lane rule drops their terms, and the outer transitions that
+       remain reverse the slope of the acquisition form; the normalization
+       would keep the reversed drive at full gain
+     - low
+     - no change of the rule, which predates the detector on the FFE input;
+       the floor of E2 scales a word with fewer than 8 outer transitions as
+       if it had 8, so the transitions lost to clipping lower the gain of
+       the reversed drive again as they did before the normalization; the
+       overshoot at which the slope reverses is not measured on the model
+     - none; no test runs the acquisition with the AGC above its target
+   * - E5. The stage of its own for the normalization shift costs one cycle
+       of loop delay and phase margin at every setting, and counted from
+       ``x`` at S3 the CDR takes 13 cycles
+     - medium
+     - not changed; the cycle costs 0.9 to 1.5 degrees at the reset gains,
+       and both forms keep 45 degrees with the whole delay of 18 cycles
+       (46.9 degrees or more in acquisition, 56.0 or more in tracking); the
+       latency limit is counted from the decisions at the
+       detector input (6 cycles, see D5), and the stage keeps the shifter
+       out of the loop update; merging the shift into ``rsh`` would win the
+       cycle back if a later change needs the margin
+     - ``test_cdr_sweep.py`` ``test_loop_margin`` at 18 cycles;
+       ``test_cdr_unit.py``, the detector-to-``pi_code`` latency

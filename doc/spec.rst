@@ -20,7 +20,8 @@ Data path
    adc_data -> jw_adc_front -> jw_agc_baseline -> jw_ffe -> jw_dfe -+-> jw_mlse -> jw_output -> out_data
                (S1, S2)        (S3)               (S7)      (S10)   |   (MLSE_EN)   (+2)
                                   ^  sum of e  <-------------------+
-                                                                    +-> jw_cdr -> pi_code (S15)
+                                                                    +-> jw_cdr -> pi_code (S16)
+               x from S3, delayed 7 cycles to meet d and e of its word ----^
                jw_level_est turns the threshold bank into the tables of jw_dfe, jw_cdr, jw_mlse
 
 Lane 0 of a word is the earliest symbol and lane ``N_LANES-1`` the latest.
@@ -83,7 +84,11 @@ updates its register at the end of cycle ``c``.
      - ``jw_front_est``
      - estimator terms, lane sums and the update of word ``m``, applied at
        the end of ``t_m + 13``
-   * - S15
+   * - S14
+     - ``jw_cdr``
+     - detector output ``P``, ``NTR``, ``NE`` and the form flag; loop update
+       at the end of ``t_m + 14``
+   * - S16
      - ``jw_cdr``
      - phase accumulator and ``pi_code``
    * - S15
@@ -134,7 +139,7 @@ is exact integer arithmetic.
      - 8-bit signed, ``y`` units, ``a`` = 0 to 3 from the lowest level, ``j`` = 0 to 2
    * - Target ``alpha``
      - 6-bit unsigned, ``alpha/64``
-   * - Precursor target ``tau``
+   * - Offset of the tracking zero ``tau``
      - 8-bit signed, ``tau/64``
    * - References and speculative thresholds
      - 9-bit signed
@@ -614,9 +619,6 @@ You set it up in ``ADAPT_CTRL``, ``ADAPT_FREEZE``, ``ADAPT_LANES`` and
    * - ``anchor``
      - ``ADAPT_ANCHOR[8:0]``
      - value of ``c[4]``, signed
-   * - ``pre``
-     - ``ADAPT_ANCHOR[24:16]``
-     - value of ``c[3]`` while ``cdr_enable`` is set, signed
 
 Sign products
 ~~~~~~~~~~~~~
@@ -704,7 +706,6 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    base = tap_mark ? stage[k] * 2**16 : A[k]
    if (!done)                      A[k] = base
    else if (k == 4)                A[k] = anchor * 2**16
-   else if (k == 3 && cdr_enable)  A[k] = pre * 2**16
    else if (freeze[k])             A[k] = base
    else if (k == 5 && alpha_on)    A[k] = base
    else {
@@ -715,8 +716,8 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
    if (tap_mark) epoch = !epoch
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
-cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``, ``pre``,
-``cdr_enable``, ``freeze``, ``alpha_on`` and ``L`` are used as they are in
+cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``,
+``freeze``, ``alpha_on`` and ``L`` are used as they are in
 cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
 ``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
 postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
@@ -725,8 +726,9 @@ because ``e = y - ref``, so a positive correlation of ``e`` with
 ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
 ``base`` and 0. ``c[4]`` takes the anchor value
-at every update, and ``c[3]`` takes ``pre`` at every update while the CDR
-loop is closed, so their freeze bits have no effect then.
+at every update, so its freeze bit has no effect. Every other tap adapts
+while the CDR loop is closed, because the CDR detector works on the FFE
+input and no tap can move its zero.
 
 Updates
 ~~~~~~~
@@ -1027,28 +1029,29 @@ differ until then.
 Starting the adaptation from cold
 ---------------------------------
 
-From a main-cursor-only start the taps are ``c[4]`` at the anchor and 0
-elsewhere, and the levels are the defaults. The eye is closed at first, so
-decisions are often wrong until the levels and ``alpha`` have moved. Start the
-block as follows:
+A cold start programs nothing about the channel. The taps, the levels and
+``alpha`` start from their reset banks: ``c[4]`` = 128, the reset value of
+the anchor, every other tap 0, and the default levels and ``alpha``. The eye
+is closed at first, so decisions are often wrong until the taps, the levels
+and ``alpha`` have moved. Start the block as follows:
 
-#. Program ``ADAPT_ANCHOR`` and the same ``c[4]`` in the tap shadow, then swap
-   the tap bank, because the anchor only acts at a tap update.
-#. Keep the reset values of ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2),
-   ``ADAPT_FREEZE`` (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8,
-   ``alpha_shift`` = 10), or choose your own within the rules below.
+#. Keep the reset values of the tap and threshold banks, of ``ADAPT_ANCHOR``
+   (``c[4]`` = 128), ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2), ``ADAPT_FREEZE``
+   (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8, ``alpha_shift`` =
+   10), or choose your own adaptation settings within the rules below.
 #. Enable the CDR with acquisition: write ``CDR_CTRL`` with
-   ``cdr_acq_enable`` alone first, then with ``cdr_enable`` as well, so that a
-   disabled cycle with acquisition on clears the detector form flag. Then set
-   ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
+   ``cdr_acq_enable`` alone first (2), then with ``cdr_enable`` as well (3),
+   so that a disabled cycle with acquisition on clears the detector form
+   flag.
+#. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
    ``alpha`` start when the CDR reports capture.
 
-On the testbench profile behind its CTLE the tracking form has no zero near
-the acquisition zero while ``c[3]`` is held at 0, so the cold-start cases
-program the main cursor ``c[4]`` = 176 and hold ``c[3]`` at -29, the values
-of the designed taps of that profile, through ``ADAPT_ANCHOR`` and the tap
-shadow. A start without that knowledge of the channel is not yet shown to
-lock (see :doc:`known_issues`).
+The CDR detector works on the FFE input, so its zero is the same on the
+closed eye of the cold start and on the adapted eye, and no tap is held at a
+value of the channel while the loops run. The acquisition form captures on
+the closed eye, the taps, the levels and ``alpha`` open it, and the detector
+changes to its tracking form once the error count passes (see CDR
+(jw_cdr)).
 
 The levels must move at least as fast as the taps, so keep ``level_shift`` at
 or below ``s``. One sign moves a level by ``2**-level_shift`` and a tap by
@@ -1204,52 +1207,79 @@ transitions do not steer the phase.
 CDR (jw_cdr)
 ------------
 
-The CDR starts from a closed eye. It sweeps its frequency integrator with an
-acquisition form of the phase detector that needs only the outer-level
-decisions, captures when its integral term cancels the sweep, keeps the
-acquisition form while the FFE, the levels and ``alpha`` adapt, and changes
-to the tracking form once the error count shows an open eye. Lock is then
-declared from the frequency movement and the error count.
+The CDR starts from a closed eye. Its phase detector works on the FFE input
+``x``, so its zero depends on the pulse at the ADC and on no FFE tap, level
+or ``alpha``. It sweeps its frequency integrator with an acquisition form of
+the detector that needs only the outer-level decisions, captures when its
+integral term cancels the sweep, keeps the acquisition form while the FFE,
+the levels and ``alpha`` adapt, and changes to the tracking form once the
+error count shows an open eye. Lock is then declared from the frequency
+movement and the error count.
 
 Phase detector
 ~~~~~~~~~~~~~~
 
-For lane ``i`` of the S10 word, with lane ``i-1`` of lane 0 taken as the
-previous word (``d_prev`` from the DFE, and the error and ``sat_lane`` bit of
-its last lane, which the CDR keeps every cycle):
+The detector takes the S10 word ``m`` in cycle ``t_m + 10`` together with the
+S3 samples ``x`` of the same word, which ``jw_cdr`` delays by 7 cycles. For
+lane ``i``, with ``A[i] = level[d[i]]`` and ``K[a] = tau_level[a]`` from the
+detector's active tables:
 
 .. code-block:: text
 
    q[i]  = !sat_lane[i] && !sat_lane[i-1]
    tr[i] = q[i] && (d[i] != d[i-1])
    o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
-   pt[i] = tr[i] ? (tau_level[d[i]] - e[i-1]) * level[d[i]] : 0
-   pa[i] = o[i]  ? -(e[i] + e[i-1] + level[0] + level[3]) * level[d[i]] : 0
-   P     = tracking ? sum of pt[i] : sum of pa[i]
+   pt[i] = tr[i] ? x[i]*(A[i-1] + K[d[i]]) - x[i-1]*A[i] : 0
+   pa[i] = o[i]  ? x[i]*A[i-1] - x[i-1]*A[i]             : 0
+   S     = tracking ? sum of pt[i] : sum of pa[i]
    NTR   = tracking ? sum of tr[i] : sum of o[i]
+   P     = NTR == 0 ? 0 : (S <<< 6) >>> max(msb(NTR), CDR_NORM_MSB_MIN)
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
+
+``msb(n)`` is ``floor(log2(n))``, the position of the leading one of ``n``,
+and ``CDR_NORM_MSB_MIN`` is a package constant, 3.
+Lane ``i-1`` of lane 0 is the last lane of the previous word. ``d_prev``
+comes from the DFE, and the CDR keeps ``x``, the error and the ``sat_lane``
+bit of the last lane of every S10 word, valid or not. ``rst_n`` clears them.
+``x`` is 7-bit signed in half-LSB, and ``level`` and ``K`` are 8-bit signed,
+so a lane needs two products (``x[i]`` by the 9-bit factor ``A[i-1] +
+K[d[i]]`` and ``x[i-1]`` by ``A[i]``). At 144 lanes ``S`` fits in 23 bits and
+``P`` in 26 bits, so neither wraps.
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
 ``n-1``, so it is left out when either lane is marked (see Saturated lanes).
 ``NTR`` counts the transitions that the form uses, so a word without outer
 transitions, for example on a pattern without them or with the outer levels
-clipped, holds the loop in the acquisition form instead of driving it
-blind.
+clipped, holds the loop in the acquisition form instead of driving it blind.
+The detector takes new ``level`` and ``tau_level`` tables on the word that
+carries ``thr_mark`` or ``upd_mark``, like the other consumers of the tables.
 
-The tracking form ``pt`` is zero on average where the first precursor of the
-equalized pulse equals ``tau/64`` of the main cursor. The acquisition form
-``pa`` is Mueller-Muller over transitions between the outer levels on ``y``
-less the postcursor part of the reference, ``e[i] + level[d[i]] = y[i] -
-alpha*level[d[i-1]]``. For such a transition ``level[d[i]] +
-level[d[i-1]]`` is ``level[0] + level[3]``, and the mean of the sum is
-``level[d[i]]`` times ``h(-1) - (h(1) - alpha)``. The form is therefore zero
-on average where ``h(1) - alpha = h(-1)``, which is ``h(1) = h(-1)`` at the
-cold start and moves toward the tracking zero ``h(-1) = 0`` as ``alpha``
-takes up the first postcursor. It depends on the decisions only through the
-outer levels, which are right on most such transitions even when the eye is
-closed. Both forms are negative when the sampling point is late. ``P``, ``NTR`` and ``NE`` of word ``m`` are available
-in cycle ``t_m + 13``.
+The ``h(0)`` terms of a transition and of the reverse transition cancel, as
+does an offset common to ``x``, so with ``K`` = 0 the mean of both forms is
+``E[a*A]`` times ``h(1) - h(-1)`` of the pulse at the ADC. Both forms are
+therefore zero where the first postcursor and the first precursor of the
+unequalized pulse are equal, and negative when the sampling point is late.
+``K`` moves only the tracking zero. With uniform levels the zero moves to
+``h(-1) - h(1) = (tau/64)*(h(0) - h(1)/3)``, because on a transition ``x[i]``
+also carries ``h(1)`` times the previous symbol.
+``tau`` (register ``TAU``, 0 at reset) is the offset of the tracking zero, and
+the acquisition form never uses it, so a nonzero ``tau`` makes the phase
+step at the form change. :doc:`cdr` gives that step per unit of ``tau`` on
+the channel profiles, and you must keep it within the 6 steps that
+``pi_code`` can move in one cycle.
+
+The normalization makes ``P`` 64 times the mean term per counted transition,
+times 1 to 2, so the loop gain follows neither the eye opening nor the form.
+With 64 to 127 transitions ``P`` equals ``S``. A word with fewer than 8
+counted transitions is scaled by 8, as if it had 8. This limits the boost
+of the one to three outer transitions that a word holds near the middle of
+a closed eye, which would otherwise form side lobes strong enough to hold
+the sweep away from the zero. On a closed eye, where the acquisition form
+counts 0.5 to 10 outer transitions per word, ``P`` is therefore 8 times
+``S`` on almost every word. ``P``, ``NTR``, ``NE`` and the
+form flag of word ``m`` are in the detector's output register in cycle
+``t_m + 14``. The normalization shift has a stage of its own.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1262,49 +1292,55 @@ and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
 limit is then a held word. The top of the sweep is
 ``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
-of cycle ``t_m + 13``:
+of cycle ``t_m + 14``:
 
 .. code-block:: text
 
    if (first)  freq = acq ? top : 0,  dir = acq
-   prop  = form ? pd >>> kp_shift : pd <<< acq_kp_gain
+   prop  = form ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
    sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   iterm = ok ? pd >>> (form ? ki_shift : acq_ki_shift) : 0
+   iterm = ok ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
    f1    = freq + iterm + (ok ? sweep : 0)
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
    if (sweep != 0 && f1 >= top)  dir = 1
    if (sweep != 0 && f1 <= -top) dir = 0
 
-``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
-detector used for word ``m``. The acquisition form has its own integral
-shift, because at the cold start the largest mean of ``pa`` over the phase
-is about 2,000 to 4,000 on the channel profiles (see :doc:`cdr`), below the
-drive ``sweep_step * 2**ki_shift`` that the integrator needs to follow the
-sweep at the tracking gain. The doubled integral gain alone would leave the
-loop with a phase margin of about 10 degrees at the whole loop delay, so the
-proportional term of an acquisition-form word is scaled up by
-``2**acq_kp_gain`` (4 at reset), which gives about 50 degrees on the
-linearized loop for a detector gain of 250 to 350 per step per word.
-``first`` is true in the first cycle with
-``cdr_enable`` set after a cycle with it clear, and in the first cycle after
-the data-path reset if ``cdr_enable`` is set then. In that cycle ``freq`` and
-``dir`` are replaced by the preset before anything else is formed, so
-acquisition always starts at the top of the sweep and moves down, and one
-pass covers every offset in the range. ``inc`` uses ``freq`` after the preset
-and before this update. When ``cdr_enable`` is clear, ``inc``, ``freq``,
-``dir`` and ``at_limit`` are 0. The sweep turns at ``top``, so it also turns
-where ``freq_limit`` is below ``sweep_limit``.
+   rsh(v, s) = s == 0 ? v : (v + 2**(s-1)) >>> s
 
-The CDR keeps the error and the ``sat_lane`` bit of the last lane of every
-S10 word, valid or not, and ``rst_n`` clears them. At the end of
-cycle ``t_m + 14`` the phase accumulator adds ``inc`` modulo 2^23, and
-``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in cycle
-``t_m + 15``. This is 5 cycles from the detector input and 15 cycles from
-``adc_data``. The clamp keeps every change of ``pi_code`` within 6 steps, and
-``freq`` never wraps. The sticky status bit and interrupt ``FREQ_LIMIT`` are
-set whenever ``at_limit`` is true.
+``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
+detector used for word ``m``. ``rsh`` rounds to the nearest value, halves
+up. A plain ``>>>`` would bias the terms by half a unit per word and move the
+balance point of the integrator. ``kp_gain`` and ``acq_kp_gain`` are left
+shifts of the proportional term for a detector gain too small for a right
+shift of 0. The acquisition form resets to a right shift of 1
+(``acq_kp_shift``), because a factor of 1 keeps 45 degrees of phase margin
+only up to a detector gain of about 2,570 per step per word, just above the
+largest gain of the sweeps. The
+reset gains and their margins on the linearized loop are derived in
+:doc:`cdr`.
+
+``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
+with it clear, and in the first cycle after the data-path reset if
+``cdr_enable`` is set then. In that cycle ``freq`` and ``dir`` are replaced
+by the preset before anything else is formed, so acquisition always starts
+at the top of the sweep and moves down, and one pass covers every offset in
+the range. ``inc`` uses ``freq`` after the preset and before this update.
+When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and ``at_limit`` are
+0. The sweep turns at ``top``, so it also turns where ``freq_limit`` is below
+``sweep_limit``.
+
+At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
+2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
+cycle ``t_m + 16``. This is 6 cycles from the detector input, the cycle in
+which the word's decisions enter the detector with ``x`` already delayed to
+meet them, and 16 cycles from ``adc_data``. The 7-cycle delay of ``x`` lies
+before the detector input and is not part of the 6. The interpolator and ADC
+of the testbench add 2 cycles, so the whole loop is 18 cycles. The clamp
+keeps every change of ``pi_code`` within 6 steps, and ``freq`` never wraps.
+The sticky status bit and interrupt ``FREQ_LIMIT`` are set whenever
+``at_limit`` is true.
 
 A word that is invalid or has too few transitions therefore leaves the
 integrator and the sweep where they are, while the phase keeps moving at
@@ -1315,7 +1351,7 @@ Capture and lock
 ~~~~~~~~~~~~~~~~
 
 The lock detector works one cycle behind the loop. The loop registers, at the
-end of cycle ``t_m + 13``, the terms of word ``m`` that the lock detector
+end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
 needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
 changed against its value after the preset (so the preset itself is no
 turn), and the pull
@@ -1326,7 +1362,7 @@ turn), and the pull
    need = (sweep_step * capture_frac) >> 4
 
 with ``dir`` before the update. The lock detector adds them to the window
-totals at the end of cycle ``t_m + 14``. A slipping loop beyond the lock-in
+totals at the end of cycle ``t_m + 15``. A slipping loop beyond the lock-in
 edge pulls against the sweep for part of every beat, so ``need`` must stay
 well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
 at the loop delay to keep the bias small (see Start-up budget).
@@ -1423,7 +1459,7 @@ adaptation hold see the new values from the next cycle. ``LOCK_LOST`` is set
 in the cycle after the judging cycle in which ``cdr_lock`` clears, and the
 restore request is a one-cycle pulse in the cycle after the judging cycle
 that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
-the loop fields are used in cycle ``t_m + 13``, and the window fields in the
+the loop fields are used in cycle ``t_m + 14``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
 loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
 ``cdr_lock``, the run counters and the run sum, the timers, the window
@@ -1448,12 +1484,13 @@ Start-up budget
 ~~~~~~~~~~~~~~~
 
 Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
-at any offset up to 200 ppm. One ppm is 1,208 units of ``freq`` at 144 lanes,
-so 200 ppm is 241,592 units, and the top of the sweep at the reset values is
-``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top
-and moves down, so the offset at the far end of the range is reached last.
-The table gives the parts of the start at the reset values, where a window
-is 128 cycles (18,432 UI).
+at any offset up to 200 ppm, and the worst start must leave at least a tenth
+of that. One ppm is 1,208 units of ``freq`` at 144 lanes, so 200 ppm is
+241,592 units, and the top of the sweep at the reset values is
+``sweep_limit`` = 249,856 units (206.8 ppm). The sweep starts at the top and
+moves down, so the offset at the far end of the range is reached last. The
+table gives the parts of the start from the far end at the reset values,
+where a window is 128 cycles (18,432 UI).
 
 .. list-table::
    :header-rows: 1
@@ -1461,37 +1498,53 @@ is 128 cycles (18,432 UI).
    * - Part
      - Rule
      - UI
+     - Source
    * - Sweep across the range
-     - 491,448 units at 72 per informative word, about 94 % of the words
-       informative at the cold start
-     - about 1,050,000 at the nominal rate
+     - 491,448 units at 64 per informative word, with 0.890 to 0.938 of the
+       words informative over one UI at the cold start, and a slipping loop
+       pulling against the sweep by 0.088 to 0.132 of its step
+     - 1,178,800 to 1,242,800 at the nominal rate, 1,344,700 to 1,380,700
+       with the slip pull
+     - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`)
    * - Capture confirmation
-     - ``lock_count`` windows with a run sum above 0
-     - 55,296
+     - ``lock_count`` windows with a run sum above 0, after the window in
+       progress
+     - up to 73,728
+     - register values
    * - Adaptation to the form change
-     - ``form_count`` windows that pass the error count, after the taps and
-       ``alpha`` have opened the eye
-     - at least 36,864
+     - the taps, the levels and ``alpha`` open the eye, then ``form_count``
+       windows pass the error count
+     - 36,864 plus the adaptation
+     - register values, the adaptation not yet measured
    * - Lock windows
      - ``lock_count`` good windows in the tracking form
      - 55,296
+     - register values
 
-The sweep moves more slowly than its nominal rate, because a slipping loop
-pulls against it for part of every beat. On the cycle-accurate model alone
-in closed loop with the testbench profile behind its CTLE at 23 dB, from
-twelve starts at -200 to +200 ppm, the sweep averaged about 46 units per
-cycle, and lock came at 221,040 to 257,904 UI at the near end of the range
-and at 1,603,440 to 1,677,168 UI at the far end, of which 1.49 to 1.57
-million UI were sweep. The worst of these starts leaves 16 % of the budget.
-A false capture costs ``capture_timeout`` windows (1.77 million UI at the
-reset values) before the sweep resumes, so the budget holds only with capture
-on the first pass.
+The known parts add up to 1,546,563 UI at most. Keeping a tenth of the
+budget, that leaves 253,437 UI (1,760 cycles) for the adaptation from the
+cold start to the error count and for the extra slow-down of the sweep near
+the lock-in edge, where a slipping loop pulls against the sweep for longer
+than the slip mean over one UI shows. Neither is measured by the sweeps. The lock runs of the cycle-accurate model
+(``test_top_loop_model.py``) and the cold starts of the top-level tests
+(``test_top_cdr.py``) measure the whole start against the budget. A false
+capture costs ``capture_timeout`` windows (1.77 million UI at the reset
+values) before the sweep resumes, so the budget holds only with capture on
+the first pass.
+
+The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
+it sets the drive ``sweep_step * 2**acq_ki_shift`` that the main lobe of the
+acquisition form must hold. A smaller step would lower the drive below the
+weak long-reach lobes of the cold state, but at 60 the sweep alone takes up
+to 1,483,700 UI, which leaves about 150,000 UI for the adaptation, and the
+long-reach upward lobe would still hold the drive by only 2 %. The lobes and
+the choice of 64 are given in :doc:`cdr`.
 
 The loop gains of both forms follow from the linearized loop with the whole
-loop delay (``dv/model/cdr_linear.py``). For a detector gain of 250 to 350
-per step per word, the tracking form at ``kp_shift`` 0 and ``ki_shift`` 6 has
-a phase margin of about 20 degrees and 9 dB of peaking, and the acquisition
-form at ``acq_kp_gain`` 2 and ``acq_ki_shift`` 5 about 50 degrees and 3 dB.
+loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
+values the tracking form has 56.0 to 57.2 degrees of phase margin and the
+acquisition form 46.9 to 48.5 degrees on the cold and the adapted state
+(see :doc:`cdr`).
 
 Windowed MLSE (jw_mlse)
 -----------------------
@@ -1685,11 +1738,11 @@ Latency summary
    * - ``adc_data`` to ``d`` and ``e``
      - 10
    * - Phase detector input to ``pi_code``
-     - 5
+     - 6
    * - ``adc_data`` to an adaptive tap update at the FFE
      - 15
    * - ``adc_data`` to ``pi_code``
-     - 15
+     - 16
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 0
      - 12
    * - ``adc_data`` to ``out_data``, ``MLSE_EN`` = 1
