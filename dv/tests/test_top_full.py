@@ -152,8 +152,12 @@ async def jitter_transfer(dut):
     taps = register_taps()
     kd = cdr_linear.detector_gain(channel_config(), taps, words=150)
     loop = cdr_linear.LinearLoop(kd, CDR_DEFAULTS["kp_shift"], CDR_DEFAULTS["ki_shift"],
-                                 code_delay=env.channel.cfg.code_delay)
-    env.log.info("detector gain %.0f per step per word, loop crossover %.2f MHz", kd, loop.margins()[0] / 1e6)
+                                 kp_gain=CDR_DEFAULTS["kp_gain"], code_delay=env.channel.cfg.code_delay)
+    crossover, margin, peaking = loop.margins()
+    env.log.info("tracking loop: detector gain %.0f per step per word, kp_gain %d, kp_shift %d, ki_shift %d, "
+                 "delay %d + %d cycles; crossover %.2f MHz, phase margin %.1f degrees, peaking %.2f dB", kd,
+                 CDR_DEFAULTS["kp_gain"], CDR_DEFAULTS["kp_shift"], CDR_DEFAULTS["ki_shift"], loop.block_delay,
+                 loop.code_delay, crossover / 1e6, margin, peaking)
     failures = []
     for freq in JITTER_HZ:
         env.channel.cfg.sj_amp_ui = JITTER_UI
