@@ -255,12 +255,14 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
 # --- tests: targets at the full lane count, model off
 
 async def wait_capture(env, limit):
-    """Read STATUS back to back until the capture bit is set; returns the cycle of that read or None."""
+    """Read STATUS, c[3] and c[5] in turn until capture; returns the capture read's cycle and the taps before it."""
+    taps = None
     while env.cycle < limit:
         access = await env.read(STATUS)
         if access.rdata & STATUS_CAPTURED:
-            return access.done
-    return None
+            return access.done, taps
+        taps = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata, 32) for k in (3, 5)]
+    return None, taps
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -274,11 +276,13 @@ async def adaptation_target(dut):
     # so the count starts again at the next one.
     found = []
     while True:
-        capture = await wait_capture(env, limit)
+        capture, before = await wait_capture(env, limit)
         assert capture is not None, f"no capture within {LOCK_UI} UI"
         target = capture + target_cycles
-        env.log.info("capture at cycle %d (%d UI after the CDR start), target instant at cycle %d", capture,
-                     (capture - env.cdr_start) * N_LANES, target)
+        env.log.info("capture at cycle %d (%d UI after the CDR start), target instant at cycle %d; c[3] and c[5] "
+                     "in the last read before capture %s", capture, (capture - env.cdr_start) * N_LANES, target,
+                     before)
+        assert before == [0, 0], f"the taps adapted before capture: c[3] and c[5] {before}"
         kept = True
         while kept and env.cycle < target - 2 * SNAPSHOT_CYCLES:
             found += await snapshots(env, env.cycle + SNAPSHOT_CYCLES, label="adapting")
