@@ -734,8 +734,7 @@ def test_top_adapt_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    ("dfe", "error_rate_long_reach"): ("the adapted alpha reaches 19/64 on the long-reach profile behind its CTLE, "
-                                       "below the 0.3 (19.2/64) it must reach"),
+    ("dfe", "error_rate_long_reach"): "no lock within two million UI at +80 ppm on the long-reach profile",
     ("dfe", "long_run_loops"): "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
     ("mlse", "error_rate_adapting"): "no lock within two million UI at -120 ppm, so the BER is not measured",
     ("mlse", "long_run_loops"): ("lock at 1,584,000 UI at +150 ppm, then the phase wanders by an RMS 2.99 steps about "

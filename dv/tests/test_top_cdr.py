@@ -666,14 +666,12 @@ FULL_KNOWN = {
     ("dfe", "cold_start_plus_200"): ("6 of 8 phases lock, after 1,585,152 to 1,695,744 UI with an RMS phase error of "
                                      "0.57 to 0.84 steps; from 0.062 and 0.312 UI no lock comes within two million "
                                      "UI"),
-    ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz capture comes at 167,328 UI and "
-                                    "the form change at 226,080 UI, but no lock within two million UI"),
-    ("dfe", "form_change_single_level"): ("during a single-level run in the acquisition form, where no word has an "
-                                          "outer transition, CDR_FREQ moved from 225,190 to 230,130"),
-    ("dfe", "offset_step"): ("after the step from +200 to -200 ppm lock is not regained and the phase slips (RMS "
-                             "10,613 steps)"),
-    ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held, but the "
-                                   "RMS phase error is 4.15 steps against 2"),
+    ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz no capture comes within two million "
+                                    "UI, so the form never changes"),
+    ("dfe", "form_change_single_level"): "at -190 ppm no capture comes before the single-level run",
+    ("dfe", "offset_step"): "no lock within two million UI at +200 ppm before the step",
+    ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz no lock comes within "
+                                   "two million UI at -200 ppm"),
     ("mlse", "cold_start_other_offsets"): ("no capture within two million UI at -100 and 0 ppm from 0.2 and 0.7 UI; "
                                            "+100 ppm locks at 1,456,128 and 1,474,560 UI with an RMS phase error of "
                                            "0.33 and 0.32 steps"),
