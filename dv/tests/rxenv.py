@@ -19,7 +19,9 @@ SETTLE_PS = 10
 FIRST_VALID = 12
 ADC_W = 6
 OUT_LAT = {False: 12, True: 57}
-BLOCK_PI_LAT = 15
+BLOCK_PI_LAT = 16
+AGC_CTRL = 0x044
+AGC_SETTLE_CYCLES = 308
 
 # register map from the interface document
 LANE_ARRAYS = {"OFFSET": (0x2000, 7, True, 0), "GAIN": (0x2800, 9, False, 256), "SKEW": (0x3000, 8, True, 0)}
@@ -221,6 +223,17 @@ class RxEnv:
         self.rst_n = 1
         self.presetn = 1
         await self.cycles(4)
+
+    async def settle_agc(self, cycles=AGC_SETTLE_CYCLES):
+        """Enable the AGC and wait until it has settled, counted from the first valid word.
+
+        A cold start enables the CDR only after this, so that the acquisition sees the eye at the
+        AGC target. Returns the cycle of the first valid word, from which lock time is counted.
+        """
+        ctrl = (await self.read(AGC_CTRL)).rdata | 0x1
+        await self.write(AGC_CTRL, ctrl)
+        await self.cycles(max(0, FIRST_VALID + cycles - self.cycle))
+        return FIRST_VALID
 
     def stop(self):
         """Stop the cycle loop and the clock so that another environment can take the DUT."""

@@ -116,8 +116,10 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
     if baseline is not None:
         await env.write(BL_CTRL, baseline)
 
-    # the CDR first, so that the adaptation waits for capture
+    # the AGC, then the CDR, so that the adaptation waits for capture
+    first_valid = None
     if N_LANES == 144:
+        first_valid = await env.settle_agc()
         await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3 if N_LANES == 144 else 1)
     if ctrl is None:
@@ -125,7 +127,7 @@ async def cold_start(dut, seed, model=False, cdr=None, ctrl=None, baseline=None,
     await env.write(ADAPT_CTRL, ctrl)
     env.log.info("ADAPT_CTRL 0x%06x, LEVEL_CTRL 0x%08x, ADAPT_FREEZE 0x%06x", ctrl,
                  (await env.read(LEVEL_CTRL)).rdata, (await env.read(ADAPT_FREEZE)).rdata)
-    env.cdr_start = env.cycle
+    env.cdr_start = env.cycle if first_valid is None else first_valid
     env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d", env.cycle, N_LANES, MLSE_EN, seed)
     return env
 

@@ -79,10 +79,11 @@ async def cold_start(dut, seed, model=False, cdr=None, **channel_args):
     if settings:
         await env.program(config_writes(settings))
 
-    # acquisition before the enable, so that a disabled cycle clears the form flag
+    # AGC first, then acquisition before the enable, so that a disabled cycle clears the form flag
+    first_valid = await env.settle_agc() if N_LANES == 144 else None
     await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3)
-    env.cdr_start = env.cycle
+    env.cdr_start = env.cycle if first_valid is None else first_valid
     ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
     await env.write(ADAPT_CTRL, ctrl)
     env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d, testbench CTLE profile at %.1f dB, "

@@ -33,7 +33,7 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
 | Level tables, level and alpha adaptation with table updates | `jw_level_est`, `jw_level_adapt` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR with an acquisition detector form, a preset downward sweep, capture from the integral term, a form change to the tracking detector, lock detection and a bank restore on a dropped capture | `jw_cdr` | built |
+| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, each normalized by its transition count, an upward frequency sweep from a preset, capture from the integral term, a form change, lock detection and a bank restore on a dropped capture | `jw_cdr` | built |
 | Windowed 4-state MLSE started from the DFE decision (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
@@ -63,12 +63,15 @@ fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `mak
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
 | `make pnr` | the stock OpenROAD flow on ASAP7 at 2.71 ns for the units of `PNR_UNITS`, one at a time, from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`, then `syn/pnr/report.py` on their reports (not run in CI, see `doc/synthesis.rst`) |
 | `make gate` | the 16-lane `MLSE_EN` = 1 netlist in Icarus from X and against the model (not run in CI) |
+| `make test-full` | every 144-lane top-level case on both builds, with the outcome per build (not run in CI) |
 
 The test command is `make test`. Failing tests that are known stay in the
-suite as expected failures and are listed in `doc/known_issues.rst`. The
-144-lane cases of `test_top_full.py` and `test_top_adapt.py` run on the
-`MLSE_EN` = 0 build; set `JW_FULL_MLSE=1` to run them on the `MLSE_EN` = 1
-build.
+suite as expected failures and are listed in `doc/known_issues.rst`.
+`make test` runs the 144-lane cold starts, the adaptation target, the error
+rate after a cold start and the long run on the default `MLSE_EN` = 1 build,
+and the designed-tap and corner cases on the `MLSE_EN` = 0 build.
+`make test-full` (not run in CI) runs every 144-lane case on both builds and
+prints the outcome of each case per build.
 
 `.ci/run` installs ccache from Debian's packages and compiles every
 simulation model through it. The cache is kept in `build/ccache`, so a clean
