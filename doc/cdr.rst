@@ -804,9 +804,13 @@ loop that tracks from one that slips:
    * - Cold, at the zero
      - 3,549 to 4,087
 
-``lock_e_max`` at 1,024 leaves a factor of 2.4 against a slip and 7.5 against
-a tracking loop on the long-reach profile. At 2,048 the count of a slipping
-loop on the adapted state would exceed the limit by only 20 % to 29 %.
+``lock_e_max`` resets to 512. On the cycle-accurate model with the AGC
+settled, a slipping loop counted 1,098 to 2,229 errors per window and a locked
+loop at most 4, so 512 leaves a factor of 2.1 against a slip. At 1,024 one
+long-reach cold start at 0 ppm locked at a poor sampling point with 706 to 907
+errors per window, which 512 refuses. The 80 cold starts of the start-up
+budget lock at the same 77 starts with either value, and at 512 the form
+change comes one window later on about half of them.
 
 Running the sweeps
 ------------------

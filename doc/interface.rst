@@ -633,7 +633,7 @@ lock detector.
    * - 0x42C
      - ``LOCK_E_MAX``
      - RW
-     - 23:0 lock_e_max (1024)
+     - 23:0 lock_e_max (512)
    * - 0x430
      - ``CDR_FREQ``
      - RO

@@ -185,13 +185,14 @@ def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, 
     return FloatResult(cfg.snr_db, symbols, bit_errors, symbol_errors)
 
 
-def snr_for_ber(cfg, goal=1e-4, alpha=0.0, mlse=False, symbols=1_000_000, low=12.0, high=32.0, steps=7):
+def snr_for_ber(cfg, goal=1e-4, alpha=0.0, mlse=False, symbols=1_000_000, low=12.0, high=32.0, steps=7,
+                phase_ui=0.0):
     """Return the SNR in dB at which the float receiver's pre-FEC BER is about goal."""
     log_goal = np.log10(goal)
     points = []
     for _ in range(steps):
         middle = 0.5 * (low + high)
-        result = run(replace(cfg, snr_db=middle), symbols, alpha, mlse)
+        result = run(replace(cfg, snr_db=middle), symbols, alpha, mlse, phase_ui=phase_ui)
         ber = max(result.ber, 0.5 / (2 * symbols))
         points.append((middle, np.log10(ber)))
         if ber > goal:

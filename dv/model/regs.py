@@ -141,7 +141,7 @@ RW_REGS = {
     LOCK_MIN_WORDS: (0xFFFF, 64),
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
-    LOCK_E_MAX: (0xFFFFFF, 1024),
+    LOCK_E_MAX: (0xFFFFFF, 512),
     CDR_CAPTURE: (0xF, 12),
     CDR_ACQ: (0xFFFFFF, 2 | (96 << 8) | (96 << 16)),
     OUT_CTRL: (0x7, 0),

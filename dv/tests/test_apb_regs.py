@@ -70,7 +70,7 @@ CONTROL_REGS = [
     ("LOCK_MIN_WORDS", 0x41C, "RW", {"VALUE": 64}),
     ("LOCK_FREQ_THR", 0x424, "RW", {"VALUE": 8192}),
     ("LOCK_E_THR", 0x428, "RW", {"VALUE": 12}),
-    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 1024}),
+    ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 512}),
     ("CDR_FREQ", 0x430, "RO", {}),
     ("CDR_PHASE", 0x434, "RO", {}),
     ("CDR_CAPTURE", 0x438, "RW", {"FRAC": 12}),

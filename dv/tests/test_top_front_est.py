@@ -12,7 +12,7 @@ from rxenv import RxEnv, config_writes
 from model.channel import Channel, random_mismatch
 from model.front_est import NAMES
 from model import floatrx
-from test_top_full import CDR_DEFAULTS, channel_config, phase_error, register_taps
+from test_top_full import CDR_DEFAULTS, channel_config, design_phase, phase_error, register_taps
 
 N_LANES = int(os.environ.get("JW_EST_LANES", "144"))
 MLSE_EN = 0
@@ -103,8 +103,9 @@ def residuals(channel, offset, gain):
 
 async def mismatch_case(dut, label, after_lock):
     """Random offsets, gains and skews with the trim closed: corrections converge, BER within 1.5x."""
-    snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
-    reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000)
+    phase = design_phase()
+    snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6, phase_ui=phase)
+    reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000, phase_ui=phase)
     dut._log.info("float receiver without mismatch: BER %.3g at %.2f dB", reference.ber, snr)
     offset, gain, skew = random_mismatch(N_LANES, 101, OFFSET_LSB, GAIN_REL, SKEW_UI)
 

@@ -1,5 +1,6 @@
 """Full-size clock recovery, jitter and error-rate measurements"""
 
+import functools
 import os
 
 import numpy as np
@@ -35,8 +36,20 @@ def channel_config(seed=1, **extra):
     return ChannelConfig(**base)
 
 
+@functools.lru_cache(maxsize=None)
+def design_phase():
+    """Return the phase in UI at which the CDR detector settles on the testbench profile.
+
+    The detector works on the FFE input, so its zero is a property of the pulse alone. Taps and
+    the floating-point reference are both designed at that phase, where the loop holds the block.
+    """
+    cfg = channel_config()
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=100000))
+    return cdr_linear.lock_point(cfg, taps) / 128
+
+
 def register_taps():
-    return floatrx.quantize_taps(floatrx.design_taps(channel_config(), count=100000))
+    return floatrx.quantize_taps(floatrx.design_taps(channel_config(), phase_ui=design_phase(), count=100000))
 
 
 async def bring_up(dut, seed, model=False, precode=False, cdr=None, hold=None, **channel_args):
@@ -180,9 +193,11 @@ async def jitter_transfer(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def error_rate(dut):
     """Pre-FEC BER over two million symbols is within 1.5x of the float receiver at its 1e-4 SNR."""
-    snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6)
-    reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000)
-    dut._log.info("float receiver: BER %.3g at %.2f dB SNR", reference.ber, snr)
+    phase = design_phase()
+    snr = floatrx.snr_for_ber(channel_config(), symbols=400_000, low=18.0, high=28.0, steps=6, phase_ui=phase)
+    reference = floatrx.run(channel_config(seed=5, snr_db=snr), 2_000_000, phase_ui=phase)
+    dut._log.info("float receiver: BER %.3g at %.2f dB SNR, sampled at %.3f UI like the CDR", reference.ber, snr,
+                  phase)
     env = await bring_up(dut, 25, phase0_ui=0.55, snr_db=snr)
     await lock_and_measure(env, "BER setup")
     start = env.cycle
