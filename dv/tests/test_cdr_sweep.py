@@ -39,12 +39,12 @@ KNOWN_ZEROS = {
     ("tracking", "cold", "optical"): COLD_TRACKING,
 }
 KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
-SLIP_AGAINST_DRIVE = ("the held adapted slip mean is above a third of the drive of 8,192 at sweep_step 64 and "
+SLIP_AGAINST_DRIVE = ("the held adapted slip mean is above a third of the drive of 6,144 at sweep_step 48 and "
                       "acq_ki_shift 7")
 KNOWN_SLIP = {("adapted", "testbench"): SLIP_AGAINST_DRIVE, ("adapted", "long reach"): SLIP_AGAINST_DRIVE,
               ("adapted", "optical"): SLIP_AGAINST_DRIVE}
 KNOWN_SIDE_LOBES = {("cold", "testbench"): "the upward side lobe of the testbench cold state reaches -9,250 per "
-                                           "informative word, 1.13 times the drive of 8,192"}
+                                           "informative word, 1.51 times the drive of 6,144"}
 ACQUISITION_MARGIN = ("the acquisition form keeps 40.5 to 47.1 degrees at acq_kp_shift 0 and acq_ki_shift 7, "
                       "and 45 degrees is asked of the tracking loop only")
 KNOWN_MARGIN = {("acquisition", "cold", "testbench"): ACQUISITION_MARGIN,

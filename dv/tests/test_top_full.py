@@ -48,6 +48,11 @@ def design_phase():
     return cdr_linear.lock_point(cfg, taps) / 128
 
 
+def signed(value, width=32):
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
 def register_taps():
     return floatrx.quantize_taps(floatrx.design_taps(channel_config(), phase_ui=design_phase(), count=100000))
 
@@ -221,8 +226,9 @@ async def single_level_runs(dut):
                  env.last_outputs["pi_code"])
     await env.cycles(3000 - env.cycle)
 
-    # no word is informative, so the integrator holds the preset and the phase moves at it
-    top = min(CDR_DEFAULTS["sweep_limit"], CDR_DEFAULTS["freq_limit"])
+    # no word is informative, so the integrator holds the preset at the bottom of the sweep and the
+    # phase moves at it
+    top = -min(CDR_DEFAULTS["sweep_limit"], CDR_DEFAULTS["freq_limit"])
     phase = env.unwrapped_pi()
     first, last = env.cdr_start + 40, env.cycle - 1
     moved = int(phase[last] - phase[first])
@@ -230,7 +236,7 @@ async def single_level_runs(dut):
     env.log.info("single level from reset: lock %d, phase moved %d steps in %d cycles against %.1f at the preset "
                  "%#x", max(env.trace_lock), moved, last - first, expected, top)
     assert not any(env.trace_lock), "lock asserted on a single level"
-    assert freq.rdata == top, "the integrator moved without transitions"
+    assert signed(freq.rdata) == top, "the integrator moved without transitions"
     assert abs(moved - expected) <= 1, "the phase left the preset frequency without transitions"
 
     # lock on data, then a run of one level

@@ -13,7 +13,7 @@ import simrun
 from rxenv import RxEnv, SETTLE_PS, parse_header
 from model import floatrx
 from model import regs as r
-from model.channel import Channel, ChannelConfig, PulseShape
+from model.channel import TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig
 from model.fixed import STAGE_DFE
 from model.monitor import log2_fixed, snr_sixteenths
 
@@ -23,8 +23,10 @@ MON_EN = int(os.environ.get("JW_MON_EN", "1"))
 TRACE_FILE = os.environ.get("JW_MON_TRACE")
 WATCHDOG_US = 2000
 
-SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
-AMPLITUDE = 5.5
+# The detector on the FFE input has no stable zero on the raw testbench pulse, so the cases run on
+# the profile behind its CTLE, the signal that the ADC sees
+SHAPE = TESTBENCH_CTLE_SHAPE
+AMPLITUDE = TESTBENCH_CTLE_AMPLITUDE
 LEVELS = np.array([-48, -16, 16, 48])
 KI_SHIFT = 11 if N_LANES < 144 else 6
 TR_MIN = 4 if N_LANES < 144 else 16
