@@ -554,7 +554,9 @@ covering test does not exist yet or does not pass says so in the last column.
      - capture takes the integral term before the clamp and counts windows
        at the limit; only a window with a sweep turn is left out
      - ``test_top_cdr.py`` ``limit_cold_start``, a cold start at an offset
-       equal to the limit with and without 0.04 UI of jitter
+       equal to the limit with and without 0.04 UI of jitter; it runs with
+       ``make test-full`` and was not run on this revision, so D1 is not yet
+       shown
    * - D2. The acquisition gain changes several-fold with the eye: an open
        eye gives about 18 outer transitions per word and a closed one 0.5 to
        10, so the sweep rate that the loop can follow changes from one
@@ -565,8 +567,9 @@ covering test does not exist yet or does not pass says so in the last column.
        on the closed-eye profiles; the acquisition ``Kd`` is 1,651 to 2,423
        per step per word on the cold state and 2,239 to 2,384 on the adapted
        state (see :doc:`cdr`)
-     - ``test_top_loop_model.py`` model lock runs and ``test_top_cdr.py``
-       cold starts on the testbench and long-reach profiles, against the
+     - ``test_top_loop_model.py`` model lock runs on the testbench and
+       long-reach profiles (77 of 80 starts in the budget) and the
+       ``test_top_cdr.py`` cold starts on the testbench profile, against the
        two-million-UI budget
    * - D3. An offset term in both forms gives them different zeros, about 5
        steps apart at an offset of 1/8, so the form change moves the phase
@@ -576,8 +579,9 @@ covering test does not exist yet or does not pass says so in the last column.
        specification states the move at the form change, about 1.15 steps
        per unit of ``tau`` on the adapted state (see :doc:`cdr`)
      - ``test_top_cdr.py`` ``form_change_offset``, a form change with a
-       nonzero ``tau`` followed by the loop; ``test_cdr_sweep.py``
-       ``test_forms_share_zero`` at ``tau`` 0
+       nonzero ``tau`` followed by the loop, which runs with
+       ``make test-full`` and was not run on this revision;
+       ``test_cdr_sweep.py`` ``test_forms_share_zero`` at ``tau`` 0
    * - D4. A swap marker and, two cycles later, a restore marker toggle the
        epoch back, so a stale update from the accumulators before the swap
        is taken

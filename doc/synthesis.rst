@@ -199,12 +199,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,616
    * - ``jw_cdr``
      - N_LANES = 144, ``SYN_ABC_LIGHT``
-     - 129,324
-     - 3,611
-     - 16,207
-     - +16
-     - -71
-     - -67
+     - 170,206
+     - 11,590
+     - 22,774
+     - +373
+     - +282
+     - +307
    * - ``jw_cdr``
      - N_LANES = 16
      - 18,927
@@ -238,17 +238,23 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,395
      - +161
 
-The two ``jw_cdr`` rows were measured with ``SYN_ABC_LIGHT=jw_cdr
-syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (3.4 minutes, 0.7 GB) and
-``syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16``. The 144-lane run with the
-default ``abc`` script was stopped after 90 minutes, 88 of them in ``abc``.
-At 144 lanes two paths miss the 540 ps port budget. The worst input path
-runs from the loop configuration (``cfg_i``) to the phase increment
-(``loop_phase_inc_s14``) and has -71 ps, and the worst output path runs from
-the form flag (``detector_loop_tracking_s13``) through the integrator sums to
-``freq_at_limit_o`` and has -67 ps. Both paths lie in the loop, whose logic
-does not depend on the lane count, and they have +26 ps and +70 ps at 16
-lanes. What the 144-lane build adds to them was not analysed.
+The 144-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 7 minutes) on the
+detector on the FFE input, and the 16-lane row with ``syn/synth.sh jw_cdr
+rtl/jw_rxdsp.f N_LANES=16`` on the revision before it. The 7-cycle delay of
+``x`` holds 7,056 of the 11,590 flops. The loop registers the shifted
+proportional and integral terms at ``t_m + 14`` and clamps the phase
+increment from those registers in ``t_m + 15``, and it forms the integrator
+sums of a taken and a held word side by side, so ``ok`` selects late. The
+worst register-to-register path runs from ``freq_inc_q`` to ``phase_q``
+(+373 ps), the worst input path from ``cfg_i`` to ``loop_lock_turn_s15``
+(+282 ps) and the worst output path from the form flag to
+``freq_at_limit_o`` (+307 ps). The earlier revision missed the 540 ps port
+budget by 71 ps and 67 ps on the last two. The preset of the upward sweep was
+added after this run, with the negated limits formed beside the compare that
+picks the smaller one; a mapping of ``jw_cdr_loop`` alone (not a make target)
+gave 1,876 ps against 1,896 ps before, and the 144-lane unit was not
+synthesized again.
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -347,9 +353,7 @@ the module, which bounds the named path.
 Failing paths
 -------------
 
-The 144-lane ``jw_cdr`` misses its port budget on two loop paths, as
-described under Results. No other measured path fails after buffering on
-this revision. The 16-lane run of
+No measured path fails after buffering on this revision. The 16-lane run of
 ``jw_cdr`` first had -207 ps from ``sweep_step`` to the frequency integrator,
 because the negated step of a downward sweep was a carry chain ahead of the
 integrator sums. The step now enters those sums inverted with a carry, and
@@ -652,6 +656,17 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 37 min, 4.5 GB
+   * - ``jw_adc_front``
+     - N_LANES = 16
+     - 38,090
+     - 4,261
+     - +701.5
+     - +69.9
+     - +1,488.3
+     - +23.0
+     - 0
+     - 0
+     - 65 min, 10.5 GB
 
 Every slack of a new row is positive at both corners, and every router DRC
 count and unrouted count is 0. The worst setup path of every 16-lane unit
@@ -689,10 +704,13 @@ failing path there. The worst fast hold path, +3.7 ps, is the output
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The units below have no complete layout on this revision. Every job on the
-shared machine must stay under 6 GB of memory. The detailed router held 4.5 GB
-for ``jw_dfe`` (1,723 um²) but passed 6 GB for ``jw_adc_front`` (4,243 um²
-after global routing), even with one thread.
+``jw_adc_front`` was laid out alone with ``make pnr
+PNR_UNITS=jw_adc_front:N_LANES=16 PNR_CORES=4``, with the machine's 23 GB of
+memory and no other large job, because its detailed routing needs 10.5 GB
+and passed the 6 GB that a job could take beside others in two earlier
+attempts. Its RTL has not changed since.
+
+The units below have no complete layout on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -700,22 +718,24 @@ after global routing), even with one thread.
    * - Unit
      - Size
      - Reason
-   * - ``jw_adc_front``
-     - 16 lanes, 37,719 cells after CTS
-     - detailed routing passed 6 GB twice, at 6.8 GB with ``PNR_CORES=2``
-       (stopped by the kernel for lack of memory) and at 6.1 GB with
-       ``PNR_CORES=1``. Global routing gave +602 ps of setup slack at the slow
-       corner and no hold violation against the 30 ps margin
    * - ``jw_ffe_adapt``
-     - 16 lanes, 40,592 cells and 4,890 um² after synthesis
-     - past 40,000 cells and larger than ``jw_adc_front``, so the run was
-       stopped after synthesis. Its per-tap update logic is a generate loop
-       and not a module that could be laid out alone
+     - 16 lanes, 39,768 cells after the flow's synthesis, 43,353 cells after
+       global routing
+     - the per-tap update is now the module ``jw_ffe_adapt_tap``, and the
+       whole unit is under 40,000 cells after synthesis, so it is laid out
+       whole. Global routing gave no setup violation and +341 ps at the slow
+       corner. The first run of detailed routing was stopped at 11.3 GB in its
+       second iteration with 1,185 violations left, and a second run was not
+       finished when this page was written
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
      - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16
        lanes), the largest part with 128 identical bins, was started but not
        finished for lack of time
+   * - ``jw_cdr``, ``jw_apb_regs``
+     - 16 and 144 lanes
+     - their rows above belong to an earlier revision; the detector on the
+       FFE input and the new CDR register fields have not been laid out
 
 Gate-level simulation
 ---------------------

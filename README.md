@@ -56,7 +56,7 @@ fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `mak
 | `make lint` | Verilator `-Wall` and slang on the four builds (`MLSE_EN` and `MON_EN` 0 and 1), and Verilator with the bound checkers, all in parallel |
 | `make elab` | Yosys `read_slang` at 144 lanes of every build except `MLSE_EN` = `MON_EN` = 1, which runs at 32 lanes; no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at 16 lanes, 32 for the DFE prefix (`dv/formal/`), of the CDR limits, the DFE against a serial DFE, the APB completion cycles and errors, the bank swaps and the valid path, with cover tasks, two at a time (see `doc/formal.rst`) |
-| `make mutants` | 41 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
+| `make mutants` | 44 one-line RTL faults (`dv/mutants.tsv`), each elaborated with slang and run against the test that catches it; for a fault proved equivalent it only checks that the line is still there; `dv/mutants_known.tsv` lists the survivors |
 | `make mutant-proofs` | the eqy proofs of the equivalent faults (`dv/eqy/`), each a few minutes to a quarter of an hour on one core (983, 264 and 171 s for mutants 6, 7 and 8 with `scripts/mutants.py run --prove --jobs 2 --ids 6,7,8`; not run in CI) |
 | `make test` | every simulated configuration built first (`dv/tests/simrun.py`), then all cocotb and model tests with the longest started first (`python3 -m pytest -v -n auto --maxschedchunk 1 dv/tests`); `TEST_JOBS` sets the worker count |
 | `make coverage` | the coverage files of the last `make test` merged with `verilator_coverage`, then lines and branches of every shipped module and the count of every checker cover point; fails below 90 % or on a cover point never hit (see `doc/coverage.rst`) |
@@ -115,13 +115,13 @@ testbench channel, except where a row names another command or build.
 | Throughput | 144 symbols per cycle, no bubbles | one word per cycle in every test, bit-exact against the model wherever the model runs |
 | FFE, MLSE and adaptation bit exactness | bit-exact against the model | `test_ffe.py` at 32 lanes, `test_mlse.py` at 32 lanes, top level at 16 lanes with both builds, including the cold start and swaps under traffic with both adaptations running (`test_top_adapt.py`) |
 | Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at alpha 48/64 and 32/64 with W = 10 (`test_mlse_windows.py`) |
-| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | met at the first snapshot past 1,000,000 UI: 9.89 dB at 1,102,752 UI against 9.87 dB converged, with 20.30 dB at the snapshot before (945,216 UI); lock at 1,104,768 UI, and the converged MSE is 24.11 dB below the outer level against 24.38 dB for the floating-point receiver with its own MMSE taps at the phase the CDR settled on; 144 lanes, +50 ppm, `MLSE_EN` = 0 (`test_top_adapt.py` `adaptation_target`) |
+| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | met on the 144-lane `MLSE_EN` = 1 build after a cold start at +50 ppm: capture at cycle 4,167, MSE 9.23 dB at exactly capture + 1,000,080 UI from the words recorded at that instant, against 9.17 dB converged (mean over capture + 3M to 4M UI); lock at 763,776 UI; the converged MSE is 23.89 dB below the outer level against 24.16 dB for the floating-point receiver with its own MMSE taps (`test_top_adapt.py` `adaptation_target`); not run on `MLSE_EN` = 0 on this revision |
 | Level tables on a steady eye | no table update (design review) | 0 updates in cycles 3,000 to 8,000 at 144 lanes on both builds, against 439 (`MLSE_EN` = 0) and 91 (`MLSE_EN` = 1) before the in-flight hold, zero votes and update band, on the cycle-accurate model with the CDR off (`test_adapt_model.py` `test_steady_eye_issues_no_update`); 0 updates on the 144-lane `MLSE_EN` = 1 block with `JW_FULL_MLSE=1` (`test_top_adapt.py` `steady_tables`) |
-| Cold start with every loop adapting | lock within 2,000,000 UI from any phase at up to 200 ppm, RMS 2 steps or less | -200 ppm 8 of 8; -100, 0 and +100 ppm 2 of 2 each, lock at 497,664 to 1,271,808 UI with an RMS phase error of 0.40 to 0.73 steps; +200 ppm 6 of 8, lock at 1,585,152 to 1,695,744 UI, the other two are expected failures; testbench profile behind its CTLE at 23 dB, `c[4]` 176 and `c[3]` held at -29 (`test_top_cdr.py`) |
-| Error rate after a cold start | within 1.5 times the floating-point receiver | passes with every loop adapting (`test_top_adapt.py` `error_rate_adapting`) and on the optical eye (`optical_eye`); the long-reach case is an expected failure (`alpha` 19/64 against 19.2/64) |
-| Lock from eight phases over one UI with designed taps | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | 8 of 8 at -200 ppm and 8 of 8 at +200 ppm (`test_top_saturation.py` `test_lock_eight_phases`) |
-| Error rate with designed taps | within 1.5 times the floating-point receiver at its 1e-4 SNR | 9.04e-5 (362 errors in 4,005,504 bits) against 8.8e-5 at 20.06 dB, ratio 1.03, after lock at 811,008 UI (`test_top_full.py` `error_rate`) |
-| Jitter transfer against the linearized loop | within 1 dB at five frequencies | 0.61, 2.58, 5.67, -2.77 and -10.94 dB against 0.63, 2.35, 5.67, -1.99 and -10.28 dB at 0.25, 0.5, 1, 2 and 4 MHz (`test_top_full.py` `jitter_transfer`) |
+| Cold start with every loop adapting, nothing programmed about the channel | lock within 2,000,000 UI from any phase at up to 200 ppm, RMS 2 steps or less | RTL, 144 lanes, `MLSE_EN` = 1, from the reset banks with the AGC first: +200 ppm from 0.062 and 0.562 UI lock at 302,976 UI, RMS 0.53 and 0.57 steps; -200 ppm from 0 and 0.5 UI lock at 1,427,328 UI, RMS 0.54 steps (`test_top_cdr.py` two-phase cases); on the cycle-accurate model 77 of 80 starts over 8 phases at -200, -100, 0, +100 and +200 ppm on the testbench and long-reach profiles lock with at least a tenth of the budget left, worst 1,703,376 UI, and three long-reach starts do not capture (`test_top_loop_model.py` with `JW_LOCK_FULL=1`, see `doc/known_issues.rst`) |
+| Error rate after a cold start | within 1.5 times the floating-point receiver | not met: on `MLSE_EN` = 1 at -120 ppm lock comes late and the window holds 3,989,088 bits against 4,000,000 (`error_rate_adapting`); the optical eye gives a ratio of 1.55 (`optical_eye`); the long-reach case does not lock (`error_rate_long_reach`); all three are expected failures |
+| Lock from eight phases over one UI with designed taps | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | passes at -200 and +200 ppm, taps designed at the phase where the detector settles (`test_top_saturation.py` `test_lock_eight_phases`) |
+| Error rate with designed taps | within 1.5 times the floating-point receiver at its 1e-4 SNR | passes, with the taps and the floating-point reference both at the phase where the detector settles (`test_top_full.py` `error_rate`); with taps designed at the pulse peak the ratio was about 10 (9.1e-4 against 8.8e-5) |
+| Jitter transfer against the linearized loop | within 1 dB at five frequencies | 1.02, 1.51, 0.49, -2.85 and -8.52 dB against 1.10, 1.47, 0.32, -3.20 and -9.11 dB at 0.25, 0.5, 1, 2 and 4 MHz, with the reset gains (56 to 57 degrees of phase margin on the linearized loop, 1.3 dB of peaking) (`test_top_full.py` `jitter_transfer`) |
 | Lock at -200 ppm with precoding and gaps | within 2,000,000 UI, no error after refill | passes (`test_top_full.py` `lock_minus_200_precoded`) |
 | Lock at -100, 0 and +100 ppm from random phases, designed taps | within 2,000,000 UI | passes (`test_top_full.py` `lock_other_offsets`) |
 | Saturation burst of 30 words at four times the gain | errors stop by word m_b+2, lock kept | passes at -200 and +200 ppm with `cdr_hold_sat` clear and set on both builds, and with 1 in 2,000 samples at full scale at +200 ppm (`test_top_saturation.py`) |
@@ -133,27 +133,30 @@ testbench channel, except where a row names another command or build.
 | Lock with sub-ADC mismatch present from the start | lock within 2,000,000 UI, estimators converge | passes, 144 lanes (`test_top_front_est.py` `mismatch_convergence`) |
 | Burst during acquisition | lock within 2,000,000 UI | passes (`test_top_saturation.py` `burst_during_acquisition`) |
 | Monitor registers (`MON_EN` = 1) | bit-exact against the model | every monitor read of about 4,000 cycles with windows, swaps and both resets, 16 lanes, both builds (`test_top_monitor.py`) |
-| SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 16 lanes in `make test`: +0.22, 0.00 and -0.02 dB at 20, 24 and 28 dB; 144 lanes: +0.07, -0.03 and +0.03 dB (`JW_MON_LANES=144`, run on the monitor design before the merge) (`test_top_monitor.py`) |
-| Eye-contour scan against the floating-point receiver | openings within 3 `y` units at a ratio of 1e-3 | 144 lanes at 24 dB: 13, 12, 11 against 11, 12, 11 (`JW_MON_LANES=144`, before the merge); 16 lanes in `make test`: 7, 8, 7 against 7, 7, 8 at the sampled phase, and an expected failure against the receiver at ideal timing (`test_top_monitor.py`) |
+| SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 16 lanes in `make test`, testbench profile behind its CTLE: +0.04, +0.02 and +0.03 dB at 20, 24 and 28 dB (`test_top_monitor.py`) |
+| Eye-contour scan against the floating-point receiver | openings within 3 `y` units at a ratio of 1e-3 | 16 lanes in `make test`: 12, 11, 11 against 12, 12, 11 at the sampled phase, and an expected failure against the receiver at ideal timing (`test_top_monitor.py`); the 144-lane figures of an earlier revision are not repeated |
 | Ports with and without the monitors | identical on the same stimulus | 0 differing cycles on both builds, 16 lanes (`test_top_monitor.py`) |
-| CDR latency | 12 cycles or less from the detector input to `pi_code` | 5 cycles (15 from `adc_data`), by specification and the cycle-accurate comparison |
+| CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), by specification and the cycle-accurate comparison (`test_cdr_unit.py`) |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
-| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps; the whole top at 16 lanes only (`syn/synth.sh`, see `doc/synthesis.rst`) |
-| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. Not laid out: `jw_adc_front` (detailed routing past the 6 GB memory limit of a job), `jw_ffe_adapt` and `jw_monitor` (past 40,000 cells at 16 lanes), and the FFE and the MLSE whole (see `doc/synthesis.rst`) |
+| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps, `jw_cdr` at 144 lanes +373 ps with its ports at +282 and +307 ps against their budgets (before the upward preset); several rows from earlier revisions (`syn/synth.sh`, see `doc/synthesis.rst`) |
+| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory. Not laid out on this revision: `jw_ffe_adapt` (detailed routing not finished), `jw_monitor` (past 40,000 cells at 16 lanes), the FFE and the MLSE whole, and the new `jw_cdr` (see `doc/synthesis.rst`) |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`, on the revision before the reset copies; not run again on this one, see `doc/known_issues.rst`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
 | Line and branch coverage | 90 % per module and in total, every cover point hit | 2,197 of 2,197 lines and 549 of 550 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 37 of 37 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
 
 Not met in the last run, each listed with its figure in
-`doc/known_issues.rst`: cold start at two of eight phases at +200 ppm, the
-form change under jitter, the single-level run in the acquisition form, the
-offset step from +200 to -200 ppm, the RMS phase error at the integrator
-limit with jitter, the long-reach `alpha`, the phase wander over a long run,
-the port budget of the 144-lane CDR unit, the layouts of `jw_adc_front`,
-`jw_ffe_adapt` and `jw_monitor`, and most lock and adaptation cases on the
-144-lane `MLSE_EN` = 1 build, which `make test` does not run. The cold starts program `c[4]` and
-the held `c[3]` from the designed taps of the profile.
+`doc/known_issues.rst`: three of 80 cold starts on the cycle-accurate model,
+the error rate after a cold start on the default build, the optical eye and
+the long-reach profile, the phase wander over a long run, the form change
+under jitter, the single-level run in the acquisition form, the offset step
+from +200 to -200 ppm, the RMS phase error at the integrator limit with
+jitter, the limit below the offset, the lock after a dropped capture at 144
+lanes, a false capture in a single window on the `MLSE_EN` = 1 build, three
+tracking-only 16-lane cover cases, the 16-lane gain limit, several detector
+sweep checks, and the layouts of `jw_ffe_adapt`, `jw_monitor` and the new
+`jw_cdr`. Several of these passed with the CDR detector on the equalized
+samples. The cold starts program nothing about the channel.
 
 ## Documents
 
