@@ -18,13 +18,6 @@ Features not built
 
    * - Item
      - Reason
-   * - Layout of ``jw_ffe_adapt`` (``make pnr``)
-     - the per-tap update is now the module ``jw_ffe_adapt_tap``, and the
-       unit is 39,768 cells at 16 lanes after the flow's synthesis, so it is
-       laid out whole. Global routing gave +341 ps of setup slack at the slow
-       corner; detailed routing was stopped once at 11.3 GB with 1,185
-       violations left, and a second run was not finished (see
-       :doc:`synthesis`)
    * - Layout of ``jw_monitor`` (``make pnr``)
      - 45,664 cells at 16 lanes after synthesis, past the 40,000-cell limit;
        its histogram ``jw_mon_hist`` alone (22,550 cells at 16 lanes) was

@@ -667,6 +667,17 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 65 min, 10.5 GB
+   * - ``jw_ffe_adapt``
+     - N_LANES = 16
+     - 44,973
+     - 5,114
+     - +326.9
+     - +65.8
+     - +1,210.9
+     - +30.4
+     - 0
+     - 0
+     - 81 min, 11.6 GB
 
 Every slack of a new row is positive at both corners, and every router DRC
 count and unrouted count is 0. The worst setup path of every 16-lane unit
@@ -708,7 +719,13 @@ Units not laid out
 PNR_UNITS=jw_adc_front:N_LANES=16 PNR_CORES=4``, with the machine's 23 GB of
 memory and no other large job, because its detailed routing needs 10.5 GB
 and passed the 6 GB that a job could take beside others in two earlier
-attempts. Its RTL has not changed since.
+attempts. Its RTL has not changed since. ``jw_ffe_adapt`` was laid out whole
+at 16 lanes with ``PNR_CORES=3`` after its per-tap update moved into
+``jw_ffe_adapt_tap`` (39,768 cells after the flow's synthesis). The run was
+made on the revision of that split, before the CDR fields of the
+configuration struct changed; the unit reads none of those fields. Its first
+detailed routing was stopped with its job, and the flow resumed from global
+routing.
 
 The units below have no complete layout on this revision.
 
@@ -718,15 +735,6 @@ The units below have no complete layout on this revision.
    * - Unit
      - Size
      - Reason
-   * - ``jw_ffe_adapt``
-     - 16 lanes, 39,768 cells after the flow's synthesis, 43,353 cells after
-       global routing
-     - the per-tap update is now the module ``jw_ffe_adapt_tap``, and the
-       whole unit is under 40,000 cells after synthesis, so it is laid out
-       whole. Global routing gave no setup violation and +341 ps at the slow
-       corner. The first run of detailed routing was stopped at 11.3 GB in its
-       second iteration with 1,185 violations left, and a second run was not
-       finished when this page was written
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
      - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16

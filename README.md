@@ -83,27 +83,23 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-The table gives the figures measured for the CI steps, with the run that
-measured them. Every run is `.ci/run` in a clean clone with an empty HOME
-(`HOME=$(mktemp -d) CI=true taskset -c CORES bash .ci/run`), with nothing
-else on its cores. Run A is the commit before coverage joined CI. Run B is
-the first commit with coverage in CI. It failed its coverage step on six
-modules, which the next commits close, and read mutant 18 as a gone line,
-which the runner now finds (see `doc/known_issues.rst`). Run C is the last
-commit of the RTL, tests and scripts, on eight cores. The commits after it
-change documents only.
+The table gives the figures of the last `.ci/run`, in a clean clone of the
+last commit of the RTL, tests and scripts with an empty HOME
+(`HOME=$(mktemp -d) CI=true bash .ci/run`), on eight cores with a layout
+of three threads running beside it. The commits after it change documents
+only. This revision has not been timed on two cores. Earlier revisions took
+57.6 minutes on two cores before coverage joined CI and 65.8 minutes with
+it, with fewer 144-lane cases than now.
 
-| Step | A: two cores, no coverage | B: two cores, with coverage | C: eight cores |
-| --- | --- | --- | --- |
-| `make lint` | 315 s | 336 s | 139 s |
-| `make elab` | 175 s | 207 s | 97 s |
-| `make formal` | 61 s | 80 s | 48 s |
-| `make test`, model builds included | 2,305 s, 200 passed, 1 skipped, 14 expected failures | 2,712 s, 204 passed, 1 skipped, 14 expected failures | 1,009 s, 207 passed, 1 skipped, 14 expected failures |
-| `make coverage` | not in CI | 1 s, failed on six modules below 90 % of branches | 1 s, passed |
-| `make mutants` | 582 s, 31 killed, 8 proofs listed, 2 known survivors | 591 s, 30 killed, 8 proofs listed, 2 known survivors, mutant 18 read as gone | 236 s, 31 killed, 8 proofs listed, 2 known survivors |
-| Whole run | 57.6 min, 110 CPU min, passed | 65.8 min, 129 CPU min | 25.9 min, 144 CPU min, passed |
-
-The 1 skipped case is `cold_start_mlse`, which needs `JW_FULL_MLSE=1`.
+| Step | Eight cores |
+| --- | --- |
+| `make lint` | 133 s |
+| `make elab` | 105 s |
+| `make formal` | 248 s |
+| `make test`, model builds included | 1,222 s, 245 passed, 30 expected failures |
+| `make coverage` | 1 s, passed |
+| `make mutants` | 253 s, 32 killed, 10 proofs listed, 2 known survivors |
+| Whole run | 33 min, passed |
 
 ## Measured results
 
@@ -139,11 +135,11 @@ testbench channel, except where a row names another command or build.
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), by specification and the cycle-accurate comparison (`test_cdr_unit.py`) |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
 | Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps, `jw_cdr` at 144 lanes +373 ps with its ports at +282 and +307 ps against their budgets (before the upward preset); several rows from earlier revisions (`syn/synth.sh`, see `doc/synthesis.rst`) |
-| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory. Not laid out on this revision: `jw_ffe_adapt` (detailed routing not finished), `jw_monitor` (past 40,000 cells at 16 lanes), the FFE and the MLSE whole, and the new `jw_cdr` (see `doc/synthesis.rst`) |
+| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory; `jw_ffe_adapt` (44,973) +326.9 / +1,210.9, +65.8 / +30.4. Not laid out on this revision: `jw_monitor` (past 40,000 cells at 16 lanes), the FFE and the MLSE whole, and the new `jw_cdr` (see `doc/synthesis.rst`) |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`, on the revision before the reset copies; not run again on this one, see `doc/known_issues.rst`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
-| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,197 of 2,197 lines and 549 of 550 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 37 of 37 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
-| Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 67 s with three tasks at a time) |
+| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,227 of 2,227 lines and 563 of 564 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
+| Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 248 s in the last `.ci/run`, of which the CDR loop proof with the preset checks takes about 4 minutes) |
 
 Not met in the last run, each listed with its figure in
 `doc/known_issues.rst`: three of 80 cold starts on the cycle-accurate model,
@@ -154,9 +150,8 @@ from +200 to -200 ppm, the RMS phase error at the integrator limit with
 jitter, the limit below the offset, the lock after a dropped capture at 144
 lanes, a false capture in a single window on the `MLSE_EN` = 1 build, three
 tracking-only 16-lane cover cases, the 16-lane gain limit, several detector
-sweep checks, and the layouts of `jw_ffe_adapt`, `jw_monitor` and the new
-`jw_cdr`. Several of these passed with the CDR detector on the equalized
-samples. The cold starts program nothing about the channel.
+sweep checks, and the layouts of `jw_monitor` and the new `jw_cdr`.
+Several of these passed with the CDR detector on the equalized samples. The cold starts program nothing about the channel.
 
 ## Documents
 
