@@ -5,9 +5,8 @@ from dataclasses import dataclass, replace
 
 import numpy as np
 
-from model.cdr import CdrLoop
+from model.cdr import CdrLoop, detector_terms, normalize
 from model.channel import Channel
-from model.fixed import CDR_NORM_MSB_MIN
 from model.regs import RegisterFile
 
 CLOCK_HZ = 368.9e6
@@ -18,16 +17,11 @@ STEP_MAX = 6 * FREQ_ONE
 PHASE_MOD = 1 << 23
 MARGIN_MIN_DEG = 45.0
 JITTER_HZ = (0.25e6, 0.5e6, 1.0e6, 2.0e6, 4.0e6)
-OUTER = ((0, 3), (3, 0))
 
 
 def sat(value, width):
     low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
     return np.clip(value, low, high)
-
-
-def msb(count):
-    return int(count).bit_length() - 1
 
 
 def register_defaults():
@@ -90,20 +84,10 @@ class SimpleFront:
         prev = np.concatenate([[self.carry_d], d[:-1]])
         e = sat(y - self.ref[d, prev], 8)
 
-        # form the terms of the selected form on x
-        x_prev = np.concatenate([[self.carry_x], x[:-1]])
-        level_now, level_prev = self.level[d], self.level[prev]
-        if tracking:
-            used = d != prev
-            term = x * (level_prev + self.tau_level[d]) - x_prev * level_now
-        else:
-            used = np.zeros(n, dtype=bool)
-            for now, before in OUTER:
-                used |= (d == now) & (prev == before)
-            term = x * level_prev - x_prev * level_now
-        total = int(np.where(used, term, 0).sum())
+        # form the terms of the selected form on x with the detector of the model
+        terms, used = detector_terms(d, x, self.carry_d, self.carry_x, self, tracking=tracking)
         count = int(used.sum())
-        p = 0 if count == 0 else (total << 6) >> max(msb(count), CDR_NORM_MSB_MIN)
+        p = normalize(int(terms.sum()), count)
         self.carry_d = int(d[-1])
         self.carry_x = int(x[-1])
         return p, count, d, e
