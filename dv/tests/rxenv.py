@@ -14,13 +14,12 @@ from cocotb.triggers import Event, FallingEdge, Timer
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from model.fixed import MLSE_LOOK, MLSE_WARM  # noqa: E402
+from model.regs import AGC_CTRL  # noqa: E402
 CLOCK_PS = 2710
 SETTLE_PS = 10
 FIRST_VALID = 12
 ADC_W = 6
 OUT_LAT = {False: 12, True: 57}
-BLOCK_PI_LAT = 16
-AGC_CTRL = 0x044
 AGC_SETTLE_CYCLES = 308
 
 # register map from the interface document
