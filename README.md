@@ -86,8 +86,10 @@ HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 The table gives the figures of the last `.ci/run`, in a clean clone of the
 last commit of the RTL, tests and scripts with an empty HOME
 (`HOME=$(mktemp -d) CI=true bash .ci/run`), on eight cores with a layout
-of three threads running beside it. The commits after it change documents
-only. This revision has not been timed on two cores. Earlier revisions took
+of three threads running beside it. The commits after it change documents,
+and two of them take shared code in the loop-design model and the test
+environment without changing a result; the sweep, loop-model, model and
+16-lane CDR and stream tests were run again after them, not the whole run. This revision has not been timed on two cores. Earlier revisions took
 57.6 minutes on two cores before coverage joined CI and 65.8 minutes with
 it, with fewer 144-lane cases than now.
 
