@@ -293,10 +293,14 @@ class Channel:
         return self.cfg.ppm * 1e-6
 
     def ideal_phase_steps(self, cycle):
-        """Return the interpolator phase in steps that tracks the transmitter at a word, less phase0."""
+        """Return the interpolator phase in steps that tracks the transmitter at a word, less phase0.
+
+        sample_times scales the interpolator phase by (1 + epsilon) with the symbol index, so the phase
+        that holds a sample on its symbol is the offset and jitter terms over (1 + epsilon). Without the
+        division the ideal phase would drift from the held one by 128 * epsilon**2 steps per UI."""
         times = cycle * self.n_lanes
         jitter = self.cfg.sj_amp_ui * np.sin(2 * np.pi * self.cfg.sj_freq_hz / BAUD_HZ * times)
-        return STEPS_PER_UI * (jitter - self.epsilon * times)
+        return STEPS_PER_UI * (jitter - self.epsilon * times) / (1.0 + self.epsilon)
 
     def sample_times(self, cycle, phase_steps):
         """Return the transmitter-time positions of the word's samples in UI."""
