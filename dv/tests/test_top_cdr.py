@@ -115,11 +115,15 @@ def first_change(env, bit, value=True, after=0):
     return None
 
 
-async def wait_lock(env, label, limit_ui=LOCK_UI, every=32, report=2048):
-    """Watch STATUS until cdr_lock, logging CDR_FREQ now and then; returns the lock cycle or None at the limit."""
+async def wait_lock(env, label, limit_ui=LOCK_UI, every=32, report=2048, after=None):
+    """Watch STATUS until cdr_lock, logging CDR_FREQ now and then; returns the lock cycle or None at the limit.
+
+    The budget runs from env.cdr_start, and the lock is searched from after (env.cdr_start by default), so
+    that a relock is not mistaken for the lock that was held before it was lost."""
+    after = env.cdr_start if after is None else after
     limit = env.cdr_start + limit_ui // N_LANES
     reported = env.cycle
-    while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
+    while env.cycle < limit and (env.cycle <= after or not env.last_outputs.get("cdr_lock")):
         await poll_status(env, label)
         await env.cycles(every)
         if env.cycle - reported >= report:
@@ -128,7 +132,7 @@ async def wait_lock(env, label, limit_ui=LOCK_UI, every=32, report=2048):
             env.log.info("%s: %d UI, CDR_FREQ %d (%+.1f ppm of the sweep), STATUS %#x", label, ui(env, env.cycle),
                          freq, freq / FREQ_PER_PPM, env.status)
     await poll_status(env, label)
-    return env.lock_cycle(env.cdr_start)
+    return env.lock_cycle(after)
 
 
 def phase_error(env, start, stop):
@@ -139,11 +143,12 @@ def phase_error(env, start, stop):
     return error - error.mean()
 
 
-async def lock_budget(env, label):
+async def lock_budget(env, label, after=None):
     """Lock within the budget, log the start-up phases, and measure the RMS phase error after lock."""
-    lock = await wait_lock(env, label)
-    captured = first_change(env, STATUS_CAPTURED, after=env.cdr_start)
-    tracking = first_change(env, STATUS_TRACKING, after=env.cdr_start)
+    after = env.cdr_start if after is None else after
+    lock = await wait_lock(env, label, after=after)
+    captured = first_change(env, STATUS_CAPTURED, after=after)
+    tracking = first_change(env, STATUS_TRACKING, after=after)
     if lock is None:
         env.log.info("%s: no lock within %d UI; capture at %s UI, form change at %s UI", label, LOCK_UI,
                      None if captured is None else ui(env, captured), None if tracking is None else ui(env, tracking))
@@ -415,9 +420,9 @@ async def offset_step(dut):
     assert not env.last_outputs.get("cdr_lock"), "lock held across a 400 ppm step"
     assert irq & 0x1 and env.last_outputs["irq"], "LOCK_LOST not raised"
 
-    # lock again within the budget, counted from the step
+    # lock again within the budget, counted from the step, searched from the loss
     env.cdr_start = step
-    result = await lock_budget(env, "-200 ppm after the step")
+    result = await lock_budget(env, "-200 ppm after the step", after=lost)
     check_locks([result])
 
 
@@ -679,7 +684,6 @@ FULL_KNOWN = {
                                     "is 3.12 steps against 2"),
     ("dfe", "form_change_single_level"): ("during a run of one level in the acquisition form the integrator moved "
                                           "from 232,344 to 233,857"),
-    ("dfe", "offset_step"): "after the step from +200 to -200 ppm lock is not regained (RMS 9,029 steps, lock lost)",
     ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the RMS "
                                    "phase error is 2.91 steps against 2"),
     ("dfe", "limit_below_offset"): ("with the limit at 180 ppm against an offset of 200 ppm the proportional term "
