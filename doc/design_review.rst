@@ -384,10 +384,10 @@ covering test does not exist yet or does not pass says so in the last column.
      - high
      - the acquisition form stays in use after capture, and ``tracking``
        sets only after ``form_count`` windows pass the error count
-     - ``test_top_cdr.py`` ``cold_start_minus_200`` and
-       ``cold_start_other_offsets`` (form change logged); ``cold_start_plus_200``,
-       ``form_change_jitter`` and ``form_change_single_level`` are expected
-       failures
+     - ``test_top_cdr.py`` ``cold_start_minus_200``,
+       ``cold_start_other_offsets`` (form change logged) and
+       ``form_change_single_level``; ``cold_start_plus_200`` and
+       ``form_change_jitter`` are expected failures
    * - C2. A sweep turn in the middle of a window passes a net-movement
        capture test
      - high

@@ -79,10 +79,6 @@ Targets not met or not measured
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
        phase error is 3.12 steps against 2
-   * - Single-level run in the acquisition form (``test_top_cdr.py``
-       ``form_change_single_level``, expected failure)
-     - during a run of one level in the acquisition form the integrator moved
-       from 232,344 to 233,857; not analysed
    * - Offset step from +200 to -200 ppm (``test_top_cdr.py``
        ``offset_step``, expected failure)
      - after the step lock is not regained (RMS 9,029 steps); review finding
@@ -97,11 +93,6 @@ Targets not met or not measured
      - with the limit at 180 ppm against an offset of 200 ppm the
        proportional term makes up the 20 ppm with a static phase error, the
        loop does not slip and lock is declared at cycle 9,156; passed before
-   * - Lock after a dropped capture (``test_top_cdr.py``
-       ``false_capture_timeout`` at 144 lanes, expected failure)
-     - after the capture timeout drops the false capture and restores the
-       banks, no lock comes within two million UI; the 16-lane exact case
-       passes; passed before
    * - Turns inside windows on the ``MLSE_EN`` = 1 build
        (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
      - with ``lock_count`` 1 a single window captures on an offset outside

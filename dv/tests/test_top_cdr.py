@@ -285,19 +285,39 @@ async def form_change_single_level(dut):
     start = env.cycle + 40
     stop = start + 1500
     hold_level(env, start, stop)
+    freq_edge = signed((await env.read(CDR_FREQ)).rdata)
+
+    # Read freq only while the loop sees words of the run. A word reaches the loop 14 cycles after
+    # adc_data, and the words at either end of the run still carry transitions of the data around it.
+    await env.cycles(start + 40 - env.cycle)
     freq_before = signed((await env.read(CDR_FREQ)).rdata)
+    first_cycle = env.cycle
     forms = []
-    while env.cycle < stop:
-        forms.append((await poll_status(env, "single level")) & STATUS_TRACKING)
+    freqs = []
+    while env.cycle < stop - 90:
         await env.cycles(64)
+        forms.append((await poll_status(env, "single level")) & STATUS_TRACKING)
+        freqs.append(signed((await env.read(CDR_FREQ)).rdata))
+    await env.cycles(stop - 20 - env.cycle)
     freq_after = signed((await env.read(CDR_FREQ)).rdata)
-    error = phase_error(env, start + 64, stop)
-    env.log.info("single level in the acquisition form: tracking read %d times in %d, CDR_FREQ %d before and %d "
-                 "after, phase error range %.1f steps", sum(1 for f in forms if f), len(forms), freq_before,
-                 freq_after, float(error.max() - error.min()))
-    assert not any(forms[1:]), "the form changed on a single level"
-    assert freq_after == freq_before, "the integrator moved without outer transitions"
-    assert error.max() - error.min() <= 8, "the phase drifted on a single level"
+    last_cycle = env.cycle
+
+    # the phase moves at freq, whatever the frequency error that the capture left
+    phase = env.unwrapped_pi()
+    moved = int(phase[last_cycle - 1] - phase[first_cycle - 1])
+    expected = freq_before * (last_cycle - first_cycle) / (1 << 16)
+    drift = phase_error(env, first_cycle, last_cycle)
+    await env.cycles(stop + 60 - env.cycle)
+    freq_data = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("single level in the acquisition form: tracking read %d times in %d, CDR_FREQ %d in cycle %d and "
+                 "%d in cycle %d (%d distinct values in %d reads between), %d before the run and %d on data "
+                 "after it; pi_code moved %d steps against %.1f at freq, %.1f steps from the channel phase",
+                 sum(1 for f in forms if f), len(forms), freq_before, first_cycle, freq_after, last_cycle,
+                 len(set(freqs)), len(freqs), freq_edge, freq_data, moved, expected,
+                 float(drift.max() - drift.min()))
+    assert not any(forms), "the form changed on a single level"
+    assert all(freq == freq_before for freq in freqs + [freq_after]), "the integrator moved without outer transitions"
+    assert abs(moved - expected) <= 1, "the phase did not move at freq during the run"
 
     # data again: the form change and lock follow
     result = await lock_budget(env, "after the single-level run")
@@ -501,8 +521,12 @@ async def false_capture_timeout(dut):
     if N_LANES != 144:
         return
 
-    # with the capture test back at its reset value the loop captures and locks
-    await env.write(CDR_CAPTURE, cdr_defaults()["capture_frac"])
+    # Return the capture test and the timeouts to their reset values before the loop recaptures.
+    # A capture timeout of 6 windows would drop every later capture as well, because the form
+    # change after the restored cold banks alone takes about 5 windows.
+    defaults = cdr_defaults()
+    await env.program(config_writes({name: defaults[name] for name in
+                                     ("capture_frac", "form_count", "capture_timeout", "relock_timeout")}))
     env.cdr_start = dropped
     result = await lock_budget(env, "after the dropped capture")
     check_locks([result])
@@ -677,17 +701,12 @@ FULL_KNOWN = {
                                      "1,585,152 to 1,695,744 UI"),
     ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error "
                                     "is 3.12 steps against 2"),
-    ("dfe", "form_change_single_level"): ("during a run of one level in the acquisition form the integrator moved "
-                                          "from 232,344 to 233,857"),
     ("dfe", "offset_step"): "after the step from +200 to -200 ppm lock is not regained (RMS 9,029 steps, lock lost)",
     ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the RMS "
                                    "phase error is 2.91 steps against 2"),
     ("dfe", "limit_below_offset"): ("with the limit at 180 ppm against an offset of 200 ppm the proportional term "
                                     "makes up the 20 ppm, the loop does not slip and lock is declared at cycle "
                                     "9,156; this case passed with the detector on the equalized samples"),
-    ("dfe", "false_capture_timeout"): ("after the capture timeout drops the false capture and restores the banks, "
-                                       "no lock comes within two million UI; this case passed with the detector on "
-                                       "the equalized samples"),
     ("mlse", "cold_start_other_offsets"): ("not run on this revision; before the upward sweep -100 and 0 ppm did not "
                                            "capture"),
     ("mlse", "form_change_offset"): "not run on this revision; before the upward sweep -100 ppm did not capture",
