@@ -99,14 +99,6 @@ Targets not met or not measured
        the sweep range, because the positive slip mean of the acquisition
        form cancels the pull margin; bit-exact against the model; passed
        before
-   * - Tracking-only lock at 16 lanes (``test_top_cover.py``
-       ``single_level_hold``, ``lock_loss_irq`` and ``prbs_loss_irq``,
-       expected failures)
-     - with the CDR in its tracking form from the start (no acquisition) the
-       16-lane block does not lock by cycle 8,000 on the designed taps, so the
-       corners after lock are not reached in these cases; their cover points
-       are hit by ``test_top_full.py`` ``single_level_runs`` and
-       ``test_apb_regs.py``; passed before
    * - Gain limit at 16 lanes (``test_top_front_est.py``
        ``accumulator_limits``, expected failure)
      - the gain estimate stops at 504 instead of its limit 511; passed before
@@ -216,7 +208,13 @@ Weaknesses found by review or by the tests
    * - CDR defaults on reduced builds
      - the loop gains are the same at every lane count, because the detector
        sum is normalized by its transition count, but the 16-lane cases lower
-       ``cdr_tr_min`` to 4 and scale ``lock_e_max`` by 16/144. The 16-lane
+       ``cdr_tr_min`` to 4 and scale ``lock_e_max`` by 16/144. The
+       acquisition form is the exception. A 16-lane word holds about two outer
+       pairs, below the floor of 8 in the normalization, so its gain is about
+       a quarter of the full build's. With the reset acquisition gains the
+       slip pull carries the sweep past the channel at 16 lanes, so the lock
+       cases of ``test_top_cover.py`` set ``acq_kp_gain`` to 2 and
+       ``acq_ki_shift`` to 5 and scale ``sweep_limit`` by 16/144. The 16-lane
        eye comparison of ``test_top_monitor.py`` against the floating-point
        receiver at ideal timing stays an expected failure, because the CDR
        does not sample at ideal timing

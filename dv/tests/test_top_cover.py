@@ -33,6 +33,13 @@ CDR_16 = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * 16 // 144)
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 
+# A 16-lane word holds about two outer pairs, below the floor of 8 in the normalization, so the
+# acquisition form has about a quarter of its 144-lane gain. The lock cases raise both acquisition
+# gains by 4 and keep the sweep range of the reset values in ppm, so that the sweep and its drive
+# against the lobes are those of the full build.
+ACQUIRE_16 = dict(acq_kp_gain=2, acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2,
+                  sweep_limit=cdr_defaults()["sweep_limit"] * N_LANES // 144)
+
 
 def channel_config(seed, **extra):
     return ChannelConfig(n_lanes=N_LANES, seed=seed, shape=SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=26.0, **extra)
@@ -47,18 +54,17 @@ def signed(value, width=32):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-async def bring_up(dut, seed, cdr=None, acquire=False, **channel_args):
-    """Start on the channel with designed taps and the CDR tracking from 0, or acquiring from its preset."""
+async def bring_up(dut, seed, cdr=None, **channel_args):
+    """Start on the channel with designed taps and the CDR acquiring from its preset."""
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(channel_config(seed, **channel_args)), seed=seed,
                 log_every=1000)
     await env.start()
     await env.program_taps(register_taps())
     await env.program(config_writes(dict(CDR_16, **(cdr or {}))))
 
-    # acquisition before the enable, so that the first enabled cycle presets freq to the top
-    if acquire:
-        await env.write(CDR_CTRL, 2)
-    await env.write(CDR_CTRL, 3 if acquire else 1)
+    # acquisition before the enable, so that the first enabled cycle presets freq to the bottom
+    await env.write(CDR_CTRL, 2)
+    await env.write(CDR_CTRL, 3)
     env.cdr_start = env.cycle
     return env
 
@@ -92,7 +98,7 @@ async def locked(env):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def single_level_hold(dut):
     """After lock a run of one level leaves freq and lock where they were and moves the phase at freq, bit-exact."""
-    env = await bring_up(dut, 41, ppm=60.0, phase0_ui=0.35)
+    env = await bring_up(dut, 41, cdr=ACQUIRE_16, ppm=60.0, phase0_ui=0.35)
     await wait_for(env, locked, 8000, "lock")
 
     # lower the noise, so that no decision of the run is wrong and every word is without transitions
@@ -133,7 +139,7 @@ async def limit_with_jitter(dut):
 
     # Start the acquisition from its preset, which is the limit, with a sweep step of 1, because the
     # tracking gains of a 16-lane build pull freq in from 0 over many thousand cycles.
-    env = await bring_up(dut, 42, acquire=True, ppm=-150.0, phase0_ui=0.7, sj_amp_ui=0.1, sj_freq_hz=1.0e6,
+    env = await bring_up(dut, 42, ppm=-150.0, phase0_ui=0.7, sj_amp_ui=0.1, sj_freq_hz=1.0e6,
                          cdr=dict(freq_limit=limit, sweep_step=1))
     await env.write(IRQ_ENABLE, IRQ_FREQ_LIMIT)
 
@@ -164,7 +170,7 @@ async def lock_and_clear(env):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def lock_loss_irq(dut):
     """LOCK_LOST from the error limit and FREQ_LIMIT from a lowered limit each raise irq, bit-exact."""
-    env = await bring_up(dut, 43, ppm=60.0, phase0_ui=0.5)
+    env = await bring_up(dut, 43, cdr=ACQUIRE_16, ppm=60.0, phase0_ui=0.5)
     await env.write(IRQ_ENABLE, IRQ_LOCK_LOST | IRQ_FREQ_LIMIT)
     await lock_and_clear(env)
 
@@ -198,7 +204,7 @@ async def lock_loss_irq(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def prbs_loss_irq(dut):
     """A burst on PRBS31 data costs the checker its sync: PRBS_LOS_CNT, PRBS_LOS and irq, bit-exact."""
-    env = await bring_up(dut, 44, ppm=60.0, phase0_ui=0.5, prbs=True)
+    env = await bring_up(dut, 44, cdr=ACQUIRE_16, ppm=60.0, phase0_ui=0.5, prbs=True)
     await env.write(PRBS_LOS_THR, 4)
     await env.write(OUT_CTRL, 0x4)
     await env.write(IRQ_ENABLE, IRQ_PRBS_LOS)
@@ -233,16 +239,7 @@ CASES = [
 ]
 
 
-NO_TRACKING_LOCK = ("the tracking loop alone does not lock by cycle 8,000 at 16 lanes on the designed taps with the "
-                    "detector on the FFE input, so the corner after lock is not reached; this case passed with the "
-                    "detector on the equalized samples")
-KNOWN = {("single_level_hold", 1): NO_TRACKING_LOCK, ("lock_loss_irq", 0): NO_TRACKING_LOCK,
-         ("prbs_loss_irq", 0): NO_TRACKING_LOCK}
-
-
-@pytest.mark.parametrize("case, mlse", [
-    pytest.param(case, mlse, marks=simrun.known_failure(KNOWN[(case, mlse)])) if (case, mlse) in KNOWN
-    else (case, mlse) for case, mlse in CASES])
+@pytest.mark.parametrize("case, mlse", CASES)
 def test_top_cover_sim(case, mlse):
     simrun.run(f"vtop/n16_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
                "test_top_cover", parameters={"N_LANES": N_LANES, "MLSE_EN": mlse}, testcase=case,
