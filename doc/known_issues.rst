@@ -99,9 +99,6 @@ Targets not met or not measured
        the sweep range, because the positive slip mean of the acquisition
        form cancels the pull margin; bit-exact against the model; passed
        before
-   * - Gain limit at 16 lanes (``test_top_front_est.py``
-       ``accumulator_limits``, expected failure)
-     - the gain estimate stops at 504 instead of its limit 511; passed before
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
      - on the cold testbench state the acquisition form has a second stable
        zero at step +44.9 (slope -613); the tracking form has three stable

@@ -336,9 +336,14 @@ async def accumulator_limits(dut):
     skew[2::4] = 0.1
     skew[0::4] = -0.1
     gain = np.ones(N_LANES)
-    gain[5] = 0.45
-    env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 7, 7), decs=(0, 0, 4), amplitude=4.5,
-                         snr_db=26.0, phase0_ui=0.1, acquire=False, lane_gain=gain, lane_skew_ui=skew)
+    gain[5] = 0.40
+
+    # Run at the amplitude that the designed taps and the default levels are made for. On a smaller
+    # eye the tracking loop holds a phase far from the design phase, where decision errors on the
+    # outer symbols of the weak lane drive its gain down from the limit. The gain step of 5 keeps
+    # the clamped lane within half a unit of the limit.
+    env = await bring_up(dut, 141, True, est_ctrl=0x6, steps=(0, 5, 7), decs=(0, 0, 4), snr_db=26.0,
+                         phase0_ui=0.1, acquire=False, lane_gain=gain, lane_skew_ui=skew)
     env.read_skew = True
     await env.cycles(1000)
 
@@ -353,9 +358,11 @@ async def accumulator_limits(dut):
 
     # lengthen the window, then lengthen it so far that its sum reaches the 20-bit limit
     await env.write(EST_CFG["skew"], 7 | (10 << 8))
+    held = []
     for _ in range(30):
         await env.cycles(100)
         trace.append(np.asarray(env.skew_est).copy())
+        held.append((await env.read(LANE_BASE["gain"] + 4 * 5)).rdata)
     means = await read_lanes(env, "skew")
     gain_read = await env.read(LANE_BASE["gain"] + 4 * 5)
 
@@ -370,15 +377,15 @@ async def accumulator_limits(dut):
     sums = await read_lanes(env, "skew")
     status = await env.read(0x018)
     env.log.info("limits: adc_skew_est range %d..%d, SKEW after windows of 1,024 words %s, after windows of 8,192 "
-                 "words %s, GAIN[5] %d, STATUS %#x", trace.min(), trace.max(), means, sums, gain_read.rdata,
-                 status.rdata)
+                 "words %s, GAIN[5] %d to %d in %d reads, then %d, STATUS %#x", trace.min(), trace.max(), means,
+                 sums, min(held), max(held), len(held), gain_read.rdata, status.rdata)
     env.assert_clean()
     assert trace.max() == 127 and trace.min() == -128, "no lane reached the estimate limit"
 
     # the sum of a window of 8,192 words stops at its 20-bit limit, which bounds the mean by 64
     rails = (((1 << 19) - 1) >> 13, -(1 << 19) >> 13)
     assert np.max(np.abs(sums)) <= 64 and np.any(np.isin(sums, rails)), "a long window did not stop at a limit"
-    assert gain_read.rdata == 511, "the gain did not stop at its limit"
+    assert all(value == 511 for value in held + [gain_read.rdata]), "the gain did not stop and hold at its limit"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -421,16 +428,8 @@ def test_front_est_full(case):
     run_case(case, 144)
 
 
-REDUCED_KNOWN = {
-    "accumulator_limits": ("the gain estimate stops at 504 instead of its limit 511 at 16 lanes with the designed taps "
-                           "at the phase of the detector on the FFE input; this case passed with the detector on the "
-                           "equalized samples"),
-}
-
-
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=simrun.known_failure(REDUCED_KNOWN[case])) if case in REDUCED_KNOWN else case
-    for case in ("lane_writes_stream", "freeze_and_restart", "accumulator_limits", "estimators_with_marks")])
+@pytest.mark.parametrize("case", ["lane_writes_stream", "freeze_and_restart", "accumulator_limits",
+                                  "estimators_with_marks"])
 def test_front_est_reduced(case):
     run_case(case, 16)
 
