@@ -79,10 +79,6 @@ Targets not met or not measured
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
        phase error is 3.12 steps against 2
-   * - Single-level run in the acquisition form (``test_top_cdr.py``
-       ``form_change_single_level``, expected failure)
-     - during a run of one level in the acquisition form the integrator moved
-       from 232,344 to 233,857; not analysed
    * - Offset step from +200 to -200 ppm (``test_top_cdr.py``
        ``offset_step``, expected failure)
      - after the step lock is not regained (RMS 9,029 steps); review finding
@@ -97,28 +93,12 @@ Targets not met or not measured
      - with the limit at 180 ppm against an offset of 200 ppm the
        proportional term makes up the 20 ppm with a static phase error, the
        loop does not slip and lock is declared at cycle 9,156; passed before
-   * - Lock after a dropped capture (``test_top_cdr.py``
-       ``false_capture_timeout`` at 144 lanes, expected failure)
-     - after the capture timeout drops the false capture and restores the
-       banks, no lock comes within two million UI; the 16-lane exact case
-       passes; passed before
    * - Turns inside windows on the ``MLSE_EN`` = 1 build
        (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
      - with ``lock_count`` 1 a single window captures on an offset outside
        the sweep range, because the positive slip mean of the acquisition
        form cancels the pull margin; bit-exact against the model; passed
        before
-   * - Tracking-only lock at 16 lanes (``test_top_cover.py``
-       ``single_level_hold``, ``lock_loss_irq`` and ``prbs_loss_irq``,
-       expected failures)
-     - with the CDR in its tracking form from the start (no acquisition) the
-       16-lane block does not lock by cycle 8,000 on the designed taps, so the
-       corners after lock are not reached in these cases; their cover points
-       are hit by ``test_top_full.py`` ``single_level_runs`` and
-       ``test_apb_regs.py``; passed before
-   * - Gain limit at 16 lanes (``test_top_front_est.py``
-       ``accumulator_limits``, expected failure)
-     - the gain estimate stops at 504 instead of its limit 511; passed before
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
      - on the cold testbench state the acquisition form has a second stable
        zero at step +44.9 (slope -613); the tracking form has three stable
@@ -225,7 +205,13 @@ Weaknesses found by review or by the tests
    * - CDR defaults on reduced builds
      - the loop gains are the same at every lane count, because the detector
        sum is normalized by its transition count, but the 16-lane cases lower
-       ``cdr_tr_min`` to 4 and scale ``lock_e_max`` by 16/144. The 16-lane
+       ``cdr_tr_min`` to 4 and scale ``lock_e_max`` by 16/144. The
+       acquisition form is the exception. A 16-lane word holds about two outer
+       pairs, below the floor of 8 in the normalization, so its gain is about
+       a quarter of the full build's. With the reset acquisition gains the
+       slip pull carries the sweep past the channel at 16 lanes, so the lock
+       cases of ``test_top_cover.py`` set ``acq_kp_gain`` to 2 and
+       ``acq_ki_shift`` to 5 and scale ``sweep_limit`` by 16/144. The 16-lane
        eye comparison of ``test_top_monitor.py`` against the floating-point
        receiver at ideal timing stays an expected failure, because the CDR
        does not sample at ideal timing
