@@ -79,11 +79,6 @@ Targets not met or not measured
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
        phase error is 3.12 steps against 2
-   * - Offset step from +200 to -200 ppm (``test_top_cdr.py``
-       ``offset_step``, expected failure)
-     - after the step lock is not regained (RMS 9,029 steps); review finding
-       M1 (the slip mean of the acquisition form on the adapted state against
-       the pull margin) is the likely cause
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
