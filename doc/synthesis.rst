@@ -483,6 +483,10 @@ and the MLSE (166,035 cells in one window before buffering). Their
 sub-blocks, ``jw_ffe_subfilter`` and ``jw_mlse_acs``, have no flops, so each
 is laid out inside a register wrapper.
 
+The monitor (45,664 cells at 16 lanes) is laid out in two parts. Its
+histogram ``jw_mon_hist`` is laid out alone, and the rest of the monitor is
+laid out in a register wrapper (``jw_mon_core_wrap``).
+
 Register wrappers
 ~~~~~~~~~~~~~~~~~
 
@@ -516,6 +520,15 @@ name in ``PNR_UNITS`` ends in ``_wrap``, for example
        has ``pm_q`` and ``y_q`` of the step before and the reference bank of
        ``jw_mlse``
      - the new path metrics (``pm_q`` of the step) and the survivor selects
+   * - ``jw_mon_core_wrap``
+     - every part of ``jw_monitor`` except ``jw_mon_hist``: the per-word
+       terms, the configuration registers, the window control and
+       accumulators, the SNR estimate, the limit counter, the decision
+       comparison (``MLSE_EN`` = 1) and the read multiplexer
+     - every input of the monitor, and the histogram read data, where the
+       histogram has ``data_o``
+     - the read data, and the bin, clear, accumulate and select inputs of the
+       histogram, where the histogram has ``count_q`` and the bin flops
 
 The FFE wrapper contains the same logic from the S5 flops to the carry-save
 pairs as the unit. In the unit, each pair then passes a carry-save step of
@@ -531,6 +544,30 @@ in the window. In the window, the selects also drive the survivor exchange or
 the ancestor select (an AND-OR of four inputs per bit) before a flop, and the
 references pass the bank select of ``jw_mlse`` after their flop. The wrapper
 leaves both out.
+
+The monitor wrapper repeats the logic of ``jw_monitor`` outside the
+histogram, because no parameter of the unit leaves the histogram out. You
+must therefore change it together with ``jw_monitor``. Its input and read
+data flops stand for the flops of the neighbouring units, so the paths from
+the monitor ports get a whole cycle instead of the 540 ps port budget. The
+synthesis of the whole monitor (see Results above) times those paths against
+the budget. The resets stay ports, and the control inputs (the register
+request, the flags and the limit flag) are reset as in the units that drive
+them. The wrapper is laid out at 16 lanes with this command:
+
+.. code-block:: text
+
+   make pnr PNR_UNITS=jw_mon_core_wrap:N_LANES=16:MLSE_EN=1
+
+The synthesis step of the flow alone gave 22,885 cells (3,479 flops,
+3,258 um²) in 67 s for it, against 45,664 cells for the whole monitor. It
+was run with the variables of ``make pnr`` and the flow's ``synth`` target:
+
+.. code-block:: text
+
+   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     PNR_UNIT=jw_mon_core_wrap PNR_PARAMS="N_LANES=16 MLSE_EN=1" \
+     FLOW_VARIANT=nlanes16mlseen1 NUM_CORES=1 synth
 
 Results
 ~~~~~~~
@@ -737,9 +774,10 @@ The units below have no complete layout on this revision.
      - Reason
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
-     - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16
-       lanes), the largest part with 128 identical bins, was started but not
-       finished for lack of time
+     - past 40,000 cells. It is laid out as its histogram ``jw_mon_hist``
+       (22,550 cells at 16 lanes, 128 identical bins) and the rest in
+       ``jw_mon_core_wrap`` (22,885 cells after synthesis), and neither part
+       has a complete layout yet
    * - ``jw_cdr``, ``jw_apb_regs``
      - 16 and 144 lanes
      - their rows above belong to an earlier revision; the detector on the
