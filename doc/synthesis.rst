@@ -816,10 +816,24 @@ loaded.
        compared cycle fails the case, except ``out_data`` in a cycle without
        ``out_valid``.
 
-``make gate`` passed both cases on this revision. The netlist has 365,170
-cells and 48,731 um² at the slow corner, Yosys took 159 s, and Icarus compiled
-it in 53 s. The netlist ran fast enough, so the ``MLSE_EN`` = 1 build was
-kept.
+The mapping flattens the CDR into the top and maps the whole top with the
+default ``abc`` script. Its SAT sweep finishes at 16 lanes (52 s of ``abc``
+in the run below), so the gate run does not use ``SYN_ABC_LIGHT``. To write the netlist without running the cases, you
+can run this:
+
+.. code-block:: text
+
+   python3 dv/gate/run_gate.py --synth-only
+
+On this revision only that step was run, on one core of the shared machine
+(under ``taskset -c 6``). It took 181 s and 1.2 GB, and gave 378,690 cells
+and 50,290 um² at the slow corner. The cases were not run on this revision.
+
+``make gate`` last passed both cases on the revision before the reset
+synchronizers got their data copies. That netlist had 365,170 cells and
+48,731 um², Yosys took 159 s, and Icarus compiled it in 53 s. The netlist ran
+fast enough, so the ``MLSE_EN`` = 1 build was kept. The results below belong
+to that revision.
 
 .. list-table::
    :header-rows: 1

@@ -48,7 +48,7 @@ def synthesize(platform, out):
     """Map the block with the Yosys script of syn/, unless the netlist is newer than every source."""
     netlist = out / "netlist.v"
     sources = simrun.read_filelist("jw_rxdsp.f")
-    newest = max(path.stat().st_mtime for path in sources + [ROOT / "syn" / "synth.tcl"])
+    newest = max(path.stat().st_mtime for path in sources + [ROOT / "syn" / "synth.tcl", Path(__file__)])
     if netlist.is_file() and netlist.stat().st_mtime > newest:
         print(f"gate: netlist {netlist} is up to date", flush=True)
         report_figures(out / "stat.txt")
@@ -82,11 +82,15 @@ def report_figures(stat):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("cases", nargs="*", default=CASES)
+    parser.add_argument("--synth-only", action="store_true", help="write the netlist and stop")
     args = parser.parse_args()
 
     platform = flow_home()
     out = BUILD / "n16_mlse"
     netlist = synthesize(platform, out)
+    if args.synth_only:
+        print(f"gate: netlist written to {netlist}, no case run", flush=True)
+        return
 
     # Compile the netlist with the RVT cell models, started from X
     cells = sorted((platform / "verilog" / "stdcell").glob("*RVT*.v"))
