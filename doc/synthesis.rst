@@ -119,8 +119,11 @@ Results
 
 The figures below were measured with ``syn/synth.sh`` on the lines of
 ``syn/modules.txt``, one by one or through ``syn/synth_all.sh`` with part of
-the list, on the RTL of this revision. Cells and area include the buffers
-that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
+the list. The rows of ``jw_ffe``, ``jw_monitor`` and ``jw_dfe`` match the
+RTL of these units on this revision. Every other unit has changed since its
+run, as the table after the results lists, so its figures must be measured
+again. Cells and area include the buffers that OpenROAD inserted, and slacks
+are in picoseconds at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +258,39 @@ added after this run, with the negated limits formed beside the compare that
 picks the smaller one; a mapping of ``jw_cdr_loop`` alone (not a make target)
 gave 1,876 ps against 1,896 ps before, and the 144-lane unit was not
 synthesized again.
+
+The units below changed after the run of their row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Changes after the run
+   * - ``jw_adc_front``
+     - the estimator candidate function, the neighbour rule and lane minimum
+       of the estimators, offsets at an eighth of an LSB, and the shared
+       clamp and lane-group adder trees
+   * - ``jw_ffe_adapt``
+     - the neighbour rule, the c[5] hold, the packed lane set, the shared
+       adder trees and the per-tap update in ``jw_ffe_adapt_tap``
+   * - ``jw_level_est``
+     - the neighbour rule and update band, the registered threshold swap
+       request, the packed lane set, the shared adder trees and the rewritten
+       clamp and decode functions
+   * - ``jw_front_est``
+     - the windowed skew export, the estimator candidate function, the
+       neighbour rule and lane minimum, and the rewritten clamp and decode
+       functions
+   * - ``jw_agc_baseline``
+     - the shared clamp and lane-group adder trees
+   * - ``jw_apb_regs``
+     - the reset copies, the new CDR gain fields, and new reset values of the
+       CDR gains, the upward sweep and the lock detector
+   * - ``jw_cdr``
+     - at 144 lanes the upward sweep, and at 16 lanes also the detector on
+       the FFE input and the final gains
+   * - ``jw_output``
+     - the PRBS loss flag, now raised in the cycle that judges the word
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -737,9 +773,11 @@ flop, and the synthesis of one window, without wires, gives +887 ps for its
 worst register-to-register path.
 
 The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
-earlier with ``PNR_CORES=3``. The RTL of ``jw_output`` has not changed since,
-but ``jw_cdr`` and the register block have, so those two rows belong to an
-earlier revision and must be measured again.
+earlier with ``PNR_CORES=3``. All three units have changed since. In
+``jw_output`` only the PRBS loss flag changed, which is now raised in the
+cycle that judges the word, while ``jw_cdr`` and the register block changed
+widely. The three rows therefore belong to an earlier revision and must be
+measured again.
 
 The worst setup path of ``jw_cdr`` at the slow corner runs from the
 configuration input ``cfg_i[178]`` straight through the lock logic to the
@@ -782,6 +820,9 @@ The units below have no complete layout on this revision.
      - 16 and 144 lanes
      - their rows above belong to an earlier revision; the detector on the
        FFE input and the new CDR register fields have not been laid out
+   * - ``jw_output``
+     - 144 lanes
+     - its row above was measured before the change of the PRBS loss flag
 
 Gate-level simulation
 ---------------------
@@ -924,6 +965,11 @@ units. Before this change
 unbuffered reset load of the register block (754 fF) in the timing model:
 -1,099 ps register to register and -1,476 ps register to output.
 
+The run was made after the reset copies, but before the CDR detector moved
+to the FFE input, before the final CDR gains and the upward sweep, and before
+the per-tap update of the FFE adaptation moved into ``jw_ffe_adapt_tap``.
+Those changes have not been timed in the whole top.
+
 The top was not placed, so wires count as zero length, and the fast corner
 was not timed.
 
@@ -933,8 +979,9 @@ every path has positive slack: +847 ps register to register (FFE sample
 multiples to the carry-save pair at S6), +1,532 ps input to register and
 +1,681 ps register to output.
 
-The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
-this revision and without them on the earlier one. The paths between units
+The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors
+before the register block was split and without them on an earlier revision
+(the two ``jw_rxdsp`` rows under Results). The paths between units
 (configuration, swap and update marks, tables, the loop feedback and the
 monitor inputs) have the same depth at every lane count, so these runs cover
 them. With the monitors, the worst register-to-register path of the top is
