@@ -584,8 +584,9 @@ leaves both out.
 The monitor wrapper repeats the logic of ``jw_monitor`` outside the
 histogram, because no parameter of the unit leaves the histogram out. You
 must therefore change it together with ``jw_monitor``. Its input and read
-data flops stand for the flops of the neighbouring units, so the paths from
-the monitor ports get a whole cycle instead of the 540 ps port budget. The
+data flops stand for the flops of the neighbouring units, so the paths
+between the monitor ports and its logic get a whole cycle instead of the
+540 ps port budget. The
 synthesis of the whole monitor (see Results above) times those paths against
 the budget. The resets stay ports, and the control inputs (the register
 request, the flags and the limit flag) are reset as in the units that drive
@@ -604,6 +605,12 @@ was run with the variables of ``make pnr`` and the flow's ``synth`` target:
    make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
      PNR_UNIT=jw_mon_core_wrap PNR_PARAMS="N_LANES=16 MLSE_EN=1" \
      FLOW_VARIANT=nlanes16mlseen1 NUM_CORES=1 synth
+
+``syn/synth.sh`` on the same wrapper, with a file list of the sources of
+``rtl/jw_rxdsp.f`` followed by ``syn/pnr/jw_mon_core_wrap.sv``, gave 20,020
+cells after buffering and +656 ps for the worst register-to-register path,
+the saturating add of the 48-bit symbol accumulator (``symbols_q``). The
+input-to-register and register-to-output paths had +2,112 ps and +2,041 ps.
 
 Results
 ~~~~~~~
