@@ -119,8 +119,11 @@ Results
 
 The figures below were measured with ``syn/synth.sh`` on the lines of
 ``syn/modules.txt``, one by one or through ``syn/synth_all.sh`` with part of
-the list, on the RTL of this revision. Cells and area include the buffers
-that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
+the list. The rows of ``jw_ffe``, ``jw_monitor`` and ``jw_dfe`` match the
+RTL of these units on this revision. Every other unit has changed since its
+run, as the table after the results lists, so its figures must be measured
+again. Cells and area include the buffers that OpenROAD inserted, and slacks
+are in picoseconds at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +258,39 @@ added after this run, with the negated limits formed beside the compare that
 picks the smaller one; a mapping of ``jw_cdr_loop`` alone (not a make target)
 gave 1,876 ps against 1,896 ps before, and the 144-lane unit was not
 synthesized again.
+
+The units below changed after the run of their row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Changes after the run
+   * - ``jw_adc_front``
+     - the estimator candidate function, the neighbour rule and lane minimum
+       of the estimators, offsets at an eighth of an LSB, and the shared
+       clamp and lane-group adder trees
+   * - ``jw_ffe_adapt``
+     - the neighbour rule, the c[5] hold, the packed lane set, the shared
+       adder trees and the per-tap update in ``jw_ffe_adapt_tap``
+   * - ``jw_level_est``
+     - the neighbour rule and update band, the registered threshold swap
+       request, the packed lane set, the shared adder trees and the rewritten
+       clamp and decode functions
+   * - ``jw_front_est``
+     - the windowed skew export, the estimator candidate function, the
+       neighbour rule and lane minimum, and the rewritten clamp and decode
+       functions
+   * - ``jw_agc_baseline``
+     - the shared clamp and lane-group adder trees
+   * - ``jw_apb_regs``
+     - the reset copies, the new CDR gain fields, and new reset values of the
+       CDR gains, the upward sweep and the lock detector
+   * - ``jw_cdr``
+     - at 144 lanes the upward sweep, and at 16 lanes also the detector on
+       the FFE input and the final gains
+   * - ``jw_output``
+     - the PRBS loss flag, now raised in the cycle that judges the word
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -483,6 +519,10 @@ and the MLSE (166,035 cells in one window before buffering). Their
 sub-blocks, ``jw_ffe_subfilter`` and ``jw_mlse_acs``, have no flops, so each
 is laid out inside a register wrapper.
 
+The monitor (45,664 cells at 16 lanes) is laid out in two parts. Its
+histogram ``jw_mon_hist`` is laid out alone, and the rest of the monitor is
+laid out in a register wrapper (``jw_mon_core_wrap``).
+
 Register wrappers
 ~~~~~~~~~~~~~~~~~
 
@@ -516,6 +556,15 @@ name in ``PNR_UNITS`` ends in ``_wrap``, for example
        has ``pm_q`` and ``y_q`` of the step before and the reference bank of
        ``jw_mlse``
      - the new path metrics (``pm_q`` of the step) and the survivor selects
+   * - ``jw_mon_core_wrap``
+     - every part of ``jw_monitor`` except ``jw_mon_hist``: the per-word
+       terms, the configuration registers, the window control and
+       accumulators, the SNR estimate, the limit counter, the decision
+       comparison (``MLSE_EN`` = 1) and the read multiplexer
+     - every input of the monitor, and the histogram read data, where the
+       histogram has ``data_o``
+     - the read data, and the bin, clear, accumulate and select inputs of the
+       histogram, where the histogram has ``count_q`` and the bin flops
 
 The FFE wrapper contains the same logic from the S5 flops to the carry-save
 pairs as the unit. In the unit, each pair then passes a carry-save step of
@@ -531,6 +580,37 @@ in the window. In the window, the selects also drive the survivor exchange or
 the ancestor select (an AND-OR of four inputs per bit) before a flop, and the
 references pass the bank select of ``jw_mlse`` after their flop. The wrapper
 leaves both out.
+
+The monitor wrapper repeats the logic of ``jw_monitor`` outside the
+histogram, because no parameter of the unit leaves the histogram out. You
+must therefore change it together with ``jw_monitor``. Its input and read
+data flops stand for the flops of the neighbouring units, so the paths
+between the monitor ports and its logic get a whole cycle instead of the
+540 ps port budget. The
+synthesis of the whole monitor (see Results above) times those paths against
+the budget. The resets stay ports, and the control inputs (the register
+request, the flags and the limit flag) are reset as in the units that drive
+them. The wrapper is laid out at 16 lanes with this command:
+
+.. code-block:: text
+
+   make pnr PNR_UNITS=jw_mon_core_wrap:N_LANES=16:MLSE_EN=1
+
+The synthesis step of the flow alone gave 22,885 cells (3,479 flops,
+3,258 um²) in 67 s for it, against 45,664 cells for the whole monitor. It
+was run with the variables of ``make pnr`` and the flow's ``synth`` target:
+
+.. code-block:: text
+
+   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     PNR_UNIT=jw_mon_core_wrap PNR_PARAMS="N_LANES=16 MLSE_EN=1" \
+     FLOW_VARIANT=nlanes16mlseen1 NUM_CORES=1 synth
+
+``syn/synth.sh`` on the same wrapper, with a file list of the sources of
+``rtl/jw_rxdsp.f`` followed by ``syn/pnr/jw_mon_core_wrap.sv``, gave 20,020
+cells after buffering and +656 ps for the worst register-to-register path,
+the saturating add of the 48-bit symbol accumulator (``symbols_q``). The
+input-to-register and register-to-output paths had +2,112 ps and +2,041 ps.
 
 Results
 ~~~~~~~
@@ -700,9 +780,11 @@ flop, and the synthesis of one window, without wires, gives +887 ps for its
 worst register-to-register path.
 
 The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
-earlier with ``PNR_CORES=3``. The RTL of ``jw_output`` has not changed since,
-but ``jw_cdr`` and the register block have, so those two rows belong to an
-earlier revision and must be measured again.
+earlier with ``PNR_CORES=3``. All three units have changed since. In
+``jw_output`` only the PRBS loss flag changed, which is now raised in the
+cycle that judges the word, while ``jw_cdr`` and the register block changed
+widely. The three rows therefore belong to an earlier revision and must be
+measured again.
 
 The worst setup path of ``jw_cdr`` at the slow corner runs from the
 configuration input ``cfg_i[178]`` straight through the lock logic to the
@@ -737,13 +819,17 @@ The units below have no complete layout on this revision.
      - Reason
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
-     - past 40,000 cells. Its histogram ``jw_mon_hist`` (22,550 cells at 16
-       lanes), the largest part with 128 identical bins, was started but not
-       finished for lack of time
+     - past 40,000 cells. It is laid out as its histogram ``jw_mon_hist``
+       (22,550 cells at 16 lanes, 128 identical bins) and the rest in
+       ``jw_mon_core_wrap`` (22,885 cells after synthesis), and neither part
+       has a complete layout yet
    * - ``jw_cdr``, ``jw_apb_regs``
      - 16 and 144 lanes
      - their rows above belong to an earlier revision; the detector on the
        FFE input and the new CDR register fields have not been laid out
+   * - ``jw_output``
+     - 144 lanes
+     - its row above was measured before the change of the PRBS loss flag
 
 Gate-level simulation
 ---------------------
@@ -778,10 +864,24 @@ loaded.
        compared cycle fails the case, except ``out_data`` in a cycle without
        ``out_valid``.
 
-``make gate`` passed both cases on this revision. The netlist has 365,170
-cells and 48,731 um² at the slow corner, Yosys took 159 s, and Icarus compiled
-it in 53 s. The netlist ran fast enough, so the ``MLSE_EN`` = 1 build was
-kept.
+The mapping flattens the CDR into the top and maps the whole top with the
+default ``abc`` script. Its SAT sweep finishes at 16 lanes (52 s of ``abc``
+in the run below), so the gate run does not use ``SYN_ABC_LIGHT``. To write the netlist without running the cases, you
+can run this:
+
+.. code-block:: text
+
+   python3 dv/gate/run_gate.py --synth-only
+
+On this revision only that step was run, on one core of the shared machine
+(under ``taskset -c 6``). It took 181 s and 1.2 GB, and gave 378,690 cells
+and 50,290 um² at the slow corner. The cases were not run on this revision.
+
+``make gate`` last passed both cases on the revision before the reset
+synchronizers got their data copies. That netlist had 365,170 cells and
+48,731 um², Yosys took 159 s, and Icarus compiled it in 53 s. The netlist ran
+fast enough, so the ``MLSE_EN`` = 1 build was kept. The results below belong
+to that revision.
 
 .. list-table::
    :header-rows: 1
@@ -872,6 +972,11 @@ units. Before this change
 unbuffered reset load of the register block (754 fF) in the timing model:
 -1,099 ps register to register and -1,476 ps register to output.
 
+The run was made after the reset copies, but before the CDR detector moved
+to the FFE input, before the final CDR gains and the upward sweep, and before
+the per-tap update of the FFE adaptation moved into ``jw_ffe_adapt_tap``.
+Those changes have not been timed in the whole top.
+
 The top was not placed, so wires count as zero length, and the fast corner
 was not timed.
 
@@ -881,8 +986,9 @@ every path has positive slack: +847 ps register to register (FFE sample
 multiples to the carry-save pair at S6), +1,532 ps input to register and
 +1,681 ps register to output.
 
-The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors on
-this revision and without them on the earlier one. The paths between units
+The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors
+before the register block was split and without them on an earlier revision
+(the two ``jw_rxdsp`` rows under Results). The paths between units
 (configuration, swap and update marks, tables, the loop feedback and the
 monitor inputs) have the same depth at every lane count, so these runs cover
 them. With the monitors, the worst register-to-register path of the top is
