@@ -40,7 +40,8 @@ synth:
 # A word of PNR_UNITS is a module and its parameters, joined by colons.
 PNR_UNITS ?= jw_dfe:N_LANES=16 jw_agc_baseline:N_LANES=16 jw_level_est:N_LANES=16 \
 	jw_front_est:N_LANES=16 jw_cdr:N_LANES=16 jw_output:N_LANES=144 \
-	jw_apb_regs:N_LANES=144:MON_EN=1 jw_ffe_subfilter_wrap jw_mlse_acs_wrap
+	jw_apb_regs:N_LANES=144:MON_EN=1 jw_ffe_subfilter_wrap jw_mlse_acs_wrap \
+	jw_mon_hist:N_LANES=16 jw_monitor:N_LANES=16:MLSE_EN=1:HIST_EN=0
 PNR_CORES ?= 2
 PNR_HOME ?= $(CURDIR)/build/pnr
 

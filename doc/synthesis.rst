@@ -521,7 +521,9 @@ is laid out inside a register wrapper.
 
 The monitor (45,664 cells at 16 lanes) is laid out in two parts. Its
 histogram ``jw_mon_hist`` is laid out alone, and the rest of the monitor is
-laid out in a register wrapper (``jw_mon_core_wrap``).
+laid out as ``jw_monitor`` with ``HIST_EN`` = 0, a parameter that leaves the
+histogram out and reads its data as 0. The block always builds the monitor
+with ``HIST_EN`` = 1.
 
 Register wrappers
 ~~~~~~~~~~~~~~~~~
@@ -556,15 +558,6 @@ name in ``PNR_UNITS`` ends in ``_wrap``, for example
        has ``pm_q`` and ``y_q`` of the step before and the reference bank of
        ``jw_mlse``
      - the new path metrics (``pm_q`` of the step) and the survivor selects
-   * - ``jw_mon_core_wrap``
-     - every part of ``jw_monitor`` except ``jw_mon_hist``: the per-word
-       terms, the configuration registers, the window control and
-       accumulators, the SNR estimate, the limit counter, the decision
-       comparison (``MLSE_EN`` = 1) and the read multiplexer
-     - every input of the monitor, and the histogram read data, where the
-       histogram has ``data_o``
-     - the read data, and the bin, clear, accumulate and select inputs of the
-       histogram, where the histogram has ``count_q`` and the bin flops
 
 The FFE wrapper contains the same logic from the S5 flops to the carry-save
 pairs as the unit. In the unit, each pair then passes a carry-save step of
@@ -581,36 +574,19 @@ the ancestor select (an AND-OR of four inputs per bit) before a flop, and the
 references pass the bank select of ``jw_mlse`` after their flop. The wrapper
 leaves both out.
 
-The monitor wrapper repeats the logic of ``jw_monitor`` outside the
-histogram, because no parameter of the unit leaves the histogram out. You
-must therefore change it together with ``jw_monitor``. Its input and read
-data flops stand for the flops of the neighbouring units, so the paths
-between the monitor ports and its logic get a whole cycle instead of the
-540 ps port budget. The
-synthesis of the whole monitor (see Results above) times those paths against
-the budget. The resets stay ports, and the control inputs (the register
-request, the flags and the limit flag) are reset as in the units that drive
-them. The wrapper is laid out at 16 lanes with this command:
+The two parts of the monitor are laid out at 16 lanes with this command:
 
 .. code-block:: text
 
-   make pnr PNR_UNITS=jw_mon_core_wrap:N_LANES=16:MLSE_EN=1
+   make pnr PNR_UNITS="jw_mon_hist:N_LANES=16 jw_monitor:N_LANES=16:MLSE_EN=1:HIST_EN=0"
 
-The synthesis step of the flow alone gave 22,885 cells (3,479 flops,
-3,258 um²) in 67 s for it, against 45,664 cells for the whole monitor. It
-was run with the variables of ``make pnr`` and the flow's ``synth`` target:
-
-.. code-block:: text
-
-   make -C build/pnr -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
-     PNR_UNIT=jw_mon_core_wrap PNR_PARAMS="N_LANES=16 MLSE_EN=1" \
-     FLOW_VARIANT=nlanes16mlseen1 NUM_CORES=1 synth
-
-``syn/synth.sh`` on the same wrapper, with a file list of the sources of
-``rtl/jw_rxdsp.f`` followed by ``syn/pnr/jw_mon_core_wrap.sv``, gave 20,020
-cells after buffering and +656 ps for the worst register-to-register path,
-the saturating add of the 48-bit symbol accumulator (``symbols_q``). The
-input-to-register and register-to-output paths had +2,112 ps and +2,041 ps.
+``jw_monitor`` with ``HIST_EN`` = 0 keeps the port budgets of the whole
+monitor. A register wrapper that held a copy of the monitor logic outside the
+histogram gave 22,885 cells in the synthesis step of the flow and 20,020
+cells after buffering with ``syn/synth.sh`` (+656 ps for the worst
+register-to-register path, the saturating add of the 48-bit symbol
+accumulator ``symbols_q``), and was replaced by the parameter so that the
+logic exists once.
 
 Results
 ~~~~~~~
@@ -820,9 +796,8 @@ The units below have no complete layout on this revision.
    * - ``jw_monitor``
      - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
      - past 40,000 cells. It is laid out as its histogram ``jw_mon_hist``
-       (22,550 cells at 16 lanes, 128 identical bins) and the rest in
-       ``jw_mon_core_wrap`` (22,885 cells after synthesis), and neither part
-       has a complete layout yet
+       (22,550 cells at 16 lanes, 128 identical bins) and the rest as
+       ``jw_monitor`` with ``HIST_EN`` = 0
    * - ``jw_cdr``, ``jw_apb_regs``
      - 16 and 144 lanes
      - their rows above belong to an earlier revision; the detector on the

@@ -4,7 +4,9 @@ module jw_monitor
   import jw_rxdsp_pkg::*;
 #(
     parameter int N_LANES = N_LANES_DEFAULT,
-    parameter bit MLSE_EN = 1'b1
+    parameter bit MLSE_EN = 1'b1,
+    // A layout of the monitor apart from its histogram builds it with HIST_EN = 0.
+    parameter bit HIST_EN = 1'b1
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -232,17 +234,21 @@ module jw_monitor
   // Histograms
   logic [MON_BIN_W-1:0] hist_data;
 
-  jw_mon_hist #(
-      .N_LANES(N_LANES)
-  ) u_hist (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bin_s11_i   (terms_hist_bin_s11),
-      .clear_i     (start || clear),
-      .accumulate_i(accumulate),
-      .sel_i       (cfg_q.hist_sel),
-      .data_o      (hist_data)
-  );
+  if (HIST_EN) begin : g_hist
+    jw_mon_hist #(
+        .N_LANES(N_LANES)
+    ) u_hist (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .bin_s11_i   (terms_hist_bin_s11),
+        .clear_i     (start || clear),
+        .accumulate_i(accumulate),
+        .sel_i       (cfg_q.hist_sel),
+        .data_o      (hist_data)
+    );
+  end else begin : g_no_hist
+    assign hist_data = '0;
+  end
 
   // SNR estimate
   logic signed [MON_SNR_W-1:0] snr;
