@@ -240,11 +240,19 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
     await env.cycles(settle_cycles)
     snap = await read_coefficients(env)
     start = env.cycle
-    await env.cycles(BER_SYMBOLS // N_LANES + 20)
 
-    # fix the alignment on the first word sampled after lock, count errors from start
+    # Run until the window from start holds the required symbols. The output lags the words that it
+    # decides by the output latency, so the window is counted from start plus that latency.
     latency = OUT_LAT[bool(MLSE_EN)]
-    counted = env.aligned_errors(lock + latency, env.cycle, count_from=start + latency)
+    await env.cycles(-(-BER_SYMBOLS // N_LANES) + latency + 1)
+    limit = env.cycle + BER_SYMBOLS // N_LANES
+    while True:
+        # fix the alignment on the first word sampled after lock, count errors from start
+        counted = env.aligned_errors(lock + latency, env.cycle, count_from=start + latency)
+        if counted["bits"] >= 2 * BER_SYMBOLS or env.cycle >= limit:
+            break
+        env.log.info("%s: %d bits counted, running on", label, counted["bits"])
+        await env.cycles(64)
     slips = env.channel_slips(lock, env.cycle - 64)
     ber = counted["errors"] / max(counted["bits"], 1)
     ratio = ber / reference["ber"] if reference["ber"] else np.inf
