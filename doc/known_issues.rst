@@ -61,11 +61,14 @@ Targets not met or not measured
        ``make test-full`` and were not run on this revision
    * - Error rate after a cold start (``test_top_adapt.py``
        ``error_rate_adapting``, expected failure)
-     - on the ``MLSE_EN`` = 1 build at -120 ppm lock comes late, so the window
-       holds 3,989,088 bits against the 4,000,000 that the case requires
-   * - Optical eye (``test_top_adapt.py`` ``optical_eye``, expected failure)
-     - BER 1.37e-4 against 1.5 times 8.85e-5 for the floating-point receiver
-       (ratio 1.55) after a cold start on the optical eye; passed before
+     - on the ``MLSE_EN`` = 1 build at -120 ppm, BER 1.83e-4 (733 errors in
+       4,000,320 bits) against 1.5 times 9.12e-5 for the floating-point
+       Viterbi receiver at the phase where the detector settles (ratio 2.01).
+       The floating-point receiver takes ``alpha`` 28/64 with ``c[5]`` free,
+       and the block adapts ``alpha`` to 13/64 with ``c[5]`` held at 0. At
+       13/64 the floating-point Viterbi gives 1.76e-4 at the same SNR and
+       phase (``floatrx.run`` with ``floatrx.design_taps``, 500,000
+       symbols), so the gap is the adapted ``alpha``
    * - Long-reach profile (``test_top_adapt.py`` ``error_rate_long_reach``,
        expected failure)
      - no lock within two million UI at +80 ppm on the long-reach profile

@@ -10,7 +10,7 @@ import cocotb
 
 import simrun
 from rxenv import OUT_LAT, RxEnv, config_writes
-from model import floatrx
+from model import cdr_linear, floatrx
 from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE, OPTICAL_LEVELS,
                            TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, PulseShape)
 from model.dfe import dfe_word
@@ -214,16 +214,29 @@ def rms_after(env, lock, label):
 
 # --- floating-point references
 
+def detector_phase(cfg):
+    """Return the phase in UI at which the CDR detector settles on a channel.
+
+    The detector works on the FFE input, so its zero is a property of the pulse alone. The
+    floating-point reference is taken there, as in test_top_full.py, because the loop holds the
+    block at that phase.
+    """
+    taps = floatrx.quantize_taps(floatrx.design_taps(cfg, count=100000))
+    return cdr_linear.lock_point(cfg, taps) / 128
+
+
 def float_reference(cfg, symbols=BER_SYMBOLS):
-    """Float receiver of this build at its 1e-4 SNR: returns the SNR, alpha and the BER figures."""
+    """Float receiver of this build at its 1e-4 SNR: returns the SNR, alpha, phase and the BER figures."""
     alpha = floatrx.mmse_alpha(cfg) / 64.0
-    detector = dict(mlse=bool(MLSE_EN), alpha=alpha)
+    phase = detector_phase(cfg)
+    detector = dict(mlse=bool(MLSE_EN), alpha=alpha, phase_ui=phase)
     snr = floatrx.snr_for_ber(cfg, symbols=200_000, low=16.0, high=34.0, steps=6, **detector)
     at_snr = replace(cfg, snr_db=snr, seed=cfg.seed + 4)
     reference = floatrx.run(at_snr, symbols, **detector)
-    slicer = floatrx.run(at_snr, symbols // 4, 0.0, False)
-    viterbi = reference if MLSE_EN else floatrx.run(at_snr, symbols // 4, alpha, True)
-    return {"snr": snr, "alpha": alpha, "ber": reference.ber, "slicer": slicer.ber, "viterbi": viterbi.ber}
+    slicer = floatrx.run(at_snr, symbols // 4, 0.0, False, phase_ui=phase)
+    viterbi = reference if MLSE_EN else floatrx.run(at_snr, symbols // 4, alpha, True, phase_ui=phase)
+    return {"snr": snr, "alpha": alpha, "phase": phase, "ber": reference.ber, "slicer": slicer.ber,
+            "viterbi": viterbi.ber}
 
 
 async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADAPT_UI // N_LANES):
@@ -231,9 +244,10 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
     channel_args = behind_ctle(channel_args)
     cfg = channel_config(seed, **channel_args)
     reference = float_reference(cfg)
-    dut._log.info("%s float receiver (%s, alpha %.3f): BER %.3g at %.2f dB; float slicer %.3g, float Viterbi %.3g",
-                  label, "Viterbi" if MLSE_EN else "DFE", reference["alpha"], reference["ber"], reference["snr"],
-                  reference["slicer"], reference["viterbi"])
+    dut._log.info("%s float receiver (%s, alpha %.3f, sampled at %.3f UI like the CDR): BER %.3g at %.2f dB; "
+                  "float slicer %.3g, float Viterbi %.3g", label, "Viterbi" if MLSE_EN else "DFE",
+                  reference["alpha"], reference["phase"], reference["ber"], reference["snr"], reference["slicer"],
+                  reference["viterbi"])
     args = dict(channel_args, snr_db=reference["snr"])
     env = await cold_start(dut, seed, phase0_ui=float(np.random.default_rng(seed).random()), **args)
     lock, lock_ui = await wait_lock(env, label)
@@ -746,11 +760,9 @@ def test_top_adapt_exact_sim(case, mlse):
 FULL_KNOWN = {
     ("dfe", "error_rate_long_reach"): "no lock within two million UI at +80 ppm on the long-reach profile",
     ("dfe", "long_run_loops"): "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
-    ("dfe", "optical_eye"): ("BER 1.37e-4 against 1.5 times 8.85e-5 for the floating-point receiver (ratio 1.55) "
-                             "after a cold start on the optical eye; this case passed with the detector on the "
-                             "equalized samples"),
-    ("mlse", "error_rate_adapting"): ("lock comes late at -120 ppm, so the window holds 3,989,088 bits against the "
-                                      "4,000,000 the case requires"),
+    ("mlse", "error_rate_adapting"): ("BER 1.83e-4 against 1.5 times 9.12e-5 for the floating-point Viterbi "
+                                      "receiver at alpha 28/64 (ratio 2.01), with alpha adapted to 13/64 and c[5] "
+                                      "held at 0 in the block"),
     ("mlse", "long_run_loops"): ("the phase wanders by an RMS 3.01 steps about its start against 2 with every loop "
                                  "adapting at +150 ppm"),
 }
