@@ -860,3 +860,150 @@ cases passing and 14 expected failures:
   of the three adapted states (40.5 to 43.5 degrees),
 * the long-reach adapted MSE at the tracking zero (0.63 dB above the best
   phase at ``tau`` 0).
+
+Phase wander over a long run
+----------------------------
+
+``long_run_loops`` in ``test_top_adapt.py`` starts cold at +150 ppm from
+0.81 UI, with a DC offset of 1.5 LSB in the channel and the baseline loop
+on. After lock it runs two million UI with every loop adapting. The phase
+error is the position of the first sample of every word against its
+transmitted symbol, in steps. The case requires an RMS of 2 steps or less
+about the mean of the first 2,048 cycles after lock, and it reports the mean
+of every block of 2,048 cycles against that start.
+
+The channel model scales the interpolator phase by ``1 + epsilon``, with
+``epsilon`` the frequency offset. A reference phase that falls by
+``128*epsilon`` steps per UI therefore drifts away from a sampling point
+that holds its symbol, by ``128*epsilon**2`` steps per UI. At 150 ppm that is
+4.1e-4 steps per cycle, or 5.7 steps over the run. The case took that
+reference (``Channel.ideal_phase_steps``) before, and measured an RMS of
+3.01 steps on ``MLSE_EN`` = 1 and 3.02 steps on ``MLSE_EN`` = 0, with block
+means that rise by 0.85 step per block, as the drift predicts. It now
+takes the transmitter time of every sample from the channel model.
+
+To find a loop that moves the detector zero or the sampling phase, you can
+freeze one loop right after lock. ``JW_LONG_RUN_FREEZE`` names the loops,
+separated by commas. The case polls ``cdr_lock`` every 64 cycles and sets
+the freeze fields as soon as it sees lock, 12 cycles after it in the runs
+below:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``JW_LONG_RUN_FREEZE``
+     - Fields set
+   * - ``levels``
+     - ``LEVEL_CTRL`` level_freeze and alpha_freeze
+   * - ``taps``
+     - ``ADAPT_FREEZE`` bits 23:0
+   * - ``baseline``
+     - ``BL_CTRL`` bl_freeze
+   * - ``agc``
+     - ``AGC_CTRL`` agc_freeze
+
+The ADC-front estimators are off in this case (``EST_CTRL`` at reset), so
+it has no setting for them. Every run below locks 3,256 cycles (468,864 UI)
+after the first valid word on ``MLSE_EN`` = 1 and 3,000 cycles (432,000 UI)
+on ``MLSE_EN`` = 0. The RMS is given with both references. The block means are
+those against the transmitter time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Frozen after lock
+     - RMS, ramp reference
+     - RMS, transmitter time
+     - Block means
+   * - ``MLSE_EN`` = 1
+     - none
+     - 3.01
+     - 0.34
+     - 0.0 0.0 0.0 0.0 0.0 0.0
+   * - ``MLSE_EN`` = 1
+     - levels and ``alpha``
+     - 3.01
+     - 0.34
+     - 0.0 0.0 0.0 0.0 0.0 0.0
+   * - ``MLSE_EN`` = 1
+     - FFE taps
+     - 3.01
+     - 0.34
+     - 0.0 0.0 0.0 0.0 0.0 0.0
+   * - ``MLSE_EN`` = 1
+     - baseline
+     - 3.00
+     - 0.34
+     - 0.0 0.0 0.0 0.0 0.0 0.0
+   * - ``MLSE_EN`` = 1
+     - AGC
+     - 3.01
+     - 0.35
+     - 0.0 0.0 0.0 0.0 0.0 0.0
+   * - ``MLSE_EN`` = 0
+     - none
+     - 3.02
+     - 0.34
+     - 0.0 0.0 0.0 0.0 0.0 0.1
+
+Every block mean against the ramp reference was 0.0, 0.8 or 0.9, 1.7, 2.6,
+3.4 and 4.2 or 4.3 steps. The frozen loop changes neither figure, so no loop
+moves the phase. With the baseline frozen the case fails its baseline check
+only. The loop froze at 0, before it reached the 3 half-LSB of the channel
+offset, and the phase held with that offset left in ``x``.
+
+The case also logs the loop state at every snapshot, about every 1,100
+cycles. The mean ``P`` of each interval comes from the integrator, which
+adds ``P`` shifted right by ``ki_shift`` (8) on every informative word in
+the tracking form, so 256 times its movement per cycle is the mean ``P`` to
+within the rounding. On ``MLSE_EN`` = 1 with nothing frozen:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles after lock
+     - Phase error, ramp reference
+     - Phase error, transmitter time
+     - ``CDR_FREQ``
+     - Mean ``P``
+     - ``c[3]``, ``c[5]``, ``alpha``
+   * - 1,102
+     - 0.00
+     - 0.00
+     - -181,128
+     - (first)
+     - -27, 0, 13
+   * - 4,396
+     - +1.41
+     - +0.05
+     - -181,173
+     - -4
+     - -28, 0, 14
+   * - 8,788
+     - +3.18
+     - 0.00
+     - -181,155
+     - 0
+     - -27, 0, 14
+   * - 13,966
+     - +5.30
+     - -0.03
+     - -181,153
+     - -10
+     - -28, 0, 14
+
+The phase errors are the means over the 1,024 cycles before each snapshot,
+against the first one. Over the whole run ``CDR_FREQ`` stays within 150 of
+-181,150 (2.764 steps per cycle), the mean ``P`` within 45 of zero against a
+detector gain of about 1,500 per step, ``c[3]`` between -28 and -27 and
+``alpha`` between 13/64 and 14/64. With the levels and ``alpha`` frozen,
+``c[5]`` adapts to -3 or -4, and the phase does not move either.
+
+You can run one case from the repository root, for example:
+
+.. code-block:: text
+
+   JW_LONG_RUN_FREEZE=taps python3 -m pytest -s -v dv/tests/test_top_adapt.py -k mlse-long_run_loops
+
+Each run took about 40 seconds.

@@ -73,11 +73,6 @@ Targets not met or not measured
        expected failure)
      - no lock within two million UI at +80 ppm on the long-reach profile
        behind its CTLE, so the BER is not compared
-   * - Loops over a long run (``test_top_adapt.py`` ``long_run_loops``,
-       expected failure on both builds)
-     - with every loop adapting the phase wanders by an RMS 3.01 steps
-       (``MLSE_EN`` = 1, +150 ppm) and 3.03 steps (``MLSE_EN`` = 0) about its
-       start, against 2
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS

@@ -11,7 +11,7 @@ import cocotb
 import simrun
 from rxenv import OUT_LAT, RxEnv, config_writes
 from model import cdr_linear, floatrx
-from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE, OPTICAL_LEVELS,
+from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE, OPTICAL_LEVELS, STEPS_PER_UI,
                            TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, PulseShape)
 from model.dfe import dfe_word
 from model.ffe import ffe_stream
@@ -33,7 +33,9 @@ BER_RATIO = 1.5
 ALPHA_LONG_REACH = 0.3
 
 # registers
-SWAP, STATUS, BL_CTRL, BL_VALUE, SAT_LANE_LIMIT, CDR_CTRL = 0x020, 0x018, 0x050, 0x054, 0x064, 0x400
+SWAP, STATUS, BL_CTRL, BL_VALUE, SAT_LANE_LIMIT = 0x020, 0x018, 0x050, 0x054, 0x064
+AGC_CTRL, AGC_CODE = 0x044, 0x04C
+CDR_CTRL, CDR_GAIN, CDR_FREQ = 0x400, 0x404, 0x430
 STATUS_CAPTURED = 0x2
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
@@ -187,10 +189,16 @@ def mse_db(env, snap):
 # --- lock
 
 def phase_error(env, start, stop):
-    channel = env.channel
-    phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
-    ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
-    return phases - ideal
+    """Return the sampling point of every word's lane 0 against its transmitted symbol, in steps, less phase0.
+
+    The error is taken from the transmitter time of the sample. The channel scales the interpolator
+    phase by 1 + epsilon, so the interpolator phase taken against -128 * epsilon steps per UI drifts
+    by 128 * epsilon**2 steps per UI (5.7 steps over two million UI at 150 ppm) while the sampling
+    point holds.
+    """
+    times = np.asarray(env.word_times[start:stop], dtype=float)
+    symbols = np.arange(start, stop, dtype=float) * env.n_lanes
+    return STEPS_PER_UI * (times - symbols - env.channel.cfg.phase0_ui)
 
 
 async def wait_lock(env, label):
@@ -418,24 +426,87 @@ async def optical_eye(dut):
     assert ber <= BER_RATIO * reference["ber"]
 
 
+# Freeze fields that long_run_loops sets right after lock when JW_LONG_RUN_FREEZE names their loop.
+# The case leaves the ADC-front estimators off, so it has no freeze of its own for them.
+FREEZE_FIELDS = {
+    "levels": (LEVEL_CTRL, (1 << 16) | (1 << 17)),
+    "taps": (ADAPT_FREEZE, (1 << 24) - 1),
+    "baseline": (BL_CTRL, 1 << 1),
+    "agc": (AGC_CTRL, 1 << 1),
+}
+LONG_RUN_FREEZE = [name for name in os.environ.get("JW_LONG_RUN_FREEZE", "").split(",") if name]
+WANDER_BLOCK = 2048
+
+
+async def freeze_loops(env, names):
+    """Set the freeze fields of the named loops, keeping the other fields of each register."""
+    unknown = set(names) - set(FREEZE_FIELDS)
+    if unknown:
+        raise ValueError(f"no freeze field for {sorted(unknown)}")
+    for name in names:
+        addr, bits = FREEZE_FIELDS[name]
+        value = (await env.read(addr)).rdata | bits
+        await env.write(addr, value)
+        env.log.info("long run: %s frozen at cycle %d (%#x = %#x)", name, env.cycle, addr, value)
+
+
+async def long_run_trace(env, stop_cycle, every=SNAPSHOT_CYCLES):
+    """Snapshots of the coefficients with CDR_FREQ and the AGC code, every few cycles until stop_cycle."""
+    found = []
+    while env.cycle < stop_cycle:
+        await env.cycles(min(every, stop_cycle - env.cycle))
+        snap = await read_coefficients(env)
+        snap["freq"] = signed((await env.read(CDR_FREQ)).rdata, 32)
+        snap["agc"] = (await env.read(AGC_CODE)).rdata
+        found.append(snap)
+    return found
+
+
+def integrator_mean_p(found, ki_shift):
+    """Mean P per cycle between snapshots, from the integrator's movement.
+
+    In the tracking form the integrator adds P rounded by 2**ki_shift on every informative word,
+    so its movement over a stretch gives the mean P there to within the rounding.
+    """
+    return [((b["freq"] - a["freq"]) << ki_shift) / (b["cycle"] - a["cycle"]) for a, b in zip(found, found[1:])]
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def long_run_loops(dut):
     """After lock, with every tap but c[4] adapting, the phase does not wander, c[4] holds the anchor and the
     level mean holds (R7, R8)."""
     env = await cold_start(dut, 36, phase0_ui=0.81, ppm=150.0, dc_offset=1.5, baseline=1 | (6 << 4))
     lock, lock_ui = await wait_lock(env, "long run")
-    found = await snapshots(env, env.cycle + LOCK_UI // N_LANES, label="long run")
+    if LONG_RUN_FREEZE:
+        await freeze_loops(env, LONG_RUN_FREEZE)
+    found = await long_run_trace(env, env.cycle + LOCK_UI // N_LANES)
     c3 = [int(snap["taps"][3]) for snap in found]
     c4 = [int(snap["taps"][4]) for snap in found]
     sums = [sum(snap["bank"].level) for snap in found]
     baseline = [snap["baseline"] >> 12 for snap in found]
+
+    # log the loops next to the phase error of each snapshot interval
     error = phase_error(env, lock, env.cycle)
-    reference = error[:2048].mean()
+    ki_shift = (await env.read(CDR_GAIN)).rdata >> 8 & 0x1F
+    mean_p = [float("nan")] + integrator_mean_p(found, ki_shift)
+    for snap, p_mean in zip(found, mean_p):
+        at = snap["cycle"] - lock
+        bank = snap["bank"]
+        env.log.info("long run +%d cycles: phase error %.2f, freq %d, mean P %.0f, c[3] %d, c[5] %d, levels %s, "
+                     "alpha %d, baseline %d, AGC %d", at, float(error[max(at - SNAPSHOT_CYCLES, 0):at].mean()),
+                     snap["freq"], p_mean, snap["taps"][3], snap["taps"][5], bank.level, bank.alpha,
+                     snap["baseline"] >> 12, snap["agc"])
+
+    # wander about the first block after lock, and the block means
+    reference = error[:WANDER_BLOCK].mean()
     wander = float(np.sqrt(np.mean((error - reference) ** 2)))
-    blocks = [float(error[i:i + 2048].mean() - reference) for i in range(0, len(error) - 2047, 2048)]
+    spread = float(np.sqrt(np.mean((error - error.mean()) ** 2)))
+    blocks = [float(error[i:i + WANDER_BLOCK].mean() - reference)
+              for i in range(0, len(error) - WANDER_BLOCK + 1, WANDER_BLOCK)]
     env.log.info("long run: c[3] %d..%d, c[4] %d..%d (anchor %d), level sum %d..%d (LEVEL_MEAN 0), baseline %s",
                  min(c3), max(c3), min(c4), max(c4), MAIN_CURSOR, min(sums), max(sums), baseline[-4:])
-    env.log.info("long run: phase error RMS about the first 2048 cycles %.2f steps, block means %s", wander,
+    env.log.info("long run, frozen after lock: %s; phase error RMS about the first %d cycles %.2f steps (%.2f about "
+                 "the run mean), block means %s", ",".join(LONG_RUN_FREEZE) or "none", WANDER_BLOCK, wander, spread,
                  " ".join(f"{v:.1f}" for v in blocks))
     assert all(value == MAIN_CURSOR for value in c4), f"c[4] left the anchor: {sorted(set(c4))}"
     assert wander <= RMS_TARGET, f"phase wandered: RMS {wander:.2f} steps about its start"
@@ -737,7 +808,13 @@ EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "sw
 def run_case(case, lanes, mlse):
     simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
                "test_top_adapt", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case,
-               extra_env={"JW_ADAPT_LANES": str(lanes), "JW_ADAPT_MLSE": str(mlse)})
+               extra_env={"JW_ADAPT_LANES": str(lanes), "JW_ADAPT_MLSE": str(mlse), **freeze_env(case)})
+
+
+def freeze_env(case):
+    """Pass a loop freeze of the long run on, so that each setting gets its own run folder."""
+    value = os.environ.get("JW_LONG_RUN_FREEZE", "")
+    return {"JW_LONG_RUN_FREEZE": value} if case == "long_run_loops" and value else {}
 
 
 @pytest.mark.parametrize("case, mlse", [
@@ -759,12 +836,9 @@ def test_top_adapt_exact_sim(case, mlse):
 
 FULL_KNOWN = {
     ("dfe", "error_rate_long_reach"): "no lock within two million UI at +80 ppm on the long-reach profile",
-    ("dfe", "long_run_loops"): "the phase wanders with every loop adapting (RMS 3.03 steps about its start, limit 2)",
     ("mlse", "error_rate_adapting"): ("BER 1.83e-4 against 1.5 times 9.12e-5 for the floating-point Viterbi "
                                       "receiver at alpha 28/64 (ratio 2.01), with alpha adapted to 13/64 and c[5] "
                                       "held at 0 in the block"),
-    ("mlse", "long_run_loops"): ("the phase wanders by an RMS 3.01 steps about its start against 2 with every loop "
-                                 "adapting at +150 ppm"),
 }
 
 # The cases of make test. The cold start, the adaptation target, the error rate and the long run
