@@ -69,10 +69,23 @@ Targets not met or not measured
        13/64 the floating-point Viterbi gives 1.76e-4 at the same SNR and
        phase (``floatrx.run`` with ``floatrx.design_taps``, 500,000
        symbols), so the gap is the adapted ``alpha``
+   * - Optical eye on ``MLSE_EN`` = 1 (``test_top_adapt.py``
+       ``optical_eye``, expected failure in ``make test-full``)
+     - BER 1.71e-4 (683 errors in 4,000,320 bits) against 1.5 times 9.78e-5
+       for the floating-point Viterbi receiver at ``alpha`` 28/64 (ratio
+       1.75), with ``alpha`` adapted to 14/64 in the block. The case passes
+       on ``MLSE_EN`` = 0 in ``make test`` (1.10e-4 against 9.0e-5, ratio
+       1.22). Measured with ``python3 -m pytest dv/tests/test_top_adapt.py
+       -k mlse-optical_eye``
    * - Long-reach profile (``test_top_adapt.py`` ``error_rate_long_reach``,
        expected failure)
      - no lock within two million UI at +80 ppm on the long-reach profile
-       behind its CTLE, so the BER is not compared
+       behind its CTLE on ``MLSE_EN`` = 0, so the BER is not compared. On
+       ``MLSE_EN`` = 1 (``make test-full``) the case locks, but ``alpha``
+       adapts to 16/64 against the 0.3 that the profile needs, and the BER
+       is 2.60e-4 against 1.5 times 1.27e-4 (ratio 2.04). Measured with
+       ``python3 -m pytest dv/tests/test_top_adapt.py -k
+       mlse-error_rate_long_reach``
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
