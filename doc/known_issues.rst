@@ -61,20 +61,31 @@ Targets not met or not measured
        ``make test-full`` and were not run on this revision
    * - Error rate after a cold start (``test_top_adapt.py``
        ``error_rate_adapting``, expected failure)
-     - on the ``MLSE_EN`` = 1 build at -120 ppm lock comes late, so the window
-       holds 3,989,088 bits against the 4,000,000 that the case requires
-   * - Optical eye (``test_top_adapt.py`` ``optical_eye``, expected failure)
-     - BER 1.37e-4 against 1.5 times 8.85e-5 for the floating-point receiver
-       (ratio 1.55) after a cold start on the optical eye; passed before
+     - on the ``MLSE_EN`` = 1 build at -120 ppm, BER 1.83e-4 (733 errors in
+       4,000,320 bits) against 1.5 times 9.12e-5 for the floating-point
+       Viterbi receiver at the phase where the detector settles (ratio 2.01).
+       The floating-point receiver takes ``alpha`` 28/64 with ``c[5]`` free,
+       and the block adapts ``alpha`` to 13/64 with ``c[5]`` held at 0. At
+       13/64 the floating-point Viterbi gives 1.76e-4 at the same SNR and
+       phase (``floatrx.run`` with ``floatrx.design_taps``, 500,000
+       symbols), so the gap is the adapted ``alpha``
+   * - Optical eye on ``MLSE_EN`` = 1 (``test_top_adapt.py``
+       ``optical_eye``, expected failure in ``make test-full``)
+     - BER 1.71e-4 (683 errors in 4,000,320 bits) against 1.5 times 9.78e-5
+       for the floating-point Viterbi receiver at ``alpha`` 28/64 (ratio
+       1.75), with ``alpha`` adapted to 14/64 in the block. The case passes
+       on ``MLSE_EN`` = 0 in ``make test`` (1.10e-4 against 9.0e-5, ratio
+       1.22). Measured with ``python3 -m pytest dv/tests/test_top_adapt.py
+       -k mlse-optical_eye``
    * - Long-reach profile (``test_top_adapt.py`` ``error_rate_long_reach``,
        expected failure)
      - no lock within two million UI at +80 ppm on the long-reach profile
-       behind its CTLE, so the BER is not compared
-   * - Loops over a long run (``test_top_adapt.py`` ``long_run_loops``,
-       expected failure on both builds)
-     - with every loop adapting the phase wanders by an RMS 3.01 steps
-       (``MLSE_EN`` = 1, +150 ppm) and 3.03 steps (``MLSE_EN`` = 0) about its
-       start, against 2
+       behind its CTLE on ``MLSE_EN`` = 0, so the BER is not compared. On
+       ``MLSE_EN`` = 1 (``make test-full``) the case locks, but ``alpha``
+       adapts to 16/64 against the 0.3 that the profile needs, and the BER
+       is 2.60e-4 against 1.5 times 1.27e-4 (ratio 2.04). Measured with
+       ``python3 -m pytest dv/tests/test_top_adapt.py -k
+       mlse-error_rate_long_reach``
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
