@@ -241,6 +241,76 @@ def test_cold_start_lock(profile, ppm, phase_index):
         raise simrun.CheckFailed("; ".join(missed))
 
 
+# --- sweep turns inside windows at 16 lanes, as exact_turn_mid_window runs them
+
+TURN_LANES = 16
+TURN_AMPLITUDE = 7.0
+TURN_WINDOW = 6
+TURN_STEP = 40
+TURN_WINDOWS = 100
+
+
+def turn_case(seed, mlse, lock_count=1, capture_frac=None):
+    """Sweep on an offset outside the sweep range at 16 lanes; returns the captures and the share of every
+    counted window before the first capture."""
+    from rxenv import cdr_defaults, config_writes
+    top = TURN_STEP * ((3 << TURN_WINDOW) + (1 << (TURN_WINDOW - 1))) // 2
+    cdr = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * TURN_LANES // N_LANES, sweep_step=TURN_STEP,
+               sweep_limit=top, lock_window=TURN_WINDOW, lock_count=lock_count, lock_min_words=8)
+    if capture_frac is not None:
+        cdr["capture_frac"] = capture_frac
+    frac = cdr_defaults()["capture_frac"] if capture_frac is None else capture_frac
+    channel = Channel(ChannelConfig(n_lanes=TURN_LANES, seed=seed, shape=TESTBENCH_CTLE_SHAPE,
+                                    amplitude=TURN_AMPLITUDE, snr_db=SNR_DB, ppm=200.0, phase0_ui=0.1))
+    model = TopModel(n_lanes=TURN_LANES, mlse_en=bool(mlse))
+    model.window_trace = []
+
+    # program the settings, then acquisition, the enable and the adaptation
+    writes = {AGC_WRITE + index: (addr, value, 0xF) for index, (addr, value) in enumerate(config_writes(cdr))}
+    start = AGC_WRITE + len(writes)
+    writes[start] = (regs.CDR_CTRL, 2, 0xF)
+    writes[start + 1] = (regs.CDR_CTRL, 3, 0xF)
+    writes[start + 2] = (regs.ADAPT_CTRL, regs.RW_REGS[regs.ADAPT_CTRL][1] | 0x7, 0xF)
+    for cycle in range(start + 3 + (TURN_WINDOWS << TURN_WINDOW)):
+        reset = int(cycle >= POR_CYCLES)
+        out = model.outputs()
+        samples = channel.word(out["pi_code"], out["afe_gain_code"])
+        model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
+
+    # share of the sweep that the integral term cancelled in every counted window before a capture
+    need = (TURN_STEP * frac) >> 4
+    shares = [window["res"] / (TURN_STEP * window["nw"]) + need / TURN_STEP for window in model.window_trace
+              if window["counted"] and not window["turn"] and not window["captured"][0]]
+    captures = sum(1 for window in model.window_trace if window["captured"] == (False, True))
+    return {"seed": seed, "mlse": mlse, "captures": captures, "shares": shares}
+
+
+def run_turn(case):
+    return turn_case(*case)
+
+
+def turn_main(args):
+    """Run the 16-lane turn case on a range of seeds on both builds and summarize the captures."""
+    first, last = args.turn_seeds
+    cases = [(seed, mlse, args.turn_lock_count, args.turn_capture_frac)
+             for seed in range(first, last) for mlse in (0, 1)]
+    print(f"{len(cases)} runs of the 16-lane turn case, lock_count {args.turn_lock_count}, "
+          f"capture_frac {args.turn_capture_frac or 'at reset'}", flush=True)
+    results = []
+    with multiprocessing.Pool(args.jobs) as pool:
+        for result in pool.imap_unordered(run_turn, cases):
+            results.append(result)
+            print(f"[{len(results)}/{len(cases)}] seed {result['seed']}, MLSE_EN {result['mlse']}: "
+                  f"{result['captures']} captures, {len(result['shares'])} windows before", flush=True)
+    for mlse in (0, 1):
+        group = [r for r in results if r["mlse"] == mlse]
+        shares = np.asarray([s for r in group for s in r["shares"]])
+        print(f"MLSE_EN {mlse}: {sum(1 for r in group if r['captures'])} of {len(group)} seeds captured; window "
+              f"share before a capture: {len(shares)} windows, mean {shares.mean():.3f}, std {shares.std():.3f}, "
+              f"largest {shares.max():.3f}, {100 * np.mean(shares > 15 / 16):.1f} % above 15/16")
+    return 0
+
+
 # --- full set outside CI
 
 def phase_order(count):
@@ -261,7 +331,13 @@ def main():
     parser.add_argument("--output", default=str(RESULTS / "lock_runs.jsonl"))
     parser.add_argument("--write", nargs="*", default=[], metavar="ADDR=VALUE",
                         help="register writes before the cold start, in place of reset values")
+    parser.add_argument("--turn-seeds", nargs=2, type=int, metavar=("FIRST", "END"),
+                        help="run the 16-lane turn case on these seeds instead of the cold starts")
+    parser.add_argument("--turn-lock-count", type=int, default=1)
+    parser.add_argument("--turn-capture-frac", type=int, default=None)
     args = parser.parse_args()
+    if args.turn_seeds:
+        return turn_main(args)
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
