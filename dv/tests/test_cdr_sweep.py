@@ -39,10 +39,6 @@ KNOWN_ZEROS = {
     ("tracking", "cold", "optical"): COLD_TRACKING,
 }
 KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
-SLIP_AGAINST_DRIVE = ("the held adapted slip mean is above a third of the drive of 6,144 at sweep_step 48 and "
-                      "acq_ki_shift 7")
-KNOWN_SLIP = {("adapted", "testbench"): SLIP_AGAINST_DRIVE, ("adapted", "long reach"): SLIP_AGAINST_DRIVE,
-              ("adapted", "optical"): SLIP_AGAINST_DRIVE}
 KNOWN_SIDE_LOBES = {("cold", "testbench"): "the upward side lobe of the testbench cold state reaches -9,250 per "
                                            "informative word, 1.51 times the drive of 6,144"}
 ACQUISITION_MARGIN = ("the acquisition form keeps 40.5 to 47.1 degrees at acq_kp_shift 0 and acq_ki_shift 7, "
@@ -166,25 +162,78 @@ def test_zero_kept_by_adaptation(name):
     check(abs(cdr_sweep.wrap_step(end - start)) <= FORM_STEP_LIMIT, f"zero moved {end - start:+.1f} steps")
 
 
-@pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_SLIP), ids=[case_id(c) for c in PAIR_CASES])
+@functools.lru_cache(maxsize=None)
+def capture_table(state, name):
+    """Return the per-word acquisition table of one profile and state, built once per test session."""
+    start = time.time()
+    table = cdr_sweep.CaptureTable(cdr_sweep.profile_named(name), state)
+    print(f"built the {state} capture table of {name} in {time.time() - start:.1f} s, zero at step {table.zero:+.1f}")
+    return table
+
+
+def describe_shares(values):
+    return f"{len(values)} runs, mean {values.mean():.3f}, std {values.std():.3f}, worst {values.max():.3f}"
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
 def test_slip_mean(state, name):
+    """A loop that slips on a downward pass stays below the capture share of the rule."""
+    share = cdr_sweep.CAPTURE_RULE["capture_frac"] / 16
+
+    # run the adapted state for one window before the restore, as relock_timeout 1 does
+    if state == "cold":
+        tables, switch = (capture_table("cold", name),), None
+    else:
+        tables, switch = (capture_table("adapted", name), capture_table("cold", name)), cdr_sweep.RESTORE_CYCLE
+    runs, windows = cdr_sweep.slip_shares(tables, switch)
+    bound = runs.mean() + cdr_sweep.SLIP_SIGMAS * runs.std()
+    print(f"{name}, {state} state, downward slip: {describe_shares(runs)}; one window: {describe_shares(windows)}")
+    print(f"mean + {cdr_sweep.SLIP_SIGMAS} std {bound:.3f} against the capture share {share:.4f}, "
+          f"margin {share - bound:.3f}")
+    check(len(runs) >= 500, f"only {len(runs)} slipping runs")
+    check(bound < share, f"slip share {bound:.3f} at {cdr_sweep.SLIP_SIGMAS} std against {share:.4f}")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_capture_share_tracking(state, name):
+    """A loop that holds the sweep, also with 1 MHz jitter and at the frequency limit, clears the capture share."""
+    share = cdr_sweep.CAPTURE_RULE["capture_frac"] / 16
+    runs = cdr_sweep.tracking_shares(capture_table(state, name))
+    missed = float(np.mean(runs <= share))
+    print(f"{name}, {state} state, tracking: {len(runs)} runs, mean {runs.mean():.3f}, std {runs.std():.3f}, "
+          f"lowest {runs.min():.3f}, {100 * missed:.1f} % of the runs at or below the capture share {share:.4f}")
+    check(len(runs) >= 500, f"only {len(runs)} tracking runs")
+    check(runs.mean() - runs.std() > share, f"mean {runs.mean():.3f} less one std against {share:.4f}")
+    check(missed < 0.25, f"{100 * missed:.1f} % of the runs miss the capture share")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_acquisition_reach(state, name):
     cfg = cdr_linear.register_defaults()
     drive = cfg["cdr_sweep_step"] << cfg["cdr_acq_ki_shift"]
     summary = sweep_summary(state, name)
 
-    # judge a slip on the state that the loop holds while it slips
-    # The taps and alpha hold while the loop is not captured, so the adapted state is held at its zero.
+    # judge the adapted state on the receiver held at its zero
     if state == "cold":
-        found = summary["forms"]["acquisition"]
-        slip, low, high = found["slip"], found["low"], found["high"]
+        values = [point["acquisition"] for _, point in summary["table"]]
     else:
-        slip = summary["held slip"]["acquisition"]
         values = [point["acquisition"] for _, point in summary["held table"]]
-        low, high = min(values), max(values)
-    print(f"{name}, {state} state: acquisition slip mean {slip:.0f}, P from {low:.0f} to {high:.0f}, "
-          f"against the drive {drive} of the sweep")
-    check(abs(slip) < drive / 3, f"slip mean {slip:.0f} against a third of {drive}")
+    low, high = min(values), max(values)
+    print(f"{name}, {state} state: acquisition P from {low:.0f} to {high:.0f} against the drive {drive}")
     check(high >= drive and low <= -drive, f"P from {low:.0f} to {high:.0f} against {drive}")
+
+
+RULE_RESETS = {"capture_frac": "capture_frac still resets to 12 in the register model and the RTL",
+               "relock_timeout": "relock_timeout still resets to 96 in the register model and the RTL"}
+
+
+@pytest.mark.parametrize("field", [pytest.param(field, marks=simrun.known_failure(RULE_RESETS[field]))
+                                   for field in sorted(cdr_sweep.CAPTURE_RULE)], ids=sorted(cdr_sweep.CAPTURE_RULE))
+def test_capture_rule_resets(field):
+    expected = cdr_sweep.CAPTURE_RULE[field]
+    value = cdr_linear.register_defaults()[field]
+    print(f"{field}: reset {value}, capture rule {expected}")
+    check(value == expected, f"{field} resets to {value}, the capture rule needs {expected}")
 
 
 @pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_SIDE_LOBES), ids=[case_id(c) for c in PAIR_CASES])
