@@ -178,9 +178,10 @@ The sweeps are judged by five rules:
 * The zeros of the two forms lie within 6 steps of each other, the most that
   ``pi_code`` moves in one cycle.
 * The adapted MSE at the tracking zero is within 0.5 dB of the best phase.
-* The slip mean of the acquisition form stays below a third of the sweep
-  drive ``sweep_step * 2**acq_ki_shift`` (6,144 at the reset values), and
-  its ``P`` reaches that drive in both directions.
+* The ``P`` of the acquisition form reaches the sweep drive
+  ``sweep_step * 2**acq_ki_shift`` (6,144 at the reset values) in both
+  directions, and a loop that slips on a downward pass stays below the
+  capture share of its runs (see Capture against the slip).
 * In each sweep direction the main lobe of the acquisition form holds the
   drive, and no side lobe reaches half of it. A downward sweep is held by
   the positive lobe before the stable zero and an upward sweep by the
@@ -767,22 +768,300 @@ with the designed taps and the default levels on the testbench profile. The
 top-level jitter-transfer test forms its prediction from the gain that it
 measures in the same way.
 
-Slip on the adapted state
--------------------------
+Capture against the slip
+------------------------
 
-After a loss of lock the taps and ``alpha`` hold, and the sweep resumes in
-the acquisition form on the adapted receiver. Held over one UI, its slip mean
-is 3,482 to 4,765, or 0.57 to 0.78 of the drive of 6,144, and it reaches
--43,915 to -51,771 and 37,957 to 43,682 in the two directions. A capture
-needs the integral term to cancel 12/16 of the sweep (``capture_frac``),
-which is 0.75 of the drive. The slip mean is positive, so it pulls with an
-upward sweep and cannot look like a capture there. On a downward sweep it
-pulls against the sweep, and on the long-reach profile (0.78) it exceeds
-what a capture needs. A downward pass over the adapted long-reach receiver,
-after a turn at the top, can therefore capture a slipping loop before the
-banks are restored. The testbench (0.63) and optical (0.57) profiles stay
-below the capture share. No run of the cycle-accurate model has measured
-this case.
+A capture run judges the share of the sweep that the integral term cancels,
+which is the sum of the integral term, signed against the sweep, over
+``sweep_step`` times the informative words of the run. A run captures when
+this share is above ``capture_frac/16``. A loop that holds the sweep cancels
+a share of 1 on average, and a run falls short of 1 only by the movement of
+the integrator over it. A loop that slips cancels its slip pull, which is
+positive on every profile, so it pulls against a downward sweep and with an
+upward one. On a downward sweep toward the channel, beyond the beat at which
+the averaged drive of the loop reverses, the pull is larger still. The
+capture rule therefore takes two reset values:
+
+* ``capture_frac`` resets to 15, so a run captures above a share of 0.9375.
+* ``relock_timeout`` resets to 1, so the banks are restored at the first
+  judging cycle after a loss of lock. The sweep then runs on the held
+  adapted receiver for one window, and on the committed banks after it.
+
+The rule holds only while the committed banks hold the reset values. If you
+commit adapted taps, a sweep after a loss of lock runs on them, and the
+adapted figures below apply to it.
+
+The margins of the rule are checked by ``test_cdr_sweep.py`` on the loop
+model described below. ``test_slip_mean`` takes the downward passes, in which
+the slip pull works against the sweep, and checks the mean plus four
+standard deviations of the slipping runs against 0.9375. On the adapted
+state the first window runs on the held adapted receiver and the rest on
+the cold one, as after a loss of lock. ``test_capture_share_tracking``
+checks that the mean of the tracking runs, with jitter and at the limit,
+less one standard deviation clears 0.9375, and that fewer than a quarter of
+them fall short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - State
+     - Slip, mean + 4 std
+     - Slip margin
+     - Tracking, mean - std
+     - Tracking runs short
+   * - Testbench
+     - cold
+     - 0.812
+     - 0.126
+     - 0.956
+     - 7.2 %
+   * -
+     - adapted, restored
+     - 0.858
+     - 0.079
+     - 0.959
+     - 5.8 %
+   * - Long reach
+     - cold
+     - 0.626
+     - 0.312
+     - 0.951
+     - 10.7 %
+   * -
+     - adapted, restored
+     - 0.669
+     - 0.268
+     - 0.956
+     - 7.7 %
+   * - Optical
+     - cold
+     - 0.765
+     - 0.172
+     - 0.957
+     - 6.8 %
+   * -
+     - adapted, restored
+     - 0.771
+     - 0.167
+     - 0.960
+     - 5.6 %
+
+A tracking run that falls short delays the capture by one run, while a false
+capture costs ``capture_timeout`` windows, so the rule keeps its margin on
+the slipping side.
+
+Capture runs on a loop model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shares were measured on a loop model, not on the cycle-accurate model
+(``python3 -m model.cdr_sweep --capture``, the first part of its output).
+The model takes the acquisition ``P`` and the outer count of one word per
+cycle from a table of every word of a 2^18-symbol record at every
+interpolator step, built with the detector of the sweeps and the integer
+normalization of the block. It runs the integer loop filter of the
+acquisition form with the sweep, at the reset values and 144 lanes, with the
+whole loop delay of 18 cycles. The cold state is the receiver of the sweeps.
+The adapted state is the receiver fitted at the acquisition zero, rounded to
+the register grids and held over the phase. A run slips when its phase moves
+by one UI or more (a beat of 18 ppm or more) and tracks when it moves by less
+than a quarter UI. The slipping runs come from sweeps past a channel 100 ppm
+beyond either end of the range and from sweeps onto a channel at -100, 0 and
++100 ppm. The tracking runs hold the sweep at -100 and +100 ppm in both
+directions, and at an offset equal to a frequency limit of 200 ppm (on the
+downward pass after the turn at the top, and on the upward pass from the
+preset), each with and without 0.04 UI of sinusoidal jitter at 1 MHz. Every
+alignment of three windows without a turn counts as a run.
+
+.. list-table:: Shares of runs of three windows, and of one window
+   :header-rows: 1
+
+   * - Profile
+     - State
+     - Downward slip, mean and std
+     - Downward slip, worst
+     - Upward slip, worst
+     - Tracking, std
+     - Tracking, lowest
+     - One window, downward slip std and worst
+   * - Testbench
+     - cold
+     - 0.374, 0.118
+     - 0.904
+     - 0.039
+     - 0.030 to 0.044
+     - 0.865
+     - 0.229, 2.06
+   * -
+     - adapted, held
+     - 0.792, 0.270
+     - 1.546
+     - 0.056
+     - 0.026 to 0.040
+     - 0.878
+     - 0.387, 2.45
+   * - Long reach
+     - cold
+     - 0.239, 0.093
+     - 0.561
+     - 0.109
+     - 0.031 to 0.046
+     - 0.858
+     - 0.188, 1.41
+   * -
+     - adapted, held
+     - 0.487, 0.288
+     - 1.316
+     - 0.448
+     - 0.030 to 0.044
+     - 0.866
+     - 0.399, 1.67
+   * - Optical
+     - cold
+     - 0.282, 0.108
+     - 0.631
+     - 0.035
+     - 0.027 to 0.043
+     - 0.883
+     - 0.213, 1.98
+   * -
+     - adapted, held
+     - 0.656, 0.288
+     - 1.375
+     - 0.315
+     - 0.025 to 0.040
+     - 0.882
+     - 0.380, 2.16
+
+Every tracking case has a mean share of 1.000. The slipping runs hold 2,655
+to 3,630 downward and 1,011 to 1,684 upward runs per profile and state, and
+the tracking runs 750 to 1,488 per case.
+
+On the cold state the worst downward slip stays below 0.9375 by 0.034
+(testbench), 0.377 (long reach) and 0.307 (optical), and its mean plus four
+standard deviations by 0.09, 0.33 and 0.22. The worst runs come from
+downward passes toward a channel 50 to 100 ppm below, where the averaged
+drive of the loop already pushes away from the channel. An upward slip never comes near the capture share. On the held adapted
+receiver a downward slip reaches 1.3 to 1.5, so no ``capture_frac`` can
+separate it from a loop that tracks. That receiver must not be swept, which
+is why the banks are restored after one window.
+
+A loop that tracks clears 0.9375 by 0.0625 on average, which is 1.4 to 2.5
+standard deviations of its runs. Single runs can fall short (the lowest lie
+at 0.86 to 0.88), but the loop keeps holding the sweep and captures in a
+later run. The jitter adds little at 1 MHz, because three windows (384
+cycles, 1.04 us) span about one period of it. At other jitter frequencies a
+run of a loop that tracks spreads further and captures can come later. The
+script measures 1 MHz only.
+
+One window alone spreads far more than a run, with a standard deviation of
+0.19 to 0.40 for a slip and up to 0.68 for a loop that tracks with jitter, so
+a ``lock_count`` of 1 separates neither loop at any ``capture_frac``. At 16
+lanes a word holds fewer outer pairs and a window spreads further still,
+which is why ``exact_turn_mid_window`` captures outside the sweep range with
+``lock_count`` 1.
+
+First captures of whole passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop model also runs whole passes with the capture rule, up from the
+bottom and down from the top onto channels at -200, -100, 0, +100 and
++200 ppm, from 16 phases, with and without the jitter, and the two limit
+cases (``python3 -m model.cdr_sweep --capture --outcome-seeds 16``, 300
+seconds with two processes). After a capture the sweep stops, and the
+capture is true when the phase moves by less than a quarter UI over the last
+8 of the 24 windows that follow. The restored state runs its first window on
+the held adapted receiver and the rest on the cold one, from cycle 144, as
+``relock_timeout`` 1 does after a loss of lock. The table gives the false
+captures of the 160 downward passes of each profile and state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - State
+     - ``capture_frac`` 12
+     - 13
+     - 14
+     - 15
+   * - Testbench
+     - cold
+     - 24
+     - 7
+     - 4
+     - 1
+   * -
+     - adapted, held
+     - 128
+     - 128
+     - 128
+     - 128
+   * -
+     - restored
+     - 42
+     - 20
+     - 10
+     - 3
+   * - Long reach
+     - cold
+     - 0
+     - 0
+     - 0
+     - 0
+   * -
+     - adapted, held
+     - 116
+     - 111
+     - 106
+     - 95
+   * -
+     - restored
+     - 4
+     - 1
+     - 0
+     - 0
+   * - Optical
+     - cold
+     - 1
+     - 0
+     - 0
+     - 0
+   * -
+     - adapted, held
+     - 128
+     - 128
+     - 127
+     - 123
+   * -
+     - restored
+     - 9
+     - 5
+     - 1
+     - 0
+
+No upward pass captured falsely in any state, and every capture of the limit
+cases is true. The passes that miss capture are the same at every
+``capture_frac`` but two (a long-reach cold limit case and a long-reach
+upward pass, each one more at 15). Against ``capture_frac`` 12, a value of 15
+delays a true capture by 128 cycles on average and by 384 cycles (one run)
+at the 95th percentile. Two of 4,078 captures came more than three runs
+later, one of them a long-reach cold upward pass at -100 ppm that missed the
+channel at 15 and captured on the way down, 7,296 cycles later.
+
+At 15 the testbench receiver still captures falsely on 1 of 160 cold and 3
+of 160 restored downward passes. The restored passes add the first capture
+run after a loss of lock, which still holds the window on the adapted
+receiver. Clearing the capture run at the bank restore would bring them to
+1 of 160 (the state ``cleared`` of the script), but the capture run is not
+changed. A downward sweep after a loss of lock follows only a capture on a
+downward pass, after a first pass that missed or at an offset at the
+frequency limit, and a false capture is dropped by the capture timeout.
+
+Because the banks now return after every loss of lock, a relock adapts the
+taps again from the committed banks, also where the loop never slipped. The
+offset step from +200 to -200 ppm at 144 lanes (``test_top_cdr.py``
+``offset_step``) relocked at the old reset values 4,274 cycles after the step,
+on the held adapted receiver. It was not run with the new values.
 
 Lock detector settings
 ----------------------
@@ -837,25 +1116,40 @@ comparison with a floor of 2 above used ``--states cold --norm-msb-min 2``).
 The linearized loop takes the reset values of the register model, and you
 can replace one with ``--set`` (for example ``--set cdr_ki_shift=7``).
 
+The capture runs and the passes of Capture against the slip come from the
+loop model of the sweep script:
+
+.. code-block:: text
+
+   python3 -m model.cdr_sweep --capture
+
+It prints the shares of the slipping and tracking runs of every profile and
+state, per run and per window, and then the true, false and missed captures
+of the passes for ``capture_frac`` 12 to 15. ``--outcome-seeds`` sets the
+phases of every pass (default 8).
+
 ``dv/tests/test_cdr_sweep.py`` checks the CTLE rule and amplitudes, the
 long-reach ``alpha`` and the BER at each error-rate SNR. On the sweeps it
 checks one stable zero per form and state, the two zeros within 6 steps, the
-zero of the adapted state within 6 steps of the cold-state zero, the slip
-mean and the reach of the acquisition form against the drive, the side lobes
-against half the drive, the adapted MSE at the tracking zero and the phase
-margins at the register reset values. It sweeps the cold state with 2^20
-symbols per phase, because the testbench slip mean there lies within 1 % of
-a third of the drive, and the adapted state with 2^17, which agrees with 2^20 within 0.1
-step in the zeros, 1 % in ``Kd`` and 0.02 dB in the MSE. At the reset
-values (``sweep_step`` 48, ``acq_kp_shift`` 0, ``acq_ki_shift`` 7) it took 85
-seconds together with ``test_model_selfcheck.py`` (``pytest -n 2``), with 72
-cases passing and 14 expected failures:
+zero of the adapted state within 6 steps of the cold-state zero, the reach
+of the acquisition form against the drive, the side lobes against half the
+drive, the adapted MSE at the tracking zero and the phase margins at the
+register reset values. On the loop model it checks the margins of the
+capture rule (see Capture against the slip), and it checks that the register
+model resets ``capture_frac`` and ``relock_timeout`` to the values of the
+rule. It sweeps the cold state with 2^20 symbols per phase, because its
+long-reach lobes lie within 5 % of the drive, and the adapted state with
+2^17, which agrees with 2^20 within 0.1 step in the zeros, 1 % in ``Kd`` and
+0.02 dB in the MSE. At the reset values (``sweep_step`` 48, ``acq_kp_shift``
+0, ``acq_ki_shift`` 7) it took 97 seconds together with
+``test_model_selfcheck.py`` (``pytest -n 2``), with 87 cases passing and 13
+expected failures:
 
 * the second acquisition zero of the testbench cold state,
 * the three tracking zeros of the cold state on each profile,
-* the held slip mean of the adapted state on each profile, 3,461 to 4,740
-  against a third of the drive of 6,144,
 * the upward side lobe of the testbench cold state (1.51 times the drive),
+* the reset values of ``capture_frac`` and ``relock_timeout``, still 12 and
+  96 against the 15 and 1 of the capture rule,
 * the acquisition phase margin of the cold testbench and optical states and
   of the three adapted states (40.5 to 43.5 degrees),
 * the long-reach adapted MSE at the tracking zero (0.63 dB above the best

@@ -85,9 +85,11 @@ Targets not met or not measured
        from 232,344 to 233,857; not analysed
    * - Offset step from +200 to -200 ppm (``test_top_cdr.py``
        ``offset_step``, expected failure)
-     - after the step lock is not regained (RMS 9,029 steps); review finding
-       M1 (the slip mean of the acquisition form on the adapted state against
-       the pull margin) is the likely cause
+     - lock is regained 4,274 cycles after the step (``MLSE_EN`` = 0, cycle
+       8,822, on the held adapted receiver), but the test takes the lock that
+       is still set at the step, before the loss, as the relock and measures
+       the RMS phase error from the step through the slip (9,029 steps), so
+       the check fails on its own bookkeeping
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
@@ -105,9 +107,9 @@ Targets not met or not measured
    * - Turns inside windows on the ``MLSE_EN`` = 1 build
        (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
      - with ``lock_count`` 1 a single window captures on an offset outside
-       the sweep range, because the positive slip mean of the acquisition
-       form cancels the pull margin; bit-exact against the model; passed
-       before
+       the sweep range; the share of one window spreads far beyond any capture
+       share at 16 lanes, and the model captures on most seeds of both builds
+       (see :doc:`cdr`); bit-exact against the model; passed before
    * - Tracking-only lock at 16 lanes (``test_top_cover.py``
        ``single_level_hold``, ``lock_loss_irq`` and ``prbs_loss_irq``,
        expected failures)
@@ -126,8 +128,9 @@ Targets not met or not measured
        the tracking zero of the long-reach profile is 0.63 dB above the best
        phase, against 0.5 (a ``TAU`` of -4 gives 0.43 dB, see :doc:`cdr`);
        the upward side lobe of the cold testbench state reaches 1.51 times the
-       drive of 6,144, against half; the slip mean of the held adapted state
-       is above a third of the drive on all three profiles; and the
+       drive of 6,144, against half; ``capture_frac`` and ``relock_timeout``
+       still reset to 12 and 96 against the 15 and 1 of the capture rule
+       (``test_capture_rule_resets``); and the
        acquisition form keeps 40.5 to 47.1 degrees of phase margin at
        ``acq_kp_shift`` 0 and ``acq_ki_shift`` 7, below the 45 degrees that
        the architecture asks of the tracking loop, which has 56.0 to 57.2
@@ -287,12 +290,13 @@ Weaknesses found by review or by the tests
        figures). The cold start enables the CDR only after the AGC has
        settled; no test drives an overshoot during acquisition
    * - Slip mean on the adapted state (review finding M1)
-     - with the adapted receiver held, the slip mean of the acquisition form
-       is 0.57 to 0.78 of the drive of 6,144 on the floating-point sweeps, and
-       the long-reach value is above the 0.75 that capture needs, so a pass of
-       the sweep after a loss of lock can capture a slipping long-reach loop.
-       The false capture of ``exact_turn_mid_window`` on ``MLSE_EN`` = 1 is a
-       case of the same bias
+     - the capture rule (``capture_frac`` 15, ``relock_timeout`` 1) is not in
+       the register model or the RTL yet. At the present resets a downward
+       pass on the held adapted receiver captures a slipping loop on most
+       passes at any ``capture_frac``, and on the cold testbench receiver on 5
+       of 80 passes (loop model, see :doc:`cdr`). With the rule, the first
+       capture run after a loss of lock still holds one window on the adapted
+       receiver
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
