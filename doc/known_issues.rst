@@ -293,10 +293,10 @@ Weaknesses found by review or by the tests
      - the capture rule (``capture_frac`` 15, ``relock_timeout`` 1) is not in
        the register model or the RTL yet. At the present resets a downward
        pass on the held adapted receiver captures a slipping loop on most
-       passes at any ``capture_frac``, and on the cold testbench receiver on 5
-       of 80 passes (loop model, see :doc:`cdr`). With the rule, the first
-       capture run after a loss of lock still holds one window on the adapted
-       receiver
+       passes at any ``capture_frac``, and on the cold testbench receiver on
+       24 of 160 passes (loop model, see :doc:`cdr`). With the rule, 1 of 160
+       cold and 3 of 160 restored testbench downward passes still capture
+       falsely, because a run of three windows cannot reach a larger share
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
