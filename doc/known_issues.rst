@@ -296,7 +296,7 @@ Weaknesses found by review or by the tests
        passes at any ``capture_frac``, and on the cold testbench receiver on
        24 of 160 passes (loop model, see :doc:`cdr`). With the rule, 1 of 160
        cold and 3 of 160 restored testbench downward passes still capture
-       falsely, because a run of three windows cannot reach a larger share
+       falsely, and 15 is the largest value of the 4-bit ``capture_frac``
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
