@@ -959,7 +959,8 @@ def slip_shares(tables, switch=None, skip=0, cfg=None, seeds=4):
             cycles = int((top + ppm * FREQ_PER_PPM) / 35) if ppm < top / FREQ_PER_PPM else int(2 * top / 35)
             run = LoopRun(ppm, top, 1, cycles, phase, seed=600 + seed)
             found = loop_windows(tables[0], run, cfg, tables[-1], switch)[skip:]
-            runs += [r["share"] for r in capture_runs(found, count, cfg) if abs(r["slip"]) >= SLIP_UI and r["direction"]]
+            runs += [r["share"] for r in capture_runs(found, count, cfg)
+                     if abs(r["slip"]) >= SLIP_UI and r["direction"]]
             windows += [r["share"] for r in capture_runs(found, 1, cfg)
                         if abs(r["slip"]) >= SLIP_UI / count and r["direction"]]
     return np.asarray(runs), np.asarray(windows)
