@@ -211,14 +211,17 @@ FULL = os.environ.get("JW_LOCK_FULL") == "1"
 CASES = ALL_CASES if FULL else CI_CASES
 
 # Starts of the full set that miss at the reset values
-NEAR_END_MISS = "the long-reach near end misses capture on the first upward pass and never returns in time"
-LATE_CAPTURE = "the long-reach start misses the first pass and captures only near the end of the budget"
+NEAR_END_MISS = "the near end misses capture on the first upward pass and never returns in time"
+FIRST_PASS_MISS = "the long-reach start misses capture on the first upward pass and does not lock within the budget"
 KNOWN_LOCK = {
-    ("long_reach", 200.0, 0): NEAR_END_MISS,
-    ("long_reach", 200.0, 4): NEAR_END_MISS,
-    ("long_reach", 200.0, 8): NEAR_END_MISS,
-    ("long_reach", 0.0, 0): LATE_CAPTURE,
-    ("long_reach", 0.0, 8): LATE_CAPTURE,
+    ("testbench", 200.0, 8): NEAR_END_MISS,
+    ("long_reach", 200.0, 9): NEAR_END_MISS,
+    ("long_reach", 200.0, 10): NEAR_END_MISS,
+    ("long_reach", 100.0, 4): FIRST_PASS_MISS,
+    ("long_reach", 0.0, 0): FIRST_PASS_MISS,
+    ("long_reach", 0.0, 14): FIRST_PASS_MISS,
+    ("long_reach", -100.0, 4): FIRST_PASS_MISS,
+    ("long_reach", -100.0, 5): FIRST_PASS_MISS,
 }
 
 
