@@ -44,15 +44,18 @@ Targets not met or not measured
      - Reason
    * - Cold start at every phase and offset (``test_top_loop_model.py``)
      - on the cycle-accurate model, from a cold start that programs nothing
-       about the channel (AGC first, ``c[4]`` = 128, every other tap 0), 77
-       of 80 starts over 8 phases at -200, -100, 0, +100 and +200 ppm on the
+       about the channel (AGC first, ``c[4]`` = 128, every other tap 0), 152
+       of 160 starts over 16 phases at -200, -100, 0, +100 and +200 ppm on the
        testbench and long-reach profiles lock within two million UI with at
-       least a tenth left (worst 1,703,376 UI, RMS 0.61 steps or less). The
-       three long-reach starts at -100 ppm from 0.125 and 0.375 UI and at
-       0 ppm from 0.5 UI do not capture on the first pass of the sweep, and
-       the second pass does not fit the budget. ``make test`` runs the far
-       end on each profile; ``JW_LOCK_FULL=1`` runs all 80, and they were not
-       run again after the last reset changes
+       least a tenth left (worst 1,758,672 UI, 12.1 % left, RMS 0.65 steps or
+       less); over the 8 phases of 0 to 0.875 UI, 74 of 80 lock. The starts
+       at testbench +200 ppm from 0.5 UI and long reach +200 ppm from 0.5625
+       and 0.625 UI, +100 ppm from 0.25 UI, 0 ppm from 0 and 0.875 UI and
+       -100 ppm from 0.25 and 0.3125 UI do not capture on the first pass of
+       the sweep, and the second pass does not fit the budget. With the
+       capture rule (``capture_frac`` 15, ``relock_timeout`` 1) the same 152
+       starts lock, 52 of them later by up to 73,728 UI. ``make test`` runs
+       the far end on each profile and ``JW_LOCK_FULL=1`` runs all 160
    * - Cold starts on the RTL at 144 lanes
      - ``make test`` runs the ``MLSE_EN`` = 1 build from two of eight phases
        at -200 and +200 ppm, and every phase locks. The eight-phase sets on
@@ -112,8 +115,9 @@ Targets not met or not measured
        the tracking zero of the long-reach profile is 0.63 dB above the best
        phase, against 0.5 (a ``TAU`` of -4 gives 0.43 dB, see :doc:`cdr`);
        the upward side lobe of the cold testbench state reaches 1.51 times the
-       drive of 6,144, against half; the slip mean of the held adapted state
-       is above a third of the drive on all three profiles; and the
+       drive of 6,144, against half; ``capture_frac`` and ``relock_timeout``
+       still reset to 12 and 96 against the 15 and 1 of the capture rule
+       (``test_capture_rule_resets``); and the
        acquisition form keeps 40.5 to 47.1 degrees of phase margin at
        ``acq_kp_shift`` 0 and ``acq_ki_shift`` 7, below the 45 degrees that
        the architecture asks of the tracking loop, which has 56.0 to 57.2
@@ -279,12 +283,13 @@ Weaknesses found by review or by the tests
        figures). The cold start enables the CDR only after the AGC has
        settled; no test drives an overshoot during acquisition
    * - Slip mean on the adapted state (review finding M1)
-     - with the adapted receiver held, the slip mean of the acquisition form
-       is 0.57 to 0.78 of the drive of 6,144 on the floating-point sweeps, and
-       the long-reach value is above the 0.75 that capture needs, so a pass of
-       the sweep after a loss of lock can capture a slipping long-reach loop.
-       The false capture of ``exact_turn_mid_window`` on ``MLSE_EN`` = 1 is a
-       case of the same bias
+     - the capture rule (``capture_frac`` 15, ``relock_timeout`` 1) is not in
+       the register model or the RTL yet. At the present resets a downward
+       pass on the held adapted receiver captures a slipping loop on most
+       passes at any ``capture_frac``, and on the cold testbench receiver on
+       24 of 160 passes (loop model, see :doc:`cdr`). With the rule, 1 of 160
+       cold and 3 of 160 restored testbench downward passes still capture
+       falsely, and 15 is the largest value of the 4-bit ``capture_frac``
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
