@@ -152,16 +152,16 @@ Targets not met or not measured
        on two cores is not shown on this revision
    * - Mutants
      - ``dv/mutants.tsv`` holds 44 mutants over every unit, and
-       ``dv/mutants_known.tsv`` lists the two that are neither killed nor
-       proved. Mutant 12 (one pass past the last lane group of
-       ``jw_cdr_detector.sv``) survives every case of ``test_cdr_unit.py``
-       and has not been analysed or proved; the detector was rewritten and
-       its lane-group loops keep the text of the row. Mutant 29 is waived,
+       ``dv/mutants_known.tsv`` lists the one that is neither killed nor
+       proved. Mutant 29 is waived,
        because its extra loop iteration reads one element past an array,
-       which Verilator reads as 0 and synthesis leaves undefined. Rows 51 and
+       which Verilator reads as 0 and synthesis leaves undefined. Mutant 12
+       (one pass past the last lane group of ``jw_cdr_detector.sv``) writes
+       only a group past the end of the group sums, which is ignored, and
+       ``dv/eqy/mutant_12.eqy`` proves it equivalent at 32 lanes. Rows 51 and
        52 (the shared ``jw_clamp`` function and ``jw_add_tree``) are proved
-       equivalent by ``dv/eqy/`` and row 53 is killed; the eqy proofs run
-       with ``make mutant-proofs``, not in CI. The line numbers of several
+       equivalent by ``dv/eqy/`` as well, and row 53 is killed. The eqy
+       proofs run with ``make mutant-proofs``, not in CI. The line numbers of several
        rows no longer point at their text, and the runner finds those lines by
        the text nearest the number, with runs of blanks collapsed
 
