@@ -99,6 +99,7 @@ module jw_cdr
   logic signed [      FREQ_W-1:0] loop_lock_freq_s15;
   logic                           loop_lock_turn_s15;
   logic signed [      PULL_W-1:0] loop_lock_pull_s15;
+  logic signed [      CLIP_W-1:0] loop_lock_clip_s15;
   logic                           lock_loop_captured;
 
   jw_cdr_loop #(
@@ -134,7 +135,8 @@ module jw_cdr
       .lock_err_count_o(loop_lock_err_count_s15),
       .lock_freq_o     (loop_lock_freq_s15),
       .lock_turn_o     (loop_lock_turn_s15),
-      .lock_pull_o     (loop_lock_pull_s15)
+      .lock_pull_o     (loop_lock_pull_s15),
+      .lock_clip_o     (loop_lock_clip_s15)
   );
 
   // Detect capture and lock, one cycle behind the loop
@@ -152,6 +154,8 @@ module jw_cdr
       .capture_timeout_i(cfg_i.capture_timeout),
       .relock_timeout_i (cfg_i.relock_timeout),
       .min_words_i      (cfg_i.lock_min_words),
+      .ki_shift_i       (cfg_i.cdr_ki_shift),
+      .clip_shift_i     (cfg_i.lock_clip_shift),
       .freq_thr_i       (cfg_i.lock_freq_thr),
       .e_max_i          (cfg_i.lock_e_max),
       .ok_i             (loop_lock_ok_s15),
@@ -159,6 +163,7 @@ module jw_cdr
       .freq_i           (loop_lock_freq_s15),
       .turn_i           (loop_lock_turn_s15),
       .pull_i           (loop_lock_pull_s15),
+      .clip_i           (loop_lock_clip_s15),
       .captured_o       (lock_loop_captured),
       .tracking_o       (lock_detector_tracking),
       .lock_o           (lock_o),

@@ -16,6 +16,8 @@ module jw_cdr_lock
     input  logic        [             7:0] capture_timeout_i,
     input  logic        [             7:0] relock_timeout_i,
     input  logic        [            15:0] min_words_i,
+    input  logic        [             4:0] ki_shift_i,
+    input  logic        [             4:0] clip_shift_i,
     input  logic        [            23:0] freq_thr_i,
     input  logic        [            23:0] e_max_i,
     input  logic                           ok_i,
@@ -23,6 +25,7 @@ module jw_cdr_lock
     input  logic signed [      FREQ_W-1:0] freq_i,
     input  logic                           turn_i,
     input  logic signed [      PULL_W-1:0] pull_i,
+    input  logic signed [      CLIP_W-1:0] clip_i,
     output logic                           captured_o,
     output logic                           tracking_o,
     output logic                           lock_o,
@@ -31,11 +34,13 @@ module jw_cdr_lock
 );
 
   localparam int RUN_W = 8;
-  localparam int WORDS_W = 16;
+  localparam int WORDS_W = 24;
   localparam int TEST_W = CNT_W + 3;
   localparam int RES_W = CNT_W;
   localparam int SUM_W = RES_W + 2;
   localparam int MOVE_W = FREQ_W + 3;
+  localparam int CHECK_W = SUM_W + 1;
+  localparam int SCALE_W = WORDS_W + 32;
 
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [WORDS_W-1:0] words_t;
@@ -44,9 +49,14 @@ module jw_cdr_lock
   typedef logic signed [RES_W-1:0] res_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [MOVE_W-1:0] move_t;
+  typedef logic signed [CHECK_W-1:0] check_t;
+  typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic [RES_W-1:0] bound_t;
 
   localparam sum_t RES_MAX = sum_t'(2 ** (RES_W - 1) - 1);
   localparam sum_t RES_MIN = -sum_t'(2 ** (RES_W - 1));
+  localparam sum_t CLIP_MAX = RES_MAX;
+  localparam sum_t CLIP_MIN = -RES_MAX;
 
   function automatic res_t saturate(input sum_t value);
     res_t result;
@@ -60,16 +70,33 @@ module jw_cdr_lock
     return result;
   endfunction
 
+  // The clamp totals saturate symmetrically, so that their magnitude always fits.
+  function automatic res_t saturate_clip(input sum_t value);
+    res_t result;
+    result = res_t'(value);
+    if (value > CLIP_MAX) begin
+      result = res_t'(CLIP_MAX);
+    end
+    if (value < CLIP_MIN) begin
+      result = res_t'(CLIP_MIN);
+    end
+    return result;
+  endfunction
+
   count_t window_count_q;
   words_t words_q;
   count_t err_total_q;
   res_t res_q;
+  res_t fclip_q;
+  words_t words_total_q;
   logic turn_seen_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
   res_t capture_sum_q;
   run_t form_run_q;
   run_t lock_run_q;
+  res_t run_clip_q;
+  words_t run_words_q;
   run_t capture_timer_q;
   run_t relock_timer_q;
   logic relock_on_q;
@@ -90,13 +117,19 @@ module jw_cdr_lock
   assign judge = enable_i && window_last;
 
   // Add this cycle's terms to the window totals
-  // The word count saturates, because only its compare with lock_min_words matters.
+  // The word counts saturate, because only the compare with lock_min_words and the saturated
+  // word total of the lock run read them.
   words_t words_next;
   logic [CNT_W:0] err_total_sum;
   count_t err_total_next;
   sum_t pull_term;
   sum_t res_sum;
   res_t res_next;
+  sum_t fclip_sum;
+  logic fclip_high;
+  logic fclip_low;
+  res_t fclip_next;
+  words_t words_total_next;
   logic turn_seen_next;
 
   assign words_next = (ok_i && (words_q != '1)) ? words_q + 1'b1 : words_q;
@@ -105,6 +138,11 @@ module jw_cdr_lock
   assign pull_term = ok_i ? sum_t'(pull_i) : '0;
   assign res_sum = sum_t'(res_q) + pull_term;
   assign res_next = saturate(res_sum);
+  assign fclip_sum = sum_t'(fclip_q) + sum_t'(clip_i);
+  assign fclip_high = fclip_sum > CLIP_MAX;
+  assign fclip_low = fclip_sum < CLIP_MIN;
+  assign fclip_next = saturate_clip(fclip_sum);
+  assign words_total_next = (ok_i && (words_total_q != '1)) ? words_total_q + 1'b1 : words_total_q;
   assign turn_seen_next = turn_seen_q || turn_i;
 
   // Add the window to the capture run sum
@@ -131,26 +169,82 @@ module jw_cdr_lock
   move_t move_thr;
   move_t move_high_sum;
   move_t move_low_sum;
-  logic counted;
-  logic freq_ok;
-  logic err_ok;
-  logic capture_ok;
-  logic good;
+  logic  counted;
+  logic  freq_ok;
+  logic  err_ok;
+  logic  capture_ok;
+  logic  good;
 
   assign err_room = test_t'(e_max_i) - test_t'(err_total_q) - (ok_i ? test_t'(err_count_i) : '0);
   assign move_thr = move_t'(freq_thr_i);
   assign move_high_sum = move_t'(freq_i) - move_t'(freq_start_q) - move_thr - move_t'(1);
   assign move_low_sum = move_t'(freq_i) - move_t'(freq_start_q) + move_thr;
 
-  assign counted = words_next >= min_words_i;
+  assign counted = words_next >= words_t'(min_words_i);
   assign freq_ok = move_high_sum[MOVE_W-1] && !move_low_sum[MOVE_W-1];
   assign err_ok = !err_room[TEST_W-1];
   assign capture_ok = acq_enable_i ? !turn_seen_next : freq_ok;
   assign good = captured_q && tracking_q && freq_ok && err_ok;
 
+  // Judge the clamp residue of the lock run
+  // c_ok = (|run_clip| << ki_shift) <= (run_words << clip_shift) is tested as |run_clip| <= bound
+  // with bound = run_words * 2**(clip_shift - ki_shift), rounded down, which is exact for an
+  // integer run_clip. A bound past the largest |run_clip| passes every run. run_clip includes
+  // this window's fclip, which includes this cycle's clip, so the run total is formed from its
+  // three saturation cases in parallel, each compared with the bound by the sign bit of its own
+  // sum.
+  logic signed [5:0] scale_shift;
+  scale_t scaled_words;
+  bound_t bound;
+  logic bound_full;
+  sum_t run_free_clip;
+  sum_t run_high_clip;
+  sum_t run_low_clip;
+  check_t free_above_sum;
+  check_t free_below_sum;
+  check_t high_above_sum;
+  check_t low_below_sum;
+  logic free_saturated;
+  logic free_clip_ok;
+  logic high_clip_ok;
+  logic low_clip_ok;
+  logic clip_ok;
+  res_t run_clip_next;
+
+  assign scale_shift = $signed({1'b0, clip_shift_i}) - $signed({1'b0, ki_shift_i});
+  assign scaled_words = scale_shift[5] ? scale_t'(words_total_next) >> (-scale_shift) :
+      scale_t'(words_total_next) << scale_shift;
+  assign bound_full = scaled_words >= scale_t'(CLIP_MAX);
+  assign bound = bound_full ? bound_t'(CLIP_MAX) : bound_t'(scaled_words);
+
+  assign run_free_clip = sum_t'(run_clip_q) + sum_t'(fclip_q) + sum_t'(clip_i);
+  assign run_high_clip = sum_t'(run_clip_q) + CLIP_MAX;
+  assign run_low_clip = sum_t'(run_clip_q) + CLIP_MIN;
+  assign free_above_sum = check_t'(run_clip_q) + check_t'(fclip_q) + check_t'(clip_i)
+      - check_t'(bound) - check_t'(1);
+  assign free_below_sum = check_t'(run_clip_q) + check_t'(fclip_q) + check_t'(clip_i)
+      + check_t'(bound);
+  assign high_above_sum = check_t'(run_clip_q) + check_t'(CLIP_MAX) - check_t'(bound) - check_t'(1);
+  assign low_below_sum = check_t'(run_clip_q) + check_t'(CLIP_MIN) + check_t'(bound);
+
+  assign free_saturated = (run_free_clip > CLIP_MAX) || (run_free_clip < CLIP_MIN);
+  assign free_clip_ok = free_saturated ? bound_full :
+      free_above_sum[CHECK_W-1] && !free_below_sum[CHECK_W-1];
+  assign high_clip_ok = (run_clip_q > 0) ? bound_full : high_above_sum[CHECK_W-1];
+  assign low_clip_ok = (run_clip_q < 0) ? bound_full : !low_below_sum[CHECK_W-1];
+  assign clip_ok = fclip_high ? high_clip_ok : fclip_low ? low_clip_ok : free_clip_ok;
+  assign run_clip_next = fclip_high ? saturate_clip(
+      run_high_clip
+  ) : fclip_low ? saturate_clip(
+      run_low_clip
+  ) : saturate_clip(
+      run_free_clip
+  );
+
   // Count the runs of a counted window
   // A count of 0 acts as 1 because run + 1 is never below 1. With acquisition on, the
-  // capture run ends at lock_count windows and captures only on a positive run sum.
+  // capture run ends at lock_count windows and captures only on a positive run sum. A lock run
+  // that reaches lock_count sets cdr_lock only with c_ok, and restarts either way.
   logic score;
   logic capture_step;
   logic capture_end;
@@ -158,7 +252,10 @@ module jw_cdr_lock
   logic form_active;
   logic form_flip;
   logic lock_step;
+  logic lock_reach;
   logic lock_flip;
+  logic lock_extend;
+  logic run_extend;
   run_t lock_limit;
 
   assign score = judge && counted;
@@ -169,7 +266,10 @@ module jw_cdr_lock
   assign form_flip = form_active && err_ok && (int'(form_run_q) + 1 >= int'(form_count_i));
   assign lock_step = score && (lock_q ? !good : good);
   assign lock_limit = lock_q ? loss_count_i : lock_count_i;
-  assign lock_flip = lock_step && (int'(lock_run_q) + 1 >= int'(lock_limit));
+  assign lock_reach = lock_step && (int'(lock_run_q) + 1 >= int'(lock_limit));
+  assign lock_flip = lock_reach && (lock_q || clip_ok);
+  assign lock_extend = lock_step && !lock_reach;
+  assign run_extend = lock_extend && !lock_q;
 
   // Advance the timeouts on every judging cycle
   // A judging cycle that sets captured or cdr_lock expires neither timer, because what the
@@ -227,6 +327,7 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
+      fclip_q        <= '0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (!enable_i) begin
@@ -234,6 +335,7 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
+      fclip_q        <= '0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (window_last) begin
@@ -241,6 +343,7 @@ module jw_cdr_lock
       words_q        <= '0;
       err_total_q    <= '0;
       res_q          <= '0;
+      fclip_q        <= '0;
       turn_seen_q    <= 1'b0;
       freq_start_q   <= freq_i;
     end else begin
@@ -248,6 +351,7 @@ module jw_cdr_lock
       words_q        <= words_next;
       err_total_q    <= err_total_next;
       res_q          <= res_next;
+      fclip_q        <= fclip_next;
       turn_seen_q    <= turn_seen_next;
     end
   end
@@ -281,8 +385,31 @@ module jw_cdr_lock
         form_run_q <= form_run_q + 1'b1;
       end
       if (score) begin
-        lock_run_q <= (lock_step && !lock_flip) ? lock_run_q + 1'b1 : '0;
+        lock_run_q <= lock_extend ? lock_run_q + 1'b1 : '0;
       end
+    end
+  end
+
+  // Register the clamp residue and the word total of the lock run
+  // words_total_q holds run_words with the words of the window in progress, so that the bound
+  // of the judging cycle needs no sum of the two. The lock run and both totals restart together.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_clip_q    <= '0;
+      run_words_q   <= '0;
+      words_total_q <= '0;
+    end else if (!enable_i) begin
+      run_clip_q    <= '0;
+      run_words_q   <= '0;
+      words_total_q <= '0;
+    end else if (score) begin
+      run_clip_q    <= run_extend ? run_clip_next : '0;
+      run_words_q   <= run_extend ? words_total_next : '0;
+      words_total_q <= run_extend ? words_total_next : '0;
+    end else if (window_last) begin
+      words_total_q <= run_words_q;
+    end else begin
+      words_total_q <= words_total_next;
     end
   end
 

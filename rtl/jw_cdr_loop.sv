@@ -35,10 +35,11 @@ module jw_cdr_loop
     output logic        [LANE_COUNT_W-1:0] lock_err_count_o,
     output logic signed [      FREQ_W-1:0] lock_freq_o,
     output logic                           lock_turn_o,
-    output logic signed [      PULL_W-1:0] lock_pull_o
+    output logic signed [      PULL_W-1:0] lock_pull_o,
+    output logic signed [      CLIP_W-1:0] lock_clip_o
 );
 
-  localparam int FILTER_W = ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2;
+  localparam int FILTER_W = CLIP_W;
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
   localparam int NEED_W = 16;
   localparam int PROP_W = PD_W + 8;
@@ -166,6 +167,8 @@ module jw_cdr_loop
   filter_t held_limit_low_sum;
   filter_t held_sweep_high_sum;
   filter_t held_sweep_low_sum;
+  filter_t taken_clip_low_sum;
+  filter_t held_clip_low_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   filter_t freq_sum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,6 +191,9 @@ module jw_cdr_loop
   assign held_limit_low_sum = freq_base + freq_limit - filter_t'(1);
   assign held_sweep_high_sum = freq_base - sweep_limit;
   assign held_sweep_low_sum = freq_base + sweep_limit - filter_t'(1);
+  assign taken_clip_low_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry + freq_limit;
+  assign held_clip_low_sum = freq_base + freq_limit;
 
   assign freq_sum = ok_o ? taken_sum : freq_base;
   assign limit_high = !(ok_o ? taken_limit_high_sum[FILTER_W-1] : held_limit_high_sum[FILTER_W-1]);
@@ -209,6 +215,24 @@ module jw_cdr_loop
 
   // Keep the sticky limit status quiet during the data-path reset
   assign at_limit_o = released_i && enable_i && (limit_high || limit_low);
+
+  // Measure the movement past the clamp
+  // clip = f1 - freq is taken from sums beside the integrator, so it adds no stage to the
+  // recursion. Above the limit it is the high limit sum itself. Below it a sum of its own
+  // replaces the low limit sum, which is one less.
+  filter_t clip;
+
+  always_comb begin
+    if (!enable_i) begin
+      clip = '0;
+    end else if (limit_high) begin
+      clip = ok_o ? taken_limit_high_sum : held_limit_high_sum;
+    end else if (limit_low) begin
+      clip = ok_o ? taken_clip_low_sum : held_clip_low_sum;
+    end else begin
+      clip = '0;
+    end
+  end
 
   // Turn the sweep
   logic turn_high;
@@ -294,12 +318,14 @@ module jw_cdr_loop
       lock_freq_o      <= '0;
       lock_turn_o      <= 1'b0;
       lock_pull_o      <= '0;
+      lock_clip_o      <= '0;
     end else begin
       lock_ok_o        <= ok_o;
       lock_err_count_o <= err_count_i;
       lock_freq_o      <= freq_next;
       lock_turn_o      <= enable_i && (dir_next != dir_base);
       lock_pull_o      <= pull;
+      lock_clip_o      <= clip;
     end
   end
 

@@ -80,7 +80,8 @@ module jw_reg_config
   } cdr_gain_t;
 
   typedef struct packed {
-    logic [7:0] unused_31_24;
+    logic [2:0] unused_31_29;
+    logic [4:0] clip_shift;
     logic [7:0] loss_count;
     logic [7:0] lock_count;
     logic [2:0] unused_7_5;
@@ -212,6 +213,7 @@ module jw_reg_config
     cfg.lock_window = lock_ctrl.window;
     cfg.lock_count = lock_ctrl.lock_count;
     cfg.loss_count = lock_ctrl.loss_count;
+    cfg.lock_clip_shift = lock_ctrl.clip_shift;
     cfg.lock_min_words = rw_q[RW_LOCK_MIN_WORDS][$bits(cfg.lock_min_words)-1:0];
     cfg.lock_freq_thr = rw_q[RW_LOCK_FREQ_THR][$bits(cfg.lock_freq_thr)-1:0];
     cfg.lock_e_thr = rw_q[RW_LOCK_E_THR][$bits(cfg.lock_e_thr)-1:0];

@@ -141,7 +141,7 @@ package jw_reg_pkg;
       RW_CDR_FREQ_LIMIT:  return '{offset: 'h40C, mask: 'h007F_FFFF, reset: 'h0004_2000};
       RW_CDR_SWEEP_STEP:  return '{offset: 'h410, mask: 'h0000_FFFF, reset: 'h0000_0030};
       RW_CDR_SWEEP_LIMIT: return '{offset: 'h414, mask: 'h007F_FFFF, reset: 'h0004_0000};
-      RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h00FF_FF1F, reset: 'h0004_0307};
+      RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h1FFF_FF1F, reset: 'h0C04_0307};
       RW_LOCK_MIN_WORDS:  return '{offset: 'h41C, mask: 'h0000_FFFF, reset: 'h0000_0040};
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};

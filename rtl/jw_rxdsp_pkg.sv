@@ -72,6 +72,10 @@ package jw_rxdsp_pkg;
   localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
   localparam int PULL_W = PD_W + 2;
 
+  // Integrator sum width
+  // The sum f1 of the frequency integrator and its movement past the clamp share this width.
+  localparam int CLIP_W = ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2;
+
   // FFE adaptation widths
   localparam int ADAPT_FRAC = 16;
   localparam int ADAPT_ACC_W = TAP_W + ADAPT_FRAC;
@@ -199,6 +203,7 @@ package jw_rxdsp_pkg;
     logic [4:0] lock_window;
     logic [7:0] lock_count;
     logic [7:0] loss_count;
+    logic [4:0] lock_clip_shift;
     logic [15:0] lock_min_words;
     logic [23:0] lock_freq_thr;
     logic [E_W-2:0] lock_e_thr;

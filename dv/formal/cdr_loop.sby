@@ -3,7 +3,11 @@
 # The detector and the lock detector are cut, so the loop filter sees any detector output and
 # any capture state. The induction needs two steps, from the loop input through the registered
 # terms of the increment to the phase accumulator; depth 4 leaves a margin. A second loop filter
-# on free inputs checks where the sweep starts and its first direction.
+# on free inputs checks where the sweep starts and its first direction, and a checker bound into
+# both loop filters checks that the movement past the clamp (clip) is 0 unless the clamp acted
+# and has the sign of the limit it set. A lock detector on free loop terms, outside the CDR and
+# left uncut, checks the saturating totals of clip over the window and the lock run, the
+# frequency test and the residue test of the window.
 
 [tasks]
 prove
@@ -19,10 +23,12 @@ cover: depth 8
 smtbmc yices
 
 [script]
-read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_cdr*.sv jw_cdr_formal.sv
-cutpoint t:jw_cdr_* t:jw_cdr_loop* %d
+read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_cdr*.sv jw_cdr_loop_formal.sv jw_cdr_lock_formal.sv jw_cdr_formal.sv
+cutpoint jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_* jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_loop* %d
 prep -top jw_cdr_formal
 
 [files]
 rtl
+dv/formal/jw_cdr_loop_formal.sv
+dv/formal/jw_cdr_lock_formal.sv
 dv/formal/jw_cdr_formal.sv

@@ -23,7 +23,13 @@ module jw_cdr_formal
     input logic           [COUNT_W-1:0] loop_tr_count_i,
     input logic           [COUNT_W-1:0] loop_err_count_i,
     input logic                         loop_tracking_i,
-    input logic                         loop_captured_i
+    input logic                         loop_captured_i,
+    input logic                         lock_ok_i,
+    input logic           [COUNT_W-1:0] lock_err_count_i,
+    input logic signed    [ FREQ_W-1:0] lock_freq_i,
+    input logic                         lock_turn_i,
+    input logic signed    [ PULL_W-1:0] lock_pull_i,
+    input logic signed    [ CLIP_W-1:0] lock_clip_i
 );
 
   localparam int STEP_MAX = PI_STEP_MAX * (2 ** PH_FRAC);
@@ -138,7 +144,8 @@ module jw_cdr_formal
       .lock_err_count_o(),
       .lock_freq_o     (),
       .lock_turn_o     (loop_turn),
-      .lock_pull_o     ()
+      .lock_pull_o     (),
+      .lock_clip_o     ()
   );
 
   // Follow the first enabled cycle
@@ -180,6 +187,39 @@ module jw_cdr_formal
       assert (loop_freq == swept_freq_q);
     end
   end
+
+  // Drive a lock detector from free loop terms
+  // The detector inside the CDR is cut, so this one carries the checks of the lock detector.
+  jw_cdr_lock #(
+      .LANE_COUNT_W(COUNT_W)
+  ) u_lock (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable_i         (cfg_i.cdr_enable),
+      .acq_enable_i     (cfg_i.cdr_acq_enable),
+      .lock_window_i    (cfg_i.lock_window),
+      .lock_count_i     (cfg_i.lock_count),
+      .loss_count_i     (cfg_i.loss_count),
+      .form_count_i     (cfg_i.form_count),
+      .capture_timeout_i(cfg_i.capture_timeout),
+      .relock_timeout_i (cfg_i.relock_timeout),
+      .min_words_i      (cfg_i.lock_min_words),
+      .ki_shift_i       (cfg_i.cdr_ki_shift),
+      .clip_shift_i     (cfg_i.lock_clip_shift),
+      .freq_thr_i       (cfg_i.lock_freq_thr),
+      .e_max_i          (cfg_i.lock_e_max),
+      .ok_i             (lock_ok_i),
+      .err_count_i      (lock_err_count_i),
+      .freq_i           (lock_freq_i),
+      .turn_i           (lock_turn_i),
+      .pull_i           (lock_pull_i),
+      .clip_i           (lock_clip_i),
+      .captured_o       (),
+      .tracking_o       (),
+      .lock_o           (),
+      .lock_lost_o      (),
+      .restore_o        ()
+  );
 
   // Reach both wraps and both limits
   always_comb begin

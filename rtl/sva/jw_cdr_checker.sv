@@ -11,6 +11,8 @@ module jw_cdr_checker
     input logic                           rst_phase_n,
     input logic                           enable_i,
     input logic                           acq_enable_i,
+    input logic        [             4:0] ki_shift_i,
+    input logic        [             4:0] acq_ki_shift_i,
     input logic        [      FREQ_W-2:0] freq_limit_i,
     input logic        [            15:0] sweep_step_i,
     input logic        [      FREQ_W-2:0] sweep_limit_i,
@@ -25,8 +27,11 @@ module jw_cdr_checker
     input logic                           valid_s14,
     input logic                           ok_s14,
     input logic                           turn_s15,
+    input logic signed [      CLIP_W-1:0] clip_s15,
     input logic signed [        PD_W-1:0] pd_s14,
     input logic        [LANE_COUNT_W-1:0] tr_count_s14,
+    input logic                           tracking_s14,
+    input logic                           dir_q,
     input jw_x_t       [     N_LANES-1:0] x_i,
     input jw_x_t       [     N_LANES-1:0] x_s10
 );
@@ -99,6 +104,16 @@ module jw_cdr_checker
   a_freq_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     (freq_i <= freq_bound) && (freq_i >= -freq_bound));
+
+  // Move past the clamp only at the limit that the clamp set
+  a_clip_above_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) clip_s15 > 0 |-> freq_i == freq_bound);
+
+  a_clip_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) clip_s15 < 0 |-> freq_i == -freq_bound);
+
+  a_clip_zero_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> (clip_s15 == '0));
 
   a_lock_needs_capture :
   assert property (@(posedge clk) disable iff (!rst_n) lock_i |-> captured_i);
@@ -200,6 +215,41 @@ module jw_cdr_checker
       first && acq_enable_i && !captured_i && (sweep_step_i != '0) && ok_s14 && (pd_s14 == '0)
       |=> freq_i == swept_q);
 
+  // Follow the integrator sum f1 with a rounding shift of its own
+  localparam int WIDE_W = 40;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  logic [4:0] int_shift;
+  wide_t int_half;
+  wide_t int_term;
+  wide_t sweep_term;
+  wide_t freq_base;
+  wide_t f1;
+  wide_t f1_clamped;
+
+  assign int_shift = tracking_s14 ? ki_shift_i : acq_ki_shift_i;
+  assign int_half = (int_shift == '0) ? '0 : (wide_t'(1) <<< (int_shift - 5'd1));
+  assign int_term = (wide_t'(pd_s14) + int_half) >>> int_shift;
+  assign sweep_term = !(acq_enable_i && !captured_i) ? '0 :
+      (!first && dir_q) ? -wide_t'(sweep_step_i) : wide_t'(sweep_step_i);
+  assign freq_base = (first && acq_enable_i) ? -wide_t'(sweep_top) : wide_t'(freq_i);
+  assign f1 = freq_base + (ok_s14 ? int_term + sweep_term : '0);
+  assign f1_clamped = (f1 > wide_t'(limit)) ? wide_t'(limit) :
+      (f1 < -wide_t'(limit)) ? -wide_t'(limit) : f1;
+
+  // Clamp f1 into freq and register what the clamp took away
+  a_freq_is_clamped_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) enable_i |=> wide_t'(freq_i) == $past(
+      f1_clamped
+  ));
+
+  a_clip_is_clamp_movement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i |=> wide_t'(freq_i) + wide_t'(clip_s15) == $past(
+      f1
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -207,27 +257,32 @@ endmodule
 bind jw_cdr jw_cdr_checker #(
     .N_LANES(N_LANES)
 ) u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rst_phase_n  (rst_phase_n),
-    .enable_i     (cfg_i.cdr_enable),
-    .acq_enable_i (cfg_i.cdr_acq_enable),
-    .freq_limit_i (cfg_i.cdr_freq_limit),
-    .sweep_step_i (cfg_i.cdr_sweep_step),
-    .sweep_limit_i(cfg_i.cdr_sweep_limit),
-    .pi_code_i    (pi_code_o),
-    .freq_i       (freq_o),
-    .inc_i        (loop_phase_inc_s15),
-    .phase_i      (phase_o),
-    .lock_i       (lock_o),
-    .captured_i   (captured_o),
-    .lock_lost_i  (lock_lost_o),
-    .at_limit_i   (freq_at_limit_o),
-    .valid_s14    (detector_loop_valid_s14),
-    .ok_s14       (loop_ok_s14),
-    .turn_s15     (loop_lock_turn_s15),
-    .pd_s14       (detector_loop_pd_s14),
-    .tr_count_s14 (detector_loop_tr_count_s14),
-    .x_i          (x_i),
-    .x_s10        (delay_detector_x_s10)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rst_phase_n   (rst_phase_n),
+    .enable_i      (cfg_i.cdr_enable),
+    .acq_enable_i  (cfg_i.cdr_acq_enable),
+    .ki_shift_i    (cfg_i.cdr_ki_shift),
+    .acq_ki_shift_i(cfg_i.cdr_acq_ki_shift),
+    .freq_limit_i  (cfg_i.cdr_freq_limit),
+    .sweep_step_i  (cfg_i.cdr_sweep_step),
+    .sweep_limit_i (cfg_i.cdr_sweep_limit),
+    .pi_code_i     (pi_code_o),
+    .freq_i        (freq_o),
+    .inc_i         (loop_phase_inc_s15),
+    .phase_i       (phase_o),
+    .lock_i        (lock_o),
+    .captured_i    (captured_o),
+    .lock_lost_i   (lock_lost_o),
+    .at_limit_i    (freq_at_limit_o),
+    .valid_s14     (detector_loop_valid_s14),
+    .ok_s14        (loop_ok_s14),
+    .turn_s15      (loop_lock_turn_s15),
+    .clip_s15      (loop_lock_clip_s15),
+    .pd_s14        (detector_loop_pd_s14),
+    .tr_count_s14  (detector_loop_tr_count_s14),
+    .tracking_s14  (detector_loop_tracking_s14),
+    .dir_q         (u_loop.dir_q),
+    .x_i           (x_i),
+    .x_s10         (delay_detector_x_s10)
 );
