@@ -625,7 +625,8 @@ lock detector.
    * - 0x424
      - ``LOCK_FREQ_THR``
      - RW
-     - 23:0 (8192)
+     - 23:0 (8192), the largest frequency movement of a lock window, taken
+       before the integrator clamp
    * - 0x428
      - ``LOCK_E_THR``
      - RW

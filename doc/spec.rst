@@ -1377,15 +1377,19 @@ The lock detector works one cycle behind the loop. The loop registers, at the
 end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
 needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
 changed against its value after the preset (so the preset itself is no
-turn), and the pull
+turn), the pull and the clip
 
 .. code-block:: text
 
    pull = (ok && sweep != 0) ? (dir ? iterm : -iterm) - need : 0
    need = (sweep_step * capture_frac) >> 4
+   clip = f1 - freq
 
-with ``dir`` before the update. The lock detector adds them to the window
-totals at the end of cycle ``t_m + 15``. A slipping loop beyond the lock-in
+with ``dir`` before the update and ``freq`` after it. ``clip`` is the part
+of the integrator movement that the clamp removed, and it is 0 unless the
+clamp acted. In a cycle with ``cdr_enable`` clear every term is 0. The lock
+detector adds the terms to the window totals at the end of cycle
+``t_m + 15``. A slipping loop beyond the lock-in
 edge pulls against the sweep for part of every beat, so ``need`` must stay
 well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
 at the loop delay to keep the bias small (see Start-up budget).
@@ -1398,25 +1402,52 @@ window, so a smaller ``lock_window`` ends the current window at once. Over
 the window, the terms registered in its cycles give ``nw``, the informative
 words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
 ``res``, the sum of ``pull`` over them (saturating at -(2^31) and
-2^31-1). ``turn`` records whether ``dir`` changed in any cycle of the
-window, informative or not. In the last cycle of a window, with that cycle's
+2^31-1). ``fclip`` is the sum of ``clip`` over every cycle of the window,
+informative or not, and saturates like ``res``. ``turn`` records whether
+``dir`` changed in any cycle of the window, informative or not. In the last cycle of a window, with that cycle's
 terms included, the window is judged and the totals restart:
 
 .. code-block:: text
 
    counted = nw >= lock_min_words
-   f_ok    = |freq - f_start| <= lock_freq_thr
+   move    = (freq - f_start) + fclip
+   f_ok    = |move| <= lock_freq_thr
    e_ok    = ne <= lock_e_max
    cap_ok  = acq ? !turn : f_ok
    good    = captured && tracking && f_ok && e_ok
 
 ``freq`` is the last registered value and ``f_start`` its value at the
-previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
-tests are their values before the judging cycle. A window that holds a sweep
-turn never counts toward capture, because the integrator stood still there
-for another reason. A window with a cycle at the limit does count, because
-``pull`` is formed before the clamp, and a loop at its limit with jitter
-still tracks.
+previous judging cycle. ``move`` is formed at full width and never wraps.
+``captured``, ``tracking`` and ``cdr_lock`` in these tests are their values
+before the judging cycle. A window that holds a sweep turn never counts
+toward capture, because the integrator stood still there for another reason.
+A window with a cycle at the limit does count, because ``pull`` is formed
+before the clamp, and a loop at its limit with jitter still tracks.
+
+``move`` is the movement that the integrator would have made over the window
+without its clamp, because ``fclip`` adds back what the clamp removed. The
+frequency test must not use the clamped ``freq`` alone, because a limit
+below the offset would then lock (:doc:`design_review`, finding R5). With
+``freq_limit`` at 180 ppm and the far end at 200 ppm, the integrator stays
+clamped at the limit and the proportional term makes up the remaining
+20 ppm (24,160 units of ``freq``, 0.37 steps per cycle). At a detector gain
+of about 1,500 units of ``P`` per step, that needs a static phase error of
+about 16 steps. The clamped ``freq`` no longer moves, and the error count
+passes because the FFE adapts at that phase. The integral term of such a
+loop presses against the clamp on every informative word, about
+``P / 2**ki_shift`` per word. At the reset values, with a static error of
+``e`` steps and about 115 informative words in a window of 128 cycles,
+``move`` is about 115 * 1,500 * ``e`` / 256, or 670 units per step. The loop
+therefore fails ``f_ok`` above about 12 steps of static error at a
+``lock_freq_thr`` of 8,192, and at 20 ppm beyond the limit it fails by a
+factor of about 1.3. It stays captured until the capture timeout drops it,
+the banks are restored and the sweep resumes, so it never locks. With
+``acq`` clear it never captures, because ``cap_ok`` is then ``f_ok``.
+
+A loop that tracks at its limit with jitter, where the offset equals the
+limit, is clamped for part of every jitter period. Its pre-clamp integrator
+moves like that of an unclamped loop that follows the same jitter, so it
+passes ``f_ok`` exactly when an unclamped loop would.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
@@ -1486,14 +1517,15 @@ the loop fields are used in cycle ``t_m + 14``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
 loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
 ``cdr_lock``, the run counters and the run sum, the timers, the window
-totals, ``turn`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+totals with ``fclip``, ``turn`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
 already on its way from the last enabled judging cycle still takes effect.
 
 The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
 that tracks, and a loop at its limit with jitter is clamped for part of every
 jitter period while it still tracks, so neither the mean ``|P|`` nor the
-limit blocks capture or lock once the loop tracks. A loop that slips at its
-limit fails the error count instead.
+limit flag blocks capture or lock once the loop tracks. A loop held beyond
+its limit fails ``f_ok`` through ``fclip``, and a loop that slips at its
+limit fails the error count.
 
 The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
 that the taps never adapt on slipping data. The levels keep adapting (see

@@ -9,7 +9,7 @@ RES_MIN = -(1 << 31)
 RES_MAX = (1 << 31) - 1
 TIMER_MAX = (1 << 8) - 1
 
-NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0}
+NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0, "clip": 0}
 
 
 def msb(value):
@@ -99,6 +99,7 @@ class CdrLoop:
         self.nw = 0
         self.ne = 0
         self.res = 0
+        self.fclip = 0
         self.turn = False
         self.f_start = 0
         self.captured = False
@@ -164,7 +165,7 @@ class CdrLoop:
         need = (step * cfg["capture_frac"]) >> 4
         pull = ((iterm if direction else -iterm) - need) if ok and sweep != 0 else 0
         terms = {"ok": ok, "ne": 0, "freq": new_freq, "turn": new_direction != direction,
-                 "pull": pull}
+                 "pull": pull, "clip": f1 - new_freq}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
                 "at_limit": at_limit, "terms": terms}
 
@@ -214,6 +215,7 @@ class CdrLoop:
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
             self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
         self.turn = self.turn or terms["turn"]
+        self.fclip = min(max(self.fclip + terms["clip"], RES_MIN), RES_MAX)
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
             self.judge(cfg, terms["freq"])
@@ -221,6 +223,7 @@ class CdrLoop:
             self.nw = 0
             self.ne = 0
             self.res = 0
+            self.fclip = 0
             self.turn = False
             self.f_start = terms["freq"]
         else:
@@ -231,7 +234,9 @@ class CdrLoop:
         acq = bool(cfg["cdr_acq_enable"])
         captured, tracking, lock = self.captured, self.tracking, self.lock
         counted = self.nw >= cfg["lock_min_words"]
-        f_ok = abs(freq - self.f_start) <= cfg["lock_freq_thr"]
+        # frequency movement before the clamp, so that a loop held at its limit never passes
+        move = freq - self.f_start + self.fclip
+        f_ok = abs(move) <= cfg["lock_freq_thr"]
         e_ok = self.ne <= cfg["lock_e_max"]
         cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
@@ -312,7 +317,8 @@ class CdrLoop:
         self.lock_lost = lost
         self.restore = restore
         self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
-                            "nw": self.nw, "freq": freq, "f_ok": f_ok, "e_ok": e_ok,
+                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "move": move,
+                            "f_ok": f_ok, "e_ok": e_ok,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
                             "lock": (lock, new_lock), "lost": lost, "restore": restore}
 
