@@ -990,6 +990,116 @@ async def capture_and_lock(dut):
     dut._log.info("capture and lock match the model")
 
 
+# --- frequency test at the integrator limit
+
+LIMIT = 20000
+
+# One period of a moving input, post of the drive words per word, with a net sum of +1 post per
+# period, so the integrator presses into the limit once per period
+MOVING_POSTS = (0, 1, 2, 3, 3, 3, 2, 1, 0, -1, -2, -3, -3, -3, -2, 0)
+
+
+async def judged_windows(bench, words):
+    """Run words and return every judged window of the model with the unclamped integrator movement
+    over it, summed here from the P of the words that reached the loop"""
+    loop = bench.model.loop
+    last = loop.last_window
+    moves = []
+    windows = []
+    for word in words:
+        await bench.step(word)
+        entry = bench.model.filtered
+        tracking = entry["tracking"]
+        minimum = bench.cfg["cdr_tr_min"] if tracking else max(1, bench.cfg["cdr_tr_min"] >> 4)
+        shift = bench.cfg["cdr_ki_shift"] if tracking else bench.cfg["cdr_acq_ki_shift"]
+        ok = entry["valid"] and entry["ntr"] >= minimum
+        moves.append(rounded_shift(entry["p"], shift) if ok else 0)
+        if loop.last_window is not last:
+            last = loop.last_window
+            windows.append(dict(last, free=sum(moves[:-1])))
+            moves = moves[-1:]
+    return windows
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def limit_held_by_proportional(dut):
+    """A loop held beyond its limit keeps freq still but fails f_ok on the movement before the clamp"""
+    bench = Bench(dut, 125)
+    await bench.start()
+
+    # Acquisition off: push freq to the limit, then hold it there with a constant P, as the
+    # proportional term does with a static phase error when the offset lies beyond the limit
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
+                     cdr_freq_limit=LIMIT, lock_window=3, lock_count=2, loss_count=2, lock_min_words=4,
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    await bench.run(drive_words(bench, 60, post=8))
+    assert bench.last["freq"] == LIMIT, "freq did not reach the limit"
+    dut._log.info("holding freq at the limit with a constant P")
+    windows = await judged_windows(bench, drive_words(bench, 30 * 8, post=1))
+    results = bench.history[-30 * 8:]
+    held = windows[2:]
+    dut._log.info("moves before the clamp %s, clamped freq %s", sorted({w["move"] for w in held}),
+                  sorted({w["freq"] for w in held}))
+    assert all(r["freq"] == LIMIT and r["freq_at_limit"] for r in results), "freq left the limit"
+    assert all(w["move"] == w["fclip"] == w["free"] > bench.cfg["lock_freq_thr"] for w in held)
+    assert not any(w["f_ok"] for w in held), "f_ok passed at the limit"
+    assert not any(r["captured"] or r["lock"] for r in results), "captured or locked beyond the limit"
+
+    dut._log.info("half the static error at the limit passes f_ok and locks")
+    words = [bench.pattern_word([0, 1, 3, 2], post=index % 2) for index in range(12 * 8)]
+    windows = await judged_windows(bench, words)
+    assert all(w["move"] == w["fclip"] == w["free"] for w in windows[2:])
+    assert bench.last["freq"] == LIMIT and bench.last["lock"], "no lock with the smaller static error"
+
+    # Acquisition on: a P against the upward sweep at the bottom limit captures and changes form,
+    # and the capture timeout then drops every capture without a lock
+    dut._log.info("acquisition at the bottom limit with the capture timeout")
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_acq_ki_shift=9, cdr_acq_kp_gain=0,
+                     cdr_sweep_limit=30000, cdr_sweep_step=72, capture_frac=12, form_count=2,
+                     lock_freq_thr=1000, capture_timeout=6, relock_timeout=0)
+    await bench.flush()
+    bench.cfg["cdr_enable"] = 1
+    windows = await judged_windows(bench, outer_words(bench, 50 * 8, -2))
+    results = bench.history[-50 * 8:]
+    tracking = [w for w in windows if w["tracking"][0]]
+    dut._log.info("%d windows, %d in the tracking form, moves there %s, %d restores", len(windows), len(tracking),
+                  sorted({w["move"] for w in tracking}), sum(r["restore"] for r in results))
+    assert all(r["freq"] == -LIMIT for r in results[X_DELAY + FILTER_DELAY + 2:]), "freq left the limit"
+    assert tracking and all(w["move"] == w["fclip"] and not w["f_ok"] and w["e_ok"] for w in tracking)
+    assert sum(r["restore"] for r in results) >= 3, "the capture timeout did not drop the captures"
+    assert not any(r["lock"] for r in results), "locked beyond the limit"
+    dut._log.info("a loop held beyond its limit never locks")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def limit_with_moving_input(dut):
+    """A moving input that touches the limit in every window passes f_ok and locks"""
+    bench = Bench(dut, 126)
+    await bench.start()
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
+                     cdr_freq_limit=LIMIT, lock_window=4, lock_count=2, loss_count=2, lock_min_words=4,
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    await bench.run(drive_words(bench, 60, post=8))
+
+    # the input swings freq by about 1,200 a period, three times the threshold
+    words = [bench.pattern_word([0, 1, 3, 2], post=MOVING_POSTS[index % len(MOVING_POSTS)])
+             for index in range(30 * len(MOVING_POSTS))]
+    windows = await judged_windows(bench, words)
+    results = bench.history[-len(words):]
+    settled = windows[4:]
+    swing = max(r["freq"] for r in results[200:]) - min(r["freq"] for r in results[200:])
+    dut._log.info("freq swings %d, moves before the clamp %s, clips %s", swing, sorted({w["move"] for w in settled}),
+                  sorted({w["fclip"] for w in settled}))
+    assert swing > 2 * bench.cfg["lock_freq_thr"], "the input does not move freq"
+    assert all(w["fclip"] > 0 and w["move"] == w["free"] and w["f_ok"] for w in settled)
+    assert all(r["lock"] for r in results[200:]), "no lock held at the limit with a moving input"
+    dut._log.info("a loop tracking at its limit locks")
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def datapath_reset_holds_phase(dut):
     """rst_n alone holds pi_code through and after the reset, and both resets clear it"""
@@ -1220,7 +1330,8 @@ CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", 
          "saturated_words", "increment_clamp", "integrator_limit", "sweep_preset_and_turn",
          "detector_forms", "tau_in_tracking_form_only", "loop_gains_rounded", "detector_latency",
          "error_count", "pull_capture", "form_run_and_loss", "capture_timeout",
-         "tracking_without_acquisition", "capture_and_lock", "datapath_reset_holds_phase",
+         "tracking_without_acquisition", "capture_and_lock", "limit_held_by_proportional",
+         "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "window_total_clamps", "random_regression"]
 
 # Cases that also run at the full lane count, where the transition count reaches 96 and 144
