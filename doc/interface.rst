@@ -617,7 +617,9 @@ lock detector.
    * - 0x418
      - ``LOCK_CTRL``
      - RW
-     - 4:0 lock_window (7), 15:8 lock_count (3), 23:16 loss_count (4)
+     - 4:0 lock_window (7), 15:8 lock_count (3), 23:16 loss_count (4),
+       31:24 lock_clip_thr (32), the largest clamp residue of a lock window
+       in units of ``freq`` per informative word
    * - 0x41C
      - ``LOCK_MIN_WORDS``
      - RW
@@ -625,8 +627,7 @@ lock detector.
    * - 0x424
      - ``LOCK_FREQ_THR``
      - RW
-     - 23:0 (8192), the largest frequency movement of a lock window, taken
-       before the integrator clamp
+     - 23:0 (8192)
    * - 0x428
      - ``LOCK_E_THR``
      - RW

@@ -1403,51 +1403,61 @@ the window, the terms registered in its cycles give ``nw``, the informative
 words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
 ``res``, the sum of ``pull`` over them (saturating at -(2^31) and
 2^31-1). ``fclip`` is the sum of ``clip`` over every cycle of the window,
-informative or not, and saturates like ``res``. ``turn`` records whether
-``dir`` changed in any cycle of the window, informative or not. In the last cycle of a window, with that cycle's
-terms included, the window is judged and the totals restart:
+informative or not, saturating at -(2^31-1) and 2^31-1. ``turn`` records
+whether ``dir`` changed in any cycle of the window, informative or not. In
+the last cycle of a window, with that cycle's terms included, the window is
+judged and the totals restart:
 
 .. code-block:: text
 
-   counted = nw >= lock_min_words
-   move    = (freq - f_start) + fclip
-   f_ok    = |move| <= lock_freq_thr
-   e_ok    = ne <= lock_e_max
-   cap_ok  = acq ? !turn : f_ok
-   good    = captured && tracking && f_ok && e_ok
+   counted   = nw >= lock_min_words
+   f_ok      = |freq - f_start| <= lock_freq_thr
+   e_ok      = ne <= lock_e_max
+   clip_mean = |fclip| >> msb(nw)
+   c_ok      = clip_mean <= lock_clip_thr
+   cap_ok    = acq ? !turn : f_ok
+   good      = captured && tracking && f_ok && e_ok
+   lock_good = good && c_ok
 
 ``freq`` is the last registered value and ``f_start`` its value at the
-previous judging cycle. ``move`` is formed at full width and never wraps.
-``captured``, ``tracking`` and ``cdr_lock`` in these tests are their values
-before the judging cycle. A window that holds a sweep turn never counts
-toward capture, because the integrator stood still there for another reason.
-A window with a cycle at the limit does count, because ``pull`` is formed
-before the clamp, and a loop at its limit with jitter still tracks.
+previous judging cycle. ``msb`` is the one of the phase detector, and
+``msb(0)`` is taken as 0, so a window without informative words compares
+``|fclip|`` itself. ``captured``, ``tracking`` and ``cdr_lock`` in these
+tests are their values before the judging cycle. A window that holds a sweep
+turn never counts toward capture, because the integrator stood still there
+for another reason. A window with a cycle at the limit does count, because
+``pull`` is formed before the clamp, and a loop at its limit with jitter
+still tracks.
 
-``move`` is the movement that the integrator would have made over the window
-without its clamp, because ``fclip`` adds back what the clamp removed. The
-frequency test must not use the clamped ``freq`` alone, because a limit
-below the offset would then lock (:doc:`design_review`, finding R5). With
-``freq_limit`` at 180 ppm and the far end at 200 ppm, the integrator stays
-clamped at the limit and the proportional term makes up the remaining
-20 ppm (24,160 units of ``freq``, 0.37 steps per cycle). At a detector gain
-of about 1,500 units of ``P`` per step, that needs a static phase error of
-about 16 steps. The clamped ``freq`` no longer moves, and the error count
-passes because the FFE adapts at that phase. The integral term of such a
-loop presses against the clamp on every informative word, about
-``P / 2**ki_shift`` per word. At the reset values, with a static error of
-``e`` steps and about 115 informative words in a window of 128 cycles,
-``move`` is about 115 * 1,500 * ``e`` / 256, or 670 units per step. The loop
-therefore fails ``f_ok`` above about 12 steps of static error at a
-``lock_freq_thr`` of 8,192, and at 20 ppm beyond the limit it fails by a
-factor of about 1.3. It stays captured until the capture timeout drops it,
-the banks are restored and the sweep resumes, so it never locks. With
-``acq`` clear it never captures, because ``cap_ok`` is then ``f_ok``.
+``clip_mean`` is the mean clip per informative word, times 1 to 2, in units
+of ``freq``. It keeps a limit below the offset from locking
+(:doc:`design_review`, finding R5). With ``freq_limit`` at 180 ppm and the
+far end at 200 ppm, the integrator stays clamped at the limit and the
+proportional term makes up the remaining 20 ppm (24,160 units of ``freq``)
+with a static phase error of about 16 steps, at a detector gain of about
+1,500 units of ``P`` per step. The clamped ``freq`` no longer moves, so
+``f_ok`` passes, and the error count passes because the FFE adapts at that
+phase. The integral term of such a loop presses against the clamp on every
+informative word. A loop held ``D`` units of ``freq`` beyond its limit
+needs a mean ``P`` of ``D * 2**(kp_shift - kp_gain)``, so every informative
+word adds about ``D * 2**(kp_shift - kp_gain - ki_shift)`` to ``fclip``.
+At the reset values that is ``D / 256``, 94 per word at 20 ppm and 47 at
+10 ppm. Because ``clip_mean`` is at least the mean clip, a loop held more
+than ``lock_clip_thr * 2**(ki_shift - kp_shift + kp_gain)`` units beyond
+its limit never locks. At the reset values this is 8,192 units (6.8 ppm), a
+static error of about 5.5 steps. Because the shift by ``msb(nw)`` can count
+up to twice the mean, the test can also refuse lock from about half that
+margin. The bound does not depend on ``lock_window``.
 
-A loop that tracks at its limit with jitter, where the offset equals the
-limit, is clamped for part of every jitter period. Its pre-clamp integrator
-moves like that of an unclamped loop that follows the same jitter, so it
-passes ``f_ok`` exactly when an unclamped loop would.
+``c_ok`` acts on the lock run alone. The loss run counts windows that are
+not ``good``, so a locked loop is never dropped by its clip, and ``cap_ok``
+with ``acq`` clear keeps ``f_ok``. A loop at its limit with jitter presses on
+the clamp only while the jitter moves the input frequency beyond the limit.
+At 0.04 UI and 1 MHz the input frequency swings by 4.7 ppm (5,700 units), at
+most 22 units of clip per word at the reset values, and the integrator
+follows only part of that swing, because the proportional term carries most
+of the jitter near the crossover of the loop. Such a loop locks, and once it
+has locked, the jitter never drops it through ``c_ok``.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
@@ -1468,8 +1478,8 @@ uncounted window changes nothing else. For a counted window:
 * Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
   run counts windows with ``e_ok`` and clears on any other. At
   ``form_count`` windows ``tracking`` sets.
-* Not locked: the lock run counts ``good`` windows and clears on any other.
-  At ``lock_count`` windows ``cdr_lock`` sets.
+* Not locked: the lock run counts ``lock_good`` windows and clears on any
+  other. At ``lock_count`` windows ``cdr_lock`` sets.
 * Locked: the loss run counts windows that are not ``good`` and clears on a
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
   status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
@@ -1524,8 +1534,8 @@ The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
 that tracks, and a loop at its limit with jitter is clamped for part of every
 jitter period while it still tracks, so neither the mean ``|P|`` nor the
 limit flag blocks capture or lock once the loop tracks. A loop held beyond
-its limit fails ``f_ok`` through ``fclip``, and a loop that slips at its
-limit fails the error count.
+its limit fails ``c_ok``, and a loop that slips at its limit fails the
+error count.
 
 The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
 that the taps never adapt on slipping data. The levels keep adapting (see

@@ -7,6 +7,7 @@ from .fixed import CDR_NORM_MSB_MIN, PH_FRAC, PH_W, PI_STEP_MAX
 COUNT_MAX = (1 << 32) - 1
 RES_MIN = -(1 << 31)
 RES_MAX = (1 << 31) - 1
+CLIP_MAX = (1 << 31) - 1
 TIMER_MAX = (1 << 8) - 1
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0, "clip": 0}
@@ -215,7 +216,7 @@ class CdrLoop:
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
             self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
         self.turn = self.turn or terms["turn"]
-        self.fclip = min(max(self.fclip + terms["clip"], RES_MIN), RES_MAX)
+        self.fclip = min(max(self.fclip + terms["clip"], -CLIP_MAX), CLIP_MAX)
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
             self.judge(cfg, terms["freq"])
@@ -234,12 +235,15 @@ class CdrLoop:
         acq = bool(cfg["cdr_acq_enable"])
         captured, tracking, lock = self.captured, self.tracking, self.lock
         counted = self.nw >= cfg["lock_min_words"]
-        # frequency movement before the clamp, so that a loop held at its limit never passes
-        move = freq - self.f_start + self.fclip
-        f_ok = abs(move) <= cfg["lock_freq_thr"]
+        f_ok = abs(freq - self.f_start) <= cfg["lock_freq_thr"]
         e_ok = self.ne <= cfg["lock_e_max"]
         cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
+
+        # clamp residue per informative word, for the lock run only
+        clip_mean = abs(self.fclip) >> (msb(self.nw) if self.nw else 0)
+        c_ok = clip_mean <= cfg["lock_clip_thr"]
+        lock_good = good and c_ok
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
         form_count = max(cfg["form_count"], 1)
@@ -270,7 +274,7 @@ class CdrLoop:
 
             # lock and loss runs
             if not lock:
-                self.lock_run = self.lock_run + 1 if good else 0
+                self.lock_run = self.lock_run + 1 if lock_good else 0
                 if self.lock_run >= lock_count:
                     new_lock = True
             else:
@@ -317,8 +321,8 @@ class CdrLoop:
         self.lock_lost = lost
         self.restore = restore
         self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
-                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "move": move,
-                            "f_ok": f_ok, "e_ok": e_ok,
+                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "clip_mean": clip_mean,
+                            "f_ok": f_ok, "e_ok": e_ok, "c_ok": c_ok,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
                             "lock": (lock, new_lock), "lost": lost, "restore": restore}
 

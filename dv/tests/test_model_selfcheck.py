@@ -829,8 +829,9 @@ def test_cdr_turn_window_and_form_change():
             captured = captured or loop.captured
         assert captured == expected, f"top {top}: captured {captured}"
 
-    # without turns the loop captures, then tracks after form_count windows with no error
-    cfg = acq_cfg(lock_e_max=10)
+    # without turns the loop captures, then tracks after form_count windows with no error, with
+    # the frequency limit below the preset, so the clamp never acts
+    cfg = acq_cfg(lock_e_max=10, cdr_freq_limit=1 << 21)
     loop = cdr.CdrLoop()
     trace = run_loop(loop, cfg, 40, p_sum=-64)
     states = [state for _, state in trace]
@@ -838,6 +839,26 @@ def test_cdr_turn_window_and_form_change():
     first_tracking = next(i for i, s in enumerate(states) if s[1])
     first_lock = next(i for i, s in enumerate(states) if s[2])
     assert (first_capture, first_tracking, first_lock) == (7, 15, 23)
+
+
+def test_cdr_clip_blocks_lock_only():
+    """A loop held beyond its limit captures and tracks but never locks, and a locked loop keeps lock."""
+    # the preset sits at the limit and P presses 64 a word beyond it once the sweep stops
+    cfg = acq_cfg(lock_e_max=10, lock_clip_thr=63)
+    loop = cdr.CdrLoop()
+    trace = run_loop(loop, cfg, 60, p_sum=-64)
+    states = [state for _, state in trace]
+    assert states[-1][:2] == (True, True) and not any(s[2] for s in states)
+    assert loop.last_window["clip_mean"] == 64 and not loop.last_window["c_ok"]
+    assert loop.last_window["f_ok"], "the clamped freq moved"
+
+    # a clip at the threshold passes, and a locked loop is not dropped when the clip grows
+    cfg["lock_clip_thr"] = 64
+    trace = run_loop(loop, cfg, 12, p_sum=-64)
+    assert trace[-1][1][2], "no lock with the clip at its threshold"
+    cfg["lock_clip_thr"] = 0
+    trace = run_loop(loop, cfg, 40, p_sum=-64)
+    assert all(state[2] for _, state in trace), "lock dropped by the clip"
 
 
 def test_cdr_capture_timeout_restore():
