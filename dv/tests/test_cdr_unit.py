@@ -990,7 +990,7 @@ async def capture_and_lock(dut):
     dut._log.info("capture and lock match the model")
 
 
-# --- frequency test at the integrator limit
+# --- clamp residue at the integrator limit
 
 LIMIT = 20000
 
@@ -1000,30 +1000,41 @@ MOVING_POSTS = (0, 1, 2, 3, 3, 3, 2, 1, 0, -1, -2, -3, -3, -3, -2, 0)
 
 
 async def judged_windows(bench, words):
-    """Run words and return every judged window of the model with the unclamped integrator movement
-    over it, summed here from the P of the words that reached the loop"""
+    """Run words and return every judged window of the model with its clamp residue, summed here
+    from the integral term and the sweep of each update and the freq that the update left"""
     loop = bench.model.loop
     last = loop.last_window
-    moves = []
+    clips = []
     windows = []
     for word in words:
+        freq, captured, direction = loop.freq, loop.captured, loop.direction
         await bench.step(word)
         entry = bench.model.filtered
+        cfg = bench.cfg
         tracking = entry["tracking"]
-        minimum = bench.cfg["cdr_tr_min"] if tracking else max(1, bench.cfg["cdr_tr_min"] >> 4)
-        shift = bench.cfg["cdr_ki_shift"] if tracking else bench.cfg["cdr_acq_ki_shift"]
+        minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
         ok = entry["valid"] and entry["ntr"] >= minimum
-        moves.append(rounded_shift(entry["p"], shift) if ok else 0)
+        shift = cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]
+        sweep = cfg["cdr_sweep_step"] * (-1 if direction else 1) if cfg["cdr_acq_enable"] and not captured else 0
+        clips.append(freq + rounded_shift(entry["p"], shift) + sweep - loop.freq if ok else freq - loop.freq)
         if loop.last_window is not last:
             last = loop.last_window
-            windows.append(dict(last, free=sum(moves[:-1])))
-            moves = moves[-1:]
+            windows.append(dict(last, residue=sum(clips[:-1])))
+            clips = clips[-1:]
     return windows
+
+
+def check_residue(windows):
+    """The model's residue and its mean per informative word follow the clips summed by the bench"""
+    for window in windows:
+        assert window["fclip"] == window["residue"], f"fclip {window['fclip']}, clips sum to {window['residue']}"
+        shift = max(window["nw"].bit_length() - 1, 0)
+        assert window["clip_mean"] == abs(window["residue"]) >> shift
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def limit_held_by_proportional(dut):
-    """A loop held beyond its limit keeps freq still but fails f_ok on the movement before the clamp"""
+    """A loop held beyond its limit captures with freq still but never locks, and a locked one keeps lock"""
     bench = Bench(dut, 125)
     await bench.start()
 
@@ -1031,27 +1042,36 @@ async def limit_held_by_proportional(dut):
     # proportional term does with a static phase error when the offset lies beyond the limit
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
                      cdr_freq_limit=LIMIT, lock_window=3, lock_count=2, loss_count=2, lock_min_words=4,
-                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0)
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_thr=32)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     await bench.run(drive_words(bench, 60, post=8))
     assert bench.last["freq"] == LIMIT, "freq did not reach the limit"
-    dut._log.info("holding freq at the limit with a constant P")
+    dut._log.info("holding freq at the limit with a constant P, 80 a word beyond it")
     windows = await judged_windows(bench, drive_words(bench, 30 * 8, post=1))
     results = bench.history[-30 * 8:]
     held = windows[2:]
-    dut._log.info("moves before the clamp %s, clamped freq %s", sorted({w["move"] for w in held}),
+    check_residue(windows[1:])
+    dut._log.info("clip means %s, clamped freq %s", sorted({w["clip_mean"] for w in held}),
                   sorted({w["freq"] for w in held}))
     assert all(r["freq"] == LIMIT and r["freq_at_limit"] for r in results), "freq left the limit"
-    assert all(w["move"] == w["fclip"] == w["free"] > bench.cfg["lock_freq_thr"] for w in held)
-    assert not any(w["f_ok"] for w in held), "f_ok passed at the limit"
-    assert not any(r["captured"] or r["lock"] for r in results), "captured or locked beyond the limit"
+    assert all(w["f_ok"] and not w["c_ok"] for w in held), "the residue passed at the limit"
+    assert results[-1]["captured"], "the still freq did not capture with acquisition off"
+    assert not any(r["lock"] for r in results), "locked beyond the limit"
 
-    dut._log.info("half the static error at the limit passes f_ok and locks")
-    words = [bench.pattern_word([0, 1, 3, 2], post=index % 2) for index in range(12 * 8)]
+    dut._log.info("a third of the static error at the limit passes the residue test and locks")
+    words = [bench.pattern_word([0, 1, 3, 2], post=int(index % 3 == 0)) for index in range(12 * 8)]
     windows = await judged_windows(bench, words)
-    assert all(w["move"] == w["fclip"] == w["free"] for w in windows[2:])
+    check_residue(windows[1:])
+    assert all(w["c_ok"] and w["fclip"] > 0 for w in windows[2:])
     assert bench.last["freq"] == LIMIT and bench.last["lock"], "no lock with the smaller static error"
+
+    dut._log.info("the full static error again: the locked loop keeps lock")
+    windows = await judged_windows(bench, drive_words(bench, 20 * 8, post=1))
+    results = bench.history[-20 * 8:]
+    check_residue(windows[1:])
+    assert not any(w["c_ok"] for w in windows[2:])
+    assert all(r["lock"] for r in results) and not any(r["lock_lost"] for r in results), "the residue dropped lock"
 
     # Acquisition on: a P against the upward sweep at the bottom limit captures and changes form,
     # and the capture timeout then drops every capture without a lock
@@ -1063,11 +1083,12 @@ async def limit_held_by_proportional(dut):
     bench.cfg["cdr_enable"] = 1
     windows = await judged_windows(bench, outer_words(bench, 50 * 8, -2))
     results = bench.history[-50 * 8:]
+    check_residue(windows[1:])
     tracking = [w for w in windows if w["tracking"][0]]
-    dut._log.info("%d windows, %d in the tracking form, moves there %s, %d restores", len(windows), len(tracking),
-                  sorted({w["move"] for w in tracking}), sum(r["restore"] for r in results))
+    dut._log.info("%d windows, %d in the tracking form, clip means there %s, %d restores", len(windows),
+                  len(tracking), sorted({w["clip_mean"] for w in tracking}), sum(r["restore"] for r in results))
     assert all(r["freq"] == -LIMIT for r in results[X_DELAY + FILTER_DELAY + 2:]), "freq left the limit"
-    assert tracking and all(w["move"] == w["fclip"] and not w["f_ok"] and w["e_ok"] for w in tracking)
+    assert tracking and all(w["f_ok"] and w["e_ok"] and not w["c_ok"] for w in tracking)
     assert sum(r["restore"] for r in results) >= 3, "the capture timeout did not drop the captures"
     assert not any(r["lock"] for r in results), "locked beyond the limit"
     dut._log.info("a loop held beyond its limit never locks")
@@ -1075,27 +1096,28 @@ async def limit_held_by_proportional(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def limit_with_moving_input(dut):
-    """A moving input that touches the limit in every window passes f_ok and locks"""
+    """A moving input that presses into the limit once a window locks and keeps lock"""
     bench = Bench(dut, 126)
     await bench.start()
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
                      cdr_freq_limit=LIMIT, lock_window=4, lock_count=2, loss_count=2, lock_min_words=4,
-                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0)
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_thr=32)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     await bench.run(drive_words(bench, 60, post=8))
 
-    # the input swings freq by about 1,200 a period, three times the threshold
+    # the input swings freq by about 1,200 a period, three times the frequency threshold
     words = [bench.pattern_word([0, 1, 3, 2], post=MOVING_POSTS[index % len(MOVING_POSTS)])
              for index in range(30 * len(MOVING_POSTS))]
     windows = await judged_windows(bench, words)
     results = bench.history[-len(words):]
     settled = windows[4:]
+    check_residue(windows[1:])
     swing = max(r["freq"] for r in results[200:]) - min(r["freq"] for r in results[200:])
-    dut._log.info("freq swings %d, moves before the clamp %s, clips %s", swing, sorted({w["move"] for w in settled}),
-                  sorted({w["fclip"] for w in settled}))
+    dut._log.info("freq swings %d, clips %s, clip means %s", swing, sorted({w["fclip"] for w in settled}),
+                  sorted({w["clip_mean"] for w in settled}))
     assert swing > 2 * bench.cfg["lock_freq_thr"], "the input does not move freq"
-    assert all(w["fclip"] > 0 and w["move"] == w["free"] and w["f_ok"] for w in settled)
+    assert all(w["fclip"] > 0 and w["c_ok"] and w["f_ok"] for w in settled)
     assert all(r["lock"] for r in results[200:]), "no lock held at the limit with a moving input"
     dut._log.info("a loop tracking at its limit locks")
 
@@ -1246,7 +1268,7 @@ RANDOM_CFG = {
     "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
     "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
-    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000),
+    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_thr": (0, 255),
 }
 
 
