@@ -860,3 +860,85 @@ cases passing and 14 expected failures:
   of the three adapted states (40.5 to 43.5 degrees),
 * the long-reach adapted MSE at the tracking zero (0.63 dB above the best
   phase at ``tau`` 0).
+
+RMS phase error under jitter
+----------------------------
+
+Sinusoidal jitter of amplitude ``A`` UI is ``128 * A / sqrt(2)`` steps RMS
+at the channel, 3.62 steps at 0.04 UI and 1.81 steps at 0.02 UI. The loop
+follows it with the error transfer ``1 / (1 + L)`` from the channel phase to
+the sampling phase, where ``L`` is the open loop of the linearized tracking
+form with its whole delay of 18 cycles (``model.cdr_linear``). The predicted
+RMS phase error adds the tracking error, ``|1 / (1 + L)|`` times the input
+RMS, and the loop noise in power. The loop noise is measured by the case
+itself. After the RMS with jitter, the case switches the jitter off at a
+zero crossing, waits 1,024 cycles and takes the RMS over the next 2,048
+cycles.
+
+The detector gain is the tracking ``Kd`` of the adapted testbench state at
+23 dB, the SNR of the cases. It is 1,626 at 2^17 symbols per phase, and
+1,628 on the held receiver. You can compute it from ``dv/``:
+
+.. code-block:: text
+
+   python3 -c "from model import cdr_sweep as s; print(s.sweep_case(s.PROFILES[0], 'adapted', 1 << 17, snr_db=23.0)['forms']['tracking']['kd'])"
+
+At the reset gains the crossover is then at 1.47 MHz, and at 1 MHz the error
+transfer is 0.760 (-2.4 dB), so the loop removes only a quarter of the
+jitter there. The tracking error alone is 2.75 steps at 0.04 UI, which is
+above the 2 steps of the requirements whatever the noise. At 1 MHz the
+amplitude must stay below about 0.028 UI to meet 2 steps with the measured
+noise, and 0.04 UI meets it only below about 0.7 MHz.
+
+The table gives the cases of ``test_top_cdr.py`` on the ``MLSE_EN`` = 0
+build at 144 lanes. The 0.02 UI cases log the RMS, the loop noise and the
+prediction, which they form with ``jitter_error_gain`` from the linearized
+loop:
+
+.. code-block:: text
+
+   python -m pytest -rA dv/tests/test_top_cdr.py -k "dfe-form_change_jitter_small or dfe-limit_with_jitter_small"
+
+The 0.04 UI cases take the loop noise of their 0.02 UI companions, which
+have the same setup, and their measured RMS is the figure of their expected
+failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Jitter
+     - Tracking error
+     - Loop noise
+     - Predicted
+     - Measured
+   * - ``form_change_jitter``
+     - 0.04 UI
+     - 2.75
+     - 0.46
+     - 2.79
+     - 3.12
+   * - ``form_change_jitter_small``
+     - 0.02 UI
+     - 1.38
+     - 0.46
+     - 1.45
+     - 1.58
+   * - ``limit_with_jitter``
+     - 0.04 UI
+     - 2.75
+     - 0.54
+     - 2.80
+     - 2.91
+   * - ``limit_with_jitter_small``
+     - 0.02 UI
+     - 1.38
+     - 0.54
+     - 1.48
+     - 1.47
+
+All figures are in steps RMS. The 0.02 UI companions check the RMS against
+2 steps and against the prediction within 0.5 step. The 0.04 UI cases stay
+expected failures, because their prediction is above 2 steps. Their measured
+RMS lies 0.11 to 0.33 step above the prediction, and the cause of that
+difference was not traced.

@@ -78,7 +78,10 @@ Targets not met or not measured
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
-       phase error is 3.12 steps against 2
+       phase error is 3.12 steps against 2; the linearized loop predicts 2.79
+       steps, because at 1 MHz it passes 0.76 of the jitter, so the target
+       cannot be met at this amplitude (see :doc:`cdr`, RMS phase error under
+       jitter); the companion at 0.02 UI passes
    * - Single-level run in the acquisition form (``test_top_cdr.py``
        ``form_change_single_level``, expected failure)
      - during a run of one level in the acquisition form the integrator moved
@@ -91,7 +94,10 @@ Targets not met or not measured
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
-       with the limit flag set, but the RMS phase error is 2.91 steps against 2
+       with the limit flag set, but the RMS phase error is 2.91 steps against
+       2; the linearized loop predicts 2.80 steps, so the target cannot be met
+       at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
+       companion at 0.02 UI passes
    * - Limit below the offset (``test_top_cdr.py`` ``limit_below_offset``,
        expected failure)
      - with the limit at 180 ppm against an offset of 200 ppm the

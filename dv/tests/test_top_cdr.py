@@ -11,7 +11,9 @@ import simrun
 from rxenv import OUT_LAT, RxEnv, cdr_defaults, config_writes
 from scipy.optimize import brentq
 
-from model.channel import STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, Pulse
+from model import cdr_linear
+from model.channel import (BAUD_HZ, STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel,
+                           ChannelConfig, Pulse)
 
 N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
@@ -168,6 +170,53 @@ def check_locks(results):
     assert not failures, "; ".join(failures)
 
 
+# Sinusoidal jitter against the prediction of the linearized tracking loop, whose detector gain is
+# the tracking Kd of the adapted testbench state at 23 dB (model.cdr_sweep, 2**17 symbols a phase)
+JITTER_HZ = 1.0e6
+SMALL_JITTER_UI = 0.02
+TRACKING_KD = 1626
+PREDICTION_TOLERANCE = 0.5
+NOISE_SETTLE = 1024
+
+
+def jitter_error_gain():
+    """Return |1/(1 + L)| at the jitter frequency, from the channel phase to the sampling error."""
+    gains = cdr_defaults()
+    loop = cdr_linear.LinearLoop(TRACKING_KD, gains["kp_shift"], gains["ki_shift"], kp_gain=gains["kp_gain"])
+    return float(abs(1.0 / (1.0 + loop.open_loop(JITTER_HZ))))
+
+
+async def jitter_against_prediction(env, label, result):
+    """Measure the loop noise with the jitter switched off and return the failures against the prediction."""
+    if result["lock_ui"] is None:
+        return [f"{label}: no lock within {LOCK_UI} UI"]
+
+    # switch the jitter off at a zero crossing, settle, then measure the loop noise
+    cfg = env.channel.cfg
+    period = BAUD_HZ / (JITTER_HZ * N_LANES)
+    await env.cycles(int(np.ceil(np.ceil(env.cycle / period) * period)) - env.cycle)
+    amplitude = cfg.sj_amp_ui
+    cfg.sj_amp_ui = 0.0
+    await env.cycles(NOISE_SETTLE)
+    start = env.cycle
+    await env.cycles(HOLD_CYCLES)
+    noise = float(np.sqrt(np.mean(phase_error(env, start, env.cycle) ** 2)))
+
+    # error transfer times the input jitter, and the loop noise, added in power
+    gain = jitter_error_gain()
+    tracking = gain * amplitude * STEPS_PER_UI / np.sqrt(2)
+    predicted = float(np.hypot(tracking, noise))
+    env.log.info("%s: RMS %.2f steps with %.2f UI of jitter at %.1f MHz; predicted %.2f (error transfer %.3f, "
+                 "tracking error %.2f, loop noise %.2f without jitter), tolerance %.1f", label, result["rms"],
+                 amplitude, JITTER_HZ / 1e6, predicted, gain, tracking, noise, PREDICTION_TOLERANCE)
+    failures = []
+    if result["rms"] > RMS_TARGET or not result["held"]:
+        failures.append(f"{label}: RMS {result['rms']:.2f} steps, held {result['held']}")
+    if abs(result["rms"] - predicted) > PREDICTION_TOLERANCE:
+        failures.append(f"{label}: RMS {result['rms']:.2f} steps against {predicted:.2f} predicted")
+    return failures
+
+
 def step_offset(channel, ppm):
     """Move the transmitter to another offset without a jump of its time at the present cycle."""
     cfg = channel.cfg
@@ -268,6 +317,17 @@ async def form_change_jitter(dut):
     tracking = first_change(env, STATUS_TRACKING)
     assert tracking is not None, "the detector never changed to the tracking form"
     check_locks([result])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def form_change_jitter_small(dut):
+    """The setup of form_change_jitter at 0.02 UI: lock, RMS within 2 steps and near the linearized loop."""
+    env = await cold_start(dut, 140, phase0_ui=0.45, ppm=-180.0, sj_amp_ui=SMALL_JITTER_UI, sj_freq_hz=JITTER_HZ)
+    result = await lock_budget(env, "form change with small jitter")
+    tracking = first_change(env, STATUS_TRACKING)
+    assert tracking is not None, "the detector never changed to the tracking form"
+    failures = await jitter_against_prediction(env, "form change with small jitter", result)
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -437,6 +497,23 @@ async def limit_with_jitter(dut):
     assert irq & 0x2 and env.last_outputs["irq"], "FREQ_LIMIT not raised"
     assert abs(freq) <= limit
     check_locks([result])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def limit_with_jitter_small(dut):
+    """The setup of limit_with_jitter at 0.02 UI: lock with FREQ_LIMIT, RMS within 2 steps and near the linear loop."""
+    limit = int(round(200.0 * FREQ_PER_PPM))
+    env = await cold_start(dut, 160, phase0_ui=0.55, ppm=-200.0, sj_amp_ui=SMALL_JITTER_UI, sj_freq_hz=JITTER_HZ,
+                           cdr=dict(freq_limit=limit))
+    await env.write(IRQ_ENABLE, 0x2)
+    result = await lock_budget(env, "limit at 200 ppm with small jitter")
+    irq = (await env.read(IRQ_STATUS)).rdata
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("limit %d: CDR_FREQ %d, IRQ_STATUS %#x, irq %d", limit, freq, irq, env.last_outputs["irq"])
+    assert irq & 0x2 and env.last_outputs["irq"], "FREQ_LIMIT not raised"
+    assert abs(freq) <= limit
+    failures = await jitter_against_prediction(env, "limit at 200 ppm with small jitter", result)
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -641,8 +718,9 @@ async def exact_restore_against_swap(dut):
 # --- runner
 
 CASES_144 = ["cold_start_minus_200", "cold_start_plus_200", "cold_start_other_offsets", "limit_cold_start",
-             "form_change_jitter", "form_change_single_level", "form_change_offset", "offset_step",
-             "limit_with_jitter", "limit_below_offset", "false_capture_timeout"]
+             "form_change_jitter", "form_change_jitter_small", "form_change_single_level", "form_change_offset",
+             "offset_step", "limit_with_jitter", "limit_with_jitter_small", "limit_below_offset",
+             "false_capture_timeout"]
 CASES_16 = ["exact_acquisition", "exact_turn_mid_window", "exact_restore_against_swap", "false_capture_timeout"]
 
 # Two of the eight phases, the first and the middle one, run at +-200 ppm in make test
@@ -676,12 +754,15 @@ FULL_KNOWN = {
     ("dfe", "cold_start_plus_200"): ("not run on this revision; before the upward sweep 6 of 8 phases locked, after "
                                      "1,585,152 to 1,695,744 UI"),
     ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error "
-                                    "is 3.12 steps against 2"),
+                                    "is 3.12 steps against 2; the linearized loop predicts 2.79 (error transfer 0.760 "
+                                    "at 1 MHz, loop noise 0.46), so the target cannot be met at this amplitude"),
     ("dfe", "form_change_single_level"): ("during a run of one level in the acquisition form the integrator moved "
                                           "from 232,344 to 233,857"),
     ("dfe", "offset_step"): "after the step from +200 to -200 ppm lock is not regained (RMS 9,029 steps, lock lost)",
     ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the RMS "
-                                   "phase error is 2.91 steps against 2"),
+                                   "phase error is 2.91 steps against 2; the linearized loop predicts 2.80 (error "
+                                   "transfer 0.760 at 1 MHz, loop noise 0.54), so the target cannot be met at this "
+                                   "amplitude"),
     ("dfe", "limit_below_offset"): ("with the limit at 180 ppm against an offset of 200 ppm the proportional term "
                                     "makes up the 20 ppm, the loop does not slip and lock is declared at cycle "
                                     "9,156; this case passed with the detector on the equalized samples"),
@@ -700,9 +781,9 @@ TWO_PHASES_KNOWN = {}
 # The cases of make test on the MLSE_EN = 0 build. The cold starts at +-200 ppm run there on the
 # MLSE_EN = 1 build from two phases each (test_top_cdr_two_phases_sim), and all eight phases on
 # both builds run in make test-full.
-IN_TEST = {("dfe", case) for case in ("cold_start_other_offsets", "form_change_jitter", "form_change_single_level",
-                                      "offset_step", "limit_with_jitter", "limit_below_offset",
-                                      "false_capture_timeout")}
+IN_TEST = {("dfe", case) for case in ("cold_start_other_offsets", "form_change_jitter", "form_change_jitter_small",
+                                      "form_change_single_level", "offset_step", "limit_with_jitter",
+                                      "limit_with_jitter_small", "limit_below_offset", "false_capture_timeout")}
 
 
 @pytest.mark.parametrize("build, case", simrun.full_size_params(CASES_144, FULL_KNOWN, IN_TEST))
