@@ -1286,7 +1286,7 @@ async def random_regression(dut):
                     cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
                     cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
                     capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
-                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100)
+                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_thr=32)
     modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
     resets = 0
     for count in range(6000):
@@ -1330,7 +1330,9 @@ async def random_regression(dut):
 
     # end with a capture, a form change, a lock and its loss from the baseline settings
     dut._log.info("capture, lock and loss from the baseline settings")
-    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
+    # Lift the frequency limit, because the capture presses on the preset at the bottom of the sweep
+    # and a loop held beyond its limit never locks
+    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12, cdr_freq_limit=(1 << 23) - 1)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for phase, words, flag in (("capture", lambda: outer_words(bench, 1, -4), "captured"),
