@@ -618,8 +618,8 @@ lock detector.
      - ``LOCK_CTRL``
      - RW
      - 4:0 lock_window (7), 15:8 lock_count (3), 23:16 loss_count (4),
-       31:24 lock_clip_thr (32), the largest clamp residue of a lock window
-       in units of ``freq`` per informative word
+       28:24 lock_clip_shift (12), the largest clamp residue of a lock run
+       as a power of two in units of ``P`` per informative word
    * - 0x41C
      - ``LOCK_MIN_WORDS``
      - RW

@@ -1410,54 +1410,58 @@ judged and the totals restart:
 
 .. code-block:: text
 
-   counted   = nw >= lock_min_words
-   f_ok      = |freq - f_start| <= lock_freq_thr
-   e_ok      = ne <= lock_e_max
-   clip_mean = |fclip| >> msb(nw)
-   c_ok      = clip_mean <= lock_clip_thr
-   cap_ok    = acq ? !turn : f_ok
-   good      = captured && tracking && f_ok && e_ok
-   lock_good = good && c_ok
+   counted = nw >= lock_min_words
+   f_ok    = |freq - f_start| <= lock_freq_thr
+   e_ok    = ne <= lock_e_max
+   cap_ok  = acq ? !turn : f_ok
+   good    = captured && tracking && f_ok && e_ok
 
 ``freq`` is the last registered value and ``f_start`` its value at the
-previous judging cycle. ``msb`` is the one of the phase detector, and
-``msb(0)`` is taken as 0, so a window without informative words compares
-``|fclip|`` itself. ``captured``, ``tracking`` and ``cdr_lock`` in these
+previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
 tests are their values before the judging cycle. A window that holds a sweep
 turn never counts toward capture, because the integrator stood still there
 for another reason. A window with a cycle at the limit does count, because
 ``pull`` is formed before the clamp, and a loop at its limit with jitter
 still tracks.
 
-``clip_mean`` is the mean clip per informative word, times 1 to 2, in units
-of ``freq``. It keeps a limit below the offset from locking
-(:doc:`design_review`, finding R5). With ``freq_limit`` at 180 ppm and the
-far end at 200 ppm, the integrator stays clamped at the limit and the
-proportional term makes up the remaining 20 ppm (24,160 units of ``freq``)
-with a static phase error of about 16 steps, at a detector gain of about
-1,500 units of ``P`` per step. The clamped ``freq`` no longer moves, so
-``f_ok`` passes, and the error count passes because the FFE adapts at that
-phase. The integral term of such a loop presses against the clamp on every
-informative word. A loop held ``D`` units of ``freq`` beyond its limit
-needs a mean ``P`` of ``D * 2**(kp_shift - kp_gain)``, so every informative
-word adds about ``D * 2**(kp_shift - kp_gain - ki_shift)`` to ``fclip``.
-At the reset values that is ``D / 256``, 94 per word at 20 ppm and 47 at
-10 ppm. Because ``clip_mean`` is at least the mean clip, a loop held more
-than ``lock_clip_thr * 2**(ki_shift - kp_shift + kp_gain)`` units beyond
-its limit never locks. At the reset values this is 8,192 units (6.8 ppm), a
-static error of about 5.5 steps. Because the shift by ``msb(nw)`` can count
-up to twice the mean, the test can also refuse lock from about half that
-margin. The bound does not depend on ``lock_window``.
+The lock run also sums the clamp residue of its windows. ``run_clip`` is
+the sum of ``fclip`` and ``run_words`` the sum of ``nw`` over the windows
+that the lock run has counted, the judging window included. ``run_clip``
+saturates like ``fclip`` and ``run_words`` at 2^24-1. Both restart at 0
+with the lock run, whenever it clears, whenever ``cdr_lock`` changes and
+in every cycle with ``cdr_enable`` clear. When the lock run reaches
+``lock_count``, the residue is judged at full width with the tracking
+integral shift:
 
-``c_ok`` acts on the lock run alone. The loss run counts windows that are
-not ``good``, so a locked loop is never dropped by its clip, and ``cap_ok``
-with ``acq`` clear keeps ``f_ok``. A loop at its limit with jitter presses on
-the clamp only while the jitter moves the input frequency beyond the limit.
-At 0.04 UI and 1 MHz the input frequency swings by 4.7 ppm (5,700 units), at
-most 22 units of clip per word at the reset values, and the integrator
-follows only part of that swing, because the proportional term carries most
-of the jitter near the crossover of the loop. Such a loop locks, and once it
-has locked, the jitter never drops it through ``c_ok``.
+.. code-block:: text
+
+   c_ok = (|run_clip| << ki_shift) <= (run_words << lock_clip_shift)
+
+``|run_clip| << ki_shift`` is the part of ``P`` that pressed beyond the
+clamp, so ``c_ok`` holds when it is at most ``2**lock_clip_shift`` units of
+``P`` per informative word, 4,096 at the reset value. The test keeps a limit
+below the offset from locking (:doc:`design_review`, finding R5). With
+``freq_limit`` at 180 ppm and the far end at 200 ppm, the integrator stays
+clamped at the limit and the proportional term makes up the remaining
+20 ppm (24,160 units of ``freq``) with a static phase error of about 16
+steps, at a detector gain of about 1,500 units of ``P`` per step. The
+clamped ``freq`` no longer moves, so ``f_ok`` passes, and the error count
+passes because the FFE adapts at that phase. The integral term of such a
+loop presses against the clamp on every informative word. A loop held ``D``
+units of ``freq`` beyond its limit needs a mean ``P`` of
+``D * 2**(kp_shift - kp_gain)``, so it never locks while that exceeds
+``2**lock_clip_shift``. At the reset values this is a limit more than 4,096
+units (3.4 ppm) below the offset, and a loop closer to its limit locks with
+a static error below about 2.6 steps at a tracking detector gain of about
+1,550. The bound depends on neither ``lock_window`` nor ``ki_shift``.
+
+``c_ok`` acts only where the lock run ends, and the loss run counts windows
+that are not ``good``, so a locked loop is never dropped by its residue.
+``cap_ok`` with ``acq`` clear keeps ``f_ok``. A loop at its limit with
+jitter presses on the clamp only while the jitter moves the input frequency
+beyond the limit. At 0.04 UI and 1 MHz the residue averages about 2,000
+units of ``P`` per word over a run of three windows at the reset values,
+which span about one jitter period, so such a loop locks.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
@@ -1478,8 +1482,9 @@ uncounted window changes nothing else. For a counted window:
 * Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
   run counts windows with ``e_ok`` and clears on any other. At
   ``form_count`` windows ``tracking`` sets.
-* Not locked: the lock run counts ``lock_good`` windows and clears on any
-  other. At ``lock_count`` windows ``cdr_lock`` sets.
+* Not locked: the lock run counts ``good`` windows and clears on any other.
+  At ``lock_count`` windows ``cdr_lock`` sets if ``c_ok`` holds, and
+  otherwise the run clears with ``run_clip`` and ``run_words``.
 * Locked: the loss run counts windows that are not ``good`` and clears on a
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
   status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
@@ -1526,8 +1531,9 @@ that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
 the loop fields are used in cycle ``t_m + 14``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
 loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
-``cdr_lock``, the run counters and the run sum, the timers, the window
-totals with ``fclip``, ``turn`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+``cdr_lock``, the run counters and the run sum, ``run_clip`` and
+``run_words``, the timers, the window totals with ``fclip``, ``turn`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
 already on its way from the last enabled judging cycle still takes effect.
 
 The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop

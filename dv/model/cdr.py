@@ -8,6 +8,7 @@ COUNT_MAX = (1 << 32) - 1
 RES_MIN = -(1 << 31)
 RES_MAX = (1 << 31) - 1
 CLIP_MAX = (1 << 31) - 1
+RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0, "clip": 0}
@@ -109,6 +110,8 @@ class CdrLoop:
         self.run_sum = 0
         self.form_run = 0
         self.lock_run = 0
+        self.run_clip = 0
+        self.run_words = 0
         self.loss_run = 0
         self.capture_timer = 0
         self.relock_timer = 0
@@ -239,11 +242,8 @@ class CdrLoop:
         e_ok = self.ne <= cfg["lock_e_max"]
         cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
-
-        # clamp residue per informative word, for the lock run only
-        clip_mean = abs(self.fclip) >> (msb(self.nw) if self.nw else 0)
-        c_ok = clip_mean <= cfg["lock_clip_thr"]
-        lock_good = good and c_ok
+        c_ok = None
+        run = None
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
         form_count = max(cfg["form_count"], 1)
@@ -274,9 +274,21 @@ class CdrLoop:
 
             # lock and loss runs
             if not lock:
-                self.lock_run = self.lock_run + 1 if lock_good else 0
+                if good:
+                    self.lock_run += 1
+                    self.run_clip = min(max(self.run_clip + self.fclip, -CLIP_MAX), CLIP_MAX)
+                    self.run_words = min(self.run_words + self.nw, RUN_WORDS_MAX)
+                else:
+                    self.clear_lock_run()
+
+                # the clamp residue of the whole run, in units of P per informative word
                 if self.lock_run >= lock_count:
-                    new_lock = True
+                    run = (self.run_clip, self.run_words)
+                    c_ok = (abs(self.run_clip) << cfg["cdr_ki_shift"]) <= (self.run_words << cfg["lock_clip_shift"])
+                    if c_ok:
+                        new_lock = True
+                    else:
+                        self.clear_lock_run()
             else:
                 self.loss_run = self.loss_run + 1 if not good else 0
                 if self.loss_run >= loss_count:
@@ -315,16 +327,21 @@ class CdrLoop:
             self.run_sum = 0
             self.form_run = 0
         if new_lock != lock:
-            self.lock_run = 0
+            self.clear_lock_run()
             self.loss_run = 0
         self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
         self.lock_lost = lost
         self.restore = restore
         self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
-                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "clip_mean": clip_mean,
-                            "f_ok": f_ok, "e_ok": e_ok, "c_ok": c_ok,
+                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "f_ok": f_ok,
+                            "e_ok": e_ok, "c_ok": c_ok, "run": run,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
                             "lock": (lock, new_lock), "lost": lost, "restore": restore}
+
+    def clear_lock_run(self):
+        self.lock_run = 0
+        self.run_clip = 0
+        self.run_words = 0
 
     def advance_phase(self, inc):
         """Phase accumulator update at the end of t_m + 15."""

@@ -640,7 +640,7 @@ CDR_FIELDS = {
     "tr_min": (0x408, 0, 8), "freq_limit": (0x40C, 0, 23), "sweep_step": (0x410, 0, 16),
     "sweep_limit": (0x414, 0, 23),
     "lock_window": (0x418, 0, 5), "lock_count": (0x418, 8, 8), "loss_count": (0x418, 16, 8),
-    "lock_clip_thr": (0x418, 24, 8),
+    "lock_clip_shift": (0x418, 24, 5),
     "lock_min_words": (0x41C, 0, 16), "lock_freq_thr": (0x424, 0, 24), "lock_e_thr": (0x428, 0, 7),
     "lock_e_max": (0x42C, 0, 24), "capture_frac": (0x438, 0, 4),
     "form_count": (0x43C, 0, 8), "capture_timeout": (0x43C, 8, 8), "relock_timeout": (0x43C, 16, 8),

@@ -1024,12 +1024,19 @@ async def judged_windows(bench, words):
     return windows
 
 
-def check_residue(windows):
-    """The model's residue and its mean per informative word follow the clips summed by the bench"""
-    for window in windows:
+def check_residue(bench, windows):
+    """The model's window residue follows the clips summed by the bench, and where a lock run ends,
+    its residue is the sum over the run's windows, judged in units of P per informative word"""
+    count = max(bench.cfg["lock_count"], 1)
+    for index, window in enumerate(windows):
         assert window["fclip"] == window["residue"], f"fclip {window['fclip']}, clips sum to {window['residue']}"
-        shift = max(window["nw"].bit_length() - 1, 0)
-        assert window["clip_mean"] == abs(window["residue"]) >> shift
+        if window["run"] is None or index < count:
+            continue
+        run = windows[index - count + 1:index + 1]
+        clip, words = sum(w["residue"] for w in run), sum(w["nw"] for w in run)
+        assert window["run"] == (clip, words), f"run {window['run']}, windows sum to {(clip, words)}"
+        passed = abs(clip) * 2 ** bench.cfg["cdr_ki_shift"] <= words * 2 ** bench.cfg["lock_clip_shift"]
+        assert window["c_ok"] == passed
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1042,35 +1049,36 @@ async def limit_held_by_proportional(dut):
     # proportional term does with a static phase error when the offset lies beyond the limit
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
                      cdr_freq_limit=LIMIT, lock_window=3, lock_count=2, loss_count=2, lock_min_words=4,
-                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_thr=32)
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_shift=12)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     await bench.run(drive_words(bench, 60, post=8))
     assert bench.last["freq"] == LIMIT, "freq did not reach the limit"
-    dut._log.info("holding freq at the limit with a constant P, 80 a word beyond it")
+    dut._log.info("holding freq at the limit with a P of 20,480 a word, 5 times the residue threshold")
     windows = await judged_windows(bench, drive_words(bench, 30 * 8, post=1))
     results = bench.history[-30 * 8:]
     held = windows[2:]
-    check_residue(windows[1:])
-    dut._log.info("clip means %s, clamped freq %s", sorted({w["clip_mean"] for w in held}),
-                  sorted({w["freq"] for w in held}))
+    check_residue(bench, windows[1:])
+    judged = [w for w in held if w["c_ok"] is not None]
+    dut._log.info("lock runs judged %d times, residues %s, clamped freq %s", len(judged),
+                  sorted({w["run"] for w in judged}), sorted({w["freq"] for w in held}))
     assert all(r["freq"] == LIMIT and r["freq_at_limit"] for r in results), "freq left the limit"
-    assert all(w["f_ok"] and not w["c_ok"] for w in held), "the residue passed at the limit"
+    assert all(w["f_ok"] for w in held) and len(judged) > 10 and not any(w["c_ok"] for w in judged)
     assert results[-1]["captured"], "the still freq did not capture with acquisition off"
     assert not any(r["lock"] for r in results), "locked beyond the limit"
 
-    dut._log.info("a third of the static error at the limit passes the residue test and locks")
-    words = [bench.pattern_word([0, 1, 3, 2], post=int(index % 3 == 0)) for index in range(12 * 8)]
+    dut._log.info("an eighth of the static error at the limit passes the residue test and locks")
+    words = [bench.pattern_word([0, 1, 3, 2], post=int(index % 8 == 0)) for index in range(12 * 8)]
     windows = await judged_windows(bench, words)
-    check_residue(windows[1:])
-    assert all(w["c_ok"] and w["fclip"] > 0 for w in windows[2:])
+    check_residue(bench, windows[1:])
+    assert all(w["fclip"] > 0 for w in windows[2:]) and any(w["c_ok"] for w in windows[2:])
     assert bench.last["freq"] == LIMIT and bench.last["lock"], "no lock with the smaller static error"
 
     dut._log.info("the full static error again: the locked loop keeps lock")
     windows = await judged_windows(bench, drive_words(bench, 20 * 8, post=1))
     results = bench.history[-20 * 8:]
-    check_residue(windows[1:])
-    assert not any(w["c_ok"] for w in windows[2:])
+    check_residue(bench, windows[1:])
+    assert all(w["c_ok"] is None and w["fclip"] == 8 * 80 for w in windows[3:])
     assert all(r["lock"] for r in results) and not any(r["lock_lost"] for r in results), "the residue dropped lock"
 
     # Acquisition on: a P against the upward sweep at the bottom limit captures and changes form,
@@ -1083,12 +1091,13 @@ async def limit_held_by_proportional(dut):
     bench.cfg["cdr_enable"] = 1
     windows = await judged_windows(bench, outer_words(bench, 50 * 8, -2))
     results = bench.history[-50 * 8:]
-    check_residue(windows[1:])
+    check_residue(bench, windows[1:])
     tracking = [w for w in windows if w["tracking"][0]]
-    dut._log.info("%d windows, %d in the tracking form, clip means there %s, %d restores", len(windows),
-                  len(tracking), sorted({w["clip_mean"] for w in tracking}), sum(r["restore"] for r in results))
+    dut._log.info("%d windows, %d in the tracking form, residues judged there %s, %d restores", len(windows),
+                  len(tracking), sorted({w["run"] for w in tracking if w["run"]}), sum(r["restore"] for r in results))
     assert all(r["freq"] == -LIMIT for r in results[X_DELAY + FILTER_DELAY + 2:]), "freq left the limit"
-    assert tracking and all(w["f_ok"] and w["e_ok"] and not w["c_ok"] for w in tracking)
+    assert tracking and all(w["f_ok"] and w["e_ok"] and w["c_ok"] is not True for w in tracking)
+    assert any(w["c_ok"] is False for w in tracking)
     assert sum(r["restore"] for r in results) >= 3, "the capture timeout did not drop the captures"
     assert not any(r["lock"] for r in results), "locked beyond the limit"
     dut._log.info("a loop held beyond its limit never locks")
@@ -1101,7 +1110,7 @@ async def limit_with_moving_input(dut):
     await bench.start()
     bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
                      cdr_freq_limit=LIMIT, lock_window=4, lock_count=2, loss_count=2, lock_min_words=4,
-                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_thr=32)
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_shift=12)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     await bench.run(drive_words(bench, 60, post=8))
@@ -1112,12 +1121,12 @@ async def limit_with_moving_input(dut):
     windows = await judged_windows(bench, words)
     results = bench.history[-len(words):]
     settled = windows[4:]
-    check_residue(windows[1:])
+    check_residue(bench, windows[1:])
     swing = max(r["freq"] for r in results[200:]) - min(r["freq"] for r in results[200:])
-    dut._log.info("freq swings %d, clips %s, clip means %s", swing, sorted({w["fclip"] for w in settled}),
-                  sorted({w["clip_mean"] for w in settled}))
+    dut._log.info("freq swings %d, clips %s, lock runs judged %s", swing, sorted({w["fclip"] for w in settled}),
+                  [(w["run"], w["c_ok"]) for w in windows if w["c_ok"] is not None])
     assert swing > 2 * bench.cfg["lock_freq_thr"], "the input does not move freq"
-    assert all(w["fclip"] > 0 and w["c_ok"] and w["f_ok"] for w in settled)
+    assert all(w["fclip"] > 0 and w["f_ok"] for w in settled)
     assert all(r["lock"] for r in results[200:]), "no lock held at the limit with a moving input"
     dut._log.info("a loop tracking at its limit locks")
 
@@ -1268,7 +1277,7 @@ RANDOM_CFG = {
     "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
     "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
-    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_thr": (0, 255),
+    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_shift": (0, 20),
 }
 
 
@@ -1286,7 +1295,7 @@ async def random_regression(dut):
                     cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
                     cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
                     capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
-                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_thr=32)
+                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_shift=12)
     modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
     resets = 0
     for count in range(6000):

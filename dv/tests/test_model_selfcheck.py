@@ -843,22 +843,27 @@ def test_cdr_turn_window_and_form_change():
 
 def test_cdr_clip_blocks_lock_only():
     """A loop held beyond its limit captures and tracks but never locks, and a locked loop keeps lock."""
-    # the preset sits at the limit and P presses 64 a word beyond it once the sweep stops
-    cfg = acq_cfg(lock_e_max=10, lock_clip_thr=63)
+    # the preset sits at the limit and P presses 64 a word beyond it once the sweep stops, which
+    # is a residue of 64 units of P per word at ki_shift 0
+    cfg = acq_cfg(lock_e_max=10, lock_clip_shift=5)
     loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 60, p_sum=-64)
-    states = [state for _, state in trace]
-    assert states[-1][:2] == (True, True) and not any(s[2] for s in states)
-    assert loop.last_window["clip_mean"] == 64 and not loop.last_window["c_ok"]
-    assert loop.last_window["f_ok"], "the clamped freq moved"
+    judged = []
+    for _ in range(60):
+        run_loop(loop, cfg, 1, p_sum=-64)
+        if loop.last_window is not None and loop.last_window["c_ok"] is not None:
+            judged.append(loop.last_window)
+            loop.last_window = None
+        assert not loop.lock
+    assert loop.captured and loop.tracking and len(judged) >= 3
+    assert all(w["f_ok"] and w["c_ok"] is False and w["run"] == (-512, 8) for w in judged[1:])
 
-    # a clip at the threshold passes, and a locked loop is not dropped when the clip grows
-    cfg["lock_clip_thr"] = 64
+    # a residue at the threshold passes, and a locked loop is not dropped when the residue grows
+    cfg["lock_clip_shift"] = 6
     trace = run_loop(loop, cfg, 12, p_sum=-64)
-    assert trace[-1][1][2], "no lock with the clip at its threshold"
-    cfg["lock_clip_thr"] = 0
+    assert trace[-1][1][2], "no lock with the residue at its threshold"
+    cfg["lock_clip_shift"] = 0
     trace = run_loop(loop, cfg, 40, p_sum=-64)
-    assert all(state[2] for _, state in trace), "lock dropped by the clip"
+    assert all(state[2] for _, state in trace), "lock dropped by the residue"
 
 
 def test_cdr_capture_timeout_restore():
