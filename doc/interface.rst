@@ -577,7 +577,8 @@ cycle with ``cdr_enable`` set, ``freq`` is loaded with -min(``sweep_limit``,
 ``freq_limit``) if ``cdr_acq_enable`` is set, and with 0 otherwise. The sweep
 turns down when ``freq`` reaches the top of the range and up again when it
 reaches the bottom. The load at the start does not count as a turn in the
-lock detector.
+lock detector. A turn down at the top requests a bank restore, and a loss of
+lock with ``cdr_acq_enable`` set resumes the sweep upward.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -647,7 +648,7 @@ lock detector.
    * - 0x438
      - ``CDR_CAPTURE``
      - RW
-     - 3:0 capture_frac (12), the share of the sweep in sixteenths that the
+     - 3:0 capture_frac (15), the share of the sweep in sixteenths that the
        integral term must cancel on average over a capture run
    * - 0x43C
      - ``CDR_ACQ``

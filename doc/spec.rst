@@ -1377,7 +1377,8 @@ The lock detector works one cycle behind the loop. The loop registers, at the
 end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
 needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
 changed against its value after the preset (so the preset itself is no
-turn), the pull and the clip
+turn), ``down``, the value of ``dir`` after the update, the pull and the
+clip
 
 .. code-block:: text
 
@@ -1389,10 +1390,15 @@ with ``dir`` before the update and ``freq`` after it. ``clip`` is the part
 of the integrator movement that the clamp removed, and it is 0 unless the
 clamp acted. In a cycle with ``cdr_enable`` clear every term is 0. The lock
 detector adds the terms to the window totals at the end of cycle
-``t_m + 15``. A slipping loop beyond the lock-in
-edge pulls against the sweep for part of every beat, so ``need`` must stay
-well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
-at the loop delay to keep the bias small (see Start-up budget).
+``t_m + 15``. A slipping loop beyond the lock-in edge pulls against the
+sweep for part of every beat, so ``need`` must stay well above that slip
+bias, and ``ki_shift - kp_shift`` must be large enough at the loop delay to
+keep the bias small (see Start-up budget). On a downward pass the slip mean
+of the acquisition form works against the sweep, so
+``sweep_step * 2**acq_ki_shift * capture_frac / 16`` must exceed the largest
+slip mean with margin. It is 5,760 at the reset values (``capture_frac``
+15), against a slip mean of at most 4,765 on the held adapted receiver
+(:doc:`cdr`, Slip on the adapted state).
 
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
@@ -1404,9 +1410,12 @@ words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
 ``res``, the sum of ``pull`` over them (saturating at -(2^31) and
 2^31-1). ``fclip`` is the sum of ``clip`` over every cycle of the window,
 informative or not, saturating at -(2^31-1) and 2^31-1. ``turn`` records
-whether ``dir`` changed in any cycle of the window, informative or not. In
-the last cycle of a window, with that cycle's terms included, the window is
-judged and the totals restart:
+whether ``dir`` changed in any cycle of the window, informative or not, and
+``down_turn`` whether a cycle of the window registered a change with
+``down`` set, a turn to downward at the top. In the last cycle of a window,
+with that cycle's terms included, the window is judged and the totals
+restart. ``turn`` restarts at 1 after a judging cycle that requests a bank
+restore, and at 0 otherwise:
 
 .. code-block:: text
 
@@ -1488,9 +1497,10 @@ uncounted window changes nothing else. For a counted window:
 * Locked: the loss run counts windows that are not ``good`` and clears on a
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
   status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
-  ``captured`` and ``tracking`` clear, so the sweep resumes from the present
-  ``freq`` in the present direction, and the relock timer starts at 0. A
-  loss of lock takes precedence over the form run in the same judging cycle.
+  ``captured`` and ``tracking`` clear and ``dir`` is written 0 without
+  counting a turn, so the sweep resumes upward from the present ``freq``,
+  and the relock timer starts at 0. A loss of lock takes precedence over the
+  form run in the same judging cycle.
 
 When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, also
 with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. ``rst_n``
@@ -1513,6 +1523,16 @@ judging cycle. A timeout of 0 never expires:
   After a recapture the capture timeout takes over. Every loss of lock
   starts the relock timer, with ``acq`` set or not, and it counts only while
   ``captured`` is clear.
+
+A judging cycle with ``acq`` set whose window holds ``down_turn`` also
+requests a bank restore, counted or not, so every downward pass runs on the
+committed banks. The adapted banks are then only swept upward, where the
+slip pull adds to the sweep and cannot fake a capture (:doc:`design_review`,
+finding M1). The capture timeout keeps the present direction, because it
+restores the banks anyway. The restore marker reaches the consumers up to
+about 72 cycles after the request, with a swap or table update in flight,
+so the window after every restore request starts with ``turn`` set and never
+counts toward capture.
 
 The timeouts are applied after the runs of the same judging cycle, so a
 capture timeout clears ``tracking`` even where the form run sets it. No timer
@@ -1615,9 +1635,9 @@ speeds the upward sweep. The lock runs of the cycle-accurate model
 (``test_top_cdr.py``) measure the whole start against the budget.
 
 The budget holds only with capture on the first pass. A pass that goes
-through the channel without capturing runs on to the top, turns, and comes
-back down at about 31 to 33 units per informative word, because the slip pull
-now works against the sweep. A false capture costs ``capture_timeout``
+through the channel without capturing runs on to the top, turns, restores
+the committed banks and comes back down at about 31 to 33 units per
+informative word, because the slip pull now works against the sweep. A false capture costs ``capture_timeout``
 windows (1.77 million UI at the reset values) before the sweep resumes.
 
 The table gives the cold starts of the cycle-accurate model at the reset
@@ -1633,7 +1653,10 @@ enabled at cycle 6, ``CDR_CTRL`` written with 2 and 3 at cycles 318 and 320
 and the adaptation enabled at cycle 322, and the first valid word comes at
 cycle 12. A start meets the target when it locks with at least a tenth of the
 budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS. The
-other 8 phases of the full set (``--phases 16``) were not run.
+other 8 phases of the full set (``--phases 16``) were not run. The table was
+measured with ``capture_frac`` 12, before the restore at a downward turn and
+the residue test of the lock run, and was not run again at the present
+reset values.
 
 .. list-table::
    :header-rows: 1

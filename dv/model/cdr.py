@@ -11,7 +11,7 @@ CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0, "clip": 0}
+NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "down": False, "pull": 0, "clip": 0}
 
 
 def msb(value):
@@ -103,6 +103,8 @@ class CdrLoop:
         self.res = 0
         self.fclip = 0
         self.turn = False
+        self.down_turn = False
+        self.sweep_up = False
         self.f_start = 0
         self.captured = False
         self.lock = False
@@ -169,7 +171,7 @@ class CdrLoop:
         need = (step * cfg["capture_frac"]) >> 4
         pull = ((iterm if direction else -iterm) - need) if ok and sweep != 0 else 0
         terms = {"ok": ok, "ne": 0, "freq": new_freq, "turn": new_direction != direction,
-                 "pull": pull, "clip": f1 - new_freq}
+                 "down": bool(new_direction), "pull": pull, "clip": f1 - new_freq}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
                 "at_limit": at_limit, "terms": terms}
 
@@ -204,7 +206,8 @@ class CdrLoop:
         # loop registers
         self.inc = update["inc"]
         self.freq = update["freq"]
-        self.direction = update["direction"]
+        self.direction = 0 if self.sweep_up else update["direction"]
+        self.sweep_up = False
         self.at_limit = update["at_limit"]
         self.enabled = True
         self.terms = dict(update["terms"], ne=int(ne_word))
@@ -219,6 +222,7 @@ class CdrLoop:
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
             self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
         self.turn = self.turn or terms["turn"]
+        self.down_turn = self.down_turn or (terms["turn"] and terms["down"])
         self.fclip = min(max(self.fclip + terms["clip"], -CLIP_MAX), CLIP_MAX)
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
@@ -228,7 +232,10 @@ class CdrLoop:
             self.ne = 0
             self.res = 0
             self.fclip = 0
-            self.turn = False
+
+            # a restore marks the next window as turned, so that it never counts toward capture
+            self.turn = self.restore
+            self.down_turn = False
             self.f_start = terms["freq"]
         else:
             self.window_count += 1
@@ -297,6 +304,7 @@ class CdrLoop:
                     if acq:
                         new_captured = False
                         new_tracking = False
+                        self.sweep_up = True
         setting = (new_captured and not captured) or (new_lock and not lock)
 
         # timeouts, counted window or not
@@ -314,6 +322,10 @@ class CdrLoop:
                 if timeout != 0 and self.relock_timer >= timeout and not setting:
                     restore = True
                     self.relock_active = False
+
+            # a downward pass must run on the committed banks
+            if self.down_turn:
+                restore = True
         if new_captured and not captured:
             self.capture_timer = 0
             self.relock_active = False
@@ -332,7 +344,7 @@ class CdrLoop:
         self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
         self.lock_lost = lost
         self.restore = restore
-        self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
+        self.last_window = {"counted": counted, "turn": self.turn, "down_turn": self.down_turn, "res": self.res, "ne": self.ne,
                             "nw": self.nw, "freq": freq, "fclip": self.fclip, "f_ok": f_ok,
                             "e_ok": e_ok, "c_ok": c_ok, "run": run,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),

@@ -142,7 +142,7 @@ RW_REGS = {
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
     LOCK_E_MAX: (0xFFFFFF, 512),
-    CDR_CAPTURE: (0xF, 12),
+    CDR_CAPTURE: (0xF, 15),
     CDR_ACQ: (0xFFFFFF, 2 | (96 << 8) | (96 << 16)),
     OUT_CTRL: (0x7, 0),
     PRBS_LOS_THR: (0x1FF, 32),

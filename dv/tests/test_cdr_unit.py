@@ -923,6 +923,73 @@ async def capture_timeout(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def downward_turn_restore(dut):
+    """A turn down at the top restores the banks and turns the next window, and a loss of lock sweeps upward"""
+    bench = Bench(dut, 127)
+    await bench.start()
+    loop = bench.model.loop
+    top = 20000
+    window = 8
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
+                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=500,
+                     cdr_sweep_limit=top, capture_frac=12, lock_window=3, lock_count=2, loss_count=2,
+                     form_count=2, lock_min_words=4, lock_freq_thr=1 << 20, lock_e_thr=24, lock_e_max=0,
+                     capture_timeout=0, relock_timeout=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+
+    # a free sweep with P of 0 turns at both ends and never captures
+    dut._log.info("free sweep between -%d and +%d", top, top)
+    windows = []
+    results = []
+    last = loop.last_window
+    for _ in range(400):
+        results.append(await bench.step(outer_words(bench, 1, 0)[0]))
+        if loop.last_window is not last:
+            last = loop.last_window
+            windows.append((bench.cycle - 1, last))
+    freqs = [r["freq"] for r in results]
+    tops = [k for k in range(1, len(freqs) - 1) if freqs[k] == top and freqs[k + 1] < top]
+    bottoms = [k for k in range(1, len(freqs) - 1) if freqs[k] == -top and freqs[k + 1] > -top]
+    restores = [k for k, r in enumerate(results) if r["restore"]]
+    dut._log.info("turns at the top in cycles %s, at the bottom in %s, restores in %s", tops, bottoms, restores)
+    assert len(tops) >= 2 and len(bottoms) >= 2, "the sweep did not turn at both ends"
+    assert len(restores) == len(tops), "every turn down, and nothing else, must restore"
+    assert all(0 < r - t <= window + 2 for t, r in zip(tops, restores)), "restore too far from its turn"
+    assert not any(r["captured"] for r in results)
+    for (cycle, judged), (_, following) in zip(windows, windows[1:]):
+        if judged["restore"]:
+            assert following["turn"], f"the window after the restore in cycle {cycle} was not marked"
+
+    # capture on a downward pass, lock, then lose lock: the sweep resumes upward
+    while not loop.direction or loop.freq > 0:
+        await bench.step(outer_words(bench, 1, 0)[0])
+    dut._log.info("capture on the downward pass at freq %d", loop.freq)
+    for _ in range(200):
+        got = await bench.step(outer_words(bench, 1, 8)[0])
+        if got["captured"]:
+            break
+    assert got["captured"] and loop.direction == 1, "no capture on the downward pass"
+    for _ in range(200):
+        got = await bench.step(quiet_words(bench, 1)[0])
+        if got["lock"]:
+            break
+    assert got["lock"], "no lock after the capture"
+    bench.cfg["cdr_tr_min"] = 4
+    for _ in range(200):
+        got = await bench.step(bench.random_word())
+        if got["lock_lost"]:
+            break
+    assert got["lock_lost"] and loop.direction == 0, "the loss of lock did not turn the sweep up"
+    freq = loop.freq
+    results = (await bench.run(outer_words(bench, 30, 0)))[X_DELAY + FILTER_DELAY + 2:]
+    moves = {b["freq"] - a["freq"] for a, b in zip(results, results[1:])}
+    dut._log.info("after the loss at freq %d the sweep moves by %s a cycle", freq, sorted(moves))
+    assert moves == {500}, "the sweep did not resume upward"
+    dut._log.info("downward turns and losses match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def tracking_without_acquisition(dut):
     """tracking is written to 1 with acquisition off, also while the loop is disabled"""
     bench = Bench(dut, 116)
@@ -1363,7 +1430,7 @@ CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", 
          "saturated_words", "increment_clamp", "integrator_limit", "sweep_preset_and_turn",
          "detector_forms", "tau_in_tracking_form_only", "loop_gains_rounded", "detector_latency",
          "error_count", "pull_capture", "form_run_and_loss", "capture_timeout",
-         "tracking_without_acquisition", "capture_and_lock", "limit_held_by_proportional",
+         "downward_turn_restore", "tracking_without_acquisition", "capture_and_lock", "limit_held_by_proportional",
          "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "window_total_clamps", "random_regression"]
 
