@@ -1468,9 +1468,10 @@ a static error below about 2.6 steps at a tracking detector gain of about
 that are not ``good``, so a locked loop is never dropped by its residue.
 ``cap_ok`` with ``acq`` clear keeps ``f_ok``. A loop at its limit with
 jitter presses on the clamp only while the jitter moves the input frequency
-beyond the limit. At 0.04 UI and 1 MHz the residue averages about 2,000
-units of ``P`` per word over a run of three windows at the reset values,
-which span about one jitter period, so such a loop locks.
+beyond the limit. At 0.04 UI and 1 MHz the jitter swings the input
+frequency by 4.7 ppm, and over a run of three windows at the reset values,
+about one jitter period, the residue averages at most about 2,000 units of
+``P`` per word, half the threshold, so such a loop locks.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
