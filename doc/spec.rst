@@ -1377,18 +1377,28 @@ The lock detector works one cycle behind the loop. The loop registers, at the
 end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
 needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
 changed against its value after the preset (so the preset itself is no
-turn), and the pull
+turn), ``down``, the value of ``dir`` after the update, the pull and the
+clip
 
 .. code-block:: text
 
    pull = (ok && sweep != 0) ? (dir ? iterm : -iterm) - need : 0
    need = (sweep_step * capture_frac) >> 4
+   clip = f1 - freq
 
-with ``dir`` before the update. The lock detector adds them to the window
-totals at the end of cycle ``t_m + 15``. A slipping loop beyond the lock-in
-edge pulls against the sweep for part of every beat, so ``need`` must stay
-well above that slip bias, and ``ki_shift - kp_shift`` must be large enough
-at the loop delay to keep the bias small (see Start-up budget).
+with ``dir`` before the update and ``freq`` after it. ``clip`` is the part
+of the integrator movement that the clamp removed, and it is 0 unless the
+clamp acted. In a cycle with ``cdr_enable`` clear every term is 0. The lock
+detector adds the terms to the window totals at the end of cycle
+``t_m + 15``. A slipping loop beyond the lock-in edge pulls against the
+sweep for part of every beat, so ``need`` must stay well above that slip
+bias, and ``ki_shift - kp_shift`` must be large enough at the loop delay to
+keep the bias small (see Start-up budget). On a downward pass the slip mean
+of the acquisition form works against the sweep, so
+``sweep_step * 2**acq_ki_shift * capture_frac / 16`` must exceed the largest
+slip mean with margin. It is 5,760 at the reset values (``capture_frac``
+15), against a slip mean of at most 4,765 on the held adapted receiver
+(:doc:`cdr`, Slip on the adapted state).
 
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
@@ -1398,9 +1408,14 @@ window, so a smaller ``lock_window`` ends the current window at once. Over
 the window, the terms registered in its cycles give ``nw``, the informative
 words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
 ``res``, the sum of ``pull`` over them (saturating at -(2^31) and
-2^31-1). ``turn`` records whether ``dir`` changed in any cycle of the
-window, informative or not. In the last cycle of a window, with that cycle's
-terms included, the window is judged and the totals restart:
+2^31-1). ``fclip`` is the sum of ``clip`` over every cycle of the window,
+informative or not, saturating at -(2^31-1) and 2^31-1. ``turn`` records
+whether ``dir`` changed in any cycle of the window, informative or not, and
+``down_turn`` whether a cycle of the window registered a change with
+``down`` set, a turn to downward at the top. In the last cycle of a window,
+with that cycle's terms included, the window is judged and the totals
+restart. ``turn`` restarts at 1 after a judging cycle that requests a bank
+restore, and at 0 otherwise:
 
 .. code-block:: text
 
@@ -1417,6 +1432,46 @@ turn never counts toward capture, because the integrator stood still there
 for another reason. A window with a cycle at the limit does count, because
 ``pull`` is formed before the clamp, and a loop at its limit with jitter
 still tracks.
+
+The lock run also sums the clamp residue of its windows. ``run_clip`` is
+the sum of ``fclip`` and ``run_words`` the sum of ``nw`` over the windows
+that the lock run has counted, the judging window included. ``run_clip``
+saturates like ``fclip`` and ``run_words`` at 2^24-1. Both restart at 0
+with the lock run, whenever it clears, whenever ``cdr_lock`` changes and
+in every cycle with ``cdr_enable`` clear. When the lock run reaches
+``lock_count``, the residue is judged at full width with the tracking
+integral shift:
+
+.. code-block:: text
+
+   c_ok = (|run_clip| << ki_shift) <= (run_words << lock_clip_shift)
+
+``|run_clip| << ki_shift`` is the part of ``P`` that pressed beyond the
+clamp, so ``c_ok`` holds when it is at most ``2**lock_clip_shift`` units of
+``P`` per informative word, 4,096 at the reset value. The test keeps a limit
+below the offset from locking (:doc:`design_review`, finding R5). With
+``freq_limit`` at 180 ppm and the far end at 200 ppm, the integrator stays
+clamped at the limit and the proportional term makes up the remaining
+20 ppm (24,160 units of ``freq``) with a static phase error of about 16
+steps, at a detector gain of about 1,500 units of ``P`` per step. The
+clamped ``freq`` no longer moves, so ``f_ok`` passes, and the error count
+passes because the FFE adapts at that phase. The integral term of such a
+loop presses against the clamp on every informative word. A loop held ``D``
+units of ``freq`` beyond its limit needs a mean ``P`` of
+``D * 2**(kp_shift - kp_gain)``, so it never locks while that exceeds
+``2**lock_clip_shift``. At the reset values this is a limit more than 4,096
+units (3.4 ppm) below the offset, and a loop closer to its limit locks with
+a static error below about 2.6 steps at a tracking detector gain of about
+1,550. The bound depends on neither ``lock_window`` nor ``ki_shift``.
+
+``c_ok`` acts only where the lock run ends, and the loss run counts windows
+that are not ``good``, so a locked loop is never dropped by its residue.
+``cap_ok`` with ``acq`` clear keeps ``f_ok``. A loop at its limit with
+jitter presses on the clamp only while the jitter moves the input frequency
+beyond the limit. At 0.04 UI and 1 MHz the jitter swings the input
+frequency by 4.7 ppm, and over a run of three windows at the reset values,
+about one jitter period, the residue averages at most about 2,000 units of
+``P`` per word, half the threshold, so such a loop locks.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
@@ -1438,13 +1493,15 @@ uncounted window changes nothing else. For a counted window:
   run counts windows with ``e_ok`` and clears on any other. At
   ``form_count`` windows ``tracking`` sets.
 * Not locked: the lock run counts ``good`` windows and clears on any other.
-  At ``lock_count`` windows ``cdr_lock`` sets.
+  At ``lock_count`` windows ``cdr_lock`` sets if ``c_ok`` holds, and
+  otherwise the run clears with ``run_clip`` and ``run_words``.
 * Locked: the loss run counts windows that are not ``good`` and clears on a
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
   status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
-  ``captured`` and ``tracking`` clear, so the sweep resumes from the present
-  ``freq`` in the present direction, and the relock timer starts at 0. A
-  loss of lock takes precedence over the form run in the same judging cycle.
+  ``captured`` and ``tracking`` clear and ``dir`` is written 0 without
+  counting a turn, so the sweep resumes upward from the present ``freq``,
+  and the relock timer starts at 0. A loss of lock takes precedence over the
+  form run in the same judging cycle.
 
 When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, also
 with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. ``rst_n``
@@ -1468,6 +1525,16 @@ judging cycle. A timeout of 0 never expires:
   starts the relock timer, with ``acq`` set or not, and it counts only while
   ``captured`` is clear.
 
+A judging cycle with ``acq`` set whose window holds ``down_turn`` also
+requests a bank restore, counted or not, so every downward pass runs on the
+committed banks. The adapted banks are then only swept upward, where the
+slip pull adds to the sweep and cannot fake a capture (:doc:`design_review`,
+finding M1). The capture timeout keeps the present direction, because it
+restores the banks anyway. The restore marker reaches the consumers up to
+about 72 cycles after the request, with a swap or table update in flight,
+so the window after every restore request starts with ``turn`` set and never
+counts toward capture.
+
 The timeouts are applied after the runs of the same judging cycle, so a
 capture timeout clears ``tracking`` even where the form run sets it. No timer
 expires in a judging cycle that sets ``captured`` or ``cdr_lock``. A run
@@ -1485,15 +1552,17 @@ that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
 the loop fields are used in cycle ``t_m + 14``, and the window fields in the
 cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
 loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
-``cdr_lock``, the run counters and the run sum, the timers, the window
-totals, ``turn`` and ``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
+``cdr_lock``, the run counters and the run sum, ``run_clip`` and
+``run_words``, the timers, the window totals with ``fclip``, ``turn`` and
+``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
 already on its way from the last enabled judging cycle still takes effect.
 
 The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
 that tracks, and a loop at its limit with jitter is clamped for part of every
 jitter period while it still tracks, so neither the mean ``|P|`` nor the
-limit blocks capture or lock once the loop tracks. A loop that slips at its
-limit fails the error count instead.
+limit flag blocks capture or lock once the loop tracks. A loop held beyond
+its limit fails ``c_ok``, and a loop that slips at its limit fails the
+error count.
 
 The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
 that the taps never adapt on slipping data. The levels keep adapting (see
@@ -1567,9 +1636,9 @@ speeds the upward sweep. The lock runs of the cycle-accurate model
 (``test_top_cdr.py``) measure the whole start against the budget.
 
 The budget holds only with capture on the first pass. A pass that goes
-through the channel without capturing runs on to the top, turns, and comes
-back down at about 31 to 33 units per informative word, because the slip pull
-now works against the sweep. A false capture costs ``capture_timeout``
+through the channel without capturing runs on to the top, turns, restores
+the committed banks and comes back down at about 31 to 33 units per
+informative word, because the slip pull now works against the sweep. A false capture costs ``capture_timeout``
 windows (1.77 million UI at the reset values) before the sweep resumes.
 
 The table gives the cold starts of the cycle-accurate model at the reset
@@ -1585,7 +1654,10 @@ enabled at cycle 6, ``CDR_CTRL`` written with 2 and 3 at cycles 318 and 320
 and the adaptation enabled at cycle 322, and the first valid word comes at
 cycle 12. A start meets the target when it locks with at least a tenth of the
 budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS. The
-other 8 phases of the full set (``--phases 16``) were not run.
+other 8 phases of the full set (``--phases 16``) were not run. The table was
+measured with ``capture_frac`` 12, before the restore at a downward turn and
+the residue test of the lock run, and was not run again at the present
+reset values.
 
 .. list-table::
    :header-rows: 1

@@ -7,9 +7,11 @@ from .fixed import CDR_NORM_MSB_MIN, PH_FRAC, PH_W, PI_STEP_MAX
 COUNT_MAX = (1 << 32) - 1
 RES_MIN = -(1 << 31)
 RES_MAX = (1 << 31) - 1
+CLIP_MAX = (1 << 31) - 1
+RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "pull": 0}
+NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "down": False, "pull": 0, "clip": 0}
 
 
 def msb(value):
@@ -99,7 +101,10 @@ class CdrLoop:
         self.nw = 0
         self.ne = 0
         self.res = 0
+        self.fclip = 0
         self.turn = False
+        self.down_turn = False
+        self.sweep_up = False
         self.f_start = 0
         self.captured = False
         self.lock = False
@@ -107,6 +112,8 @@ class CdrLoop:
         self.run_sum = 0
         self.form_run = 0
         self.lock_run = 0
+        self.run_clip = 0
+        self.run_words = 0
         self.loss_run = 0
         self.capture_timer = 0
         self.relock_timer = 0
@@ -164,7 +171,7 @@ class CdrLoop:
         need = (step * cfg["capture_frac"]) >> 4
         pull = ((iterm if direction else -iterm) - need) if ok and sweep != 0 else 0
         terms = {"ok": ok, "ne": 0, "freq": new_freq, "turn": new_direction != direction,
-                 "pull": pull}
+                 "down": bool(new_direction), "pull": pull, "clip": f1 - new_freq}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
                 "at_limit": at_limit, "terms": terms}
 
@@ -199,7 +206,8 @@ class CdrLoop:
         # loop registers
         self.inc = update["inc"]
         self.freq = update["freq"]
-        self.direction = update["direction"]
+        self.direction = 0 if self.sweep_up else update["direction"]
+        self.sweep_up = False
         self.at_limit = update["at_limit"]
         self.enabled = True
         self.terms = dict(update["terms"], ne=int(ne_word))
@@ -214,6 +222,8 @@ class CdrLoop:
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
             self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
         self.turn = self.turn or terms["turn"]
+        self.down_turn = self.down_turn or (terms["turn"] and terms["down"])
+        self.fclip = min(max(self.fclip + terms["clip"], -CLIP_MAX), CLIP_MAX)
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
             self.judge(cfg, terms["freq"])
@@ -221,7 +231,11 @@ class CdrLoop:
             self.nw = 0
             self.ne = 0
             self.res = 0
-            self.turn = False
+            self.fclip = 0
+
+            # a restore marks the next window as turned, so that it never counts toward capture
+            self.turn = self.restore
+            self.down_turn = False
             self.f_start = terms["freq"]
         else:
             self.window_count += 1
@@ -235,6 +249,8 @@ class CdrLoop:
         e_ok = self.ne <= cfg["lock_e_max"]
         cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
+        c_ok = None
+        run = None
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
         form_count = max(cfg["form_count"], 1)
@@ -265,9 +281,21 @@ class CdrLoop:
 
             # lock and loss runs
             if not lock:
-                self.lock_run = self.lock_run + 1 if good else 0
+                if good:
+                    self.lock_run += 1
+                    self.run_clip = min(max(self.run_clip + self.fclip, -CLIP_MAX), CLIP_MAX)
+                    self.run_words = min(self.run_words + self.nw, RUN_WORDS_MAX)
+                else:
+                    self.clear_lock_run()
+
+                # the clamp residue of the whole run, in units of P per informative word
                 if self.lock_run >= lock_count:
-                    new_lock = True
+                    run = (self.run_clip, self.run_words)
+                    c_ok = (abs(self.run_clip) << cfg["cdr_ki_shift"]) <= (self.run_words << cfg["lock_clip_shift"])
+                    if c_ok:
+                        new_lock = True
+                    else:
+                        self.clear_lock_run()
             else:
                 self.loss_run = self.loss_run + 1 if not good else 0
                 if self.loss_run >= loss_count:
@@ -276,6 +304,7 @@ class CdrLoop:
                     if acq:
                         new_captured = False
                         new_tracking = False
+                        self.sweep_up = True
         setting = (new_captured and not captured) or (new_lock and not lock)
 
         # timeouts, counted window or not
@@ -293,6 +322,10 @@ class CdrLoop:
                 if timeout != 0 and self.relock_timer >= timeout and not setting:
                     restore = True
                     self.relock_active = False
+
+            # a downward pass must run on the committed banks
+            if self.down_turn:
+                restore = True
         if new_captured and not captured:
             self.capture_timer = 0
             self.relock_active = False
@@ -306,15 +339,21 @@ class CdrLoop:
             self.run_sum = 0
             self.form_run = 0
         if new_lock != lock:
-            self.lock_run = 0
+            self.clear_lock_run()
             self.loss_run = 0
         self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
         self.lock_lost = lost
         self.restore = restore
-        self.last_window = {"counted": counted, "turn": self.turn, "res": self.res, "ne": self.ne,
-                            "nw": self.nw, "freq": freq, "f_ok": f_ok, "e_ok": e_ok,
+        self.last_window = {"counted": counted, "turn": self.turn, "down_turn": self.down_turn, "res": self.res, "ne": self.ne,
+                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "f_ok": f_ok,
+                            "e_ok": e_ok, "c_ok": c_ok, "run": run,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
                             "lock": (lock, new_lock), "lost": lost, "restore": restore}
+
+    def clear_lock_run(self):
+        self.lock_run = 0
+        self.run_clip = 0
+        self.run_words = 0
 
     def advance_phase(self, inc):
         """Phase accumulator update at the end of t_m + 15."""
