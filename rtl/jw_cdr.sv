@@ -100,6 +100,8 @@ module jw_cdr
   logic                           loop_lock_turn_s15;
   logic signed [      PULL_W-1:0] loop_lock_pull_s15;
   logic signed [      CLIP_W-1:0] loop_lock_clip_s15;
+  logic                           loop_lock_down_s15;
+  logic                           lock_loop_sweep_up;
   logic                           lock_loop_captured;
 
   jw_cdr_loop #(
@@ -127,6 +129,7 @@ module jw_cdr
       .err_count_i     (detector_loop_err_count_s14),
       .tracking_i      (detector_loop_tracking_s14),
       .captured_i      (lock_loop_captured),
+      .sweep_up_i      (lock_loop_sweep_up),
       .ok_o            (loop_ok_s14),
       .inc_o           (loop_phase_inc_s15),
       .freq_o          (freq_o),
@@ -135,6 +138,7 @@ module jw_cdr
       .lock_err_count_o(loop_lock_err_count_s15),
       .lock_freq_o     (loop_lock_freq_s15),
       .lock_turn_o     (loop_lock_turn_s15),
+      .lock_down_o     (loop_lock_down_s15),
       .lock_pull_o     (loop_lock_pull_s15),
       .lock_clip_o     (loop_lock_clip_s15)
   );
@@ -162,13 +166,15 @@ module jw_cdr
       .err_count_i      (loop_lock_err_count_s15),
       .freq_i           (loop_lock_freq_s15),
       .turn_i           (loop_lock_turn_s15),
+      .down_i           (loop_lock_down_s15),
       .pull_i           (loop_lock_pull_s15),
       .clip_i           (loop_lock_clip_s15),
       .captured_o       (lock_loop_captured),
       .tracking_o       (lock_detector_tracking),
       .lock_o           (lock_o),
       .lock_lost_o      (lock_lost_o),
-      .restore_o        (restore_o)
+      .restore_o        (restore_o),
+      .sweep_up_o       (lock_loop_sweep_up)
   );
 
   assign captured_o = lock_loop_captured;

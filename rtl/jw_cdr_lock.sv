@@ -24,13 +24,15 @@ module jw_cdr_lock
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic signed [      FREQ_W-1:0] freq_i,
     input  logic                           turn_i,
+    input  logic                           down_i,
     input  logic signed [      PULL_W-1:0] pull_i,
     input  logic signed [      CLIP_W-1:0] clip_i,
     output logic                           captured_o,
     output logic                           tracking_o,
     output logic                           lock_o,
     output logic                           lock_lost_o,
-    output logic                           restore_o
+    output logic                           restore_o,
+    output logic                           sweep_up_o
 );
 
   localparam int RUN_W = 8;
@@ -90,6 +92,7 @@ module jw_cdr_lock
   res_t fclip_q;
   words_t words_total_q;
   logic turn_seen_q;
+  logic down_turn_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
   res_t capture_sum_q;
@@ -131,6 +134,7 @@ module jw_cdr_lock
   res_t fclip_next;
   words_t words_total_next;
   logic turn_seen_next;
+  logic down_turn_next;
 
   assign words_next = (ok_i && (words_q != '1)) ? words_q + 1'b1 : words_q;
   assign err_total_sum = {1'b0, err_total_q} + (ok_i ? (CNT_W + 1)'(err_count_i) : '0);
@@ -144,6 +148,7 @@ module jw_cdr_lock
   assign fclip_next = saturate_clip(fclip_sum);
   assign words_total_next = (ok_i && (words_total_q != '1)) ? words_total_q + 1'b1 : words_total_q;
   assign turn_seen_next = turn_seen_q || turn_i;
+  assign down_turn_next = down_turn_q || (turn_i && down_i);
 
   // Add the window to the capture run sum
   // The three sums for a free, a high and a low window total run in parallel with the
@@ -290,6 +295,16 @@ module jw_cdr_lock
   assign relock_expire = relock_timing && !capture_flip && relock_timeout_i != '0
       && (int'(relock_timer_q) + 1 >= int'(relock_timeout_i));
 
+  // Request a bank restore
+  // A window with a turn of the sweep to downward restores the committed banks, so that no
+  // downward pass runs on adapted banks. The window after any request counts as turned, because
+  // the adapted banks still feed the detector until the restore reaches it.
+  logic down_restore;
+  logic restore_request;
+
+  assign down_restore = judge && acq_enable_i && down_turn_next;
+  assign restore_request = capture_expire || relock_expire || down_restore;
+
   // Change the detector state
   // Loss of lock and a capture timeout take precedence over the form run.
   logic drop;
@@ -329,6 +344,7 @@ module jw_cdr_lock
       res_q          <= '0;
       fclip_q        <= '0;
       turn_seen_q    <= 1'b0;
+      down_turn_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (!enable_i) begin
       window_count_q <= '0;
@@ -337,6 +353,7 @@ module jw_cdr_lock
       res_q          <= '0;
       fclip_q        <= '0;
       turn_seen_q    <= 1'b0;
+      down_turn_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (window_last) begin
       window_count_q <= '0;
@@ -344,7 +361,8 @@ module jw_cdr_lock
       err_total_q    <= '0;
       res_q          <= '0;
       fclip_q        <= '0;
-      turn_seen_q    <= 1'b0;
+      turn_seen_q    <= restore_request;
+      down_turn_q    <= 1'b0;
       freq_start_q   <= freq_i;
     end else begin
       window_count_q <= window_count_q + 1'b1;
@@ -353,6 +371,7 @@ module jw_cdr_lock
       res_q          <= res_next;
       fclip_q        <= fclip_next;
       turn_seen_q    <= turn_seen_next;
+      down_turn_q    <= down_turn_next;
     end
   end
 
@@ -476,7 +495,7 @@ module jw_cdr_lock
       restore_q   <= 1'b0;
     end else begin
       lock_lost_q <= lock_fall;
-      restore_q   <= capture_expire || relock_expire;
+      restore_q   <= restore_request;
     end
   end
 
@@ -485,5 +504,6 @@ module jw_cdr_lock
   assign lock_o      = lock_q;
   assign lock_lost_o = lock_lost_q;
   assign restore_o   = restore_q;
+  assign sweep_up_o  = lock_fall && acq_enable_i;
 
 endmodule

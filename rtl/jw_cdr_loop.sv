@@ -27,6 +27,7 @@ module jw_cdr_loop
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic                           tracking_i,
     input  logic                           captured_i,
+    input  logic                           sweep_up_i,
     output logic                           ok_o,
     output logic signed [        PH_W-1:0] inc_o,
     output logic signed [      FREQ_W-1:0] freq_o,
@@ -35,6 +36,7 @@ module jw_cdr_loop
     output logic        [LANE_COUNT_W-1:0] lock_err_count_o,
     output logic signed [      FREQ_W-1:0] lock_freq_o,
     output logic                           lock_turn_o,
+    output logic                           lock_down_o,
     output logic signed [      PULL_W-1:0] lock_pull_o,
     output logic signed [      CLIP_W-1:0] lock_clip_o
 );
@@ -276,7 +278,9 @@ module jw_cdr_loop
 
   // Register the loop state
   // The increment is clamped in the next cycle from the registered terms, so that the gain
-  // shifts behind the configuration inputs and the clamp do not share a cycle.
+  // shifts behind the configuration inputs and the clamp do not share a cycle. A loss of lock
+  // in the lock detector writes the direction upward over this cycle's update, and the lock
+  // terms keep the update itself, so that no turn is counted for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q     <= '0;
@@ -286,7 +290,7 @@ module jw_cdr_loop
       freq_inc_q <= '0;
     end else begin
       freq_q     <= freq_next;
-      dir_q      <= dir_next;
+      dir_q      <= dir_next && !sweep_up_i;
       enable_q   <= enable_i;
       prop_q     <= prop_term;
       freq_inc_q <= enable_i ? FREQ_W'(freq_base) : '0;
@@ -317,6 +321,7 @@ module jw_cdr_loop
       lock_err_count_o <= '0;
       lock_freq_o      <= '0;
       lock_turn_o      <= 1'b0;
+      lock_down_o      <= 1'b0;
       lock_pull_o      <= '0;
       lock_clip_o      <= '0;
     end else begin
@@ -324,6 +329,7 @@ module jw_cdr_loop
       lock_err_count_o <= err_count_i;
       lock_freq_o      <= freq_next;
       lock_turn_o      <= enable_i && (dir_next != dir_base);
+      lock_down_o      <= dir_next;
       lock_pull_o      <= pull;
       lock_clip_o      <= clip;
     end

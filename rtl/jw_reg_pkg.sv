@@ -146,7 +146,7 @@ package jw_reg_pkg;
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
       RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0200};
-      RW_CDR_CAPTURE:     return '{offset: 'h438, mask: 'h0000_000F, reset: 'h0000_000C};
+      RW_CDR_CAPTURE:     return '{offset: 'h438, mask: 'h0000_000F, reset: 'h0000_000F};
       RW_CDR_ACQ:         return '{offset: 'h43C, mask: 'h00FF_FFFF, reset: 'h0060_6002};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};

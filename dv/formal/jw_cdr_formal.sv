@@ -24,10 +24,12 @@ module jw_cdr_formal
     input logic           [COUNT_W-1:0] loop_err_count_i,
     input logic                         loop_tracking_i,
     input logic                         loop_captured_i,
+    input logic                         loop_sweep_up_i,
     input logic                         lock_ok_i,
     input logic           [COUNT_W-1:0] lock_err_count_i,
     input logic signed    [ FREQ_W-1:0] lock_freq_i,
     input logic                         lock_turn_i,
+    input logic                         lock_down_i,
     input logic signed    [ PULL_W-1:0] lock_pull_i,
     input logic signed    [ CLIP_W-1:0] lock_clip_i
 );
@@ -136,6 +138,7 @@ module jw_cdr_formal
       .err_count_i     (loop_err_count_i),
       .tracking_i      (loop_tracking_i),
       .captured_i      (loop_captured_i),
+      .sweep_up_i      (loop_sweep_up_i),
       .ok_o            (loop_ok),
       .inc_o           (),
       .freq_o          (loop_freq),
@@ -144,6 +147,7 @@ module jw_cdr_formal
       .lock_err_count_o(),
       .lock_freq_o     (),
       .lock_turn_o     (loop_turn),
+      .lock_down_o     (),
       .lock_pull_o     (),
       .lock_clip_o     ()
   );
@@ -212,13 +216,15 @@ module jw_cdr_formal
       .err_count_i      (lock_err_count_i),
       .freq_i           (lock_freq_i),
       .turn_i           (lock_turn_i),
+      .down_i           (lock_down_i),
       .pull_i           (lock_pull_i),
       .clip_i           (lock_clip_i),
       .captured_o       (),
       .tracking_o       (),
       .lock_o           (),
       .lock_lost_o      (),
-      .restore_o        ()
+      .restore_o        (),
+      .sweep_up_o       ()
   );
 
   // Reach both wraps and both limits

@@ -26,6 +26,8 @@ module jw_cdr_capture_checker
     input logic                     freq_ok,
     input logic                     clip_ok,
     input logic                     run_extend,
+    input logic                     restore_request,
+    input logic                     down_turn_next,
     input logic                     captured_q,
     input logic                     tracking_q,
     input logic                     lock_q,
@@ -63,9 +65,12 @@ module jw_cdr_capture_checker
     if (!rst_n) begin
       window_q    <= '0;
       turn_seen_q <= 1'b0;
-    end else if (!enable_i || window_last) begin
+    end else if (!enable_i) begin
       window_q    <= '0;
       turn_seen_q <= 1'b0;
+    end else if (window_last) begin
+      window_q    <= '0;
+      turn_seen_q <= restore_request;
     end else begin
       window_q    <= window_total;
       turn_seen_q <= turn_seen_q || turn_i;
@@ -207,6 +212,11 @@ module jw_cdr_capture_checker
   ))
   else $error("restore requested outside a judging cycle with acquisition enabled");
 
+  a_down_turn_restores :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && acq_enable_i && window_last && down_turn_next |=> restore_o)
+  else $error("window with a turn to downward did not request a restore");
+
   a_restore_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) restore_o |=> !restore_o)
   else $error("restore request longer than one cycle");
@@ -215,32 +225,34 @@ module jw_cdr_capture_checker
 endmodule
 
 bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .enable_i     (enable_i),
-    .acq_enable_i (acq_enable_i),
-    .lock_count_i (lock_count_i),
-    .ki_shift_i   (ki_shift_i),
-    .clip_shift_i (clip_shift_i),
-    .freq_thr_i   (freq_thr_i),
-    .ok_i         (ok_i),
-    .turn_i       (turn_i),
-    .pull_i       (pull_i),
-    .freq_i       (freq_i),
-    .clip_i       (clip_i),
-    .window_last  (window_last),
-    .counted      (counted),
-    .freq_start_q (freq_start_q),
-    .fclip_q      (fclip_q),
-    .run_clip_q   (run_clip_q),
-    .run_words_q  (run_words_q),
-    .words_total_q(words_total_q),
-    .freq_ok      (freq_ok),
-    .clip_ok      (clip_ok),
-    .run_extend   (run_extend),
-    .captured_q   (captured_q),
-    .tracking_q   (tracking_q),
-    .lock_q       (lock_q),
-    .lock_lost_o  (lock_lost_o),
-    .restore_o    (restore_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable_i       (enable_i),
+    .acq_enable_i   (acq_enable_i),
+    .lock_count_i   (lock_count_i),
+    .ki_shift_i     (ki_shift_i),
+    .clip_shift_i   (clip_shift_i),
+    .freq_thr_i     (freq_thr_i),
+    .ok_i           (ok_i),
+    .turn_i         (turn_i),
+    .pull_i         (pull_i),
+    .freq_i         (freq_i),
+    .clip_i         (clip_i),
+    .window_last    (window_last),
+    .counted        (counted),
+    .freq_start_q   (freq_start_q),
+    .fclip_q        (fclip_q),
+    .run_clip_q     (run_clip_q),
+    .run_words_q    (run_words_q),
+    .words_total_q  (words_total_q),
+    .freq_ok        (freq_ok),
+    .clip_ok        (clip_ok),
+    .run_extend     (run_extend),
+    .restore_request(restore_request),
+    .down_turn_next (down_turn_next),
+    .captured_q     (captured_q),
+    .tracking_q     (tracking_q),
+    .lock_q         (lock_q),
+    .lock_lost_o    (lock_lost_o),
+    .restore_o      (restore_o)
 );

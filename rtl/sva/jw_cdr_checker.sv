@@ -124,6 +124,11 @@ module jw_cdr_checker
   a_freq_zero_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> (freq_i == '0));
 
+  a_loss_sweeps_up :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i && $past(
+      acq_enable_i
+  ) |-> !dir_q);
+
   a_lock_lost_on_fall :
   assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i |-> (lock_q && !lock_i));
 
