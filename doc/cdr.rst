@@ -900,8 +900,10 @@ loop:
    python -m pytest -rA dv/tests/test_top_cdr.py -k "dfe-form_change_jitter_small or dfe-limit_with_jitter_small"
 
 The 0.04 UI cases take the loop noise of their 0.02 UI companions, which
-have the same setup, and their measured RMS is the figure of their expected
-failure.
+have the same setup. ``limit_cold_start`` takes the RMS of its own run
+without jitter as the loop noise. The 0.04 UI figures come from the same
+command with ``--runxfail`` and ``-k "dfe-form_change_jitter or
+dfe-limit_with_jitter or dfe-limit_cold_start"``.
 
 .. list-table::
    :header-rows: 1
@@ -917,7 +919,7 @@ failure.
      - 2.75
      - 0.46
      - 2.79
-     - 3.12
+     - 3.08
    * - ``form_change_jitter_small``
      - 0.02 UI
      - 1.38
@@ -927,18 +929,25 @@ failure.
    * - ``limit_with_jitter``
      - 0.04 UI
      - 2.75
-     - 0.54
+     - 0.52
      - 2.80
-     - 2.91
+     - 2.90
    * - ``limit_with_jitter_small``
      - 0.02 UI
      - 1.38
-     - 0.54
-     - 1.48
+     - 0.52
      - 1.47
+     - 1.49
+   * - ``limit_cold_start``
+     - 0.04 UI
+     - 2.75
+     - 0.53
+     - 2.80
+     - 2.77
 
 All figures are in steps RMS. The 0.02 UI companions check the RMS against
 2 steps and against the prediction within 0.5 step. The 0.04 UI cases stay
 expected failures, because their prediction is above 2 steps. Their measured
-RMS lies 0.11 to 0.33 step above the prediction, and the cause of that
-difference was not traced.
+RMS lies between 0.03 step below and 0.29 step above the prediction, and the
+cause of the difference was not traced. All three 0.04 UI cases lock and hold
+lock, the two at the limit with ``FREQ_LIMIT`` set.

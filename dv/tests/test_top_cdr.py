@@ -754,14 +754,14 @@ FULL_KNOWN = {
     ("dfe", "cold_start_plus_200"): ("not run on this revision; before the upward sweep 6 of 8 phases locked, after "
                                      "1,585,152 to 1,695,744 UI"),
     ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error "
-                                    "is 3.12 steps against 2; the linearized loop predicts 2.79 (error transfer 0.760 "
+                                    "is 3.08 steps against 2; the linearized loop predicts 2.79 (error transfer 0.760 "
                                     "at 1 MHz, loop noise 0.46), so the target cannot be met at this amplitude"),
     ("dfe", "form_change_single_level"): ("during a run of one level in the acquisition form the integrator moved "
                                           "from 232,344 to 233,857"),
     ("dfe", "offset_step"): "after the step from +200 to -200 ppm lock is not regained (RMS 9,029 steps, lock lost)",
     ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the RMS "
-                                   "phase error is 2.91 steps against 2; the linearized loop predicts 2.80 (error "
-                                   "transfer 0.760 at 1 MHz, loop noise 0.54), so the target cannot be met at this "
+                                   "phase error is 2.90 steps against 2; the linearized loop predicts 2.80 (error "
+                                   "transfer 0.760 at 1 MHz, loop noise 0.52), so the target cannot be met at this "
                                    "amplitude"),
     ("dfe", "false_capture_timeout"): ("after the capture timeout drops the false capture and restores the banks, "
                                        "no lock comes within two million UI; this case passed with the detector on "
