@@ -103,12 +103,6 @@ Targets not met or not measured
      - after the capture timeout drops the false capture and restores the
        banks, no lock comes within two million UI; the 16-lane exact case
        passes; passed before
-   * - Turns inside windows on the ``MLSE_EN`` = 1 build
-       (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
-     - with ``lock_count`` 1 a single window captures on an offset outside
-       the sweep range, because the positive slip mean of the acquisition
-       form cancels the pull margin; bit-exact against the model; passed
-       before
    * - Tracking-only lock at 16 lanes (``test_top_cover.py``
        ``single_level_hold``, ``lock_loss_irq`` and ``prbs_loss_irq``,
        expected failures)
