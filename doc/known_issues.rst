@@ -92,22 +92,23 @@ Targets not met or not measured
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
-       phase error is 3.12 steps against 2
+       phase error is 3.08 steps against 2; the linearized loop predicts 2.79
+       steps, because at 1 MHz it passes 0.76 of the jitter, so the target
+       cannot be met at this amplitude (see :doc:`cdr`, RMS phase error under
+       jitter); the companion at 0.02 UI passes
+   * - Cold start at the limit with jitter (``test_top_cdr.py``
+       ``limit_cold_start``, ``make test-full``, expected failure)
+     - at an offset equal to the limit the start captures and locks with and
+       without 0.04 UI of jitter at 1 MHz (review finding D1), but with the
+       jitter the RMS phase error is 2.77 steps against 2 (``MLSE_EN`` = 0);
+       the linearized loop predicts 2.80 steps
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
-       with the limit flag set, but the RMS phase error is 2.91 steps against 2
-   * - Limit below the offset (``test_top_cdr.py`` ``limit_below_offset``,
-       expected failure)
-     - with the limit at 180 ppm against an offset of 200 ppm the
-       proportional term makes up the 20 ppm with a static phase error, the
-       loop does not slip and lock is declared at cycle 9,156; passed before
-   * - Turns inside windows on the ``MLSE_EN`` = 1 build
-       (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
-     - with ``lock_count`` 1 a single window captures on an offset outside
-       the sweep range, because the positive slip mean of the acquisition
-       form cancels the pull margin; bit-exact against the model; passed
-       before
+       with the limit flag set, but the RMS phase error is 2.90 steps against
+       2; the linearized loop predicts 2.80 steps, so the target cannot be met
+       at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
+       companion at 0.02 UI passes
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
      - on the cold testbench state the acquisition form has a second stable
        zero at step +44.9 (slope -613); the tracking form has three stable
@@ -142,16 +143,16 @@ Targets not met or not measured
        on two cores is not shown on this revision
    * - Mutants
      - ``dv/mutants.tsv`` holds 44 mutants over every unit, and
-       ``dv/mutants_known.tsv`` lists the two that are neither killed nor
-       proved. Mutant 12 (one pass past the last lane group of
-       ``jw_cdr_detector.sv``) survives every case of ``test_cdr_unit.py``
-       and has not been analysed or proved; the detector was rewritten and
-       its lane-group loops keep the text of the row. Mutant 29 is waived,
+       ``dv/mutants_known.tsv`` lists the one that is neither killed nor
+       proved. Mutant 29 is waived,
        because its extra loop iteration reads one element past an array,
-       which Verilator reads as 0 and synthesis leaves undefined. Rows 51 and
+       which Verilator reads as 0 and synthesis leaves undefined. Mutant 12
+       (one pass past the last lane group of ``jw_cdr_detector.sv``) writes
+       only a group past the end of the group sums, which is ignored, and
+       ``dv/eqy/mutant_12.eqy`` proves it equivalent at 32 lanes. Rows 51 and
        52 (the shared ``jw_clamp`` function and ``jw_add_tree``) are proved
-       equivalent by ``dv/eqy/`` and row 53 is killed; the eqy proofs run
-       with ``make mutant-proofs``, not in CI. The line numbers of several
+       equivalent by ``dv/eqy/`` as well, and row 53 is killed. The eqy
+       proofs run with ``make mutant-proofs``, not in CI. The line numbers of several
        rows no longer point at their text, and the runner finds those lines by
        the text nearest the number, with runs of blanks collapsed
 

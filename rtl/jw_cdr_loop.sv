@@ -27,6 +27,7 @@ module jw_cdr_loop
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic                           tracking_i,
     input  logic                           captured_i,
+    input  logic                           sweep_up_i,
     output logic                           ok_o,
     output logic signed [        PH_W-1:0] inc_o,
     output logic signed [      FREQ_W-1:0] freq_o,
@@ -35,10 +36,12 @@ module jw_cdr_loop
     output logic        [LANE_COUNT_W-1:0] lock_err_count_o,
     output logic signed [      FREQ_W-1:0] lock_freq_o,
     output logic                           lock_turn_o,
-    output logic signed [      PULL_W-1:0] lock_pull_o
+    output logic                           lock_down_o,
+    output logic signed [      PULL_W-1:0] lock_pull_o,
+    output logic signed [      CLIP_W-1:0] lock_clip_o
 );
 
-  localparam int FILTER_W = ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2;
+  localparam int FILTER_W = CLIP_W;
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
   localparam int NEED_W = 16;
   localparam int PROP_W = PD_W + 8;
@@ -166,6 +169,8 @@ module jw_cdr_loop
   filter_t held_limit_low_sum;
   filter_t held_sweep_high_sum;
   filter_t held_sweep_low_sum;
+  filter_t taken_clip_low_sum;
+  filter_t held_clip_low_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   filter_t freq_sum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,6 +193,9 @@ module jw_cdr_loop
   assign held_limit_low_sum = freq_base + freq_limit - filter_t'(1);
   assign held_sweep_high_sum = freq_base - sweep_limit;
   assign held_sweep_low_sum = freq_base + sweep_limit - filter_t'(1);
+  assign taken_clip_low_sum = freq_base + int_floor + filter_t'(int_round) + sweep_term
+      + sweep_carry + freq_limit;
+  assign held_clip_low_sum = freq_base + freq_limit;
 
   assign freq_sum = ok_o ? taken_sum : freq_base;
   assign limit_high = !(ok_o ? taken_limit_high_sum[FILTER_W-1] : held_limit_high_sum[FILTER_W-1]);
@@ -209,6 +217,24 @@ module jw_cdr_loop
 
   // Keep the sticky limit status quiet during the data-path reset
   assign at_limit_o = released_i && enable_i && (limit_high || limit_low);
+
+  // Measure the movement past the clamp
+  // clip = f1 - freq is taken from sums beside the integrator, so it adds no stage to the
+  // recursion. Above the limit it is the high limit sum itself. Below it a sum of its own
+  // replaces the low limit sum, which is one less.
+  filter_t clip;
+
+  always_comb begin
+    if (!enable_i) begin
+      clip = '0;
+    end else if (limit_high) begin
+      clip = ok_o ? taken_limit_high_sum : held_limit_high_sum;
+    end else if (limit_low) begin
+      clip = ok_o ? taken_clip_low_sum : held_clip_low_sum;
+    end else begin
+      clip = '0;
+    end
+  end
 
   // Turn the sweep
   logic turn_high;
@@ -252,7 +278,9 @@ module jw_cdr_loop
 
   // Register the loop state
   // The increment is clamped in the next cycle from the registered terms, so that the gain
-  // shifts behind the configuration inputs and the clamp do not share a cycle.
+  // shifts behind the configuration inputs and the clamp do not share a cycle. A loss of lock
+  // in the lock detector writes the direction upward over this cycle's update, and the lock
+  // terms keep the update itself, so that no turn is counted for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q     <= '0;
@@ -262,7 +290,7 @@ module jw_cdr_loop
       freq_inc_q <= '0;
     end else begin
       freq_q     <= freq_next;
-      dir_q      <= dir_next;
+      dir_q      <= dir_next && !sweep_up_i;
       enable_q   <= enable_i;
       prop_q     <= prop_term;
       freq_inc_q <= enable_i ? FREQ_W'(freq_base) : '0;
@@ -293,13 +321,17 @@ module jw_cdr_loop
       lock_err_count_o <= '0;
       lock_freq_o      <= '0;
       lock_turn_o      <= 1'b0;
+      lock_down_o      <= 1'b0;
       lock_pull_o      <= '0;
+      lock_clip_o      <= '0;
     end else begin
       lock_ok_o        <= ok_o;
       lock_err_count_o <= err_count_i;
       lock_freq_o      <= freq_next;
       lock_turn_o      <= enable_i && (dir_next != dir_base);
+      lock_down_o      <= dir_next;
       lock_pull_o      <= pull;
+      lock_clip_o      <= clip;
     end
   end
 

@@ -40,7 +40,7 @@ CFG_FIELDS = (
     ("cdr_acq_kp_shift", 3), ("cdr_kp_gain", 3),
     ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23),
     ("capture_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
-    ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_min_words", 16),
+    ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_clip_shift", 5), ("lock_min_words", 16),
     ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
     ("precode_enable", 1), ("prbs_gen_enable", 1), ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
 )
@@ -923,6 +923,73 @@ async def capture_timeout(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def downward_turn_restore(dut):
+    """A turn down at the top restores the banks and turns the next window, and a loss of lock sweeps upward"""
+    bench = Bench(dut, 127)
+    await bench.start()
+    loop = bench.model.loop
+    top = 20000
+    window = 8
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
+                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=500,
+                     cdr_sweep_limit=top, capture_frac=12, lock_window=3, lock_count=2, loss_count=2,
+                     form_count=2, lock_min_words=4, lock_freq_thr=1 << 20, lock_e_thr=24, lock_e_max=0,
+                     capture_timeout=0, relock_timeout=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+
+    # a free sweep with P of 0 turns at both ends and never captures
+    dut._log.info("free sweep between -%d and +%d", top, top)
+    windows = []
+    results = []
+    last = loop.last_window
+    for _ in range(400):
+        results.append(await bench.step(outer_words(bench, 1, 0)[0]))
+        if loop.last_window is not last:
+            last = loop.last_window
+            windows.append((bench.cycle - 1, last))
+    freqs = [r["freq"] for r in results]
+    tops = [k for k in range(1, len(freqs) - 1) if freqs[k] == top and freqs[k + 1] < top]
+    bottoms = [k for k in range(1, len(freqs) - 1) if freqs[k] == -top and freqs[k + 1] > -top]
+    restores = [k for k, r in enumerate(results) if r["restore"]]
+    dut._log.info("turns at the top in cycles %s, at the bottom in %s, restores in %s", tops, bottoms, restores)
+    assert len(tops) >= 2 and len(bottoms) >= 2, "the sweep did not turn at both ends"
+    assert len(restores) == len(tops), "every turn down, and nothing else, must restore"
+    assert all(0 < r - t <= window + 2 for t, r in zip(tops, restores)), "restore too far from its turn"
+    assert not any(r["captured"] for r in results)
+    for (cycle, judged), (_, following) in zip(windows, windows[1:]):
+        if judged["restore"]:
+            assert following["turn"], f"the window after the restore in cycle {cycle} was not marked"
+
+    # capture on a downward pass, lock, then lose lock: the sweep resumes upward
+    while not loop.direction or loop.freq > 0:
+        await bench.step(outer_words(bench, 1, 0)[0])
+    dut._log.info("capture on the downward pass at freq %d", loop.freq)
+    for _ in range(200):
+        got = await bench.step(outer_words(bench, 1, 8)[0])
+        if got["captured"]:
+            break
+    assert got["captured"] and loop.direction == 1, "no capture on the downward pass"
+    for _ in range(200):
+        got = await bench.step(quiet_words(bench, 1)[0])
+        if got["lock"]:
+            break
+    assert got["lock"], "no lock after the capture"
+    bench.cfg["cdr_tr_min"] = 4
+    for _ in range(200):
+        got = await bench.step(bench.random_word())
+        if got["lock_lost"]:
+            break
+    assert got["lock_lost"] and loop.direction == 0, "the loss of lock did not turn the sweep up"
+    freq = loop.freq
+    results = (await bench.run(outer_words(bench, 30, 0)))[X_DELAY + FILTER_DELAY + 2:]
+    moves = {b["freq"] - a["freq"] for a, b in zip(results, results[1:])}
+    dut._log.info("after the loss at freq %d the sweep moves by %s a cycle", freq, sorted(moves))
+    assert moves == {500}, "the sweep did not resume upward"
+    dut._log.info("downward turns and losses match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def tracking_without_acquisition(dut):
     """tracking is written to 1 with acquisition off, also while the loop is disabled"""
     bench = Bench(dut, 116)
@@ -988,6 +1055,147 @@ async def capture_and_lock(dut):
     results = await bench.run(outer_words(bench, 3, 0))
     assert not results[-1]["lock"] and not results[-1]["captured"]
     dut._log.info("capture and lock match the model")
+
+
+# --- clamp residue at the integrator limit
+
+LIMIT = 20000
+
+# One period of a moving input, post of the drive words per word, with a net sum of +1 post per
+# period, so the integrator presses into the limit once per period
+MOVING_POSTS = (0, 1, 2, 3, 3, 3, 2, 1, 0, -1, -2, -3, -3, -3, -2, 0)
+
+
+async def judged_windows(bench, words):
+    """Run words and return every judged window of the model with its clamp residue, summed here
+    from the integral term and the sweep of each update and the freq that the update left"""
+    loop = bench.model.loop
+    last = loop.last_window
+    clips = []
+    windows = []
+    for word in words:
+        freq, captured, direction = loop.freq, loop.captured, loop.direction
+        await bench.step(word)
+        entry = bench.model.filtered
+        cfg = bench.cfg
+        tracking = entry["tracking"]
+        minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
+        ok = entry["valid"] and entry["ntr"] >= minimum
+        shift = cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]
+        sweep = cfg["cdr_sweep_step"] * (-1 if direction else 1) if cfg["cdr_acq_enable"] and not captured else 0
+        clips.append(freq + rounded_shift(entry["p"], shift) + sweep - loop.freq if ok else freq - loop.freq)
+        if loop.last_window is not last:
+            last = loop.last_window
+            windows.append(dict(last, residue=sum(clips[:-1])))
+            clips = clips[-1:]
+    return windows
+
+
+def check_residue(bench, windows):
+    """The model's window residue follows the clips summed by the bench, and where a lock run ends,
+    its residue is the sum over the run's windows, judged in units of P per informative word"""
+    count = max(bench.cfg["lock_count"], 1)
+    for index, window in enumerate(windows):
+        assert window["fclip"] == window["residue"], f"fclip {window['fclip']}, clips sum to {window['residue']}"
+        if window["run"] is None or index < count:
+            continue
+        run = windows[index - count + 1:index + 1]
+        clip, words = sum(w["residue"] for w in run), sum(w["nw"] for w in run)
+        assert window["run"] == (clip, words), f"run {window['run']}, windows sum to {(clip, words)}"
+        passed = abs(clip) * 2 ** bench.cfg["cdr_ki_shift"] <= words * 2 ** bench.cfg["lock_clip_shift"]
+        assert window["c_ok"] == passed
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def limit_held_by_proportional(dut):
+    """A loop held beyond its limit captures with freq still but never locks, and a locked one keeps lock"""
+    bench = Bench(dut, 125)
+    await bench.start()
+
+    # Acquisition off: push freq to the limit, then hold it there with a constant P, as the
+    # proportional term does with a static phase error when the offset lies beyond the limit
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
+                     cdr_freq_limit=LIMIT, lock_window=3, lock_count=2, loss_count=2, lock_min_words=4,
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_shift=12)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    await bench.run(drive_words(bench, 60, post=8))
+    assert bench.last["freq"] == LIMIT, "freq did not reach the limit"
+    dut._log.info("holding freq at the limit with a P of 20,480 a word, 5 times the residue threshold")
+    windows = await judged_windows(bench, drive_words(bench, 30 * 8, post=1))
+    results = bench.history[-30 * 8:]
+    held = windows[2:]
+    check_residue(bench, windows[1:])
+    judged = [w for w in held if w["c_ok"] is not None]
+    dut._log.info("lock runs judged %d times, residues %s, clamped freq %s", len(judged),
+                  sorted({w["run"] for w in judged}), sorted({w["freq"] for w in held}))
+    assert all(r["freq"] == LIMIT and r["freq_at_limit"] for r in results), "freq left the limit"
+    assert all(w["f_ok"] for w in held) and len(judged) > 10 and not any(w["c_ok"] for w in judged)
+    assert results[-1]["captured"], "the still freq did not capture with acquisition off"
+    assert not any(r["lock"] for r in results), "locked beyond the limit"
+
+    dut._log.info("an eighth of the static error at the limit passes the residue test and locks")
+    words = [bench.pattern_word([0, 1, 3, 2], post=int(index % 8 == 0)) for index in range(12 * 8)]
+    windows = await judged_windows(bench, words)
+    check_residue(bench, windows[1:])
+    assert all(w["fclip"] > 0 for w in windows[2:]) and any(w["c_ok"] for w in windows[2:])
+    assert bench.last["freq"] == LIMIT and bench.last["lock"], "no lock with the smaller static error"
+
+    dut._log.info("the full static error again: the locked loop keeps lock")
+    windows = await judged_windows(bench, drive_words(bench, 20 * 8, post=1))
+    results = bench.history[-20 * 8:]
+    check_residue(bench, windows[1:])
+    assert all(w["c_ok"] is None and w["fclip"] == 8 * 80 for w in windows[3:])
+    assert all(r["lock"] for r in results) and not any(r["lock_lost"] for r in results), "the residue dropped lock"
+
+    # Acquisition on: a P against the upward sweep at the bottom limit captures and changes form,
+    # and the capture timeout then drops every capture without a lock
+    dut._log.info("acquisition at the bottom limit with the capture timeout")
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_acq_ki_shift=9, cdr_acq_kp_gain=0,
+                     cdr_sweep_limit=30000, cdr_sweep_step=72, capture_frac=12, form_count=2,
+                     lock_freq_thr=1000, capture_timeout=6, relock_timeout=0)
+    await bench.flush()
+    bench.cfg["cdr_enable"] = 1
+    windows = await judged_windows(bench, outer_words(bench, 50 * 8, -2))
+    results = bench.history[-50 * 8:]
+    check_residue(bench, windows[1:])
+    tracking = [w for w in windows if w["tracking"][0]]
+    dut._log.info("%d windows, %d in the tracking form, residues judged there %s, %d restores", len(windows),
+                  len(tracking), sorted({w["run"] for w in tracking if w["run"]}), sum(r["restore"] for r in results))
+    assert all(r["freq"] == -LIMIT for r in results[X_DELAY + FILTER_DELAY + 2:]), "freq left the limit"
+    assert tracking and all(w["f_ok"] and w["e_ok"] and w["c_ok"] is not True for w in tracking)
+    assert any(w["c_ok"] is False for w in tracking)
+    assert sum(r["restore"] for r in results) >= 3, "the capture timeout did not drop the captures"
+    assert not any(r["lock"] for r in results), "locked beyond the limit"
+    dut._log.info("a loop held beyond its limit never locks")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def limit_with_moving_input(dut):
+    """A moving input that presses into the limit once a window locks and keeps lock"""
+    bench = Bench(dut, 126)
+    await bench.start()
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=0, cdr_kp_shift=31, cdr_ki_shift=8, cdr_tr_min=1,
+                     cdr_freq_limit=LIMIT, lock_window=4, lock_count=2, loss_count=2, lock_min_words=4,
+                     lock_freq_thr=400, lock_e_thr=24, lock_e_max=0, lock_clip_shift=12)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+    await bench.run(drive_words(bench, 60, post=8))
+
+    # the input swings freq by about 1,200 a period, three times the frequency threshold
+    words = [bench.pattern_word([0, 1, 3, 2], post=MOVING_POSTS[index % len(MOVING_POSTS)])
+             for index in range(30 * len(MOVING_POSTS))]
+    windows = await judged_windows(bench, words)
+    results = bench.history[-len(words):]
+    settled = windows[4:]
+    check_residue(bench, windows[1:])
+    swing = max(r["freq"] for r in results[200:]) - min(r["freq"] for r in results[200:])
+    dut._log.info("freq swings %d, clips %s, lock runs judged %s", swing, sorted({w["fclip"] for w in settled}),
+                  [(w["run"], w["c_ok"]) for w in windows if w["c_ok"] is not None])
+    assert swing > 2 * bench.cfg["lock_freq_thr"], "the input does not move freq"
+    assert all(w["fclip"] > 0 and w["f_ok"] for w in settled)
+    assert all(r["lock"] for r in results[200:]), "no lock held at the limit with a moving input"
+    dut._log.info("a loop tracking at its limit locks")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1136,7 +1344,7 @@ RANDOM_CFG = {
     "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
     "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
-    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000),
+    "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_shift": (0, 20),
 }
 
 
@@ -1154,7 +1362,7 @@ async def random_regression(dut):
                     cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
                     cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
                     capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
-                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100)
+                    loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_shift=12)
     modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
     resets = 0
     for count in range(6000):
@@ -1198,7 +1406,9 @@ async def random_regression(dut):
 
     # end with a capture, a form change, a lock and its loss from the baseline settings
     dut._log.info("capture, lock and loss from the baseline settings")
-    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
+    # Lift the frequency limit, because the capture presses on the preset at the bottom of the sweep
+    # and a loop held beyond its limit never locks
+    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12, cdr_freq_limit=(1 << 23) - 1)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for phase, words, flag in (("capture", lambda: outer_words(bench, 1, -4), "captured"),
@@ -1220,7 +1430,8 @@ CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", 
          "saturated_words", "increment_clamp", "integrator_limit", "sweep_preset_and_turn",
          "detector_forms", "tau_in_tracking_form_only", "loop_gains_rounded", "detector_latency",
          "error_count", "pull_capture", "form_run_and_loss", "capture_timeout",
-         "tracking_without_acquisition", "capture_and_lock", "datapath_reset_holds_phase",
+         "downward_turn_restore", "tracking_without_acquisition", "capture_and_lock", "limit_held_by_proportional",
+         "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "window_total_clamps", "random_regression"]
 
 # Cases that also run at the full lane count, where the transition count reaches 96 and 144
