@@ -192,12 +192,10 @@ module jw_cdr_lock
   assign good = captured_q && tracking_q && freq_ok && err_ok;
 
   // Judge the clamp residue of the lock run
-  // c_ok = (|run_clip| << ki_shift) <= (run_words << clip_shift) is tested as |run_clip| <= bound
-  // with bound = run_words * 2**(clip_shift - ki_shift), rounded down, which is exact for an
-  // integer run_clip. A bound past the largest |run_clip| passes every run. run_clip includes
-  // this window's fclip, which includes this cycle's clip, so the run total is formed from its
-  // three saturation cases in parallel, each compared with the bound by the sign bit of its own
-  // sum.
+  // c_ok = (|run_clip| << ki_shift) <= (run_words << clip_shift) is tested as |run_clip| <= bound,
+  // with bound = run_words * 2**(clip_shift - ki_shift) rounded down, which is exact for an integer
+  // run_clip. run_clip takes this cycle's clip through two saturations, so each saturation case
+  // has its own compare sums, and only their sign bits are selected late.
   logic signed [5:0] scale_shift;
   scale_t scaled_words;
   bound_t bound;
@@ -238,13 +236,16 @@ module jw_cdr_lock
   assign high_clip_ok = (run_clip_q > 0) ? bound_full : high_above_sum[CHECK_W-1];
   assign low_clip_ok = (run_clip_q < 0) ? bound_full : !low_below_sum[CHECK_W-1];
   assign clip_ok = fclip_high ? high_clip_ok : fclip_low ? low_clip_ok : free_clip_ok;
-  assign run_clip_next = fclip_high ? saturate_clip(
-      run_high_clip
-  ) : fclip_low ? saturate_clip(
-      run_low_clip
-  ) : saturate_clip(
-      run_free_clip
-  );
+
+  always_comb begin
+    if (fclip_high) begin
+      run_clip_next = saturate_clip(run_high_clip);
+    end else if (fclip_low) begin
+      run_clip_next = saturate_clip(run_low_clip);
+    end else begin
+      run_clip_next = saturate_clip(run_free_clip);
+    end
+  end
 
   // Count the runs of a counted window
   // A count of 0 acts as 1 because run + 1 is never below 1. With acquisition on, the

@@ -6,8 +6,8 @@
 # on free inputs checks where the sweep starts and its first direction, and a checker bound into
 # both loop filters checks that the movement past the clamp (clip) is 0 unless the clamp acted
 # and has the sign of the limit it set. A lock detector on free loop terms, outside the CDR and
-# left uncut, checks the saturating totals of clip over the window and the lock run, the
-# frequency test and the residue test of the window.
+# left uncut, checks the saturating totals of clip over the window and the lock run and the
+# frequency test of the window.
 
 [tasks]
 prove
