@@ -108,12 +108,6 @@ Targets not met or not measured
      - after the capture timeout drops the false capture and restores the
        banks, no lock comes within two million UI; the 16-lane exact case
        passes; passed before
-   * - Turns inside windows on the ``MLSE_EN`` = 1 build
-       (``test_top_cdr.py`` ``exact_turn_mid_window``, expected failure)
-     - with ``lock_count`` 1 a single window captures on an offset outside
-       the sweep range, because the positive slip mean of the acquisition
-       form cancels the pull margin; bit-exact against the model; passed
-       before
    * - Tracking-only lock at 16 lanes (``test_top_cover.py``
        ``single_level_hold``, ``lock_loss_irq`` and ``prbs_loss_irq``,
        expected failures)
@@ -297,8 +291,9 @@ Weaknesses found by review or by the tests
        is 0.57 to 0.78 of the drive of 6,144 on the floating-point sweeps, and
        the long-reach value is above the 0.75 that capture needs, so a pass of
        the sweep after a loss of lock can capture a slipping long-reach loop.
-       The false capture of ``exact_turn_mid_window`` on ``MLSE_EN`` = 1 is a
-       case of the same bias
+       The false capture of ``exact_turn_mid_window`` on ``MLSE_EN`` = 1 was a
+       case of the same bias, and the case passes since ``capture_frac``
+       resets to 15 and a turn to downward restores the banks
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and

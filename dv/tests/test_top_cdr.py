@@ -735,12 +735,7 @@ def run_case(case, lanes, mlse, phases=None):
                "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case, extra_env=extra_env)
 
 
-EXACT_KNOWN = {
-    ("exact_turn_mid_window", 1): ("on the MLSE_EN = 1 build a window with lock_count 1 captures on the offset "
-                                   "outside the sweep range, because the positive slip mean of the acquisition form "
-                                   "cancels the pull margin in a single window (review finding M1); bit-exact "
-                                   "against the model"),
-}
+EXACT_KNOWN = {}
 
 
 @pytest.mark.parametrize("case, mlse", [
