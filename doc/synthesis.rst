@@ -199,12 +199,12 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +1,616
    * - ``jw_cdr``
      - N_LANES = 144, ``SYN_ABC_LIGHT``
-     - 170,206
-     - 11,590
-     - 22,774
-     - +373
-     - +282
-     - +307
+     - 173,011
+     - 11,738
+     - 23,098
+     - +338
+     - +57
+     - +50
    * - ``jw_cdr``
      - N_LANES = 16
      - 18,927
@@ -239,22 +239,26 @@ that OpenROAD inserted, and slacks are in picoseconds at the slow corner.
      - +161
 
 The 144-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
-syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 7 minutes) on the
-detector on the FFE input, and the 16-lane row with ``syn/synth.sh jw_cdr
-rtl/jw_rxdsp.f N_LANES=16`` on the revision before it. The 7-cycle delay of
-``x`` holds 7,056 of the 11,590 flops. The loop registers the shifted
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 6 minutes) on the
+revision with the clamp residue of the lock run and the restore at a
+downward turn, and the 16-lane row with ``syn/synth.sh jw_cdr
+rtl/jw_rxdsp.f N_LANES=16`` on an earlier revision. The 7-cycle delay of
+``x`` holds 7,056 of the 11,738 flops. The loop registers the shifted
 proportional and integral terms at ``t_m + 14`` and clamps the phase
 increment from those registers in ``t_m + 15``, and it forms the integrator
 sums of a taken and a held word side by side, so ``ok`` selects late. The
-worst register-to-register path runs from ``freq_inc_q`` to ``phase_q``
-(+373 ps), the worst input path from ``cfg_i`` to ``loop_lock_turn_s15``
-(+282 ps) and the worst output path from the form flag to
-``freq_at_limit_o`` (+307 ps). The earlier revision missed the 540 ps port
-budget by 71 ps and 67 ps on the last two. The preset of the upward sweep was
-added after this run, with the negated limits formed beside the compare that
-picks the smaller one; a mapping of ``jw_cdr_loop`` alone (not a make target)
-gave 1,876 ps against 1,896 ps before, and the 144-lane unit was not
-synthesized again.
+movement past the clamp (``clip``) is taken from sums beside the integrator,
+and the lock detector compares the residue of the lock run with a bound
+scaled from its word total, with one sum per saturation case. The worst
+register-to-register path runs in the phase detector, from
+``factor_before_s11`` to ``group_sum_s12`` (+338 ps), the worst input path
+from ``cdr_sweep_limit`` to ``loop_lock_clip_s15`` (+57 ps) and the worst
+output path from the form flag to ``freq_at_limit_o`` (+50 ps). Both port
+paths meet the 540 ps port budget. The same run on the revision before
+these two changes gave 170,978 cells and +331 ps, +82 ps and +132 ps. Every
+path into the lock detector keeps at least +394 ps, from ``cdr_ki_shift``
+through the residue test (a ``report_checks`` on the buffered netlist of
+the same run).
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
