@@ -284,13 +284,15 @@ Weaknesses found by review or by the tests
        figures). The cold start enables the CDR only after the AGC has
        settled; no test drives an overshoot during acquisition
    * - Slip mean on the adapted state (review finding M1)
-     - the capture rule (``capture_frac`` 15, ``relock_timeout`` 1) is not in
-       the register model or the RTL yet. At the present resets a downward
-       pass on the held adapted receiver captures a slipping loop on most
-       passes at any ``capture_frac``, and on the cold testbench receiver on
-       24 of 160 passes (loop model, see :doc:`cdr`). With the rule, 1 of 160
-       cold and 3 of 160 restored testbench downward passes still capture
-       falsely, and 15 is the largest value of the 4-bit ``capture_frac``
+     - the adapted receiver is never swept downward: a loss of lock resumes
+       the sweep upward, where the slip pull of the acquisition form adds to
+       the sweep, a turn to downward restores the committed banks, and the
+       window after a restore request never counts toward capture. On the
+       loop model of :doc:`cdr` at ``capture_frac`` 15, 1 of 160 downward
+       passes over the cold testbench receiver still captures a slipping
+       loop (worst run share 0.904 against 0.9375), and 15 is the largest
+       value of the 4-bit field. If software commits adapted banks, a
+       downward pass runs on them and can capture a slipping loop
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
