@@ -780,23 +780,27 @@ the integrator over it. A loop that slips cancels its slip pull, which is
 positive on every profile, so it pulls against a downward sweep and with an
 upward one. On a downward sweep toward the channel, beyond the beat at which
 the averaged drive of the loop reverses, the pull is larger still. The
-capture rule therefore takes two reset values:
+capture rule therefore has two parts:
 
 * ``capture_frac`` resets to 15, so a run captures above a share of 0.9375.
-* ``relock_timeout`` resets to 1, so the banks are restored at the first
-  judging cycle after a loss of lock. The sweep then runs on the held
-  adapted receiver for one window, and on the committed banks after it.
+* The adapted receiver is never swept downward. A loss of lock resumes the
+  sweep upward from the present frequency, where the slip pull adds to the
+  sweep, so a loop that still tracks recaptures on its adapted banks. A turn
+  of the sweep to downward requests a bank restore, and the window after any
+  restore request never counts toward capture, because the restore marker
+  takes up to about 72 cycles to reach every consumer.
 
 The rule holds only while the committed banks hold the reset values. If you
-commit adapted taps, a sweep after a loss of lock runs on them, and the
-adapted figures below apply to it.
+commit adapted taps, a downward pass runs on them, and the adapted figures
+below apply to it.
 
 The margins of the rule are checked by ``test_cdr_sweep.py`` on the loop
 model described below. ``test_slip_mean`` takes the downward passes, in which
 the slip pull works against the sweep, and checks the mean plus four
 standard deviations of the slipping runs against 0.9375. On the adapted
 state the first window runs on the held adapted receiver and the rest on
-the cold one, as after a loss of lock. ``test_capture_share_tracking``
+the cold one, which is harder than the rule, because the rule leaves the
+window after the restore request out of every capture run. ``test_capture_share_tracking``
 checks that the mean of the tracking runs, with jitter and at the limit,
 less one standard deviation clears 0.9375, and that fewer than a quarter of
 them fall short.
@@ -943,8 +947,10 @@ standard deviations by 0.09, 0.33 and 0.22. The worst runs come from
 downward passes toward a channel 50 to 100 ppm below, where the averaged
 drive of the loop already pushes away from the channel. An upward slip never comes near the capture share. On the held adapted
 receiver a downward slip reaches 1.3 to 1.5, so no ``capture_frac`` can
-separate it from a loop that tracks. That receiver must not be swept, which
-is why the banks are restored after one window.
+separate it from a loop that tracks. That receiver must not be swept downward, which
+is why a turn to downward restores the banks. Upward, its worst run reaches
+0.056 (testbench), 0.448 (long reach) and 0.315 (optical), far below the
+capture share.
 
 A loop that tracks clears 0.9375 by 0.0625 on average, which is 1.4 to 2.5
 standard deviations of its runs. Single runs can fall short (the lowest lie
@@ -971,9 +977,10 @@ cases (``python3 -m model.cdr_sweep --capture --outcome-seeds 16``, 300
 seconds with two processes). After a capture the sweep stops, and the
 capture is true when the phase moves by less than a quarter UI over the last
 8 of the 24 windows that follow. The restored state runs its first window on
-the held adapted receiver and the rest on the cold one, from cycle 144, as
-``relock_timeout`` 1 does after a loss of lock. The table gives the false
-captures of the 160 downward passes of each profile and state:
+the held adapted receiver and the rest on the cold one, from cycle 144, which
+is harder than a turn to downward under the rule, after which the window
+holding the restore never counts. The table gives the false captures of the
+160 downward passes of each profile and state:
 
 .. list-table::
    :header-rows: 1
@@ -1050,18 +1057,15 @@ channel at 15 and captured on the way down, 7,296 cycles later.
 
 At 15 the testbench receiver still captures falsely on 1 of 160 cold and 3
 of 160 restored downward passes. The restored passes add the first capture
-run after a loss of lock, which still holds the window on the adapted
-receiver. Clearing the capture run at the bank restore would bring them to
-1 of 160 (the state ``cleared`` of the script), but the capture run is not
-changed. A downward sweep after a loss of lock follows only a capture on a
-downward pass, after a first pass that missed or at an offset at the
-frequency limit, and a false capture is dropped by the capture timeout.
+run after the restore, which still holds the window on the adapted receiver.
+Leaving that window out brings them to 1 of 160 (the state ``cleared`` of the
+script), and the rule does so. A false capture is dropped by the capture
+timeout and restores the banks.
 
-Because the banks now return after every loss of lock, a relock adapts the
-taps again from the committed banks, also where the loop never slipped. The
-offset step from +200 to -200 ppm at 144 lanes (``test_top_cdr.py``
-``offset_step``) relocked at the old reset values 4,274 cycles after the step,
-on the held adapted receiver. It was not run with the new values.
+A loss of lock resumes the sweep upward on the adapted banks, so a loop that
+still tracks recaptures without adapting again. The offset step from +200 to
+-200 ppm at 144 lanes (``test_top_cdr.py`` ``offset_step``) relocks on the
+upward pass over the held adapted receiver.
 
 Lock detector settings
 ----------------------

@@ -711,7 +711,7 @@ def capture_runs(windows, count, cfg=None):
 
 
 # Reset values of the capture rule against the slip of the acquisition form
-CAPTURE_RULE = {"capture_frac": 15, "relock_timeout": 1}
+CAPTURE_RULE = {"capture_frac": 15}
 # A slipping run stays below the capture share by this many standard deviations of its runs
 SLIP_SIGMAS = 4
 

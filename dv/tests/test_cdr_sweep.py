@@ -223,12 +223,7 @@ def test_acquisition_reach(state, name):
     check(high >= drive and low <= -drive, f"P from {low:.0f} to {high:.0f} against {drive}")
 
 
-RULE_RESETS = {"capture_frac": "capture_frac still resets to 12 in the register model and the RTL",
-               "relock_timeout": "relock_timeout still resets to 96 in the register model and the RTL"}
-
-
-@pytest.mark.parametrize("field", [pytest.param(field, marks=simrun.known_failure(RULE_RESETS[field]))
-                                   for field in sorted(cdr_sweep.CAPTURE_RULE)], ids=sorted(cdr_sweep.CAPTURE_RULE))
+@pytest.mark.parametrize("field", sorted(cdr_sweep.CAPTURE_RULE))
 def test_capture_rule_resets(field):
     expected = cdr_sweep.CAPTURE_RULE[field]
     value = cdr_linear.register_defaults()[field]
