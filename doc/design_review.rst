@@ -6,7 +6,7 @@ cases through it, and the plan for the adaptation, the per-lane saturation
 rule, the front estimators and the monitors was reviewed the same way before
 they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
 AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The direction of the acquisition sweep was changed after the cold starts of the cycle-accurate model (row S1). The table keeps every finding that held,
+specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The direction of the acquisition sweep was changed after the cold starts of the cycle-accurate model (row S1). The clamp residue of the lock test and the capture rule against the slip pull were reviewed twice from their plan (rows N1 to N4, then P1 to P7). The table keeps every finding that held,
 its severity, the change made, and the test or run that covers it. A finding whose
 covering test does not exist yet or does not pass says so in the last column.
 
@@ -485,18 +485,16 @@ covering test does not exist yet or does not pass says so in the last column.
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop
      - high
-     - answered in part by the detector on the FFE input: held at its
-       adapted zero, its acquisition form has a slip mean of 3,482 to 4,765
-       per word on the three profiles, which is 0.57 to 0.78 of the reset
-       sweep drive of 6,144 against the 12/16 of the drive that a capture
-       needs; the long-reach mean (0.78) is above it, so a downward pass
-       over the adapted long-reach receiver, after a loss of lock and a turn
-       at the top, is not shown to be safe from a false capture; an upward
-       pass is not at risk, because the slip mean pulls with it
-       (floating-point sweeps, see :doc:`cdr`; no model run covers the case)
-     - ``test_cdr_sweep.py`` ``test_slip_mean`` (adapted state held, an
-       expected failure on each profile);
-       ``test_top_cdr.py`` ``offset_step``
+     - the adapted receiver is never swept downward (a loss of lock resumes
+       the sweep upward and a turn to downward restores the banks), and
+       ``capture_frac`` resets to 15; on the loop model of :doc:`cdr` no
+       upward pass captures falsely in any state, and 1 of 160 downward
+       passes over the cold testbench receiver still does (rows N3, P4 and
+       P5, and the known issues)
+     - ``test_cdr_sweep.py`` ``test_slip_mean`` and
+       ``test_capture_share_tracking`` (loop model, every profile and
+       state); ``test_top_cdr.py`` ``offset_step`` and
+       ``exact_turn_mid_window``
    * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
        acquisition loop has a phase margin of about 10 degrees at the loop
        delay
@@ -685,3 +683,96 @@ covering test does not exist yet or does not pass says so in the last column.
        profiles in CI, and the 80 starts of ``JW_LOCK_FULL=1 python
        dv/tests/test_top_loop_model.py --phases 8``); ``test_top_cdr.py``
        cold starts
+   * - N1. Adding the clamp residue to the frequency movement of ``f_ok``
+       leaves a dead band of ``lock_freq_thr * 2**(ki_shift - kp_shift -
+       lock_window)``: a limit 10 ppm below the offset still locks, with 8 to
+       9 steps of static phase error
+     - high
+     - the residue is judged apart from ``f_ok``, over the whole lock run and
+       in units of ``P``: ``(|run_clip| << ki_shift) <= (run_words <<
+       lock_clip_shift)``, ``lock_clip_shift`` 12 (rows P1, P6 and P7)
+     - ``test_cdr_unit.py`` ``limit_held_by_proportional``;
+       ``test_top_cdr.py`` ``limit_below_offset`` (144 lanes)
+   * - N2. With the residue in ``f_ok``, a locked loop at its limit with
+       large low-frequency jitter (1.69 UI at 100 kHz) fails up to 8 windows
+       in a row and loses lock, where an unclamped loop fails none
+     - medium
+     - the residue acts on the lock run only; the loss run still counts the
+       windows that are not ``good``, so the residue never drops a lock
+     - ``test_cdr_unit.py`` ``limit_with_moving_input``; ``test_top_cdr.py``
+       ``limit_with_jitter_small`` and ``limit_with_jitter`` (lock held,
+       RMS see the known issues)
+   * - N3. Restoring the banks one window after a loss of lock does not keep
+       the adapted receiver off a downward pass: ``cdr_enable`` cleared and
+       set on an adapted receiver raises no loss, and an upward pass that
+       misses comes back down on the adapted taps, whose slip pull reaches
+       0.78 of the drive
+     - medium
+     - the adapted receiver is never swept downward: a loss of lock resumes
+       the sweep upward, and a turn to downward requests a bank restore
+     - ``test_cdr_unit.py`` ``downward_turn_restore``; ``test_top_cdr.py``
+       ``exact_turn_mid_window`` (both builds, bit-exact)
+   * - N4. A restore one window after every loss of lock makes each relock a
+       cold start of the adaptation, against the architecture, which restores
+       only when lock is not regained within the sweep budget
+     - low
+     - not taken; a loss of lock keeps the banks and resumes the sweep
+       upward, and ``relock_timeout`` keeps its reset of 96
+     - ``test_top_cdr.py`` ``offset_step`` (relock on the held adapted
+       receiver)
+   * - P1. Judged per window against a mean of 32 per word, a limit 2.5 to
+       6.8 ppm below the offset still locks with 2 to 5.5 steps of static
+       error, and a threshold near 2 steps fails the window over the peak of
+       0.04 UI of jitter at 1 MHz, so the lock run never completes
+     - medium
+     - the residue is summed over the lock run (about one jitter period at
+       1 MHz) and compared in units of ``P``; at ``lock_clip_shift`` 12 a
+       limit more than about 3.4 ppm below the offset never locks, and a
+       nearer one locks with less than about 2.6 steps of static error
+     - ``test_cdr_unit.py`` ``limit_held_by_proportional`` and
+       ``limit_with_moving_input``; ``test_top_cdr.py``
+       ``limit_with_jitter_small``
+   * - P2. A capture share of 15/16 misses 21 % to 39 % of the runs of a
+       tracking loop with jitter near 1.04, 1.1 and 2.0 MHz, in streaks of
+       3 to 5 runs, which delays capture by 166,000 to 276,000 UI
+     - medium
+     - not fixed; a missed run only delays the capture while the loop holds
+       the sweep, and a false capture costs ``capture_timeout`` windows
+       (1.77 million UI); listed in the known issues
+     - not measured on the cycle-accurate model; the loop model of
+       :doc:`cdr` measures jitter at 1 MHz only
+   * - P3. ``down`` registered like ``dir`` before the update would request
+       the restore at the turn at the bottom instead of the one at the top
+     - medium
+     - ``down`` is ``dir`` after the update of the cycle, and ``down_turn``
+       includes the terms of the judging cycle, as ``turn`` does
+     - ``test_cdr_unit.py`` ``downward_turn_restore`` (bit-exact against
+       the model)
+   * - P4. A restore at a loss of lock while the sweep runs downward
+       discards the adaptation of a loop that captured on a downward pass
+       and still tracks
+     - medium
+     - a loss of lock sets the sweep upward without counting a turn, so the
+       restore comes only at the next turn to downward
+     - ``test_cdr_unit.py``; ``test_top_cdr.py`` ``exact_acquisition``
+       (loss and relock, bit-exact)
+   * - P5. The window after a turn to downward runs partly on the adapted
+       banks, up to about 72 cycles with a swap or table update in flight,
+       before the restore marker reaches every consumer
+     - low
+     - a judging cycle that requests a restore marks the next window as
+       holding a turn, so it never counts toward capture
+     - ``test_cdr_unit.py`` ``downward_turn_restore``
+   * - P6. A residue threshold in ``freq`` units per word depends on
+       ``ki_shift``: at ``ki_shift`` 9 a limit 10 ppm below the offset locks
+     - low
+     - the residue is shifted left by ``ki_shift`` and compared in units of
+       ``P``
+     - ``test_cdr_unit.py`` ``random_regression`` (``ki_shift`` and
+       ``lock_clip_shift`` drawn at random, bit-exact)
+   * - P7. A mean taken as the sum shifted by ``msb(nw)`` overstates it by up
+       to 2 times
+     - low
+     - the sum is compared with ``run_words << lock_clip_shift``, an exact
+       comparison without a divider
+     - ``jw_cdr_capture_checker`` ``a_clip_ok``; ``test_cdr_unit.py``

@@ -66,14 +66,14 @@ CONTROL_REGS = [
     ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x042000}),
     ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 48}),
     ("CDR_SWEEP_LIMIT", 0x414, "RW", {"VALUE": 0x040000}),
-    ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 7, "LOCK_COUNT": 3, "LOSS_COUNT": 4}),
+    ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 7, "LOCK_COUNT": 3, "LOSS_COUNT": 4, "CLIP_SHIFT": 12}),
     ("LOCK_MIN_WORDS", 0x41C, "RW", {"VALUE": 64}),
     ("LOCK_FREQ_THR", 0x424, "RW", {"VALUE": 8192}),
     ("LOCK_E_THR", 0x428, "RW", {"VALUE": 12}),
     ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 512}),
     ("CDR_FREQ", 0x430, "RO", {}),
     ("CDR_PHASE", 0x434, "RO", {}),
-    ("CDR_CAPTURE", 0x438, "RW", {"FRAC": 12}),
+    ("CDR_CAPTURE", 0x438, "RW", {"FRAC": 15}),
     ("CDR_ACQ", 0x43C, "RW", {"FORM_COUNT": 2, "CAPTURE_TIMEOUT": 96, "RELOCK_TIMEOUT": 96}),
     ("OUT_CTRL", 0x500, "RW", {}),
     ("PRBS_ERR_CNT", 0x504, "CNT", {}),
@@ -142,7 +142,7 @@ FIELDS = {
     "CDR_FREQ_LIMIT": {"VALUE": (0, 23)},
     "CDR_SWEEP_STEP": {"VALUE": (0, 16)},
     "CDR_SWEEP_LIMIT": {"VALUE": (0, 23)},
-    "LOCK_CTRL": {"WINDOW": (0, 5), "LOCK_COUNT": (8, 8), "LOSS_COUNT": (16, 8)},
+    "LOCK_CTRL": {"WINDOW": (0, 5), "LOCK_COUNT": (8, 8), "LOSS_COUNT": (16, 8), "CLIP_SHIFT": (24, 5)},
     "LOCK_MIN_WORDS": {"VALUE": (0, 16)},
     "LOCK_FREQ_THR": {"VALUE": (0, 24)},
     "LOCK_E_THR": {"VALUE": (0, 7)},
@@ -190,6 +190,7 @@ CFG_MAP = {
     ("LOCK_CTRL", "WINDOW"): "lock_window",
     ("LOCK_CTRL", "LOCK_COUNT"): "lock_count",
     ("LOCK_CTRL", "LOSS_COUNT"): "loss_count",
+    ("LOCK_CTRL", "CLIP_SHIFT"): "lock_clip_shift",
     ("LOCK_MIN_WORDS", "VALUE"): "lock_min_words",
     ("CDR_CAPTURE", "FRAC"): "capture_frac",
     ("CDR_ACQ", "FORM_COUNT"): "form_count",
@@ -318,6 +319,9 @@ class Package:
 
     def _eval(self, expression):
         expression = expression.replace("/", "//")
+        # Write a conditional of the form ((a > b) ? c : d) the Python way
+        expression = re.sub(r"\(\s*\(([^()]+)\)\s*\?\s*([^():]+?)\s*:\s*([^()]+?)\s*\)",
+                            r"((\2) if (\1) else (\3))", expression)
         return int(eval(expression, {"__builtins__": {}}, dict(self.consts)))
 
     def _member_width(self, declaration):

@@ -48,7 +48,7 @@ CFG_FIELDS = [
     ("cdr_acq_kp_shift", 3), ("cdr_kp_gain", 3), ("cdr_tr_min", 8), ("cdr_freq_limit", 23),
     ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23), ("capture_frac", 4), ("form_count", 8),
     ("capture_timeout", 8), ("relock_timeout", 8), ("lock_window", 5), ("lock_count", 8),
-    ("loss_count", 8), ("lock_min_words", 16), ("lock_freq_thr", 24),
+    ("loss_count", 8), ("lock_clip_shift", 5), ("lock_min_words", 16), ("lock_freq_thr", 24),
     ("lock_e_thr", 7), ("lock_e_max", 24), ("precode_enable", 1), ("prbs_gen_enable", 1),
     ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
 ]
