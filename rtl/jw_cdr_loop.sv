@@ -42,6 +42,11 @@ module jw_cdr_loop
 );
 
   localparam int FILTER_W = CLIP_W;
+
+  // Check that the integrator sum holds freq plus the largest terms
+  if (CLIP_W < ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2) begin : g_width_check
+    $error("CLIP_W must exceed the wider of FREQ_W and PD_W by 2");
+  end
   localparam int INC_W = PH_FRAC + $clog2(PI_STEP_MAX + 1) + 1;
   localparam int NEED_W = 16;
   localparam int PROP_W = PD_W + 8;

@@ -73,8 +73,9 @@ package jw_rxdsp_pkg;
   localparam int PULL_W = PD_W + 2;
 
   // Integrator sum width
-  // The sum f1 of the frequency integrator and its movement past the clamp share this width.
-  localparam int CLIP_W = ((FREQ_W > PD_W) ? FREQ_W : PD_W) + 2;
+  // The sum f1 of the frequency integrator and its movement past the clamp share this width,
+  // which must exceed the wider of FREQ_W and PD_W by 2 (checked in jw_cdr_loop).
+  localparam int CLIP_W = FREQ_W + 2;
 
   // FFE adaptation widths
   localparam int ADAPT_FRAC = 16;
