@@ -98,11 +98,6 @@ Targets not met or not measured
        2; the linearized loop predicts 2.80 steps, so the target cannot be met
        at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
        companion at 0.02 UI passes
-   * - Limit below the offset (``test_top_cdr.py`` ``limit_below_offset``,
-       expected failure)
-     - with the limit at 180 ppm against an offset of 200 ppm the
-       proportional term makes up the 20 ppm with a static phase error, the
-       loop does not slip and lock is declared at cycle 9,156; passed before
    * - Lock after a dropped capture (``test_top_cdr.py``
        ``false_capture_timeout`` at 144 lanes, expected failure)
      - after the capture timeout drops the false capture and restores the

@@ -758,9 +758,6 @@ FULL_KNOWN = {
                                    "phase error is 2.91 steps against 2; the linearized loop predicts 2.80 (error "
                                    "transfer 0.760 at 1 MHz, loop noise 0.54), so the target cannot be met at this "
                                    "amplitude"),
-    ("dfe", "limit_below_offset"): ("with the limit at 180 ppm against an offset of 200 ppm the proportional term "
-                                    "makes up the 20 ppm, the loop does not slip and lock is declared at cycle "
-                                    "9,156; this case passed with the detector on the equalized samples"),
     ("dfe", "false_capture_timeout"): ("after the capture timeout drops the false capture and restores the banks, "
                                        "no lock comes within two million UI; this case passed with the detector on "
                                        "the equalized samples"),
