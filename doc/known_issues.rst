@@ -116,10 +116,7 @@ Targets not met or not measured
        the tracking zero of the long-reach profile is 0.63 dB above the best
        phase, against 0.5 (a ``TAU`` of -4 gives 0.43 dB, see :doc:`cdr`);
        the upward side lobe of the cold testbench state reaches 1.51 times the
-       drive of 6,144, against half; ``capture_frac`` and ``relock_timeout``
-       still reset to 12 and 96 against the 15 and 1 of the capture rule
-       (``test_capture_rule_resets``); and the
-       acquisition form keeps 40.5 to 47.1 degrees of phase margin at
+       drive of 6,144, against half; and the acquisition form keeps 40.5 to 47.1 degrees of phase margin at
        ``acq_kp_shift`` 0 and ``acq_ki_shift`` 7, below the 45 degrees that
        the architecture asks of the tracking loop, which has 56.0 to 57.2
    * - Residual sub-ADC timing (``test_top_front_est.py``
@@ -166,6 +163,45 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
+   * - Capture share against jitter (review finding P2)
+     - at ``capture_frac`` 15 a capture run of a loop that tracks with
+       0.04 UI of jitter near 1.04, 1.1 or 2.0 MHz falls short on 21 % to
+       39 % of runs, in streaks of 3 to 5 (a linearized loop of the review),
+       which delays capture by 166,000 to 276,000 UI and would overrun the
+       tenth of the budget left at the long-reach far end. The loop model of
+       :doc:`cdr` measures 1 MHz only, and the cycle-accurate model has not
+       run these frequencies
+   * - False capture on a downward pass over the cold testbench receiver
+     - on the loop model of :doc:`cdr` at ``capture_frac`` 15, 1 of 160
+       downward passes over the cold testbench receiver captures a slipping
+       loop (worst run share 0.904 against 0.9375), and 15 is the largest
+       value of the field; a false capture is dropped by the capture timeout
+       after 96 windows. Downward passes follow only a first pass that
+       missed the channel or an offset at the frequency limit
+   * - Committed banks that hold adapted values
+     - the rule that keeps the adapted receiver off downward passes restores
+       the committed banks. If software commits adapted taps or levels, a
+       downward pass runs on them, where the slip pull of the acquisition
+       form reaches 1.3 to 1.5 of the sweep on the loop model and a slipping
+       loop can capture
+   * - Limit just below the offset
+     - a loop held beyond its frequency limit by the proportional term locks
+       only while its clamp residue over the lock run stays below
+       ``2**lock_clip_shift`` units of ``P`` per informative word, so a limit
+       up to about 3.4 ppm below the offset can lock with up to about 2.6
+       steps of static phase error at the reset values; a limit 20 ppm below
+       never locks (``limit_below_offset``)
+   * - Residue test of the lock run in the formal proof
+     - ``make formal`` proves the saturating residue totals but not the
+       comparison ``c_ok``, whose induction did not finish in five minutes;
+       the bound checker asserts ``c_ok`` in every simulation
+       (``a_clip_ok``)
+   * - One-window capture runs at 16 lanes
+     - with ``lock_count`` 1 the share of one window at 16 lanes spreads with
+       a standard deviation of about 0.42, so a slipping loop captures
+       outside the sweep range on most seeds of the cycle-accurate model at
+       any ``capture_frac``; ``exact_turn_mid_window`` passes on its seeds on
+       both builds, and with ``lock_count`` 3 none of 15 seeds captured
    * - Lower clamp of the CDR window total
      - the window total of ``jw_cdr_lock`` can fall below ``RES_MIN`` only in
        a window with a sweep turn, because in a turn-free window the pulls
