@@ -56,12 +56,17 @@ Targets not met or not measured
        capture rule (``capture_frac`` 15, ``relock_timeout`` 1) the same 152
        starts lock, 52 of them later by up to 73,728 UI. ``make test`` runs
        the far end on each profile and ``JW_LOCK_FULL=1`` runs all 160
-   * - Cold starts on the RTL at 144 lanes
-     - ``make test`` runs the ``MLSE_EN`` = 1 build from two of eight phases
-       at -200 and +200 ppm, and every phase locks. The eight-phase sets on
-       both builds, ``cold_start_other_offsets`` on ``MLSE_EN`` = 1,
-       ``limit_cold_start`` and ``form_change_offset`` run with
-       ``make test-full`` and were not run on this revision
+   * - Cold starts on the RTL at 144 lanes (``test_top_cdr.py``
+       ``cold_start_plus_200``, ``make test-full``, expected failure on both
+       builds)
+     - from eight phases at +200 ppm, 7 lock on each build (302,976 to
+       432,000 UI, RMS 0.34 to 0.37 steps), and the start from 0.438 UI does
+       not capture on the first pass of the sweep, so no lock comes within two
+       million UI. Every phase locks at -200 ppm on both builds, and
+       ``cold_start_other_offsets`` (two phases at -100, 0 and +100 ppm) and
+       ``form_change_offset`` pass on both builds (``python3 -m pytest -m
+       lanes144 dv/tests/test_top_cdr.py``). ``make test`` runs the two
+       phases of 0.062 and 0.562 UI at -200 and +200 ppm on ``MLSE_EN`` = 1
    * - Error rate after a cold start (``test_top_adapt.py``
        ``error_rate_adapting``, expected failure)
      - on the ``MLSE_EN`` = 1 build at -120 ppm, BER 1.83e-4 (733 errors in
@@ -95,20 +100,23 @@ Targets not met or not measured
        phase error is 3.08 steps against 2; the linearized loop predicts 2.79
        steps, because at 1 MHz it passes 0.76 of the jitter, so the target
        cannot be met at this amplitude (see :doc:`cdr`, RMS phase error under
-       jitter); the companion at 0.02 UI passes
+       jitter); the companion at 0.02 UI passes. On ``MLSE_EN`` = 1
+       (``make test-full``) the RMS is 3.06 steps and the companion passes
    * - Cold start at the limit with jitter (``test_top_cdr.py``
        ``limit_cold_start``, ``make test-full``, expected failure)
      - at an offset equal to the limit the start captures and locks with and
        without 0.04 UI of jitter at 1 MHz (review finding D1), but with the
-       jitter the RMS phase error is 2.77 steps against 2 (``MLSE_EN`` = 0);
-       the linearized loop predicts 2.80 steps
+       jitter the RMS phase error is 2.73 steps (``MLSE_EN`` = 0) and 2.78
+       steps (``MLSE_EN`` = 1) against 2; the linearized loop predicts 2.80
+       steps
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
        with the limit flag set, but the RMS phase error is 2.90 steps against
        2; the linearized loop predicts 2.80 steps, so the target cannot be met
        at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
-       companion at 0.02 UI passes
+       companion at 0.02 UI passes. On ``MLSE_EN`` = 1 (``make test-full``)
+       the RMS is 2.83 steps and the companion passes
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
      - on the cold testbench state the acquisition form has a second stable
        zero at step +44.9 (slope -613); the tracking form has three stable

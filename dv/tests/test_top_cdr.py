@@ -775,8 +775,9 @@ def test_top_cdr_exact_sim(case, mlse):
 
 
 FULL_KNOWN = {
-    ("dfe", "cold_start_plus_200"): ("not run on this revision; before the upward sweep 6 of 8 phases locked, after "
-                                     "1,585,152 to 1,695,744 UI"),
+    ("dfe", "cold_start_plus_200"): ("7 of 8 phases lock within 302,976 to 413,568 UI with an RMS phase error of 0.34 "
+                                     "to 0.37 steps; the start from 0.438 UI does not capture on the first pass of "
+                                     "the sweep, and no lock comes within two million UI"),
     ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error "
                                     "is 3.08 steps against 2; the linearized loop predicts 2.79 (error transfer 0.760 "
                                     "at 1 MHz, loop noise 0.46), so the target cannot be met at this amplitude"),
@@ -785,12 +786,18 @@ FULL_KNOWN = {
                                    "transfer 0.760 at 1 MHz, loop noise 0.52), so the target cannot be met at this "
                                    "amplitude"),
     ("dfe", "limit_cold_start"): ("the start at an offset equal to the limit captures and locks with and without "
-                                  "jitter, but with 0.04 UI at 1 MHz the RMS phase error is 2.77 steps against 2; the "
+                                  "jitter, but with 0.04 UI at 1 MHz the RMS phase error is 2.73 steps against 2; the "
                                   "linearized loop predicts 2.80, so the target cannot be met at this amplitude"),
-    ("mlse", "cold_start_other_offsets"): ("not run on this revision; before the upward sweep -100 and 0 ppm did not "
-                                           "capture"),
-    ("mlse", "form_change_offset"): "not run on this revision; before the upward sweep -100 ppm did not capture",
-    ("mlse", "limit_cold_start"): "not run on this revision; before the upward sweep +200 ppm did not capture",
+    ("mlse", "cold_start_plus_200"): ("7 of 8 phases lock within 321,408 to 432,000 UI with an RMS phase error of "
+                                      "0.34 to 0.37 steps; the start from 0.438 UI does not capture on the first pass "
+                                      "of the sweep, and no lock comes within two million UI"),
+    ("mlse", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase "
+                                     "error is 3.06 steps against 2; the linearized loop predicts 2.79"),
+    ("mlse", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the "
+                                    "RMS phase error is 2.83 steps against 2; the linearized loop predicts 2.80"),
+    ("mlse", "limit_cold_start"): ("the start at an offset equal to the limit captures and locks with and without "
+                                   "jitter, but with 0.04 UI at 1 MHz the RMS phase error is 2.78 steps against 2; "
+                                   "the linearized loop predicts 2.80"),
 }
 
 TWO_PHASES_KNOWN = {}
