@@ -47,15 +47,13 @@ Targets not met or not measured
        about the channel (AGC first, ``c[4]`` = 128, every other tap 0), 152
        of 160 starts over 16 phases at -200, -100, 0, +100 and +200 ppm on the
        testbench and long-reach profiles lock within two million UI with at
-       least a tenth left (worst 1,758,672 UI, 12.1 % left, RMS 0.65 steps or
-       less); over the 8 phases of 0 to 0.875 UI, 74 of 80 lock. The starts
-       at testbench +200 ppm from 0.5 UI and long reach +200 ppm from 0.5625
-       and 0.625 UI, +100 ppm from 0.25 UI, 0 ppm from 0 and 0.875 UI and
-       -100 ppm from 0.25 and 0.3125 UI do not capture on the first pass of
-       the sweep, and the second pass does not fit the budget. With the
-       capture rule (``capture_frac`` 15, ``relock_timeout`` 1) the same 152
-       starts lock, 52 of them later by up to 73,728 UI. ``make test`` runs
-       the far end on each profile and ``JW_LOCK_FULL=1`` runs all 160
+       least a tenth left (worst 1,758,672 UI, 12.1 % left, RMS 0.49 steps or
+       less). The starts at testbench +200 ppm from 0.5 UI and long reach
+       +200 ppm from 0.5625 and 0.625 UI, +100 ppm from 0.25 UI, 0 ppm from 0
+       and 0.875 UI and -100 ppm from 0.25 and 0.3125 UI do not capture on the
+       first pass of the sweep, and the second pass does not fit the budget
+       (``JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases
+       16``). ``make test`` runs the far end on each profile
    * - Cold starts on the RTL at 144 lanes (``test_top_cdr.py``
        ``cold_start_plus_200``, ``make test-full``, expected failure on both
        builds)

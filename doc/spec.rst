@@ -1642,22 +1642,18 @@ informative word, because the slip pull now works against the sweep. A false cap
 windows (1.77 million UI at the reset values) before the sweep resumes.
 
 The table gives the cold starts of the cycle-accurate model at the reset
-values, at 8 phases (0 to 0.875 UI in steps of 0.125 UI) per profile and
+values, at 16 phases (0 to 0.9375 UI in steps of 1/16 UI) per profile and
 offset, 144 lanes and 23 dB:
 
 .. code-block:: text
 
-   JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 8
+   JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 16
 
 The register writes follow Starting the adaptation from cold, with the AGC
 enabled at cycle 6, ``CDR_CTRL`` written with 2 and 3 at cycles 318 and 320
 and the adaptation enabled at cycle 322, and the first valid word comes at
 cycle 12. A start meets the target when it locks with at least a tenth of the
-budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS. The
-other 8 phases of the full set (``--phases 16``) were not run. The table was
-measured with ``capture_frac`` 12, before the restore at a downward turn and
-the residue test of the lock run, and was not run again at the present
-reset values.
+budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS.
 
 .. list-table::
    :header-rows: 1
@@ -1668,42 +1664,40 @@ reset values.
      - Long reach, locked
      - Long reach, worst lock
    * - -200 ppm
-     - 8 of 8
-     - 1,463,760 UI (26.8 % left)
-     - 8 of 8
-     - 1,684,944 UI (15.8 % left)
+     - 16 of 16
+     - 1,555,920 UI (22.2 % left)
+     - 16 of 16
+     - 1,758,672 UI (12.1 % left)
    * - -100 ppm
-     - 8 of 8
+     - 16 of 16
      - 1,187,280 UI (40.6 % left)
-     - 6 of 8
-     - 1,390,032 UI (30.5 % left)
+     - 14 of 16
+     - 1,426,896 UI
    * - 0
-     - 8 of 8
-     - 910,800 UI (54.5 % left)
-     - 7 of 8
-     - 1,500,624 UI (25.0 % left)
+     - 16 of 16
+     - 966,096 UI (51.7 % left)
+     - 14 of 16
+     - 1,150,416 UI
    * - +100 ppm
-     - 8 of 8
+     - 16 of 16
      - 634,320 UI (68.3 % left)
-     - 8 of 8
-     - 1,279,440 UI (36.0 % left)
+     - 15 of 16
+     - 818,640 UI
    * - +200 ppm
-     - 8 of 8
-     - 1,058,256 UI (47.1 % left)
-     - 8 of 8
-     - 486,864 UI (75.7 % left)
+     - 15 of 16
+     - 855,504 UI
+     - 14 of 16
+     - 505,296 UI
 
-77 of the 80 starts lock, and all 77 meet the target. They hold lock over
-the 2,048 cycles and track within 0.66 steps RMS. The worst lock is 1,684,944
-UI (15.8 % left) at the long-reach far end. Three long-reach starts miss
-capture on the first pass: -100 ppm at 0.125 and 0.375 UI, and 0 ppm at 0.5
-UI. Their sweep reaches the top after 7,904 to 8,099 informative words,
-turns, and is still coming down at 134,183 to 139,370 when the budget runs
-out. The start-up budget is therefore not met at every start. Three more
-starts (testbench +200 ppm at 0.5 UI, long reach 0 ppm at 0.625 UI and +100
-ppm at 0.375 UI) capture on the first pass but change form 590,000 to
-780,000 UI later. They still leave at least 25 % of the budget, and the
-cause of the slow form change was not traced.
+152 of the 160 starts lock, and all 152 meet the target, with 12.1 % of the
+budget left at the worst (long reach, -200 ppm) and an RMS phase error of
+0.49 steps or less. The 8 others never capture on the first pass of the
+sweep: the testbench at +200 ppm from 0.5 UI, and the long reach at +200 ppm
+from 0.5625 and 0.625 UI, at +100 ppm from 0.25 UI, at 0 from 0 and 0.875 UI
+and at -100 ppm from 0.25 and 0.3125 UI. The second pass does not fit the
+budget, so the start-up budget is not met at every start. The 144-lane RTL
+shows the same kind of miss at +200 ppm from 0.438 UI on both builds.
+The same 152 starts lock with ``capture_frac`` 12 (see :doc:`cdr`).
 
 The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
 it sets the drive ``sweep_step * 2**acq_ki_shift`` = 6,144 that the main lobe
