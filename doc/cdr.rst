@@ -1179,6 +1179,9 @@ reference (``Channel.ideal_phase_steps``) before, and measured an RMS of
 3.01 steps on ``MLSE_EN`` = 1 and 3.02 steps on ``MLSE_EN`` = 0, with block
 means that rise by 0.85 step per block, as the drift predicts. It now
 takes the transmitter time of every sample from the channel model.
+``Channel.ideal_phase_steps`` now divides the offset and jitter terms by
+``1 + epsilon``, so the other lock cases, which take it, no longer carry the
+drift either (0.44 step RMS over a window of 2,048 cycles at 200 ppm).
 
 To find a loop that moves the detector zero or the sampling phase, you can
 freeze one loop right after lock. ``JW_LONG_RUN_FREEZE`` names the loops,
