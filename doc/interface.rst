@@ -375,8 +375,8 @@ writes.
    * - 0x018
      - ``STATUS``
      - RO
-     - 0 cdr_lock, 1 captured, 2 frequency integrator at its limit in this
-       cycle, 3 PRBS in sync, 4 tracking (the detector form, 1 for the
+     - 0 cdr_lock, 1 captured, 2 frequency integrator at its limit in the
+       loop update of the cycle before, 3 PRBS in sync, 4 tracking (the detector form, 1 for the
        tracking form and 0 for the acquisition form; 0 during the data-path
        reset and in the cycle after it, and then 1 while cdr_acq_enable is
        clear)

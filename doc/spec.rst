@@ -1362,8 +1362,14 @@ meet them, and 16 cycles from ``adc_data``. The 7-cycle delay of ``x`` lies
 before the detector input and is not part of the 6. The interpolator and ADC
 of the testbench add 2 cycles, so the whole loop is 18 cycles. The clamp
 keeps every change of ``pi_code`` within 6 steps, and ``freq`` never wraps.
-The sticky status bit and interrupt ``FREQ_LIMIT`` are set whenever
-``at_limit`` is true.
+``at_limit`` is registered with the update at the end of cycle ``t_m + 14``
+and is seen during cycle ``t_m + 15``: ``STATUS`` bit 2 reads it in that
+cycle, the sticky status bit and interrupt ``FREQ_LIMIT`` are set at the end
+of that cycle, and the monitor takes it in that cycle. The register is 0 for
+an update whose cycle had ``cdr_enable`` clear or lay in the data-path reset.
+It keeps the path from the configuration through the integrator sums out of
+the status logic, because that path does not fit the port budgets of the
+unit.
 
 A word that is invalid or has too few transitions therefore leaves the
 integrator and the sweep where they are, while the phase keeps moving at
@@ -2049,8 +2055,9 @@ like every other counter of the block.
      - clipped ``y`` lanes of valid words (the existing counter, reused)
      - ``t_m + 8``
    * - ``MON_LIMIT_CNT``
-     - cycles ``c`` with ``at_limit`` set and clear in cycle ``c - 1``
-       (``rst_n`` leaves the previous value clear)
+     - cycles ``c`` in which the registered ``at_limit`` (``STATUS`` bit 2)
+       is set and was clear in cycle ``c - 1`` (``rst_n`` leaves the previous
+       value clear)
      - ``c + 1``
    * - ``MON_DET_CNT``
      - lanes of valid final words whose final decision differs from the DFE

@@ -33,7 +33,7 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
 | Level tables, level and alpha adaptation with table updates | `jw_level_est`, `jw_level_adapt` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, each normalized by its transition count, an upward frequency sweep from a preset, capture from the integral term, a form change, lock detection and a bank restore on a dropped capture | `jw_cdr` | built |
+| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, each normalized by its transition count, an upward frequency sweep from a preset, capture from the integral term at 15/16 of the sweep, a sweep that never runs downward over adapted banks, a form change, lock detection with a test of the clamp residue at the frequency limit, and a bank restore on a dropped capture | `jw_cdr` | built |
 | Windowed 4-state MLSE started from the DFE decision (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
@@ -143,17 +143,16 @@ testbench channel, except where a row names another command or build.
 | Line and branch coverage | 90 % per module and in total, every cover point hit | 2,227 of 2,227 lines and 563 of 564 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
 | Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 248 s in the last `.ci/run`, of which the CDR loop proof with the preset checks takes about 4 minutes) |
 
-Not met in the last run, each listed with its figure in
-`doc/known_issues.rst`: three of 80 cold starts on the cycle-accurate model,
-the error rate after a cold start on the default build, the optical eye and
-the long-reach profile, the phase wander over a long run, the form change
-under jitter, the single-level run in the acquisition form, the offset step
-from +200 to -200 ppm, the RMS phase error at the integrator limit with
-jitter, the limit below the offset, the lock after a dropped capture at 144
-lanes, a false capture in a single window on the `MLSE_EN` = 1 build, three
-tracking-only 16-lane cover cases, the 16-lane gain limit, several detector
-sweep checks, and the layouts of `jw_monitor` and the new `jw_cdr`.
-Several of these passed with the CDR detector on the equalized samples. The cold starts program nothing about the channel.
+Not met, each listed with its figure in `doc/known_issues.rst`: 8 of 160
+cold starts on the cycle-accurate model and the start from 0.438 UI at
++200 ppm on the 144-lane RTL, which miss capture on the first pass of the
+sweep; the error rate after a cold start on the `MLSE_EN` = 1 build (optical
+eye and long reach as well), where `alpha` adapts to about 13/64 with `c[5]`
+held; the long-reach profile on `MLSE_EN` = 0, which does not lock; the RMS
+phase error with 0.04 UI of jitter at 1 MHz (form change, integrator limit
+and cold start at the limit), which the linearized loop predicts at 2.8
+steps; several detector sweep checks; and `make synth` as a whole. The cold
+starts program nothing about the channel.
 
 ## Documents
 
