@@ -76,7 +76,8 @@ class CdrLoop:
     An update of a cycle with cdr_enable clear writes 0 to every loop and lock register,
     except tracking, which every cycle with cdr_acq_enable clear writes to 1, and raises no
     event. lock_lost and restore are registered pulses, high in the cycle after the judging
-    cycle that raises them.
+    cycle that raises them. at_limit is registered with the update, so the flag seen during a
+    cycle is that of the update of the cycle before.
     """
 
     def __init__(self):
@@ -178,10 +179,10 @@ class CdrLoop:
     def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True):
         """Loop update of the word's P (end of t_m + 14) and the lock detector of this cycle.
 
-        Returns the events of this cycle: at_limit of this update, and lock_lost and restore
-        as their registered pulses hold them during this cycle.
+        Returns the events of this cycle as their registers hold them during this cycle:
+        at_limit of the update of the cycle before, lock_lost and restore.
         """
-        events = {"at_limit": False, "lock_lost": self.lock_lost, "restore": self.restore}
+        events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
         self.lock_lost = False
         self.restore = False
@@ -211,7 +212,6 @@ class CdrLoop:
         self.at_limit = update["at_limit"]
         self.enabled = True
         self.terms = dict(update["terms"], ne=int(ne_word))
-        events["at_limit"] = self.at_limit
         return events
 
     def detect(self, cfg):

@@ -107,8 +107,9 @@ class TopModel:
     sets its IRQ_STATUS bit at the end of the cycle in which the unit raises it, and the irq
     pin is a flop loaded with the OR of the enabled sticky bits, so it rises in the cycle
     after the event. AGC_OVERLOAD is raised by the overload flop, in the cycle after the AGC
-    step that ends an overload run. FREQ_LIMIT is raised in the cycle of the loop update whose at_limit is
-    true, which is also the cycle in which STATUS bit 2 reads it. LOCK_LOST is raised in the
+    step that ends an overload run. at_limit is registered with the loop update, and FREQ_LIMIT is
+    raised in the cycle after an update whose at_limit is true, which is also the cycle in which
+    STATUS bit 2 and the monitor read the flag. LOCK_LOST is raised in the
     cycle after the judging cycle, and PRBS_LOS in Sdet + 3. A bank restore requested in a
     cycle wins over a restore taken at the end of that cycle, so the bank stays pending. The
     update of a cycle in which
@@ -210,13 +211,10 @@ class TopModel:
         return self.sync_dp[1] == 0, self.sync_apb[1] == 0
 
     def at_limit_now(self):
-        """at_limit of the loop update of this cycle (STATUS bit 2)."""
+        """Registered at_limit of the loop update of the cycle before (STATUS bit 2)."""
         if self.in_reset()[0]:
             return False
-        word = self.pipe[CDR_FILTER_CYCLE]
-        update = self.cdr.loop_step(word.p_sum, word.ntr, word.cdr_valid, self.regs.cfg(),
-                                    word.cdr_tracking)
-        return update["at_limit"]
+        return self.cdr.at_limit
 
     def status_word(self):
         cdr = self.cdr

@@ -588,7 +588,7 @@ def test_top_lock_lost_irq_timing():
 
 
 def test_top_freq_limit_timing():
-    """STATUS bit 2 shows at_limit of this cycle's update, FREQ_LIMIT and irq follow one cycle later."""
+    """STATUS bit 2 shows at_limit of the update of the cycle before, FREQ_LIMIT and irq follow one cycle later."""
     n_lanes = 16
     rng = np.random.default_rng(15)
     model = started(n_lanes)
@@ -606,22 +606,24 @@ def test_top_freq_limit_timing():
     freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
     assert freq[0] == -limit
     first = freq.index(limit)
-    event = first - 1
-    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-1, 0, 1)] == [0, 1, 0]
+    event = first
+    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-2, -1, 0, 1)] == [0, 0, 1, 0]
     assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
     assert [trace[event + k]["irq"] for k in (0, 1)] == [0, 1]
 
     # re-enable on invalid words, which hold the preset at the limit; a clear in an event
-    # cycle loses, a clear with the CDR disabled wins
+    # cycle loses, also in the first disabled cycle, which still sees the flag of the last
+    # enabled update, and a clear one cycle later wins
     writes = {0: (regs.CDR_CTRL, 0, 0xF), 14: (regs.CDR_CTRL, 3, 0xF),
               16: (regs.IRQ_STATUS, 2, 0x1), 18: (regs.CDR_CTRL, 0, 0xF),
-              19: (regs.IRQ_STATUS, 2, 0x1)}
-    trace = record(model, 21, lambda c: words[100], lambda c: 0, writes, reads=reads)
-    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 20)] == [0, 1, 1, 1, 1, 0]
+              19: (regs.IRQ_STATUS, 2, 0x1), 20: (regs.IRQ_STATUS, 2, 0x1)}
+    trace = record(model, 22, lambda c: words[100], lambda c: 0, writes, reads=reads)
+    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 22)] == [0, 0, 1, 1, 1, 1, 0, 0]
     assert trace[17][regs.IRQ_STATUS] & 2
     assert fixed.wrap_signed(trace[19][regs.CDR_FREQ], 32) == -limit
     assert trace[20][regs.CDR_FREQ] == 0
-    assert not trace[20][regs.IRQ_STATUS] & 2
+    assert trace[20][regs.IRQ_STATUS] & 2
+    assert not trace[21][regs.IRQ_STATUS] & 2
 
 
 def prbs_words(n_lanes, count, skip):
