@@ -220,8 +220,21 @@ module jw_cdr_loop
     end
   end
 
-  // Keep the sticky limit status quiet during the data-path reset
-  assign at_limit_o = released_i && enable_i && (limit_high || limit_low);
+  // Register the limit flag for the status logic
+  // The flag leaves the loop from a flop, because the path from the shift fields through the
+  // integrator sums to the status logic does not fit the port budget of the unit. The flag
+  // stays quiet during the data-path reset.
+  logic at_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_limit_q <= 1'b0;
+    end else begin
+      at_limit_q <= released_i && enable_i && (limit_high || limit_low);
+    end
+  end
+
+  assign at_limit_o = at_limit_q;
 
   // Measure the movement past the clamp
   // clip = f1 - freq is taken from sums beside the integrator, so it adds no stage to the

@@ -174,9 +174,20 @@ module jw_cdr_checker
       hold_word && hold_run_q == HOLD_W'(HOLD_WORDS - 1));
 
   // Integrator at its limit while the detector still drives the proportional term
+  // The limit flag is registered with the update, so it meets the drive of the cycle before.
+  logic drive_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drive_q <= 1'b0;
+    end else begin
+      drive_q <= enable_i && ok_s14 && (pd_s14 != '0);
+    end
+  end
+
   c_limit_with_jitter :
   cover property (@(posedge clk) disable iff (!rst_n)
-      enable_i && at_limit_i && ok_s14 && (pd_s14 != '0));
+      enable_i && at_limit_i && drive_q);
 
   // Follow the first enabled cycle
   // A held word or a word with a detector sum of 0 leaves freq at a value known from the
