@@ -1367,35 +1367,38 @@ dfe-limit_with_jitter or dfe-limit_cold_start"``.
      - 2.75
      - 0.46
      - 2.79
-     - 3.08
+     - 3.07
    * - ``form_change_jitter_small``
      - 0.02 UI
      - 1.38
      - 0.46
      - 1.45
-     - 1.58
+     - 1.55
    * - ``limit_with_jitter``
      - 0.04 UI
      - 2.75
      - 0.52
      - 2.80
-     - 2.90
+     - 2.84
    * - ``limit_with_jitter_small``
      - 0.02 UI
      - 1.38
      - 0.52
      - 1.47
-     - 1.49
+     - 1.43
    * - ``limit_cold_start``
      - 0.04 UI
      - 2.75
      - 0.53
      - 2.80
-     - 2.77
+     - 2.73
 
 All figures are in steps RMS. The 0.02 UI companions check the RMS against
 2 steps and against the prediction within 0.5 step. The 0.04 UI cases stay
 expected failures, because their prediction is above 2 steps. Their measured
-RMS lies between 0.03 step below and 0.29 step above the prediction, and the
-cause of the difference was not traced. All three 0.04 UI cases lock and hold
+RMS lies between 0.07 step below and 0.28 step above the prediction, and the
+cause of the difference was not traced. The measured column is the last run,
+with the registered limit flag and the ideal phase of the channel model
+divided by ``1 + epsilon``, and the expected-failure reasons of the cases
+give an earlier run. All three 0.04 UI cases lock and hold
 lock, the two at the limit with ``FREQ_LIMIT`` set.

@@ -95,7 +95,7 @@ Targets not met or not measured
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
-       phase error is 3.08 steps against 2; the linearized loop predicts 2.79
+       phase error is 3.07 steps against 2; the linearized loop predicts 2.79
        steps, because at 1 MHz it passes 0.76 of the jitter, so the target
        cannot be met at this amplitude (see :doc:`cdr`, RMS phase error under
        jitter); the companion at 0.02 UI passes. On ``MLSE_EN`` = 1
@@ -110,7 +110,7 @@ Targets not met or not measured
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
-       with the limit flag set, but the RMS phase error is 2.90 steps against
+       with the limit flag set, but the RMS phase error is 2.84 steps against
        2; the linearized loop predicts 2.80 steps, so the target cannot be met
        at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
        companion at 0.02 UI passes. On ``MLSE_EN`` = 1 (``make test-full``)

@@ -707,15 +707,26 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 19 min, 3.9 GB
    * - ``jw_apb_regs``
      - N_LANES = 144, MON_EN = 1
-     - 12,716
-     - 1,412
-     - +865.2
-     - +49.2
-     - +1,247.0
-     - +5.8
+     - 12,966
+     - 1,438
+     - +972.6
+     - +44.2
+     - +1,334.1
+     - +7.7
      - 0
      - 0
-     - 37 min, 4.5 GB
+     - 24 min, 3.9 GB
+   * - ``jw_mon_hist``
+     - N_LANES = 16
+     - 24,842
+     - 3,132
+     - +1,173.2
+     - +75.4
+     - +1,650.7
+     - +29.8
+     - 0
+     - 0
+     - 44 min, 7.5 GB
    * - ``jw_adc_front``
      - N_LANES = 16
      - 38,090

@@ -113,10 +113,14 @@ testbench channel, except where a row names another command or build.
 | Throughput | 144 symbols per cycle, no bubbles | one word per cycle in every test, bit-exact against the model wherever the model runs |
 | FFE, MLSE and adaptation bit exactness | bit-exact against the model | `test_ffe.py` at 32 lanes, `test_mlse.py` at 32 lanes, top level at 16 lanes with both builds, including the cold start and swaps under traffic with both adaptations running (`test_top_adapt.py`) |
 | Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at alpha 48/64 and 32/64 with W = 10 (`test_mlse_windows.py`) |
-| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | met on the 144-lane `MLSE_EN` = 1 build after a cold start at +50 ppm: capture at cycle 4,167, MSE 9.23 dB at exactly capture + 1,000,080 UI from the words recorded at that instant, against 9.17 dB converged (mean over capture + 3M to 4M UI); lock at 763,776 UI; the converged MSE is 23.89 dB below the outer level against 24.16 dB for the floating-point receiver with its own MMSE taps (`test_top_adapt.py` `adaptation_target`); not run on `MLSE_EN` = 0 on this revision |
+| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | met on the 144-lane `MLSE_EN` = 1 build after a cold start at +50 ppm: capture at cycle 4,551, MSE 9.19 dB at exactly capture + 1,000,080 UI from the words recorded at that instant, against 9.19 dB converged (mean over capture + 3M UI and later); lock at 837,504 UI; the converged MSE is 23.88 dB below the outer level against 24.19 dB for the floating-point receiver with its own MMSE taps (`test_top_adapt.py` `adaptation_target`); the case passes on `MLSE_EN` = 0 as well (`make test-full`) |
 | Level tables on a steady eye | no table update (design review) | 0 updates in cycles 3,000 to 8,000 at 144 lanes on both builds, against 439 (`MLSE_EN` = 0) and 91 (`MLSE_EN` = 1) before the in-flight hold, zero votes and update band, on the cycle-accurate model with the CDR off (`test_adapt_model.py` `test_steady_eye_issues_no_update`); 0 updates on the 144-lane `MLSE_EN` = 1 block with `JW_FULL_MLSE=1` (`test_top_adapt.py` `steady_tables`) |
-| Cold start with every loop adapting, nothing programmed about the channel | lock within 2,000,000 UI from any phase at up to 200 ppm, RMS 2 steps or less | RTL, 144 lanes, `MLSE_EN` = 1, from the reset banks with the AGC first: +200 ppm from 0.062 and 0.562 UI lock at 302,976 UI, RMS 0.53 and 0.57 steps; -200 ppm from 0 and 0.5 UI lock at 1,427,328 UI, RMS 0.54 steps (`test_top_cdr.py` two-phase cases); on the cycle-accurate model 77 of 80 starts over 8 phases at -200, -100, 0, +100 and +200 ppm on the testbench and long-reach profiles lock with at least a tenth of the budget left, worst 1,703,376 UI, and three long-reach starts do not capture (`test_top_loop_model.py` with `JW_LOCK_FULL=1`, see `doc/known_issues.rst`) |
-| Error rate after a cold start | within 1.5 times the floating-point receiver | not met: on `MLSE_EN` = 1 at -120 ppm lock comes late and the window holds 3,989,088 bits against 4,000,000 (`error_rate_adapting`); the optical eye gives a ratio of 1.55 (`optical_eye`); the long-reach case does not lock (`error_rate_long_reach`); all three are expected failures |
+| Cold start with every loop adapting, nothing programmed about the channel | lock within 2,000,000 UI from any phase at up to 200 ppm, RMS 2 steps or less | RTL, 144 lanes, `MLSE_EN` = 1, from the reset banks with the AGC first: -200 ppm from 0 and 0.5 UI lock at 1,501,056 UI, RMS 0.35 and 0.34 steps; +200 ppm from 0.062 and 0.562 UI lock at 395,136 and 321,408 UI, RMS 0.36 and 0.35 (`test_top_cdr.py` two-phase cases). With `make test-full` on both builds every one of eight phases locks at -200 ppm, two phases each at -100, 0 and +100 ppm lock, and at +200 ppm 7 of 8 lock, the start from 0.438 UI missing capture on the first pass of the sweep. On the cycle-accurate model 152 of 160 starts over 16 phases at five offsets on the testbench and long-reach profiles lock with at least a tenth of the budget left, worst 1,758,672 UI (12.1 % left); 8 miss capture on the first pass (`JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 16`) |
+| Error rate after a cold start | within 1.5 times the floating-point receiver | met on `MLSE_EN` = 0: optical eye 1.10e-4 against 9.0e-5 (ratio 1.22, `optical_eye`), and the testbench channel at -120 ppm at a ratio of 1.22 (`make test-full`); not met on `MLSE_EN` = 1: 1.83e-4 against 9.12e-5 over 4,000,320 bits counted after lock (ratio 2.01, `error_rate_adapting`), because `alpha` adapts to 13/64 with `c[5]` held, where the floating-point receiver takes 28/64; the long-reach case does not lock on `MLSE_EN` = 0 (`error_rate_long_reach`); the floating-point reference is taken at the phase where the detector settles |
+| Phase over a long run with every loop adapting | RMS 2 steps or less after lock | 0.34 steps about the first 2,048 cycles after lock over 2,000,000 UI at +150 ppm on both builds, every block mean of 2,048 cycles within 0.1 step, and the same with the levels, the taps, the baseline or the AGC frozen after lock (`test_top_adapt.py` `long_run_loops`) |
+| RMS phase error under sinusoidal jitter at 1 MHz | 2 steps or less | 0.02 UI: 1.55 steps (form change) and 1.43 steps (at the integrator limit) against 1.45 and 1.47 predicted by the linearized loop (`form_change_jitter_small`, `limit_with_jitter_small`); 0.04 UI: 3.07 and 2.84 steps against 2.79 and 2.80 predicted, not met, because the loop passes 0.76 of a 1 MHz jitter to the sampling error (`form_change_jitter`, `limit_with_jitter`) |
+| Limit below the offset | no lock | `FREQ_LIMIT` set and no lock over 13,900 cycles with the limit at 180 ppm against an offset of 200 ppm (`test_top_cdr.py` `limit_below_offset`) |
+| Offset step from +200 to -200 ppm after lock | lock regained within 2,000,000 UI | lock lost, the sweep resumed upward on the held adapted banks, and lock regained 1,270,080 UI after the step, RMS 0.34 steps (`test_top_cdr.py` `offset_step`) |
 | Lock from eight phases over one UI with designed taps | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | passes at -200 and +200 ppm, taps designed at the phase where the detector settles (`test_top_saturation.py` `test_lock_eight_phases`) |
 | Error rate with designed taps | within 1.5 times the floating-point receiver at its 1e-4 SNR | passes, with the taps and the floating-point reference both at the phase where the detector settles (`test_top_full.py` `error_rate`); with taps designed at the pulse peak the ratio was about 10 (9.1e-4 against 8.8e-5) |
 | Jitter transfer against the linearized loop | within 1 dB at five frequencies | 1.02, 1.51, 0.49, -2.85 and -8.52 dB against 1.10, 1.47, 0.32, -3.20 and -9.11 dB at 0.25, 0.5, 1, 2 and 4 MHz, with the reset gains (56 to 57 degrees of phase margin on the linearized loop, 1.3 dB of peaking) (`test_top_full.py` `jitter_transfer`) |
