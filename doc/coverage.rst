@@ -214,11 +214,10 @@ builds. Their runs write data files under ``build/mutants``, which
 Results
 -------
 
-The table gives the figures of ``make coverage`` in the final run of
-``.ci/run`` in a clean clone with an empty HOME on eight cores (run C of the
-README). Its ``make test`` had 207 passed, 1 skipped and 14 expected
-failures. Lines and
-branches give hit and total, after the exclusions.
+The table gives the figures of ``make coverage`` in the last run of
+``.ci/run`` in a clean clone with an empty HOME on six cores (the six-core
+run of the README). Its ``make test`` had 278 passed and 16 expected
+failures. Lines and branches give hit and total, after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +236,7 @@ branches give hit and total, after the exclusions.
      - 83 / 83 (100.0 %)
      - 24 / 24 (100.0 %)
    * - ``jw_reg_config``
-     - 84 / 84 (100.0 %)
+     - 86 / 86 (100.0 %)
      - 4 / 4 (100.0 %)
    * - ``jw_reg_status``
      - 42 / 42 (100.0 %)
@@ -248,9 +247,6 @@ branches give hit and total, after the exclusions.
    * - ``jw_reg_lane``
      - 22 / 22 (100.0 %)
      - 8 / 8 (100.0 %)
-   * - ``jw_apb_regs``
-     - no point
-     - no point
    * - ``jw_front_acc``
      - 41 / 41 (100.0 %)
      - 6 / 6 (100.0 %)
@@ -284,9 +280,12 @@ branches give hit and total, after the exclusions.
    * - ``jw_lane_set``
      - 4 / 4 (100.0 %)
      - 4 / 4 (100.0 %)
+   * - ``jw_ffe_adapt_tap``
+     - 12 / 12 (100.0 %)
+     - 6 / 6 (100.0 %)
    * - ``jw_ffe_adapt``
-     - 82 / 82 (100.0 %)
-     - 30 / 30 (100.0 %)
+     - 67 / 67 (100.0 %)
+     - 24 / 24 (100.0 %)
    * - ``jw_level_adapt``
      - 180 / 180 (100.0 %)
      - 46 / 46 (100.0 %)
@@ -299,15 +298,18 @@ branches give hit and total, after the exclusions.
    * - ``jw_dfe``
      - 120 / 120 (100.0 %)
      - 21 / 21 (100.0 %)
+   * - ``jw_cdr_delay``
+     - 4 / 4 (100.0 %)
+     - none
    * - ``jw_cdr_detector``
-     - 93 / 93 (100.0 %)
-     - 16 / 16 (100.0 %)
+     - 110 / 110 (100.0 %)
+     - 22 / 22 (100.0 %)
    * - ``jw_cdr_loop``
-     - 60 / 60 (100.0 %)
-     - 32 / 32 (100.0 %)
+     - 89 / 89 (100.0 %)
+     - 46 / 46 (100.0 %)
    * - ``jw_cdr_lock``
-     - 125 / 125 (100.0 %)
-     - 45 / 45 (100.0 %)
+     - 171 / 174 (98.2 %)
+     - 68 / 71 (95.7 %)
    * - ``jw_cdr``
      - 8 / 8 (100.0 %)
      - 2 / 2 (100.0 %)
@@ -354,12 +356,14 @@ branches give hit and total, after the exclusions.
      - 22 / 22 (100.0 %)
      - 2 / 2 (100.0 %)
    * - Total
-     - 2,197 / 2,197 (100.0 %)
-     - 549 / 550 (99.8 %)
+     - 2,292 / 2,295 (99.8 %)
+     - 592 / 596 (99.3 %)
 
-All 37 cover points of the checkers were hit. The one missed branch arm is
-the saturation arm of the clip counter of ``jw_ffe``, which shares its line
-with the clear arm, so the exclusion file cannot name it alone.
+All 38 cover points of the checkers were hit. The branch arms left are the
+saturation arm of the clip counter of ``jw_ffe``, which shares its line with
+the clear arm, so the exclusion file cannot name it alone, and three arms of
+``jw_cdr_lock`` (with their lines) that saturate the clamp residue totals of
+the lock run, which need a residue of 2^31 in one run.
 
 Two groups of arms needed a change before the target was met:
 

@@ -863,15 +863,11 @@ can run this:
 
    python3 dv/gate/run_gate.py --synth-only
 
-On this revision only that step was run, on one core of the shared machine
-(under ``taskset -c 6``). It took 181 s and 1.2 GB, and gave 378,690 cells
-and 50,290 um² at the slow corner. The cases were not run on this revision.
-
-``make gate`` last passed both cases on the revision before the reset
-synchronizers got their data copies. That netlist had 365,170 cells and
-48,731 um², Yosys took 159 s, and Icarus compiled it in 53 s. The netlist ran
-fast enough, so the ``MLSE_EN`` = 1 build was kept. The results below belong
-to that revision.
+``make gate`` passed both cases on this revision, pinned to two cores of the
+shared machine (``taskset -c 0,1 make gate``). Yosys took 204 s and gave
+373,998 cells and 49,827 um² at the slow corner, and Icarus compiled the
+netlist in 33 s. A ``--synth-only`` run of an earlier commit of this round
+took 181 s on one core.
 
 .. list-table::
    :header-rows: 1
@@ -884,13 +880,13 @@ to that revision.
        ``afe_gain_code`` were X before reset (``pready`` and ``pslverr``
        already known), and every control output was known from the first
        cycle of reset to cycle 99
-     - 190 s
+     - 115 s
    * - ``stream_against_model``
      - 320 cycles, 248 valid words and 31 APB accesses with no mismatch and
        no unknown bit; ``pi_code`` stayed at 0 over the run, so the case
        checks the data path, the registers and the loop state, not a moving
        phase
-     - 603 s
+     - 407 s
 
 Whole top
 ---------

@@ -83,25 +83,24 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-The table gives the figures of the last `.ci/run`, in a clean clone of the
-last commit of the RTL, tests and scripts with an empty HOME
-(`HOME=$(mktemp -d) CI=true bash .ci/run`), on eight cores with a layout
-of three threads running beside it. The commits after it change documents,
-and two of them take shared code in the loop-design model and the test
-environment without changing a result; the sweep, loop-model, model and
-16-lane CDR and stream tests were run again after them, not the whole run. This revision has not been timed on two cores. Earlier revisions took
-57.6 minutes on two cores before coverage joined CI and 65.8 minutes with
-it, with fewer 144-lane cases than now.
+The table gives the figures of the last runs of `.ci/run`, each in a clean
+clone with an empty HOME (`HOME=$(mktemp -d) CI=true bash .ci/run`). The
+six-core run took commit db62a1b, the last commit of the RTL and tests,
+under `taskset -c 2-7` beside two layouts of two and three threads. The
+two-core run took the commit before the frequency-limit flag of the CDR loop
+was registered (e897e22, one flop, the model and one self-check apart),
+under `taskset -c 0,1` with nothing else on those cores. The commits after
+db62a1b change documents only.
 
-| Step | Eight cores |
-| --- | --- |
-| `make lint` | 133 s |
-| `make elab` | 105 s |
-| `make formal` | 248 s |
-| `make test`, model builds included | 1,222 s, 245 passed, 30 expected failures |
-| `make coverage` | 1 s, passed |
-| `make mutants` | 253 s, 32 killed, 10 proofs listed, 2 known survivors |
-| Whole run | 33 min, passed |
+| Step | Six cores, db62a1b | Two cores, e897e22 |
+| --- | --- | --- |
+| `make lint` | 197 s | 217 s |
+| `make elab` | 106 s | 122 s |
+| `make formal` | 49 s, 13 of 13 | 57 s, 13 of 13 |
+| `make test`, model builds included | 1,239 s, 278 passed, 16 expected failures | 2,032 s, 278 passed, 16 expected failures |
+| `make coverage` | 1 s, passed | 1 s, passed |
+| `make mutants` | 266 s, 32 killed, 11 proofs listed, 1 known survivor | 455 s, 32 killed, 11 proofs listed, 1 known survivor |
+| Whole run | 31.3 min (106 CPU minutes), passed | 48.3 min, passed |
 
 ## Measured results
 
@@ -142,10 +141,10 @@ testbench channel, except where a row names another command or build.
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
 | Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps, `jw_cdr` at 144 lanes +373 ps with its ports at +282 and +307 ps against their budgets (before the upward preset); several rows from earlier revisions (`syn/synth.sh`, see `doc/synthesis.rst`) |
 | Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory; `jw_ffe_adapt` (44,973) +326.9 / +1,210.9, +65.8 / +30.4. Not laid out on this revision: `jw_monitor` (past 40,000 cells at 16 lanes), the FFE and the MLSE whole, and the new `jw_cdr` (see `doc/synthesis.rst`) |
-| Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 365,170 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`, on the revision before the reset copies; not run again on this one, see `doc/known_issues.rst`) |
+| Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 373,998 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
-| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,227 of 2,227 lines and 563 of 564 branch arms (99.8 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
-| Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 248 s in the last `.ci/run`, of which the CDR loop proof with the preset checks takes about 4 minutes) |
+| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,292 of 2,295 lines and 592 of 596 branch arms (99.3 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; the 3 lines and 3 arms left are the saturation of the clamp residue totals of `jw_cdr_lock`; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
+| Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 49 s in the last `.ci/run`); the residue comparison of the CDR lock run is asserted in simulation only (see `doc/known_issues.rst`) |
 
 Not met, each listed with its figure in `doc/known_issues.rst`: 8 of 160
 cold starts on the cycle-accurate model and the start from 0.438 UI at
