@@ -18,20 +18,15 @@ Features not built
 
    * - Item
      - Reason
-   * - Layout of ``jw_monitor`` (``make pnr``)
-     - 45,664 cells at 16 lanes after synthesis, past the 40,000-cell limit;
-       its histogram ``jw_mon_hist`` alone (22,550 cells at 16 lanes) was
-       started but not run to the end for lack of time
-   * - Layouts of ``jw_cdr`` and ``jw_apb_regs`` on this revision
-     - both were clean on an earlier revision (see :doc:`synthesis`); the
-       detector on the FFE input and the new CDR register fields have not
-       been laid out
-   * - Full-size ``make synth`` and ``make gate`` on this revision
-     - ``make synth`` has not run as a whole on this revision, four of its
-       rows come from earlier revisions, and ``jw_cdr`` at 144 lanes was
-       synthesized before the upward preset was added (see
-       :doc:`synthesis`). ``make gate`` passed on the revision before the
-       reset copies and was not run again
+   * - Full-size ``make synth`` on this revision
+     - ``make synth`` has not run as a whole on this revision, because the
+       list takes several hours on a shared machine; several of its rows come
+       from earlier revisions of their units, and ``jw_cdr`` at 144 lanes was
+       synthesized on this revision before its frequency-limit flag was
+       registered (see :doc:`synthesis`)
+   * - Layout of ``jw_output`` on this revision
+     - its layout row was measured before its PRBS loss flag changed to rise
+       in the cycle that judges the word
 
 Targets not met or not measured
 -------------------------------
@@ -141,9 +136,9 @@ Targets not met or not measured
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
    * - CI run time on two cores
-     - the last commit of the RTL and tests was timed on eight cores only,
-       with a layout running beside it (see the README); the 100-minute aim
-       on two cores is not shown on this revision
+     - ``.ci/run`` took 48.3 minutes on two cores on the commit before the
+       frequency-limit flag of the CDR loop was registered; the last commit
+       of the RTL and tests was run on six cores only (see the README)
    * - Mutants
      - ``dv/mutants.tsv`` holds 44 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the one that is neither killed nor

@@ -685,15 +685,15 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 20 min, 2.8 GB
    * - ``jw_cdr``
      - N_LANES = 16
-     - 19,541
-     - 2,231
-     - +67.8
-     - +60.3
-     - +919.4
-     - +3.7
+     - 35,728
+     - 4,228
+     - +31.6
+     - +64.3
+     - +1,154.6
+     - +14.2
      - 0
      - 0
-     - 48 min, 5.9 GB
+     - 64 min, 9.5 GB
    * - ``jw_output``
      - N_LANES = 144
      - 7,822
@@ -727,6 +727,17 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 44 min, 7.5 GB
+   * - ``jw_monitor``, ``HIST_EN`` = 0
+     - N_LANES = 16, MLSE_EN = 1
+     - 25,114
+     - 3,214
+     - +759.6
+     - +59.6
+     - +1,306.8
+     - +29.2
+     - 0
+     - 0
+     - 40 min, 7.5 GB
    * - ``jw_adc_front``
      - N_LANES = 16
      - 38,090
@@ -770,20 +781,22 @@ window the selects of that step also pass the survivor exchange before a
 flop, and the synthesis of one window, without wires, gives +887 ps for its
 worst register-to-register path.
 
-The rows of ``jw_cdr``, ``jw_output`` and ``jw_apb_regs`` were measured
-earlier with ``PNR_CORES=3``. All three units have changed since. In
-``jw_output`` only the PRBS loss flag changed, which is now raised in the
-cycle that judges the word, while ``jw_cdr`` and the register block changed
-widely. The three rows therefore belong to an earlier revision and must be
-measured again.
+The rows of ``jw_cdr``, ``jw_apb_regs``, ``jw_mon_hist`` and ``jw_monitor``
+with ``HIST_EN`` = 0 were measured on this revision with ``PNR_CORES`` of 2
+or 3, two or three units at a time beside the test runs. The row of
+``jw_output`` was measured earlier, before its PRBS loss flag changed to
+rise in the cycle that judges the word.
 
-The worst setup path of ``jw_cdr`` at the slow corner runs from the
-configuration input ``cfg_i[178]`` straight through the lock logic to the
-output ``freq_at_limit_o``, so it spends both port budgets in one cycle. In
-the block, the configuration comes from the register unit and the flag goes
-to the status flops of the top, and the whole-top timing below finds no
-failing path there. The worst fast hold path, +3.7 ps, is the output
-``pi_code_o[3]`` against its -150 ps minimum delay.
+The first layout of ``jw_cdr`` on this revision missed setup at the slow
+corner by 183.1 ps, on the path from ``cfg_i[221]`` (``cdr_ki_shift``)
+through the integral shift and the limit sums of the loop straight to the
+output ``freq_at_limit_o``, which spends both port budgets in one cycle (35,428
+cells, +791.1 ps at the fast corner, hold +64.6 and +19.9 ps). The
+frequency-limit flag now leaves the loop from a flop (see Loop filter in
+:doc:`spec`), and the row above is the layout of that RTL. Its worst setup
+path at the slow corner runs from ``cfg_i[192]`` into the integrator flops,
+with +31.6 ps. The worst fast hold path, +14.2 ps, is the new flag flop to the
+output ``freq_at_limit_o`` against its -150 ps minimum delay.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -808,15 +821,6 @@ The units below have no complete layout on this revision.
    * - Unit
      - Size
      - Reason
-   * - ``jw_monitor``
-     - 16 lanes with ``MLSE_EN`` = 1, 45,664 cells after synthesis
-     - past 40,000 cells. It is laid out as its histogram ``jw_mon_hist``
-       (22,550 cells at 16 lanes, 128 identical bins) and the rest as
-       ``jw_monitor`` with ``HIST_EN`` = 0
-   * - ``jw_cdr``, ``jw_apb_regs``
-     - 16 and 144 lanes
-     - their rows above belong to an earlier revision; the detector on the
-       FFE input and the new CDR register fields have not been laid out
    * - ``jw_output``
      - 144 lanes
      - its row above was measured before the change of the PRBS loss flag

@@ -139,8 +139,8 @@ testbench channel, except where a row names another command or build.
 | Ports with and without the monitors | identical on the same stimulus | 0 differing cycles on both builds, 16 lanes (`test_top_monitor.py`) |
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), by specification and the cycle-accurate comparison (`test_cdr_unit.py`) |
 | `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
-| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; tightest register-to-register +546 ps (`jw_monitor`), FFE at 144 lanes +785 ps with its sub-filters as timing models, level estimator +995 ps, `jw_cdr` at 144 lanes +373 ps with its ports at +282 and +307 ps against their budgets (before the upward preset); several rows from earlier revisions (`syn/synth.sh`, see `doc/synthesis.rst`) |
-| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (16 lanes) and `jw_apb_regs` (144 lanes) were clean on an earlier revision of their RTL. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory; `jw_ffe_adapt` (44,973) +326.9 / +1,210.9, +65.8 / +30.4. Not laid out on this revision: `jw_monitor` (past 40,000 cells at 16 lanes), the FFE and the MLSE whole, and the new `jw_cdr` (see `doc/synthesis.rst`) |
+| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; `jw_cdr` at 144 lanes on this revision (before the flop on its limit flag) 173,011 cells, +338 ps register to register, +57 ps input to register and +50 ps register to output against the port budgets; FFE at 144 lanes +785 ps with its sub-filters as timing models; the other rows come from earlier revisions of their units, listed in `doc/synthesis.rst` (`syn/synth.sh`); `make synth` was not run as a whole on this revision |
+| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (35,728) +31.6 / +1,154.6, +64.3 / +14.2, after its frequency-limit flag was registered (the first layout of this revision missed by 183 ps on a path from a configuration input to that output); `jw_apb_regs` at 144 lanes (12,966) +972.6 / +1,334.1, +44.2 / +7.7; the monitor as `jw_mon_hist` (24,842) +1,173.2 / +1,650.7, +75.4 / +29.8 and `jw_monitor` with `HIST_EN` = 0 (25,114) +759.6 / +1,306.8, +59.6 / +29.2. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory; `jw_ffe_adapt` (44,973) +326.9 / +1,210.9, +65.8 / +30.4. Laid out as sub-blocks: the FFE and the MLSE (repeated sub-blocks in register wrappers) and the monitor (two parts); `jw_output` was laid out before its PRBS loss flag changed (see `doc/synthesis.rst`) |
 | Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 373,998 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
 | Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
 | Line and branch coverage | 90 % per module and in total, every cover point hit | 2,292 of 2,295 lines and 592 of 596 branch arms (99.3 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; the 3 lines and 3 arms left are the saturation of the clamp residue totals of `jw_cdr_lock`; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
