@@ -166,6 +166,15 @@ every cycle, and so is the whole configuration. The proof therefore depends
 only on the increment clamp, the frequency integrator and the phase
 accumulator, and it holds for any detector and lock logic.
 
+The same task binds a checker into the loop filter that proves the movement
+past the clamp (``clip``) is 0 unless the clamp acted and has the sign of the
+limit it set, and drives a second, uncut lock detector from free loop terms.
+That detector carries the proofs of the saturating clamp residue totals of the
+window and the lock run and of the frequency test of the window. The
+comparison of the residue of the lock run with its bound (``c_ok``) is not
+proved, because its induction did not finish within five minutes, and it is
+asserted in every simulation by ``a_clip_ok`` of ``jw_cdr_capture_checker``.
+
 The DFE harness checks its serial model through two lemmas on internal
 signals of ``jw_dfe``: the thresholds that the comparators use
 (``compare_spec_thr``) equal those in effect for the word, and the error-stage
