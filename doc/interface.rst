@@ -292,6 +292,14 @@ Where requests meet
      - each word uses ``cdr_hold_sat`` and ``lock_e_thr`` as they are in its
        cycle ``t_m + 10`` and the loop fields as they are in its cycle
        ``t_m + 14`` (:doc:`spec`, CDR)
+   * - Write of a frequency detector field while the detector runs
+     - the field takes effect in the first cycle that uses it after the
+       write completes, and the detector is not restarted; a new
+       ``fd_m_shift`` also changes the length of the sub-window in progress
+   * - Tap or threshold swap during acquisition or in a capture window
+     - the detector takes the new tables at the marked word, so ``P`` and
+       ``Q`` change scale and the running means follow; the frequency
+       detector is not restarted
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
@@ -569,16 +577,26 @@ the detector to the acquisition form. To start an acquisition, write
 ``CDR_CTRL`` with ``cdr_acq_enable`` alone and then with ``cdr_enable`` as
 well. A single write that sets both leaves the detector in the tracking
 form, because the form flag reads 1 while acquisition is off and only a
-disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
-``sweep_step`` must not be 0, because the loop then never captures.
+disabled cycle with acquisition on clears it.
 
-The sweep starts at the bottom of its range and moves up. In the first
-cycle with ``cdr_enable`` set, ``freq`` is loaded with -min(``sweep_limit``,
-``freq_limit``) if ``cdr_acq_enable`` is set, and with 0 otherwise. The sweep
-turns down when ``freq`` reaches the top of the range and up again when it
-reaches the bottom. The load at the start does not count as a turn in the
-lock detector. A turn down at the top requests a bank restore, and a loss of
-lock with ``cdr_acq_enable`` set resumes the sweep upward.
+In acquisition the frequency integrator starts from 0 in the first cycle
+with ``cdr_enable`` set and is driven by the frequency detector, which runs
+while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
+captured and no slew is in progress. The detector starts at gear 0 with
+empty state whenever it starts to run. It steps its gear up after windows
+with few turns and down after a window with a double step, and it captures
+after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
+than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
+largest seen. A capture that is not followed by lock within
+``capture_timeout`` windows is dropped, the banks are restored and the phase
+is slewed by half a UI before the detector starts again. A loss of lock with
+``cdr_acq_enable`` set restarts the detector at gear 0 from the present
+frequency and holds the taps, levels and ``alpha``. The exact rules are in
+:doc:`spec` (CDR).
+
+Change ``fd_last_gear`` only while the detector is stopped. A value below
+the present gear written while it runs leaves the gear above it, where no
+window captures, until a window with a double step moves the gear down.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -608,13 +626,21 @@ lock with ``cdr_acq_enable`` set resumes the sweep upward.
      - RW
      - 22:0 freq_limit (0x042000, 4.125 steps per cycle)
    * - 0x410
-     - ``CDR_SWEEP_STEP``
+     - ``CDR_FD_CTRL``
      - RW
-     - 15:0 sweep_step (48)
+     - 2:0 fd_m_shift (1), the sub-window of gear 0 as a power of two in
+       cycles, 6:4 fd_last_gear (4), 11:8 fd_window (4), the window as a
+       power of two in sub-windows, 14:12 fd_mean_shift (3), the time
+       constant of the running means in sub-windows, 20:16 fd_gain (14),
+       the rounded right shift of the drive, 27:24 fd_shift (3), the right
+       shift of the mean-removed averages before the cross product
    * - 0x414
-     - ``CDR_SWEEP_LIMIT``
+     - ``CDR_FD_TURN``
      - RW
-     - 22:0 sweep_limit (0x040000)
+     - 15:0 fd_hyst (64), the quadrant hysteresis, 19:16 fd_gear_turns (4),
+       the largest net turn count of a window that steps the gear up,
+       27:24 fd_capture_count (3), the windows in a row that capture (0
+       acts as 1)
    * - 0x418
      - ``LOCK_CTRL``
      - RW
@@ -646,15 +672,20 @@ lock with ``cdr_acq_enable`` set resumes the sweep upward.
      - RO
      - 22:0 phase accumulator
    * - 0x438
-     - ``CDR_CAPTURE``
+     - ``CDR_FD_CAPTURE``
      - RW
-     - 3:0 capture_frac (15), the share of the sweep in sixteenths that the
-       integral term must cancel on average over a capture run
+     - 3:0 fd_q_frac (12), the smallest mean cursor sum that captures, in
+       sixteenths of the largest one seen since the detector started
    * - 0x43C
      - ``CDR_ACQ``
      - RW
      - 7:0 form_count (2), 15:8 capture_timeout (96), 23:16 relock_timeout
        (96); the timeouts count windows, and 0 never expires
+   * - 0x440
+     - ``CDR_FD_STATUS``
+     - RO
+     - 2:0 gear of the frequency detector, 8 the detector ran in the cycle
+       before, 9 a phase slew is in progress; 0 during the data-path reset
 
 .. list-table:: Output and PRBS
    :header-rows: 1

@@ -5,31 +5,35 @@ module jw_cdr
 #(
     parameter int N_LANES = N_LANES_DEFAULT
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         rst_phase_n,
-    input  logic                         dp_released_i,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rst_phase_n,
+    input  logic                           dp_released_i,
     // The unit reads only the CDR and lock fields of the configuration.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  jw_cfg_t                      cfg_i,
+    input  jw_cfg_t                        cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  jw_x_t          [N_LANES-1:0] x_i,
-    input  jw_d_t          [N_LANES-1:0] d_i,
-    input  jw_e_t          [N_LANES-1:0] e_i,
-    input  logic           [    D_W-1:0] d_prev_i,
-    input  jw_flags_t                    flags_i,
-    input  logic           [N_LANES-1:0] sat_lane_i,
-    input  logic                         sat_over_i,
-    input  jw_thr_tables_t               tables_i,
-    output logic           [   PI_W-1:0] pi_code_o,
-    output logic                         lock_o,
-    output logic                         captured_o,
-    output logic                         tracking_o,
-    output logic                         freq_at_limit_o,
-    output logic                         lock_lost_o,
-    output logic                         restore_o,
-    output logic signed    [ FREQ_W-1:0] freq_o,
-    output logic           [   PH_W-1:0] phase_o
+    input  jw_x_t          [  N_LANES-1:0] x_i,
+    input  jw_d_t          [  N_LANES-1:0] d_i,
+    input  jw_e_t          [  N_LANES-1:0] e_i,
+    input  logic           [      D_W-1:0] d_prev_i,
+    input  jw_flags_t                      flags_i,
+    input  logic           [  N_LANES-1:0] sat_lane_i,
+    input  logic                           sat_over_i,
+    input  jw_thr_tables_t                 tables_i,
+    output logic           [     PI_W-1:0] pi_code_o,
+    output logic                           lock_o,
+    output logic                           captured_o,
+    output logic                           tracking_o,
+    output logic                           freq_at_limit_o,
+    output logic                           lock_lost_o,
+    output logic                           restore_o,
+    output logic signed    [   FREQ_W-1:0] freq_o,
+    output logic           [     PH_W-1:0] phase_o,
+    output logic                           first_capture_o,
+    output logic           [FD_GEAR_W-1:0] fd_gear_o,
+    output logic                           fd_running_o,
+    output logic                           slewing_o
 );
 
   localparam int LANE_COUNT_W = $clog2(N_LANES + 1);
@@ -120,9 +124,9 @@ module jw_cdr
       .kp_gain_i       (cfg_i.cdr_kp_gain),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),
-      .sweep_step_i    (cfg_i.cdr_sweep_step),
-      .sweep_limit_i   (cfg_i.cdr_sweep_limit),
-      .capture_frac_i  (cfg_i.capture_frac),
+      .sweep_step_i    (16'(0)),
+      .sweep_limit_i   (cfg_i.cdr_freq_limit),
+      .capture_frac_i  (4'(0)),
       .valid_i         (detector_loop_valid_s14),
       .pd_sum_i        (detector_loop_pd_s14),
       .tr_count_i      (detector_loop_tr_count_s14),
@@ -178,6 +182,10 @@ module jw_cdr
   );
 
   assign captured_o = lock_loop_captured;
+  assign first_capture_o = 1'b0;
+  assign fd_gear_o = '0;
+  assign fd_running_o = 1'b0;
+  assign slewing_o = 1'b0;
   assign tracking_o = lock_detector_tracking;
 
   // Accumulate the phase, S16

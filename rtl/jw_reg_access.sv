@@ -97,6 +97,7 @@ module jw_reg_access
       ADDR_ERR_SAT_CNT:   addr_sel = SEL_ERR_SAT_CNT;
       ADDR_CDR_FREQ:      addr_sel = SEL_CDR_FREQ;
       ADDR_CDR_PHASE:     addr_sel = SEL_CDR_PHASE;
+      ADDR_CDR_FD_STATUS: addr_sel = SEL_CDR_FD_STATUS;
       ADDR_PRBS_ERR_CNT:  addr_sel = SEL_PRBS_ERR_CNT;
       ADDR_PRBS_LOS_CNT:  addr_sel = SEL_PRBS_LOS_CNT;
       ADDR_LEVEL_UPD_CNT: addr_sel = SEL_LEVEL_UPD_CNT;
@@ -122,7 +123,7 @@ module jw_reg_access
   always_comb begin
     unique case (addr_sel)
       SEL_ID, SEL_BUILD, SEL_LANES, SEL_STATUS, SEL_BL_VALUE, SEL_CDR_FREQ, SEL_CDR_PHASE,
-          SEL_TAP_ACTIVE, SEL_THR_ACTIVE:
+          SEL_CDR_FD_STATUS, SEL_TAP_ACTIVE, SEL_THR_ACTIVE:
       addr_read_only = 1'b1;
       SEL_MON: addr_read_only = addr_mon_kind[0];
       default: addr_read_only = 1'b0;
@@ -207,8 +208,8 @@ module jw_reg_access
       end
       SEL_LANES: read_value = word_t'(N_LANES);
       SEL_IRQ_STATUS, SEL_STATUS, SEL_AGC_CODE, SEL_BL_VALUE, SEL_ADC_SAT_CNT, SEL_FFE_SAT_CNT,
-          SEL_ERR_SAT_CNT, SEL_CDR_FREQ, SEL_CDR_PHASE, SEL_PRBS_ERR_CNT, SEL_PRBS_LOS_CNT,
-          SEL_LEVEL_UPD_CNT:
+          SEL_ERR_SAT_CNT, SEL_CDR_FREQ, SEL_CDR_PHASE, SEL_CDR_FD_STATUS, SEL_PRBS_ERR_CNT,
+          SEL_PRBS_LOS_CNT, SEL_LEVEL_UPD_CNT:
       read_value = status_rdata_i;
       SEL_SWAP, SEL_TAP_SHADOW, SEL_TAP_ACTIVE, SEL_THR_SHADOW, SEL_THR_ACTIVE:
       read_value = shadow_rdata_i;

@@ -89,6 +89,28 @@ module jw_reg_config
   } lock_ctrl_t;
 
   typedef struct packed {
+    logic [3:0]            unused_31_28;
+    logic [3:0]            shift;
+    logic [2:0]            unused_23_21;
+    logic [4:0]            gain;
+    logic                  unused_15;
+    logic [2:0]            mean_shift;
+    logic [3:0]            window;
+    logic                  unused_7;
+    logic [FD_GEAR_W-1:0]  last_gear;
+    logic                  unused_3;
+    logic [FD_SHIFT_W-1:0] m_shift;
+  } fd_ctrl_t;
+
+  typedef struct packed {
+    logic [3:0]  unused_31_28;
+    logic [3:0]  capture_count;
+    logic [3:0]  unused_23_20;
+    logic [3:0]  gear_turns;
+    logic [15:0] hyst;
+  } fd_turn_t;
+
+  typedef struct packed {
     logic [7:0] unused_31_24;
     logic [7:0] relock_timeout;
     logic [7:0] capture_timeout;
@@ -137,6 +159,8 @@ module jw_reg_config
   cdr_gain_t                cdr_gain;
   lock_ctrl_t               lock_ctrl;
   cdr_acq_t                 cdr_acq;
+  fd_ctrl_t                 fd_ctrl;
+  fd_turn_t                 fd_turn;
   out_ctrl_t                out_ctrl;
   adapt_ctrl_t              adapt_ctrl;
   level_ctrl_t              level_ctrl;
@@ -174,6 +198,8 @@ module jw_reg_config
   assign cdr_gain = cdr_gain_t'(rw_q[RW_CDR_GAIN]);
   assign lock_ctrl = lock_ctrl_t'(rw_q[RW_LOCK_CTRL]);
   assign cdr_acq = cdr_acq_t'(rw_q[RW_CDR_ACQ]);
+  assign fd_ctrl = fd_ctrl_t'(rw_q[RW_CDR_FD_CTRL]);
+  assign fd_turn = fd_turn_t'(rw_q[RW_CDR_FD_TURN]);
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
   assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
   assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
@@ -204,9 +230,16 @@ module jw_reg_config
     cfg.cdr_kp_gain = cdr_gain.kp_gain;
     cfg.cdr_tr_min = rw_q[RW_CDR_TR_MIN][$bits(cfg.cdr_tr_min)-1:0];
     cfg.cdr_freq_limit = rw_q[RW_CDR_FREQ_LIMIT][$bits(cfg.cdr_freq_limit)-1:0];
-    cfg.cdr_sweep_step = rw_q[RW_CDR_SWEEP_STEP][$bits(cfg.cdr_sweep_step)-1:0];
-    cfg.cdr_sweep_limit = rw_q[RW_CDR_SWEEP_LIMIT][$bits(cfg.cdr_sweep_limit)-1:0];
-    cfg.capture_frac = rw_q[RW_CDR_CAPTURE][$bits(cfg.capture_frac)-1:0];
+    cfg.fd_m_shift = fd_ctrl.m_shift;
+    cfg.fd_last_gear = fd_ctrl.last_gear;
+    cfg.fd_window = fd_ctrl.window;
+    cfg.fd_mean_shift = fd_ctrl.mean_shift;
+    cfg.fd_gain = fd_ctrl.gain;
+    cfg.fd_shift = fd_ctrl.shift;
+    cfg.fd_hyst = fd_turn.hyst;
+    cfg.fd_gear_turns = fd_turn.gear_turns;
+    cfg.fd_capture_count = fd_turn.capture_count;
+    cfg.fd_q_frac = rw_q[RW_CDR_FD_CAPTURE][$bits(cfg.fd_q_frac)-1:0];
     cfg.form_count = cdr_acq.form_count;
     cfg.capture_timeout = cdr_acq.capture_timeout;
     cfg.relock_timeout = cdr_acq.relock_timeout;

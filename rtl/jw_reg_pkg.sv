@@ -22,6 +22,7 @@ package jw_reg_pkg;
   localparam addr_t ADDR_ERR_SAT_CNT = 'h060;
   localparam addr_t ADDR_CDR_FREQ = 'h430;
   localparam addr_t ADDR_CDR_PHASE = 'h434;
+  localparam addr_t ADDR_CDR_FD_STATUS = 'h440;
   localparam addr_t ADDR_PRBS_ERR_CNT = 'h504;
   localparam addr_t ADDR_PRBS_LOS_CNT = 'h508;
   localparam addr_t ADDR_LEVEL_UPD_CNT = 'h31C;
@@ -93,14 +94,14 @@ package jw_reg_pkg;
     RW_CDR_GAIN,
     RW_CDR_TR_MIN,
     RW_CDR_FREQ_LIMIT,
-    RW_CDR_SWEEP_STEP,
-    RW_CDR_SWEEP_LIMIT,
+    RW_CDR_FD_CTRL,
+    RW_CDR_FD_TURN,
     RW_LOCK_CTRL,
     RW_LOCK_MIN_WORDS,
     RW_LOCK_FREQ_THR,
     RW_LOCK_E_THR,
     RW_LOCK_E_MAX,
-    RW_CDR_CAPTURE,
+    RW_CDR_FD_CAPTURE,
     RW_CDR_ACQ,
     RW_OUT_CTRL,
     RW_PRBS_LOS_THR,
@@ -139,14 +140,14 @@ package jw_reg_pkg;
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h77FF_1F1F, reset: 'h0007_0800};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
       RW_CDR_FREQ_LIMIT:  return '{offset: 'h40C, mask: 'h007F_FFFF, reset: 'h0004_2000};
-      RW_CDR_SWEEP_STEP:  return '{offset: 'h410, mask: 'h0000_FFFF, reset: 'h0000_0030};
-      RW_CDR_SWEEP_LIMIT: return '{offset: 'h414, mask: 'h007F_FFFF, reset: 'h0004_0000};
+      RW_CDR_FD_CTRL:     return '{offset: 'h410, mask: 'h0F1F_7F77, reset: 'h030E_3441};
+      RW_CDR_FD_TURN:     return '{offset: 'h414, mask: 'h0F0F_FFFF, reset: 'h0304_0040};
       RW_LOCK_CTRL:       return '{offset: 'h418, mask: 'h1FFF_FF1F, reset: 'h0C04_0307};
       RW_LOCK_MIN_WORDS:  return '{offset: 'h41C, mask: 'h0000_FFFF, reset: 'h0000_0040};
       RW_LOCK_FREQ_THR:   return '{offset: 'h424, mask: 'h00FF_FFFF, reset: 'h0000_2000};
       RW_LOCK_E_THR:      return '{offset: 'h428, mask: 'h0000_007F, reset: 'h0000_000C};
       RW_LOCK_E_MAX:      return '{offset: 'h42C, mask: 'h00FF_FFFF, reset: 'h0000_0200};
-      RW_CDR_CAPTURE:     return '{offset: 'h438, mask: 'h0000_000F, reset: 'h0000_000F};
+      RW_CDR_FD_CAPTURE:  return '{offset: 'h438, mask: 'h0000_000F, reset: 'h0000_000C};
       RW_CDR_ACQ:         return '{offset: 'h43C, mask: 'h00FF_FFFF, reset: 'h0060_6002};
       RW_OUT_CTRL:        return '{offset: 'h500, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_PRBS_LOS_THR:    return '{offset: 'h50C, mask: 'h0000_01FF, reset: 'h0000_0020};
@@ -171,6 +172,7 @@ package jw_reg_pkg;
     SEL_ERR_SAT_CNT,
     SEL_CDR_FREQ,
     SEL_CDR_PHASE,
+    SEL_CDR_FD_STATUS,
     SEL_PRBS_ERR_CNT,
     SEL_PRBS_LOS_CNT,
     SEL_LEVEL_UPD_CNT,

@@ -74,6 +74,11 @@ module jw_reg_status
       SEL_ERR_SAT_CNT:   read_value = status_i.err_sat_count;
       SEL_CDR_FREQ:      read_value = word_t'(status_i.cdr_freq);
       SEL_CDR_PHASE:     read_value[PH_W-1:0] = status_i.cdr_phase;
+      SEL_CDR_FD_STATUS: begin
+        read_value[FD_GEAR_W-1:0] = status_i.cdr_fd_gear;
+        read_value[8] = status_i.cdr_fd_running;
+        read_value[9] = status_i.cdr_slewing;
+      end
       SEL_PRBS_ERR_CNT:  read_value = status_i.prbs_err_count;
       SEL_PRBS_LOS_CNT:  read_value = status_i.prbs_los_count;
       SEL_LEVEL_UPD_CNT: read_value = status_i.level_upd_count;

@@ -102,6 +102,10 @@ module jw_rxdsp
   /* verilator lint_on UNUSEDSIGNAL */
   jw_apb_word_t        mon_regs_rdata;
   logic                cdr_regs_restore;
+  // Not read until the level estimator restarts its alpha search on the first capture
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                cdr_level_first_capture;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   jw_flags_t           out_regs_flags;
@@ -326,11 +330,14 @@ module jw_rxdsp
   );
 
   // Clock recovery
-  logic                     cdr_regs_freq_at_limit;
-  logic                     cdr_regs_lock_lost;
-  logic                     cdr_regs_tracking;
-  logic signed [FREQ_W-1:0] cdr_regs_freq;
-  logic        [  PH_W-1:0] cdr_regs_phase;
+  logic                        cdr_regs_freq_at_limit;
+  logic                        cdr_regs_lock_lost;
+  logic                        cdr_regs_tracking;
+  logic signed [   FREQ_W-1:0] cdr_regs_freq;
+  logic        [     PH_W-1:0] cdr_regs_phase;
+  logic        [FD_GEAR_W-1:0] cdr_regs_fd_gear;
+  logic                        cdr_regs_fd_running;
+  logic                        cdr_regs_slewing;
 
   jw_cdr #(
       .N_LANES(N_LANES)
@@ -356,7 +363,11 @@ module jw_rxdsp
       .lock_lost_o    (cdr_regs_lock_lost),
       .restore_o      (cdr_regs_restore),
       .freq_o         (cdr_regs_freq),
-      .phase_o        (cdr_regs_phase)
+      .phase_o        (cdr_regs_phase),
+      .first_capture_o(cdr_level_first_capture),
+      .fd_gear_o      (cdr_regs_fd_gear),
+      .fd_running_o   (cdr_regs_fd_running),
+      .slewing_o      (cdr_regs_slewing)
   );
 
   // FFE adaptation, x from S3 and e from S10
@@ -491,6 +502,9 @@ module jw_rxdsp
     dp_regs_status.cdr_lock_lost     = cdr_regs_lock_lost;
     dp_regs_status.cdr_freq          = cdr_regs_freq;
     dp_regs_status.cdr_phase         = cdr_regs_phase;
+    dp_regs_status.cdr_fd_gear       = cdr_regs_fd_gear;
+    dp_regs_status.cdr_fd_running    = cdr_regs_fd_running;
+    dp_regs_status.cdr_slewing       = cdr_regs_slewing;
     dp_regs_status.bl_value          = agc_regs_bl_value;
     dp_regs_status.agc_code          = afe_gain_code;
     dp_regs_status.agc_overload      = agc_regs_overload;

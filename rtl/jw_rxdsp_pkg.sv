@@ -72,6 +72,10 @@ package jw_rxdsp_pkg;
   localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
   localparam int PULL_W = PD_W + 2;
 
+  // Frequency detector widths
+  localparam int FD_SHIFT_W = 3;
+  localparam int FD_GEAR_W = 3;
+
   // Integrator sum width
   // The sum f1 of the frequency integrator and its movement past the clamp share this width,
   // which must exceed the wider of FREQ_W and PD_W by 2 (checked in jw_cdr_loop).
@@ -195,9 +199,16 @@ package jw_rxdsp_pkg;
     logic [2:0] cdr_kp_gain;
     logic [7:0] cdr_tr_min;
     logic [FREQ_W-2:0] cdr_freq_limit;
-    logic [15:0] cdr_sweep_step;
-    logic [FREQ_W-2:0] cdr_sweep_limit;
-    logic [3:0] capture_frac;
+    logic [FD_SHIFT_W-1:0] fd_m_shift;
+    logic [FD_GEAR_W-1:0] fd_last_gear;
+    logic [3:0] fd_window;
+    logic [2:0] fd_mean_shift;
+    logic [4:0] fd_gain;
+    logic [3:0] fd_shift;
+    logic [15:0] fd_hyst;
+    logic [3:0] fd_gear_turns;
+    logic [3:0] fd_capture_count;
+    logic [3:0] fd_q_frac;
     logic [7:0] form_count;
     logic [7:0] capture_timeout;
     logic [7:0] relock_timeout;
@@ -254,6 +265,9 @@ package jw_rxdsp_pkg;
     logic cdr_tracking;
     logic cdr_freq_at_limit;
     logic cdr_lock_lost;
+    logic [FD_GEAR_W-1:0] cdr_fd_gear;
+    logic cdr_fd_running;
+    logic cdr_slewing;
     logic signed [FREQ_W-1:0] cdr_freq;
     logic [PH_W-1:0] cdr_phase;
     logic signed [BL_ACC_W-1:0] bl_value;
