@@ -671,7 +671,7 @@ Word ``m`` is counted when all of the following hold in cycle ``t_m + 10``:
 
 A word that is not counted leaves the partial
 sums, the count and the accumulators as they are, so the taps never adapt on
-invalid words or on slipping data while the CDR sweeps. A word with
+invalid words or on slipping data while the CDR acquires. A word with
 ``ffe_adapt`` clear also restarts the period.
 
 Periods
@@ -1039,8 +1039,8 @@ and ``alpha`` have moved. Start the block as follows:
    (``c[4]`` = 128), ``ADAPT_CTRL`` (``s`` = 10, ``D`` = 2), ``ADAPT_FREEZE``
    (no tap frozen) and ``LEVEL_CTRL`` (``level_shift`` = 8, ``alpha_shift`` =
    10), or choose your own adaptation settings within the rules below. Keep
-   the reset values of ``CDR_GAIN``, ``CDR_SWEEP_STEP``, ``CDR_SWEEP_LIMIT``
-   and ``CDR_FREQ_LIMIT`` as well. If you change them, write them before the
+   the reset values of ``CDR_GAIN``, ``CDR_FD_CTRL``, ``CDR_FD_TURN``,
+   ``CDR_FD_CAPTURE`` and ``CDR_FREQ_LIMIT`` as well. If you change them, write them before the
    CDR is enabled.
 #. Enable the AGC (``AGC_CTRL`` bit 0) and wait until it has settled. On
    the testbench and long-reach profiles the gain code is within one step
@@ -1048,11 +1048,10 @@ and ``alpha`` have moved. Start the block as follows:
 #. Enable the CDR with acquisition: write ``CDR_CTRL`` with
    ``cdr_acq_enable`` alone first (2), then with ``cdr_enable`` as well (3),
    so that a disabled cycle with acquisition on clears the detector form
-   flag. The sweep starts at ``-top`` with the enable and runs up. The CDR
-   must wait for the AGC, because with the gain still at its reset value the
-   eye reaches the detector at about three quarters of the default levels
-   and the acquisition lobes stay below the sweep drive. The wait is part of
-   the start-up budget (see CDR (jw_cdr)).
+   flag. The frequency detector starts with the enable, from ``freq`` = 0.
+   The CDR must wait for the AGC, because with the gain still at its reset
+   value the eye reaches the detector at about three quarters of the default
+   levels. The wait is part of the start-up budget (see CDR (jw_cdr)).
 #. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
    ``alpha`` start when the CDR reports capture.
 
@@ -1196,8 +1195,8 @@ and with the other registers at their defaults:
   can carry a wrong decision further. A reduced build with fewer lanes
   reaches further in words (``m_b + 3`` at 16 lanes with ``MLSE_EN`` = 0).
 * With the hold bits set, a word over the limit leaves ``B``, the AGC window,
-  ``freq``, the sweep and the lock windows exactly where an invalid word would,
-  and ``pi_code`` moves on at ``freq``. Until the first complete AGC window
+  ``freq``, the frequency detector and the lock windows exactly where an
+  invalid word would, and ``pi_code`` moves on at ``freq``. Until the first complete AGC window
   the AGC ``code`` steps down once for every ``2**agc_window`` such words in a
   row, and after it once for every ``overload_run + 1`` (see AGC). With ``cdr_hold_sat`` clear, a burst at
   four times the gain leaves 8 unmarked lanes in a word on average (channel
@@ -1219,12 +1218,13 @@ CDR (jw_cdr)
 
 The CDR starts from a closed eye. Its phase detector works on the FFE input
 ``x``, so its zero depends on the pulse at the ADC and on no FFE tap, level
-or ``alpha``. It sweeps its frequency integrator with an acquisition form of
-the detector that needs only the outer-level decisions, captures when its
-integral term cancels the sweep, keeps the acquisition form while the FFE,
-the levels and ``alpha`` adapt, and changes to the tracking form once the
-error count shows an open eye. Lock is then declared from the frequency
-movement and the error count.
+or ``alpha``. In acquisition a rotational frequency detector drives the
+frequency integrator from the detector sum ``P`` and a cursor sum ``Q`` of
+the acquisition form, which needs only the outer-level decisions, and
+declares capture once the pair (``P``, ``Q``) has stopped turning. The loop
+keeps the acquisition form while the FFE, the levels and ``alpha`` adapt,
+and changes to the tracking form once the error count shows an open eye.
+Lock is then declared from the frequency movement and the error count.
 
 Phase detector
 ~~~~~~~~~~~~~~
@@ -1239,11 +1239,15 @@ detector's active tables:
    q[i]  = !sat_lane[i] && !sat_lane[i-1]
    tr[i] = q[i] && (d[i] != d[i-1])
    o[i]  = q[i] && ((d[i] == 3 && d[i-1] == 0) || (d[i] == 0 && d[i-1] == 3))
+   u[i]  = tracking ? tr[i] : o[i]
    pt[i] = tr[i] ? x[i]*(A[i-1] + K[d[i]]) - x[i-1]*A[i] : 0
    pa[i] = o[i]  ? x[i]*A[i-1] - x[i-1]*A[i]             : 0
+   qa[i] = u[i]  ? x[i]*A[i]                             : 0
    S     = tracking ? sum of pt[i] : sum of pa[i]
-   NTR   = tracking ? sum of tr[i] : sum of o[i]
+   SQ    = sum of qa[i]
+   NTR   = sum of u[i]
    P     = NTR == 0 ? 0 : (S <<< 6) >>> max(msb(NTR), CDR_NORM_MSB_MIN)
+   Q     = NTR == 0 ? 0 : (SQ <<< 6) >>> max(msb(NTR), CDR_NORM_MSB_MIN)
    NE    = number of lanes with !sat_lane[i] && |e[i]| > lock_e_thr
 
 ``msb(n)`` is ``floor(log2(n))``, the position of the leading one of ``n``,
@@ -1252,9 +1256,10 @@ Lane ``i-1`` of lane 0 is the last lane of the previous word. ``d_prev``
 comes from the DFE, and the CDR keeps ``x``, the error and the ``sat_lane``
 bit of the last lane of every S10 word, valid or not. ``rst_n`` clears them.
 ``x`` is 7-bit signed in half-LSB, and ``level`` and ``K`` are 8-bit signed,
-so a lane needs two products (``x[i]`` by the 9-bit factor ``A[i-1] +
-K[d[i]]`` and ``x[i-1]`` by ``A[i]``). At 144 lanes ``S`` fits in 23 bits and
-``P`` in 26 bits, so neither wraps.
+so a lane needs three products (``x[i]`` by the 9-bit factor ``A[i-1] +
+K[d[i]]``, ``x[i-1]`` by ``A[i]`` and ``x[i]`` by ``A[i]``). At 144 lanes
+``S`` and ``SQ`` fit in 23 bits and ``P`` and ``Q`` in 26 bits, so none of
+them wraps.
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
@@ -1279,17 +1284,25 @@ step at the form change. :doc:`cdr` gives that step per unit of ``tau`` on
 the channel profiles, and you must keep it within the 6 steps that
 ``pi_code`` can move in one cycle.
 
+``Q`` follows the main cursor ``h(0)`` of the unequalized pulse, weighted by
+``E[a*A]`` over the used transitions, so it peaks near the sampling point
+and varies over one UI like a cosine where ``P`` varies like a sine. The
+frequency detector uses ``Q`` of the acquisition form. In the tracking form
+``Q`` is formed over every transition and nothing uses it.
+
 The normalization makes ``P`` 64 times the mean term per counted transition,
 times 1 to 2, so the loop gain follows neither the eye opening nor the form.
 With 64 to 127 transitions ``P`` equals ``S``. A word with fewer than 8
 counted transitions is scaled by 8, as if it had 8. This limits the boost
 of the one to three outer transitions that a word holds near the middle of
 a closed eye, which would otherwise form side lobes strong enough to hold
-the sweep away from the zero. On a closed eye, where the acquisition form
+the loop away from the zero. On a closed eye, where the acquisition form
 counts 0.5 to 10 outer transitions per word, ``P`` is therefore 8 times
-``S`` on almost every word. ``P``, ``NTR``, ``NE`` and the
-form flag of word ``m`` are in the detector's output register in cycle
-``t_m + 14``. The normalization shift has a stage of its own.
+``S`` on almost every word. ``Q`` is normalized by the same shift.
+``P``, ``Q``, ``NTR``, ``NE`` and the form flag of word ``m`` are in the
+detector's output register in cycle ``t_m + 14``. The products and the sums
+of 16 lanes take S11, the sum of the groups S12 and the normalization shift
+S13.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1300,59 +1313,64 @@ The word is informative (``ok``) when it is valid, ``cdr_enable`` is set,
 in the acquisition form, because a closed eye gives few outer decisions),
 and not both ``cdr_hold_sat`` and ``sat_over`` are set
 (``cdr_hold_sat`` is used in cycle ``t_m + 10``). A word over the saturation
-limit is then a held word. The top of the sweep is
-``top = min(sweep_limit, freq_limit)``. With ``pd = ok ? P : 0``, at the end
-of cycle ``t_m + 14``:
+limit is then a held word. With ``pd = ok ? P : 0``, the loop forms its
+update in cycle ``T = t_m + 14`` and registers it at the end of that cycle:
 
 .. code-block:: text
 
-   if (first)  freq = acq ? -top : 0,  dir = 0
-   prop  = form ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
+   slew  = freq >= 0 ? -CDR_SLEW_STEP * 2**16 : +CDR_SLEW_STEP * 2**16
+   prop  = slewing ? slew :
+           form    ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
-   sweep = (acq && !captured) ? (dir ? -sweep_step : +sweep_step) : 0
-   iterm = ok ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
-   f1    = freq + iterm + (ok ? sweep : 0)
+   iterm = (ok && !slewing && (captured || !acq)) ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
+   fterm = drive_valid ? drive : 0
+   f1    = freq + iterm + fterm
    freq  = clamp(f1, -freq_limit, +freq_limit)
    at_limit = (f1 >= freq_limit) || (f1 <= -freq_limit)
-   if (sweep != 0 && f1 >= top)  dir = 1
-   if (sweep != 0 && f1 <= -top) dir = 0
 
    rsh(v, s) = s == 0 ? v : (v + 2**(s-1)) >>> s
 
 ``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
-detector used for word ``m``. ``rsh`` rounds to the nearest value, halves
-up. A plain ``>>>`` would bias the terms by half a unit per word and move the
-balance point of the integrator. ``kp_gain`` and ``acq_kp_gain`` are left
-shifts of the proportional term for a detector gain too small for a right
-shift of 0. The acquisition form resets to a proportional factor of 1
-(``acq_kp_shift`` 0) and an integral shift of 7 (``acq_ki_shift`` 7), which
-capture the most cold starts on the cycle-accurate model. The architecture
-asks 45 degrees of phase margin of the tracking loop only. The acquisition
-form keeps 40.5 to 47.1 degrees on the linearized loop over the detector
-gains of the sweeps (1,651 to 2,423) and 35.2 degrees at a gain of 2,900
-(``python3 -m model.cdr_linear --acquisition 1651 2423 2900``). The reset
-gains and their margins are derived in :doc:`cdr`.
+detector used for word ``m``. ``captured`` and ``slewing`` are the values of
+the lock detector in cycle ``T``, and ``drive`` and ``drive_valid`` are the
+output register of the frequency detector in cycle ``T`` (see Frequency
+detector). ``rsh`` rounds to the nearest value, halves up. A plain ``>>>``
+would bias the terms by half a unit per word and move the balance point of
+the integrator. ``kp_gain`` and ``acq_kp_gain`` are left shifts of the
+proportional term for a detector gain too small for a right shift of 0.
 
-``first`` is true in the first cycle with ``cdr_enable`` set after a cycle
-with it clear, and in the first cycle after the data-path reset if
-``cdr_enable`` is set then. In that cycle ``freq`` and ``dir`` are replaced
-by the preset before anything else is formed, so acquisition always starts
-at the bottom of the sweep (``-top``) and moves up, and one pass covers every
-offset in the range. ``inc`` uses ``freq`` after the preset and before this
-update. When ``cdr_enable`` is clear, ``inc``, ``freq``, ``dir`` and
-``at_limit`` are 0. The sweep turns down at ``+top`` and up at ``-top``, so it
-also turns where ``freq_limit`` is below ``sweep_limit``.
+In frequency acquisition (``acq`` set, ``captured`` clear) the integral term
+of ``P`` is off and the frequency detector alone drives the integrator,
+while the proportional term of ``P`` stays on with the acquisition gains.
+After capture the integral term of ``P`` takes over. ``fterm`` enters on
+every cycle in which the frequency detector has a drive, whether or not the
+word of that cycle is informative. The acquisition form resets to a
+proportional factor of 1 (``acq_kp_shift`` 0) and an integral shift of 7
+(``acq_ki_shift`` 7). The architecture asks 45 degrees of phase margin of the
+tracking loop only. The acquisition form keeps 40.5 to 47.1 degrees on the
+linearized loop over the detector gains of the sweeps (1,651 to 2,423) and
+35.2 degrees at a gain of 2,900 (``python3 -m model.cdr_linear --acquisition
+1651 2423 2900``). The reset gains and their margins are derived in
+:doc:`cdr`.
 
-The sweep starts at the bottom because a slipping loop pulls it upward. Over
-a beat, the mean ``P`` of the acquisition form is positive on the channel
-profiles, about +1,700 to +3,200 per informative word, so it speeds an upward
-sweep and drags a downward one. On cold starts of the cycle-accurate model
-(``run_case`` of ``test_top_loop_model.py``, 144 lanes, 23 dB,
-``acq_ki_shift`` 7, ``sweep_step`` 48 to 80), an upward pass ran 13 to 25
-units per informative word faster than the step. A downward pass from the
-top, run on a copy of the model with the preset reversed, ran 14 to 21 units
-slower, and at a step that still captured it did not reach the far end of
-the range within the start-up budget.
+``freq`` is 0 in the first cycle with ``cdr_enable`` set, because every cycle
+with ``cdr_enable`` clear and the data-path reset write 0 to it, so every
+acquisition starts from 0 and the worst start is 200 ppm away. When
+``cdr_enable`` is clear, ``inc``, ``freq`` and ``at_limit`` are 0.
+
+A slew moves the phase by half a UI against the learned frequency. A slew
+request of the lock detector is a one-cycle pulse, and at the end of an
+enabled cycle in which it is high the slew counter is loaded with
+``CDR_SLEW_CYCLES`` = 16. ``slewing`` is set while the counter is not 0, and
+the counter counts down by one at the end of every such cycle, so ``slewing``
+lasts 16 cycles. Every cycle with ``cdr_enable`` clear writes 0 to the
+counter. While ``slewing`` is set the proportional term is replaced by
+``slew`` with ``CDR_SLEW_STEP`` = 4, the integrator takes neither ``iterm``
+nor ``fterm``, and the frequency detector is stopped, so ``freq`` keeps its
+value and ``freq >= 0``, read in each slewing cycle, has the same result in
+all 16. The phase moves by 64 steps relative to the phase at ``freq``. At the
+reset ``freq_limit`` ``|inc|`` stays at or below 4.125 steps, so the clamp
+never acts during a slew.
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1372,39 +1390,207 @@ the status logic, because that path does not fit the port budgets of the
 unit.
 
 A word that is invalid or has too few transitions therefore leaves the
-integrator and the sweep where they are, while the phase keeps moving at
-``freq``. Only the reset of both resets together clears the phase accumulator,
-so a data-path reset alone holds ``pi_code`` (see :doc:`interface`).
+integral term out, while the phase keeps moving at ``freq``. Only the reset
+of both resets together clears the phase accumulator, so a data-path reset
+alone holds ``pi_code`` (see :doc:`interface`).
+
+Frequency detector
+~~~~~~~~~~~~~~~~~~
+
+``jw_cdr_freq`` averages ``P`` and ``Q`` over sub-windows of ``2**gs``
+cycles, removes their running means, and forms the cross product of
+consecutive sub-windows. Its drive is proportional to the rotation rate of
+the pair and carries its sign, so it steers the integrator toward the
+channel frequency. Capture does not depend on the size of the drive. It
+comes from the count of quadrant changes of the pair, which has the same
+meaning on every eye.
+
+The detector runs while
+
+.. code-block:: text
+
+   run = cdr_enable && cdr_acq_enable && !captured && !slewing
+
+with ``captured`` and ``slewing`` as registered in the lock detector in the
+cycle. In every cycle with ``run`` clear every register of the detector is
+written 0, which includes the valid bits of its stages, the gear, the means,
+``Qpeak``, the quadrant signs, the window counters, the capture run and the
+drive. The first cycle with ``run`` set therefore starts at gear 0 with empty
+state (a restart). A restart follows the enable, a slew, and every loss of
+capture or of lock. The fields of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` and
+``CDR_FD_CAPTURE`` are used in the cycle of the stage that reads them.
+
+The gear ``g`` runs from 0 to ``fd_last_gear``, and a sub-window of gear
+``g`` is ``2**gs`` cycles long with ``gs = min(fd_m_shift + g, 7)``. At the
+reset values the gears 0 to 4 have sub-windows of 2, 4, 8, 16 and 32
+cycles.
+
+For the word ``m`` whose ``P`` and ``Q`` are in the detector output register
+in cycle ``T = t_m + 14``, the stages are registered at the end of these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registered at the end of
+     - Register
+   * - F0
+     - ``T``
+     - input: ``in_run``, ``in_ok``, ``in_p``, ``in_q``
+   * - F1
+     - ``T + 1``
+     - sub-window sums, and the end register of a finished sub-window
+   * - F2
+     - ``T + 2``
+     - running means and the mean-removed vector
+   * - F3
+     - ``T + 3``
+     - scaled vector
+   * - F4
+     - ``T + 4``
+     - cross products, quadrant, window, gear and the capture pulse
+   * - F5
+     - ``T + 5``
+     - ``drive`` and ``drive_valid``
+
+In the rules below a name on the right is the register as it is in the
+cycle of the stage, and a name with a prime is the new value formed in that
+cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
+
+.. code-block:: text
+
+   F0:  in_run = 1;  in_ok = ok;  in_p = P;  in_q = Q
+
+   F1:  if in_run:
+          sp' = sum_p + (in_ok ? in_p : 0);  sq' = sum_q + (in_ok ? in_q : 0)
+          n'  = n_ok + in_ok
+          gs  = min(fd_m_shift + g, 7)
+          if cyc >= 2**gs - 1:
+            end = {valid 1, p sp', q sq', n n', gs}
+            cyc = 0;  sum_p = 0;  sum_q = 0;  n_ok = 0
+          else:
+            end.valid = 0
+            cyc = cyc + 1;  sum_p = sp';  sum_q = sq';  n_ok = n'
+        else:
+          end.valid = 0
+
+   F2:  usable = end.valid && 2*end.n >= 2**end.gs
+        vec.valid = 0
+        if usable:
+          pa = end.p >>> end.gs;  qa = end.q >>> end.gs
+          if !init:
+            acc_p = pa <<< ms;  acc_q = qa <<< ms;  init = 1
+          else:
+            mp = acc_p >>> ms;  mq = acc_q >>> ms
+            pc = pa - mp;  qc = qa - mq
+            acc_p = acc_p + pc;  acc_q = acc_q + qc
+            vec = {valid 1, pc, qc, qa, mq}
+
+   F3:  scl = {valid vec.valid, ps sat16(vec.pc >>> fd_shift),
+               qs sat16(vec.qc >>> fd_shift), qa vec.qa, mq vec.mq}
+
+   F4:  prod.valid = 0;  pulse = 0
+        if scl.valid && !have_prev:
+          pp = scl.ps;  pq = scl.qs;  have_prev = 1
+          sp = scl.ps < 0;  sq = scl.qs < 0
+        else if scl.valid:
+          prod = {valid 1, a pp * scl.qs, b pq * scl.ps}
+          pp = scl.ps;  pq = scl.qs
+          sp' = scl.ps > h ? 0 : scl.ps < -h ? 1 : sp
+          sq' = scl.qs > h ? 0 : scl.qs < -h ? 1 : sq
+          delta = (k(sp', sq') - k(sp, sq)) mod 4
+          net' = net + (delta == 1 ? 1 : delta == 3 ? -1 : 0)
+          double' = double || delta == 2
+          sp = sp';  sq = sq'
+          if g >= 1:  Qpeak = max(Qpeak, scl.qa)
+          if wcount + 1 >= 2**fd_window:
+            decide (below) with net' and double', and Qpeak before this vector
+            net = 0;  double = 0;  wcount = 0
+          else:
+            net = net';  double = double';  wcount = wcount + 1
+
+   decide:
+        fast = double'
+        slow = |net'| <= fd_gear_turns && !double'
+        pass = g == fd_last_gear && |net'| < 4 && !double'
+               && 16*scl.mq >= fd_q_frac*Qpeak
+        down = fast && g > 0
+        up   = !down && slow && g < fd_last_gear
+        g    = down ? g - 1 : up ? g + 1 : g
+        crun = (pass && !down && !up) ? min(crun + 1, 15) : 0
+        pulse = pass && crun + 1 >= max(fd_capture_count, 1)
+
+   F5:  drive_valid = prod.valid
+        drive = prod.valid ? sat(-rsh(prod.a - prod.b, fd_gain)) : 0
+
+``k(sp, sq)`` is the quadrant index of the signs (1 for negative) of the
+scaled pair: 0 for (0, 0), 1 for (1, 0), 2 for (1, 1) and 3 for (0, 1).
+``sat16`` clamps to -32767 to +32767, and ``sat`` clamps the drive to
+``-(2**23 - 1)`` to ``2**23 - 1``. ``>>>`` is an arithmetic shift that
+rounds toward minus infinity, and ``rsh`` is the rounded shift of the loop
+filter. ``prod.a - prod.b`` is formed in 32 bits and cannot wrap, because
+each product of two values within ``sat16`` is below ``2**30`` in size.
+
+A sub-window counts every cycle in which the detector runs, valid word or
+not, so its length in time is fixed. It is usable when at least half of its
+cycles carried an informative word (for ``gs`` = 0, when its one cycle
+did), and an unusable sub-window is dropped at F2: it forms no vector,
+moves no mean and does not count in any window. The first usable sub-window
+after a restart only loads the means, the first vector only loads ``pp``,
+``pq`` and the quadrant signs, and every later vector forms a product, may
+count a turn and counts in the window. A window therefore holds
+``2**fd_window`` products. The window that a smaller ``fd_window`` leaves
+with more vectors than its new length ends with the next vector.
+
+``sum_p`` and ``sum_q`` hold 128 values of ``P`` and the means keep
+``2**ms`` times their value, so both are ``PD_W + 7`` bits wide and never
+wrap. ``mq`` is the mean of ``Q`` that was removed from the vector, so the
+Q fraction test compares the mean cursor sum at the window end with
+``Qpeak`` as it was before that vector. ``Qpeak`` collects the sub-window
+averages of ``Q`` at gears 1 and above, where a sub-window spans enough of
+the beat to pass over the peak of the curve. The test keeps capture off a
+side zero of the acquisition form, where the main cursor is low. The gear
+steps up after a window with few turns, so the sub-windows grow as the beat
+slows, and steps down after a window with a double step, which shows that
+the pair turned more than a quarter between sub-windows. ``crun`` counts the
+windows in a row that pass, and a change of gear restarts it. A gear above
+``fd_last_gear``, which only a write of a smaller ``fd_last_gear`` can
+leave, never passes and never steps up.
+
+The capture pulse is registered at the end of ``T + 4`` and high during
+``T + 5``, and the lock detector sets ``captured`` at the end of that cycle
+(see Capture and lock), so the detector stops from ``T + 6``. The drive of
+the sub-window that ends with word ``m`` is in the output register during
+``T + 6`` = ``t_m + 20`` and enters the integrator update of that cycle,
+``FD_LAT`` = 6 cycles after ``P`` of the word reached the loop. It moves
+``pi_code`` from cycle ``t_m + 22``. A drive formed at the end of ``T + 5``
+still enters the update of ``T + 6`` when that cycle already has
+``captured`` set, because the output register is written 0 only at the end
+of the first cycle with ``run`` clear.
+
+A phase that rotates with the code ahead of the channel gives ``F > 0``, and
+the integrator must then fall, so the drive is ``-F`` scaled. ``fd_gain``
+sets the frequency loop gain, and ``fd_shift`` keeps the mean-removed
+averages within 16 bits on the largest eye. The reset values of
+``fd_gain``, ``fd_shift`` and ``fd_hyst`` are placeholders until the loop
+analysis of :doc:`cdr` has set them.
 
 Capture and lock
 ~~~~~~~~~~~~~~~~
 
 The lock detector works one cycle behind the loop. The loop registers, at the
 end of cycle ``t_m + 14``, the terms of word ``m`` that the lock detector
-needs: ``ok``, ``NE``, the new ``freq``, whether ``dir``
-changed against its value after the preset (so the preset itself is no
-turn), ``down``, the value of ``dir`` after the update, the pull and the
-clip
+needs: ``ok``, ``NE``, the new ``freq`` and the clip
 
 .. code-block:: text
 
-   pull = (ok && sweep != 0) ? (dir ? iterm : -iterm) - need : 0
-   need = (sweep_step * capture_frac) >> 4
    clip = f1 - freq
 
-with ``dir`` before the update and ``freq`` after it. ``clip`` is the part
-of the integrator movement that the clamp removed, and it is 0 unless the
-clamp acted. In a cycle with ``cdr_enable`` clear every term is 0. The lock
-detector adds the terms to the window totals at the end of cycle
-``t_m + 15``. A slipping loop beyond the lock-in edge pulls against the
-sweep for part of every beat, so ``need`` must stay well above that slip
-bias, and ``ki_shift - kp_shift`` must be large enough at the loop delay to
-keep the bias small (see Start-up budget). On a downward pass the slip mean
-of the acquisition form works against the sweep, so
-``sweep_step * 2**acq_ki_shift * capture_frac / 16`` must exceed the largest
-slip mean with margin. It is 5,760 at the reset values (``capture_frac``
-15), against a slip mean of at most 4,765 on the held adapted receiver
-(:doc:`cdr`, Slip on the adapted state).
+with ``freq`` after the update. ``clip`` is the part of the integrator
+movement that the clamp removed, and it is 0 unless the clamp acted. In a
+cycle with ``cdr_enable`` clear every term is 0. The lock detector adds the
+terms to the window totals at the end of cycle ``t_m + 15``.
 
 A window is ``2**lock_window`` cycles, counted while ``cdr_enable`` is set.
 The window counter is 0 in every cycle in which ``cdr_enable`` is clear, and
@@ -1412,32 +1598,22 @@ the first cycle with ``cdr_enable`` set is cycle 0 of the first window. A
 cycle whose count is ``2**lock_window - 1`` or more is the last of its
 window, so a smaller ``lock_window`` ends the current window at once. Over
 the window, the terms registered in its cycles give ``nw``, the informative
-words, ``ne``, the sum of ``NE`` over them (saturating at 2^32-1), and
-``res``, the sum of ``pull`` over them (saturating at -(2^31) and
-2^31-1). ``fclip`` is the sum of ``clip`` over every cycle of the window,
-informative or not, saturating at -(2^31-1) and 2^31-1. ``turn`` records
-whether ``dir`` changed in any cycle of the window, informative or not, and
-``down_turn`` whether a cycle of the window registered a change with
-``down`` set, a turn to downward at the top. In the last cycle of a window,
+words, and ``ne``, the sum of ``NE`` over them (saturating at 2^32-1).
+``fclip`` is the sum of ``clip`` over every cycle of the window, informative
+or not, saturating at -(2^31-1) and 2^31-1. In the last cycle of a window,
 with that cycle's terms included, the window is judged and the totals
-restart. ``turn`` restarts at 1 after a judging cycle that requests a bank
-restore, and at 0 otherwise:
+restart:
 
 .. code-block:: text
 
    counted = nw >= lock_min_words
    f_ok    = |freq - f_start| <= lock_freq_thr
    e_ok    = ne <= lock_e_max
-   cap_ok  = acq ? !turn : f_ok
    good    = captured && tracking && f_ok && e_ok
 
 ``freq`` is the last registered value and ``f_start`` its value at the
 previous judging cycle. ``captured``, ``tracking`` and ``cdr_lock`` in these
-tests are their values before the judging cycle. A window that holds a sweep
-turn never counts toward capture, because the integrator stood still there
-for another reason. A window with a cycle at the limit does count, because
-``pull`` is formed before the clamp, and a loop at its limit with jitter
-still tracks.
+tests are their values before the judging cycle.
 
 The lock run also sums the clamp residue of its windows. ``run_clip`` is
 the sum of ``fclip`` and ``run_words`` the sum of ``nw`` over the windows
@@ -1471,30 +1647,25 @@ a static error below about 2.6 steps at a tracking detector gain of about
 1,550. The bound depends on neither ``lock_window`` nor ``ki_shift``.
 
 ``c_ok`` acts only where the lock run ends, and the loss run counts windows
-that are not ``good``, so a locked loop is never dropped by its residue.
-``cap_ok`` with ``acq`` clear keeps ``f_ok``. A loop at its limit with
-jitter presses on the clamp only while the jitter moves the input frequency
-beyond the limit. At 0.04 UI and 1 MHz the jitter swings the input
-frequency by 4.7 ppm, and over a run of three windows at the reset values,
-about one jitter period, the residue averages at most about 2,000 units of
-``P`` per word, half the threshold, so such a loop locks.
+that are not ``good``, so a locked loop is never dropped by its residue. A
+loop at its limit with jitter presses on the clamp only while the jitter
+moves the input frequency beyond the limit. At 0.04 UI and 1 MHz the jitter
+swings the input frequency by 4.7 ppm, and over a run of three windows at
+the reset values, about one jitter period, the residue averages at most
+about 2,000 units of ``P`` per word, half the threshold, so such a loop
+locks.
+
+With ``acq`` set, ``captured`` sets at the end of every enabled cycle in
+which the capture pulse of the frequency detector is high and ``captured``
+is clear, whether or not the cycle ends a window. The capture timer then
+restarts at 0 and the relock timer stops. With ``acq`` clear the frequency
+detector never runs, and capture comes from the capture run below.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
 uncounted window changes nothing else. For a counted window:
 
-* Not captured: the capture run counts windows with ``cap_ok`` and clears on
-  any other, and with ``acq`` set it adds the window's ``res`` to a run sum
-  (saturating like ``res``), which clears with the run. At ``lock_count``
-  windows the run ends: with ``acq`` clear, ``captured`` sets; with ``acq``
-  set, ``captured`` sets if the run sum is greater than 0, and otherwise the
-  run and its sum clear. When ``captured`` sets, the capture timer starts at
-  0. A run sum greater than 0 means that over ``lock_count`` windows the
-  integral term cancelled more than ``capture_frac/16`` of the sweep on
-  average. A loop that tracks cancels all of it, while the integral term of
-  a slipping loop averages toward zero over every beat, and the sum over
-  several windows spans several beats even at the lock-in edge, where one
-  window is shorter than a beat. Jitter that moves the input frequency makes
-  single windows fail on a loop that tracks, but not the sum.
+* Not captured, ``acq`` clear: the capture run counts windows with ``f_ok``
+  and clears on any other. At ``lock_count`` windows ``captured`` sets.
 * Captured in the acquisition form (``tracking`` clear, ``acq`` set): the form
   run counts windows with ``e_ok`` and clears on any other. At
   ``form_count`` windows ``tracking`` sets.
@@ -1503,27 +1674,27 @@ uncounted window changes nothing else. For a counted window:
   otherwise the run clears with ``run_clip`` and ``run_words``.
 * Locked: the loss run counts windows that are not ``good`` and clears on a
   ``good`` one. At ``loss_count`` windows ``cdr_lock`` clears, the sticky
-  status bit and interrupt ``LOCK_LOST`` are set, and, with ``acq`` set,
-  ``captured`` and ``tracking`` clear and ``dir`` is written 0 without
-  counting a turn, so the sweep resumes upward from the present ``freq``,
-  and the relock timer starts at 0. A loss of lock takes precedence over the
-  form run in the same judging cycle.
+  status bit and interrupt ``LOCK_LOST`` are set, and the relock timer starts
+  at 0. With ``acq`` set, ``captured`` and ``tracking`` clear as well, so the
+  frequency detector restarts at gear 0 in the next cycle from the present
+  ``freq``, with no slew and no bank restore. A loss of lock takes precedence
+  over the form run in the same judging cycle.
 
 When ``acq`` is clear, ``tracking`` is written to 1 in every cycle, also
 with ``cdr_enable`` clear, and loss of lock leaves ``captured`` set. ``rst_n``
 clears ``tracking`` like every lock register, so it reads 0 in the first cycle
 after the data-path reset whatever ``acq`` is. Change
 ``cdr_acq_enable`` only while ``cdr_enable`` is clear, because setting it on
-a locked loop returns the detector to the acquisition form. With ``acq`` set,
-``sweep_step`` must not be 0, because a run sum of 0 never captures. The
-timeouts act only with ``acq`` set, and their timers count only in judging
-cycles with ``acq`` set. A timer stops at 255 and expires when it reaches or
-passes its timeout, so a timeout lowered below the count expires at the next
-judging cycle. A timeout of 0 never expires:
+a locked loop returns the detector to the acquisition form. The timeouts act
+only with ``acq`` set, and their timers count only in judging cycles with
+``acq`` set. A timer stops at 255 and expires when it reaches or passes its
+timeout, so a timeout lowered below the count expires at the next judging
+cycle. A timeout of 0 never expires:
 
 * Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
   capture timer counts judging cycles. When it reaches ``capture_timeout``,
-  ``captured`` and ``tracking`` clear and a bank restore is requested.
+  ``captured`` and ``tracking`` clear, a bank restore is requested and a
+  slew is requested. The frequency detector restarts when the slew ends.
 * Relock timeout: from a loss of lock until ``captured`` sets again, the
   relock timer counts judging cycles. When it reaches ``relock_timeout``, a
   bank restore is requested and the timer stops until the next loss of lock.
@@ -1531,37 +1702,41 @@ judging cycle. A timeout of 0 never expires:
   starts the relock timer, with ``acq`` set or not, and it counts only while
   ``captured`` is clear.
 
-A judging cycle with ``acq`` set whose window holds ``down_turn`` also
-requests a bank restore, counted or not, so every downward pass runs on the
-committed banks. The adapted banks are then only swept upward, where the
-slip pull adds to the sweep and cannot fake a capture (:doc:`design_review`,
-finding M1). The capture timeout keeps the present direction, because it
-restores the banks anyway. The restore marker reaches the consumers up to
-about 72 cycles after the request, with a swap or table update in flight,
-so the window after every restore request starts with ``turn`` set and never
-counts toward capture.
-
 The timeouts are applied after the runs of the same judging cycle, so a
 capture timeout clears ``tracking`` even where the form run sets it. No timer
-expires in a judging cycle that sets ``captured`` or ``cdr_lock``. A run
-restarts at 0 whenever the flag it drives changes: the capture run with its
-sum and the form run when ``captured`` or ``tracking`` changes, and the lock
-and loss runs when ``cdr_lock`` changes.
+expires in a judging cycle that sets ``captured`` or ``cdr_lock``, also when
+the capture comes from the frequency detector. A run restarts at 0 whenever
+the flag it drives changes: the capture run and the form run when
+``captured`` or ``tracking`` changes, in any cycle, and the lock and loss
+runs when ``cdr_lock`` changes.
+
+The lock detector keeps a flag ``fresh``, which ``rst_n`` and every cycle
+with ``cdr_enable`` clear set, which is set at the end of every judging
+cycle that requests a bank restore, and which clears when ``captured``
+sets. A capture in a cycle with ``fresh`` set is a first capture. It raises
+``first_capture`` during the next cycle. The adaptation target of one
+million UI is counted from the first capture, and the alpha search restarts
+on it (see Level adaptation and table updates). A recapture after a loss of
+lock is not a first capture, so the taps, the levels and ``alpha`` go on
+from the values they held.
 
 A count of 0 acts as 1 for ``lock_count``, ``loss_count`` and
-``form_count``. ``captured``, ``tracking`` and ``cdr_lock`` change at the
-end of the judging cycle, and the sweep, the detector form and the
-adaptation hold see the new values from the next cycle. ``LOCK_LOST`` is set
-in the cycle after the judging cycle in which ``cdr_lock`` clears, and the
-restore request is a one-cycle pulse in the cycle after the judging cycle
-that raises it. ``NE`` uses ``lock_e_thr`` as it is in cycle ``t_m + 10``,
-the loop fields are used in cycle ``t_m + 14``, and the window fields in the
-cycle that uses them. A cycle with ``cdr_enable`` clear writes 0 to every
-loop and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
-``cdr_lock``, the run counters and the run sum, ``run_clip`` and
-``run_words``, the timers, the window totals with ``fclip``, ``turn`` and
-``f_start``) and raises no event. A ``LOCK_LOST`` pulse or a restore request
-already on its way from the last enabled judging cycle still takes effect.
+``form_count``. ``tracking`` and ``cdr_lock`` change at the end of the
+judging cycle, and so does ``captured`` except for a capture of the
+frequency detector. The loop, the frequency detector, the detector form and
+the adaptation holds see the new values from the next cycle. ``LOCK_LOST``,
+the restore request, the slew request and ``first_capture`` are one-cycle
+pulses in the cycle after the cycle that raises them. ``NE`` uses
+``lock_e_thr`` as it is in cycle ``t_m + 10``, the loop fields are used in
+cycle ``t_m + 14``, and the window fields in the cycle that uses them. A
+cycle with ``cdr_enable`` clear writes 0 to every loop, frequency detector
+and lock register (``captured``, ``tracking`` unless ``acq`` is clear,
+``cdr_lock``, the run counters, ``run_clip`` and ``run_words``, the timers,
+the window totals with ``fclip`` and ``f_start``, and the slew counter),
+sets ``fresh`` and raises no event. A ``LOCK_LOST`` pulse, a restore
+request or a ``first_capture`` pulse already on its way from the last
+enabled cycle still takes effect, while a slew request then finds the
+counter held at 0 and is dropped.
 
 The mean ``|P|`` is no criterion at all. Tracked jitter raises it on a loop
 that tracks, and a loop at its limit with jitter is clamped for part of every
@@ -1570,9 +1745,10 @@ limit flag blocks capture or lock once the loop tracks. A loop held beyond
 its limit fails ``c_ok``, and a loop that slips at its limit fails the
 error count.
 
-The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
-that the taps never adapt on slipping data. The levels keep adapting (see
-Level adaptation and table updates).
+The FFE taps, the levels and ``alpha`` are held while ``cdr_enable`` is set
+and ``captured`` is clear, so that they never adapt on slipping data and a
+loop that recaptures after a loss of lock resumes on its adapted eye. A
+hold changes no accumulator.
 
 A bank restore returns the taps, the levels and ``alpha`` to their committed
 banks, because they adapted on a slipping phase. The register block takes it
@@ -1582,136 +1758,40 @@ Start-up budget
 ~~~~~~~~~~~~~~~
 
 Lock must come within two million UI (13,888 cycles of 144 UI) from any phase
-at any offset up to 200 ppm, and the worst start must leave at least a tenth
+at any offset up to 200 ppm, and the worst start must leave at least a fifth
 of that. One ppm is 1,208 units of ``freq`` at 144 lanes, so 200 ppm is
-241,592 units. At the reset values the top of the sweep is ``sweep_limit`` =
-262,144 units (217.0 ppm). ``freq_limit`` is 270,336 units (223.8 ppm, 4.125
-steps per cycle) and lies 8,192 units above it, so the preset and the turns of
-the sweep stay clear of the frequency limit. The sweep runs up from ``-top``.
-A channel offset of +200 ppm (``freq`` about -241,600) is therefore the near
-end of the range, 20,552 units above the preset, which gives the loop time to
-pull the phase in before the sweep reaches the channel. An offset of -200 ppm
-(about +241,600) is the far end, reached last. Lock time is counted from the
-first valid word, so the wait for the AGC is part of the budget. The table
-gives the parts of a start from the far end at the reset values, where a
-window is 128 cycles (18,432 UI).
+241,592 units. ``freq_limit`` is 270,336 units (223.8 ppm, 4.125 steps per
+cycle) at its reset value. The integrator starts from 0 at the enable, so
+every start is at most 200 ppm from the channel. Lock time is counted from
+the first valid word, so the wait for the AGC is part of the budget. A start
+spends its time in these parts:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Rule
-     - UI
-     - Source
    * - AGC settling
-     - the CDR is enabled 308 cycles after the first valid word
-     - 44,352
-     - cold-start order (``test_top_loop_model.py``)
-   * - Sweep across the range
-     - 503,736 units from -262,144 to +241,592 at 48 per informative word,
-       with 0.890 to 0.938 of the words informative over one UI at the cold
-       start, and a slipping loop speeding the upward sweep to 61.8 to 65.5
-       units per informative word
-     - 1,611,100 to 1,698,000 at the nominal rate, 1,180,700 to 1,318,800
-       with the slip pull
-     - floating-point sweeps (``python3 -m model.cdr_sweep``, :doc:`cdr`) and
-       free upward passes of cold starts on the cycle-accurate model
-   * - Capture confirmation
-     - ``lock_count`` windows with a run sum above 0, after the window in
-       progress
-     - up to 73,728
-     - register values
+     - the CDR is enabled once the AGC has settled (308 cycles after the
+       first valid word in the cold-start order of
+       ``test_top_loop_model.py``, 44,352 UI)
+   * - Frequency acquisition
+     - the frequency detector pulls the integrator in, stepping up its
+       gears as the beat slows
+   * - Capture
+     - ``fd_capture_count`` windows of ``2**fd_window`` sub-windows at
+       ``fd_last_gear`` pass the turn and Q fraction tests
    * - Adaptation to the form change
      - the taps, the levels and ``alpha`` open the eye, then ``form_count``
        windows pass the error count
-     - 36,864 plus the adaptation
-     - register values, the adaptation not yet measured
    * - Lock windows
-     - ``lock_count`` good windows in the tracking form
-     - 55,296
-     - register values
+     - ``lock_count`` good windows in the tracking form (55,296 UI at the
+       reset values)
 
-With the slip pull the known parts add up to 1,529,040 UI at most. Keeping a
-tenth of the budget, that leaves 270,960 UI (1,881 cycles) for the adaptation
-from the cold start to the error count and for the slow-down of the sweep
-near the lock-in edge, where the loop starts to hold the sweep. Neither is
-measured by the sweeps. At the nominal rate the known parts would reach
-1,908,240 UI, so the far end fits in the budget only because the slip pull
-speeds the upward sweep. The lock runs of the cycle-accurate model
-(``test_top_loop_model.py``) and the cold starts of the top-level tests
-(``test_top_cdr.py``) measure the whole start against the budget.
-
-The budget holds only with capture on the first pass. A pass that goes
-through the channel without capturing runs on to the top, turns, restores
-the committed banks and comes back down at about 31 to 33 units per
-informative word, because the slip pull now works against the sweep. A false capture costs ``capture_timeout``
-windows (1.77 million UI at the reset values) before the sweep resumes.
-
-The table gives the cold starts of the cycle-accurate model at the reset
-values, at 16 phases (0 to 0.9375 UI in steps of 1/16 UI) per profile and
-offset, 144 lanes and 23 dB:
-
-.. code-block:: text
-
-   JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 16
-
-The register writes follow Starting the adaptation from cold, with the AGC
-enabled at cycle 6, ``CDR_CTRL`` written with 2 and 3 at cycles 318 and 320
-and the adaptation enabled at cycle 322, and the first valid word comes at
-cycle 12. A start meets the target when it locks with at least a tenth of the
-budget left, holds lock for 2,048 cycles and tracks within 2 steps RMS.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Testbench, locked
-     - Testbench, worst lock
-     - Long reach, locked
-     - Long reach, worst lock
-   * - -200 ppm
-     - 16 of 16
-     - 1,555,920 UI (22.2 % left)
-     - 16 of 16
-     - 1,758,672 UI (12.1 % left)
-   * - -100 ppm
-     - 16 of 16
-     - 1,187,280 UI (40.6 % left)
-     - 14 of 16
-     - 1,426,896 UI
-   * - 0
-     - 16 of 16
-     - 966,096 UI (51.7 % left)
-     - 14 of 16
-     - 1,150,416 UI
-   * - +100 ppm
-     - 16 of 16
-     - 634,320 UI (68.3 % left)
-     - 15 of 16
-     - 818,640 UI
-   * - +200 ppm
-     - 15 of 16
-     - 855,504 UI
-     - 14 of 16
-     - 505,296 UI
-
-152 of the 160 starts lock, and all 152 meet the target, with 12.1 % of the
-budget left at the worst (long reach, -200 ppm) and an RMS phase error of
-0.49 steps or less. The 8 others never capture on the first pass of the
-sweep: the testbench at +200 ppm from 0.5 UI, and the long reach at +200 ppm
-from 0.5625 and 0.625 UI, at +100 ppm from 0.25 UI, at 0 from 0 and 0.875 UI
-and at -100 ppm from 0.25 and 0.3125 UI. The second pass does not fit the
-budget, so the start-up budget is not met at every start. The 144-lane RTL
-shows the same kind of miss at +200 ppm from 0.438 UI on both builds.
-The same 152 starts lock with ``capture_frac`` 12 (see :doc:`cdr`).
-
-The sweep step sets how fast the range is crossed, and with ``acq_ki_shift``
-it sets the drive ``sweep_step * 2**acq_ki_shift`` = 6,144 that the main lobe
-of the acquisition form must hold. Of the steps tried without holding the
-sweep after the enable (48 and 64, at -200 and +200 ppm and 4 phases on the
-cycle-accurate model), only 48 captured every near-end start, and 64 missed
-the long-reach near end at 0.5 UI. The lobes against the drive are given in
-:doc:`cdr`.
+The frequency acquisition, the capture and the adaptation of this detector
+have not been measured yet, so the budget is not yet shown to be met. A
+capture that is dropped costs ``capture_timeout`` lock windows and a slew of
+16 cycles before the frequency detector restarts.
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
