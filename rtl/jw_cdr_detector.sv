@@ -24,6 +24,7 @@ module jw_cdr_detector
     input  jw_thr_tables_t                    tables_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic signed    [        PD_W-1:0] pd_o,
+    output logic signed    [        PD_W-1:0] q_o,
     output logic           [LANE_COUNT_W-1:0] tr_count_o,
     output logic           [LANE_COUNT_W-1:0] err_count_o,
     output logic                              tracking_o,
@@ -171,8 +172,10 @@ module jw_cdr_detector
   end
 
   // Multiply and add groups of 16 lanes, S11
+  // The cursor term x[i]*A[i] reuses the factor of x[i-1], which is A[i] on a used lane.
   jw_x_t [N_LANES:0] x_before_s11;
   group_t [N_GROUPS-1:0] group_sum;
+  group_t [N_GROUPS-1:0] group_cursor;
   group_count_t [N_GROUPS-1:0] group_tr;
   group_count_t [N_GROUPS-1:0] group_err;
 
@@ -180,17 +183,21 @@ module jw_cdr_detector
 
   always_comb begin
     for (int group = 0; group < N_GROUPS; group++) begin
-      group_sum[group] = '0;
-      group_tr[group]  = '0;
-      group_err[group] = '0;
+      group_sum[group]    = '0;
+      group_cursor[group] = '0;
+      group_tr[group]     = '0;
+      group_err[group]    = '0;
       for (int k = 0; k < LANE_GROUP; k++) begin
         int lane;
         term_t term;
+        term_t cursor;
 
         lane = group * LANE_GROUP + k;
         term = term_t'(x_s11[lane]) * term_t'(factor_s11[lane])
             - term_t'(x_before_s11[lane]) * term_t'(factor_before_s11[lane]);
+        cursor = term_t'(x_s11[lane]) * term_t'(factor_before_s11[lane]);
         group_sum[group] = group_sum[group] + group_t'(term);
+        group_cursor[group] = group_cursor[group] + group_t'(cursor);
         group_tr[group] = group_tr[group] + group_count_t'(used_s11[lane]);
         group_err[group] = group_err[group] + group_count_t'(err_large_s11[lane]);
       end
@@ -198,13 +205,15 @@ module jw_cdr_detector
   end
 
   group_t [N_GROUPS-1:0] group_sum_s12;
+  group_t [N_GROUPS-1:0] group_cursor_s12;
   group_count_t [N_GROUPS-1:0] group_tr_s12;
   group_count_t [N_GROUPS-1:0] group_err_s12;
   logic tracking_s12;
   logic valid_s12;
 
   always_ff @(posedge clk) begin
-    group_sum_s12 <= group_sum;
+    group_sum_s12    <= group_sum;
+    group_cursor_s12 <= group_cursor;
     group_tr_s12  <= group_tr;
     group_err_s12 <= group_err;
     tracking_s12  <= tracking_s11;
@@ -212,49 +221,60 @@ module jw_cdr_detector
 
   // Add the groups, S12
   word_t  word_sum;
+  word_t  word_cursor;
   count_t word_tr;
   count_t word_err;
 
   always_comb begin
-    word_sum = '0;
-    word_tr  = '0;
-    word_err = '0;
+    word_sum    = '0;
+    word_cursor = '0;
+    word_tr     = '0;
+    word_err    = '0;
     for (int group = 0; group < N_GROUPS; group++) begin
-      word_sum = word_sum + word_t'(group_sum_s12[group]);
+      word_sum    = word_sum + word_t'(group_sum_s12[group]);
+      word_cursor = word_cursor + word_t'(group_cursor_s12[group]);
       word_tr  = word_tr + count_t'(group_tr_s12[group]);
       word_err = word_err + count_t'(group_err_s12[group]);
     end
   end
 
   word_t  word_sum_s13;
+  word_t  word_cursor_s13;
   count_t word_tr_s13;
   count_t word_err_s13;
   logic   tracking_s13;
   logic   valid_s13;
 
   always_ff @(posedge clk) begin
-    word_sum_s13 <= word_sum;
+    word_sum_s13    <= word_sum;
+    word_cursor_s13 <= word_cursor;
     word_tr_s13  <= word_tr;
     word_err_s13 <= word_err;
     tracking_s13 <= tracking_s12;
   end
 
   // Normalize by the leading one of the count, S13
-  // The top bits of the wide value only repeat its sign, because |P| is bounded by PD_W.
+  // The top bits of the wide values only repeat their sign, because |P| and |Q| are bounded by
+  // PD_W.
   shift_t count_msb;
   shift_t norm_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   norm_t norm_wide;
+  norm_t cursor_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [PD_W-1:0] pd;
+  logic signed [PD_W-1:0] cursor;
 
   assign count_msb = leading_one(word_tr_s13);
   assign norm_shift = (count_msb < shift_t'(CDR_NORM_MSB_MIN)) ? shift_t'(CDR_NORM_MSB_MIN) : count_msb;
   assign norm_wide = (norm_t'(word_sum_s13) <<< CDR_NORM_SHIFT) >>> norm_shift;
   assign pd = (word_tr_s13 == '0) ? '0 : norm_wide[PD_W-1:0];
+  assign cursor_wide = (norm_t'(word_cursor_s13) <<< CDR_NORM_SHIFT) >>> norm_shift;
+  assign cursor = (word_tr_s13 == '0) ? '0 : cursor_wide[PD_W-1:0];
 
   always_ff @(posedge clk) begin
     pd_o        <= pd;
+    q_o         <= cursor;
     tr_count_o  <= word_tr_s13;
     err_count_o <= word_err_s13;
     tracking_o  <= tracking_s13;
