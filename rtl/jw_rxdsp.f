@@ -29,6 +29,7 @@ jw_dfe_prefix.sv
 jw_dfe.sv
 jw_cdr_delay.sv
 jw_cdr_detector.sv
+jw_cdr_freq.sv
 jw_cdr_loop.sv
 jw_cdr_lock.sv
 jw_cdr.sv

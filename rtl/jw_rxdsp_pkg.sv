@@ -70,11 +70,18 @@ package jw_rxdsp_pkg;
   localparam int CDR_NORM_SHIFT = 6;
   localparam int CDR_NORM_MSB_MIN = 3;
   localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
-  localparam int PULL_W = PD_W + 2;
 
   // Frequency detector widths
+  // A sub-window holds 2**FD_SHIFT_MAX cycles at most, whatever fd_m_shift and the gear add up to.
   localparam int FD_SHIFT_W = 3;
   localparam int FD_GEAR_W = 3;
+  localparam int FD_SHIFT_MAX = 7;
+  localparam int FD_SCALED_W = 16;
+  localparam int FD_PRODUCT_W = 2 * FD_SCALED_W;
+
+  // Phase slew after a dropped capture, 16 cycles of 4 steps
+  localparam int CDR_SLEW_CYCLES = 16;
+  localparam int CDR_SLEW_STEP = 4;
 
   // Integrator sum width
   // The sum f1 of the frequency integrator and its movement past the clamp share this width,

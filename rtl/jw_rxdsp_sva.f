@@ -13,6 +13,7 @@ sva/jw_ffe_adapt_checker.sv
 sva/jw_dfe_checker.sv
 sva/jw_cdr_checker.sv
 sva/jw_cdr_detector_checker.sv
+sva/jw_cdr_freq_checker.sv
 sva/jw_cdr_align_checker.sv
 sva/jw_front_sat_checker.sv
 sva/jw_agc_sat_checker.sv

@@ -10,6 +10,7 @@ jw_apb_regs.sv
 jw_cdr.sv
 jw_cdr_delay.sv
 jw_cdr_detector.sv
+jw_cdr_freq.sv
 jw_cdr_lock.sv
 jw_cdr_loop.sv
 jw_csa_tree.sv
@@ -49,6 +50,7 @@ sva/jw_apb_map_pkg.sv
 sva/jw_apb_checker.sv
 sva/jw_cdr_checker.sv
 sva/jw_cdr_detector_checker.sv
+sva/jw_cdr_freq_checker.sv
 sva/jw_cdr_align_checker.sv
 sva/jw_dfe_checker.sv
 sva/jw_ffe_adapt_checker.sv

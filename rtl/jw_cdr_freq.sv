@@ -1,0 +1,468 @@
+// CDR rotational frequency detector
+
+module jw_cdr_freq
+  import jw_rxdsp_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         enable_i,
+    input  logic                         acq_enable_i,
+    input  logic                         captured_i,
+    input  logic                         slewing_i,
+    input  logic        [FD_SHIFT_W-1:0] m_shift_i,
+    input  logic        [ FD_GEAR_W-1:0] last_gear_i,
+    input  logic        [           3:0] window_i,
+    input  logic        [           2:0] mean_shift_i,
+    input  logic        [           4:0] gain_i,
+    input  logic        [           3:0] shift_i,
+    input  logic        [          15:0] hyst_i,
+    input  logic        [           3:0] gear_turns_i,
+    input  logic        [           3:0] capture_count_i,
+    input  logic        [           3:0] q_frac_i,
+    input  logic                         ok_i,
+    input  logic signed [      PD_W-1:0] pd_i,
+    input  logic signed [      PD_W-1:0] q_i,
+    output logic                         drive_valid_o,
+    output logic signed [    FREQ_W-1:0] drive_o,
+    output logic                         capture_o,
+    output logic        [ FD_GEAR_W-1:0] gear_o,
+    output logic                         running_o
+);
+
+  localparam int SUM_W = PD_W + FD_SHIFT_MAX;
+  localparam int ACC_W = PD_W + FD_SHIFT_MAX;
+  localparam int CYCLE_W = FD_SHIFT_MAX;
+  localparam int COUNT_W = FD_SHIFT_MAX + 1;
+  localparam int GS_W = $clog2(FD_SHIFT_MAX + 1);
+  localparam int CENTRED_W = PD_W + 1;
+  localparam int WINDOW_W = 16;
+  localparam int NET_W = WINDOW_W + 1;
+  localparam int RUN_W = 4;
+  localparam int PEAK_TEST_W = PD_W + 6;
+  localparam int DRIVE_SUM_W = FD_PRODUCT_W + 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [GS_W-1:0] gs_t;
+  typedef logic signed [PD_W-1:0] mean_t;
+  typedef logic signed [CENTRED_W-1:0] centred_t;
+  typedef logic signed [FD_SCALED_W-1:0] scaled_t;
+  typedef logic signed [FD_PRODUCT_W-1:0] product_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic signed [NET_W-1:0] net_t;
+  typedef logic [RUN_W-1:0] run_t;
+  typedef logic [FD_GEAR_W-1:0] gear_t;
+  typedef logic signed [PEAK_TEST_W-1:0] peak_test_t;
+  typedef logic signed [DRIVE_SUM_W-1:0] drive_sum_t;
+
+  localparam mean_t MEAN_MAX = mean_t'(2 ** (PD_W - 1) - 1);
+  localparam mean_t MEAN_MIN = -mean_t'(2 ** (PD_W - 1));
+  localparam centred_t SCALED_MAX = centred_t'(2 ** (FD_SCALED_W - 1) - 1);
+  localparam drive_sum_t DRIVE_MAX = drive_sum_t'(2 ** (FREQ_W - 1) - 1);
+
+  // Finished sub-window
+  typedef struct packed {
+    logic valid;
+    sum_t p;
+    sum_t q;
+    count_t n;
+    gs_t gs;
+  } sub_window_t;
+
+  // Mean-removed sub-window average
+  typedef struct packed {
+    logic valid;
+    centred_t pc;
+    centred_t qc;
+    mean_t qa;
+    mean_t mq;
+  } vector_t;
+
+  // Scaled vector
+  typedef struct packed {
+    logic valid;
+    scaled_t ps;
+    scaled_t qs;
+    mean_t qa;
+    mean_t mq;
+  } scaled_vector_t;
+
+  // Cross products of consecutive vectors
+  typedef struct packed {
+    logic valid;
+    product_t a;
+    product_t b;
+  } products_t;
+
+  // Run only while acquiring and not slewing
+  logic run;
+
+  assign run = enable_i && acq_enable_i && !captured_i && !slewing_i;
+
+  // Register the input, F0
+  logic  in_run_f0;
+  logic  in_ok_f0;
+  mean_t in_p_f0;
+  mean_t in_q_f0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run_f0 <= 1'b0;
+      in_ok_f0  <= 1'b0;
+      in_p_f0   <= '0;
+      in_q_f0   <= '0;
+    end else if (!run) begin
+      in_run_f0 <= 1'b0;
+      in_ok_f0  <= 1'b0;
+      in_p_f0   <= '0;
+      in_q_f0   <= '0;
+    end else begin
+      in_run_f0 <= 1'b1;
+      in_ok_f0  <= ok_i;
+      in_p_f0   <= pd_i;
+      in_q_f0   <= q_i;
+    end
+  end
+
+  // Accumulate the sub-window, F1
+  gear_t gear_q;
+  cycle_t cycle_q;
+  sum_t sum_p_q;
+  sum_t sum_q_q;
+  count_t n_ok_q;
+  sub_window_t end_f1;
+
+  logic [GS_W:0] gs_sum;
+  gs_t gs;
+  cycle_t cycle_last;
+  sum_t sum_p_next;
+  sum_t sum_q_next;
+  count_t n_ok_next;
+  logic sub_end;
+
+  assign gs_sum = (GS_W + 1)'(m_shift_i) + (GS_W + 1)'(gear_q);
+  assign gs = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
+  assign cycle_last = ~(cycle_t'('1) << gs);
+  assign sum_p_next = sum_p_q + (in_ok_f0 ? sum_t'(in_p_f0) : '0);
+  assign sum_q_next = sum_q_q + (in_ok_f0 ? sum_t'(in_q_f0) : '0);
+  assign n_ok_next = n_ok_q + count_t'(in_ok_f0);
+  assign sub_end = in_run_f0 && (cycle_q >= cycle_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      sum_p_q <= '0;
+      sum_q_q <= '0;
+      n_ok_q  <= '0;
+      end_f1  <= '0;
+    end else if (!run) begin
+      cycle_q <= '0;
+      sum_p_q <= '0;
+      sum_q_q <= '0;
+      n_ok_q  <= '0;
+      end_f1  <= '0;
+    end else if (sub_end) begin
+      cycle_q <= '0;
+      sum_p_q <= '0;
+      sum_q_q <= '0;
+      n_ok_q  <= '0;
+      end_f1  <= '{valid: 1'b1, p: sum_p_next, q: sum_q_next, n: n_ok_next, gs: gs};
+    end else begin
+      if (in_run_f0) begin
+        cycle_q <= cycle_q + 1'b1;
+        sum_p_q <= sum_p_next;
+        sum_q_q <= sum_q_next;
+        n_ok_q  <= n_ok_next;
+      end
+      end_f1.valid <= 1'b0;
+    end
+  end
+
+  // Average and remove the running means, F2
+  // The mean registers hold 2**fd_mean_shift times the mean, and a sub-window with fewer than
+  // half of its cycles informative is dropped here. The average and the mean are clamped to
+  // the range of P, because a sub-window that a step down of the gear shortened holds more words
+  // than its length, and a smaller fd_mean_shift written while the detector runs leaves the mean
+  // register above it.
+  function automatic mean_t clamp_mean(input acc_t value);
+    mean_t result;
+    result = mean_t'(value);
+    if (value > acc_t'(MEAN_MAX)) begin
+      result = MEAN_MAX;
+    end
+    if (value < acc_t'(MEAN_MIN)) begin
+      result = MEAN_MIN;
+    end
+    return result;
+  endfunction
+
+  acc_t acc_p_q;
+  acc_t acc_q_q;
+  logic init_q;
+  vector_t vector_f2;
+
+  logic [COUNT_W:0] half_count;
+  logic usable;
+  mean_t average_p;
+  mean_t average_q;
+  mean_t mean_p;
+  mean_t mean_q;
+  centred_t centred_p;
+  centred_t centred_q;
+
+  sum_t average_p_wide;
+  sum_t average_q_wide;
+  acc_t mean_p_wide;
+  acc_t mean_q_wide;
+
+  assign half_count = {end_f1.n, 1'b0};
+  assign usable = end_f1.valid && (half_count >= ((COUNT_W + 1)'(1) << end_f1.gs));
+  assign average_p_wide = end_f1.p >>> end_f1.gs;
+  assign average_q_wide = end_f1.q >>> end_f1.gs;
+  assign average_p = clamp_mean(acc_t'(average_p_wide));
+  assign average_q = clamp_mean(acc_t'(average_q_wide));
+  assign mean_p_wide = acc_p_q >>> mean_shift_i;
+  assign mean_q_wide = acc_q_q >>> mean_shift_i;
+  assign mean_p = clamp_mean(mean_p_wide);
+  assign mean_q = clamp_mean(mean_q_wide);
+  assign centred_p = centred_t'(average_p) - centred_t'(mean_p);
+  assign centred_q = centred_t'(average_q) - centred_t'(mean_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_p_q   <= '0;
+      acc_q_q   <= '0;
+      init_q    <= 1'b0;
+      vector_f2 <= '0;
+    end else if (!run) begin
+      acc_p_q   <= '0;
+      acc_q_q   <= '0;
+      init_q    <= 1'b0;
+      vector_f2 <= '0;
+    end else if (usable && !init_q) begin
+      acc_p_q         <= acc_t'(average_p) <<< mean_shift_i;
+      acc_q_q         <= acc_t'(average_q) <<< mean_shift_i;
+      init_q          <= 1'b1;
+      vector_f2.valid <= 1'b0;
+    end else if (usable) begin
+      acc_p_q   <= acc_p_q + acc_t'(average_p) - acc_t'(mean_p);
+      acc_q_q   <= acc_q_q + acc_t'(average_q) - acc_t'(mean_q);
+      vector_f2 <= '{valid: 1'b1, pc: centred_p, qc: centred_q, qa: average_q, mq: mean_q};
+    end else begin
+      vector_f2.valid <= 1'b0;
+    end
+  end
+
+  // Scale to the multiplier width, F3
+  function automatic scaled_t saturate_scaled(input centred_t value);
+    scaled_t result;
+    result = scaled_t'(value);
+    if (value > SCALED_MAX) begin
+      result = scaled_t'(SCALED_MAX);
+    end
+    if (value < -SCALED_MAX) begin
+      result = scaled_t'(-SCALED_MAX);
+    end
+    return result;
+  endfunction
+
+  scaled_vector_t scaled_f3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scaled_f3 <= '0;
+    end else if (!run) begin
+      scaled_f3 <= '0;
+    end else begin
+      scaled_f3.valid <= vector_f2.valid;
+      scaled_f3.ps    <= saturate_scaled(vector_f2.pc >>> shift_i);
+      scaled_f3.qs    <= saturate_scaled(vector_f2.qc >>> shift_i);
+      scaled_f3.qa    <= vector_f2.qa;
+      scaled_f3.mq    <= vector_f2.mq;
+    end
+  end
+
+  // Multiply, count turns and judge the window, F4
+  scaled_t prev_p_q;
+  scaled_t prev_q_q;
+  logic have_prev_q;
+  logic sign_p_q;
+  logic sign_q_q;
+  net_t net_q;
+  logic double_q;
+  window_t window_count_q;
+  mean_t peak_q;
+  run_t capture_run_q;
+  products_t products_f4;
+  logic capture_q;
+
+  // Take a vector with a previous one
+  logic step;
+  product_t product_a;
+  product_t product_b;
+
+  assign step = scaled_f3.valid && have_prev_q;
+  assign product_a = prev_p_q * scaled_f3.qs;
+  assign product_b = prev_q_q * scaled_f3.ps;
+
+  // Find the quadrant change with hysteresis
+  // The quadrant index {sq, sp ^ sq} runs 0, 1, 2, 3 counter-clockwise from the first quadrant.
+  logic signed [FD_SCALED_W:0] hyst;
+  logic signed [FD_SCALED_W:0] scaled_p;
+  logic signed [FD_SCALED_W:0] scaled_q;
+  logic sign_p_next;
+  logic sign_q_next;
+  logic [1:0] quadrant;
+  logic [1:0] quadrant_next;
+  logic [1:0] delta;
+  net_t net_next;
+  logic double_next;
+
+  assign hyst = $signed({1'b0, hyst_i});
+  assign scaled_p = (FD_SCALED_W + 1)'(scaled_f3.ps);
+  assign scaled_q = (FD_SCALED_W + 1)'(scaled_f3.qs);
+  assign sign_p_next = (scaled_p > hyst) ? 1'b0 : (scaled_p < -hyst) ? 1'b1 : sign_p_q;
+  assign sign_q_next = (scaled_q > hyst) ? 1'b0 : (scaled_q < -hyst) ? 1'b1 : sign_q_q;
+  assign quadrant = {sign_q_q, sign_p_q ^ sign_q_q};
+  assign quadrant_next = {sign_q_next, sign_p_next ^ sign_q_next};
+  assign delta = quadrant_next - quadrant;
+  assign net_next = (delta == 2'd1) ? net_q + 1'b1 : (delta == 2'd3) ? net_q - 1'b1 : net_q;
+  assign double_next = double_q || (delta == 2'd2);
+
+  // Decide at the window end
+  window_t window_next;
+  logic window_end;
+  net_t net_size;
+  logic gear_top;
+  logic fast;
+  logic slow;
+  peak_test_t cursor_test;
+  peak_test_t peak_test;
+  logic cursor_ok;
+  logic pass;
+  logic gear_down;
+  logic gear_up;
+  logic [RUN_W:0] capture_run_next;
+  logic [RUN_W:0] capture_need;
+
+  assign window_next = window_count_q + 1'b1;
+  assign window_end = step && (window_next >= (window_t'(1) << window_i));
+  assign net_size = net_next[NET_W-1] ? -net_next : net_next;
+  assign gear_top = gear_q == last_gear_i;
+  assign fast = double_next;
+  assign slow = (net_size <= net_t'(gear_turns_i)) && !double_next;
+  assign cursor_test = peak_test_t'(scaled_f3.mq) <<< 4;
+  assign peak_test = peak_test_t'(peak_q) * peak_test_t'({1'b0, q_frac_i});
+  assign cursor_ok = cursor_test >= peak_test;
+  assign pass = gear_top && (net_size < net_t'(4)) && !double_next && cursor_ok;
+  assign gear_down = fast && (gear_q != '0);
+  assign gear_up = !gear_down && slow && (gear_q < last_gear_i);
+  assign capture_run_next = (RUN_W + 1)'(capture_run_q) + 1'b1;
+  assign capture_need = (capture_count_i == '0) ? (RUN_W + 1)'(1) : (RUN_W + 1)'(capture_count_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_p_q       <= '0;
+      prev_q_q       <= '0;
+      have_prev_q    <= 1'b0;
+      sign_p_q       <= 1'b0;
+      sign_q_q       <= 1'b0;
+      peak_q         <= '0;
+      products_f4    <= '0;
+      net_q          <= '0;
+      double_q       <= 1'b0;
+      window_count_q <= '0;
+      gear_q         <= '0;
+      capture_run_q  <= '0;
+      capture_q      <= 1'b0;
+    end else if (!run) begin
+      prev_p_q       <= '0;
+      prev_q_q       <= '0;
+      have_prev_q    <= 1'b0;
+      sign_p_q       <= 1'b0;
+      sign_q_q       <= 1'b0;
+      peak_q         <= '0;
+      products_f4    <= '0;
+      net_q          <= '0;
+      double_q       <= 1'b0;
+      window_count_q <= '0;
+      gear_q         <= '0;
+      capture_run_q  <= '0;
+      capture_q      <= 1'b0;
+    end else begin
+      products_f4.valid <= 1'b0;
+      capture_q <= 1'b0;
+      if (scaled_f3.valid) begin
+        prev_p_q    <= scaled_f3.ps;
+        prev_q_q    <= scaled_f3.qs;
+        have_prev_q <= 1'b1;
+        if (gear_q != '0 && scaled_f3.qa > peak_q) begin
+          peak_q <= scaled_f3.qa;
+        end
+      end
+      if (scaled_f3.valid && !have_prev_q) begin
+        sign_p_q <= scaled_f3.ps < 0;
+        sign_q_q <= scaled_f3.qs < 0;
+      end
+      if (step) begin
+        products_f4 <= '{valid: 1'b1, a: product_a, b: product_b};
+        sign_p_q <= sign_p_next;
+        sign_q_q <= sign_q_next;
+      end
+      if (window_end) begin
+        net_q <= '0;
+        double_q <= 1'b0;
+        window_count_q <= '0;
+        if (gear_down) begin
+          gear_q <= gear_q - 1'b1;
+        end else if (gear_up) begin
+          gear_q <= gear_q + 1'b1;
+        end
+        if (pass && !gear_down && !gear_up) begin
+          capture_run_q <= (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
+        end else begin
+          capture_run_q <= '0;
+        end
+        capture_q <= pass && (capture_run_next >= capture_need);
+      end else if (step) begin
+        net_q <= net_next;
+        double_q <= double_next;
+        window_count_q <= window_next;
+      end
+    end
+  end
+
+  // Form the drive, F5
+  // -rsh(F, s) equals (b - a + 2**(s-1) - 1) >>> s for s > 0 and b - a for s = 0, so the
+  // negation and the rounding share the one carry chain of the difference.
+  drive_sum_t round_term;
+  drive_sum_t negated;
+  drive_sum_t shifted;
+  logic signed [FREQ_W-1:0] drive;
+
+  assign round_term = (gain_i == '0) ? '0 : (drive_sum_t'(1) <<< (gain_i - 1'b1)) - 1'b1;
+  assign negated = drive_sum_t'(products_f4.b) - drive_sum_t'(products_f4.a) + round_term;
+  assign shifted = negated >>> gain_i;
+  assign drive = (shifted > DRIVE_MAX) ? FREQ_W'(DRIVE_MAX) :
+      (shifted < -DRIVE_MAX) ? FREQ_W'(-DRIVE_MAX) : FREQ_W'(shifted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drive_valid_o <= 1'b0;
+      drive_o       <= '0;
+    end else if (!run) begin
+      drive_valid_o <= 1'b0;
+      drive_o       <= '0;
+    end else begin
+      drive_valid_o <= products_f4.valid;
+      drive_o       <= products_f4.valid ? drive : '0;
+    end
+  end
+
+  assign capture_o = capture_q;
+  assign gear_o    = gear_q;
+  assign running_o = in_run_f0;
+
+endmodule

@@ -1,0 +1,147 @@
+// CDR frequency detector checker
+
+module jw_cdr_freq_checker
+  import jw_rxdsp_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           run,
+    input logic        [   FD_GEAR_W-1:0] last_gear_i,
+    input logic        [             4:0] gain_i,
+    input logic        [   FD_GEAR_W-1:0] gear_q,
+    input logic                           window_end,
+    input logic                           pass,
+    input logic                           capture_q,
+    input logic                           in_run_f0,
+    input logic                           init_q,
+    input logic                           have_prev_q,
+    input logic signed [        PD_W-1:0] peak_q,
+    input logic                           end_valid,
+    input logic        [  FD_SHIFT_MAX:0] end_n,
+    input logic        [             2:0] end_gs,
+    input logic                           vector_valid,
+    input logic                           scaled_valid,
+    input logic signed [ FD_SCALED_W-1:0] scaled_p,
+    input logic signed [ FD_SCALED_W-1:0] scaled_q,
+    input logic                           products_valid,
+    input logic signed [FD_PRODUCT_W-1:0] product_a,
+    input logic signed [FD_PRODUCT_W-1:0] product_b,
+    input logic                           drive_valid_o,
+    input logic signed [      FREQ_W-1:0] drive_o
+);
+
+  localparam int WIDE_W = 40;
+  localparam logic signed [FD_SCALED_W-1:0] SCALED_MAX = FD_SCALED_W'(2 ** (FD_SCALED_W - 1) - 1);
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam wide_t DRIVE_MAX = wide_t'(2 ** (FREQ_W - 1) - 1);
+
+  // Form -rsh(a - b, fd_gain) in wide arithmetic, rounded as the loop filter rounds
+  wide_t difference;
+  wide_t half;
+  wide_t rounded;
+  wide_t expect_drive;
+
+  assign difference = wide_t'(product_a) - wide_t'(product_b);
+  assign half = (gain_i == '0) ? '0 : (wide_t'(1) <<< (gain_i - 5'd1));
+  assign rounded = -((difference + half) >>> gain_i);
+  assign expect_drive = (rounded > DRIVE_MAX) ? DRIVE_MAX :
+      (rounded < -DRIVE_MAX) ? -DRIVE_MAX : rounded;
+
+  // The assertions sample the asynchronous reset, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+  a_run_clear_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run |=> !in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && peak_q == '0
+      && !end_valid && !vector_valid && !scaled_valid && !products_valid && !capture_q
+      && !drive_valid_o && drive_o == '0)
+  else $error("frequency detector state left after a cycle with run clear");
+
+  a_gear_never_rises_above_last :
+  assert property (@(posedge clk) disable iff (!rst_n) gear_q > $past(
+      gear_q
+  ) |-> $past(
+      gear_q
+  ) < $past(
+      last_gear_i
+  ))
+  else $error("gear stepped up at or above fd_last_gear");
+
+  a_gear_steps_by_one_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      run
+  ) && gear_q != $past(
+      gear_q
+  ) |-> $past(
+      window_end
+  ) && ((gear_q == $past(
+      gear_q
+  ) + 1'b1) || (gear_q == $past(
+      gear_q
+  ) - 1'b1)))
+  else $error("gear changed outside a window end or by more than one");
+
+  a_capture_at_last_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q |-> $past(
+      window_end && pass && gear_q == last_gear_i
+  ))
+  else $error("capture pulse outside a passing window at the last gear");
+
+  a_sub_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> end_n <= (FD_SHIFT_MAX + 1)'(2 ** FD_SHIFT_MAX))
+  else $error("sub-window holds more than 128 words");
+
+  a_scaled_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scaled_valid |-> scaled_p <= SCALED_MAX && scaled_p >= -SCALED_MAX
+      && scaled_q <= SCALED_MAX && scaled_q >= -SCALED_MAX)
+  else $error("scaled vector outside -32767 to 32767");
+
+  a_peak_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_q >= 0)
+  else $error("Qpeak below 0");
+
+  a_drive_is_rounded_product :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && products_valid |=> drive_valid_o && wide_t'(drive_o) == $past(
+      expect_drive
+  ))
+  else $error("drive differs from -rsh(a - b, fd_gain) saturated");
+
+  a_drive_needs_products :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !products_valid |=> !drive_valid_o && drive_o == '0)
+  else $error("drive without cross products");
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run),
+    .last_gear_i   (last_gear_i),
+    .gain_i        (gain_i),
+    .gear_q        (gear_q),
+    .window_end    (window_end),
+    .pass          (pass),
+    .capture_q     (capture_q),
+    .in_run_f0     (in_run_f0),
+    .init_q        (init_q),
+    .have_prev_q   (have_prev_q),
+    .peak_q        (peak_q),
+    .end_valid     (end_f1.valid),
+    .end_n         (end_f1.n),
+    .end_gs        (end_f1.gs),
+    .vector_valid  (vector_f2.valid),
+    .scaled_valid  (scaled_f3.valid),
+    .scaled_p      (scaled_f3.ps),
+    .scaled_q      (scaled_f3.qs),
+    .products_valid(products_f4.valid),
+    .product_a     (products_f4.a),
+    .product_b     (products_f4.b),
+    .drive_valid_o (drive_valid_o),
+    .drive_o       (drive_o)
+);
