@@ -1258,8 +1258,8 @@ bit of the last lane of every S10 word, valid or not. ``rst_n`` clears them.
 ``x`` is 7-bit signed in half-LSB, and ``level`` and ``K`` are 8-bit signed,
 so a lane needs three products (``x[i]`` by the 9-bit factor ``A[i-1] +
 K[d[i]]``, ``x[i-1]`` by ``A[i]`` and ``x[i]`` by ``A[i]``). At 144 lanes
-``S`` and ``SQ`` fit in 23 bits and ``P`` and ``Q`` in 26 bits, so none of
-them wraps.
+``S`` and ``SQ`` fit in 23 bits and ``P`` and ``Q`` in ``PD_W`` = 23 bits,
+so none of them wraps.
 
 ``tracking`` is the detector form flag of the lock detector as it is in cycle
 ``t_m + 10`` (see Capture and lock). A term uses the symbols ``n`` and
@@ -1369,8 +1369,8 @@ counter. While ``slewing`` is set the proportional term is replaced by
 nor ``fterm``, and the frequency detector is stopped, so ``freq`` keeps its
 value and ``freq >= 0``, read in each slewing cycle, has the same result in
 all 16. The phase moves by 64 steps relative to the phase at ``freq``. At the
-reset ``freq_limit`` ``|inc|`` stays at or below 4.125 steps, so the clamp
-never acts during a slew.
+reset ``freq_limit`` ``|inc|`` stays at or below 4 steps, so the clamp never
+acts during a slew.
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1454,9 +1454,9 @@ cycles:
      - ``T + 5``
      - ``drive`` and ``drive_valid``
 
-In the rules below a name on the right is the register as it is in the
-cycle of the stage, and a name with a prime is the new value formed in that
-cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
+In the rules below every name read is the register as it is in the cycle
+of the stage, before that cycle's update, and a name with a prime is a new
+value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
 
 .. code-block:: text
 
@@ -1478,11 +1478,11 @@ cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
    F2:  usable = end.valid && 2*end.n >= 2**end.gs
         vec.valid = 0
         if usable:
-          pa = end.p >>> end.gs;  qa = end.q >>> end.gs
+          pa = satP(end.p >>> end.gs);  qa = satP(end.q >>> end.gs)
           if !init:
             acc_p = pa <<< ms;  acc_q = qa <<< ms;  init = 1
           else:
-            mp = acc_p >>> ms;  mq = acc_q >>> ms
+            mp = satP(acc_p >>> ms);  mq = satP(acc_q >>> ms)
             pc = pa - mp;  qc = qa - mq
             acc_p = acc_p + pc;  acc_q = acc_q + qc
             vec = {valid 1, pc, qc, qa, mq}
@@ -1491,21 +1491,21 @@ cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
                qs sat16(vec.qc >>> fd_shift), qa vec.qa, mq vec.mq}
 
    F4:  prod.valid = 0;  pulse = 0
+        if scl.valid:
+          pp = scl.ps;  pq = scl.qs
+          if g >= 1:  Qpeak = max(Qpeak, scl.qa)
         if scl.valid && !have_prev:
-          pp = scl.ps;  pq = scl.qs;  have_prev = 1
-          sp = scl.ps < 0;  sq = scl.qs < 0
+          sp = scl.ps < 0;  sq = scl.qs < 0;  have_prev = 1
         else if scl.valid:
           prod = {valid 1, a pp * scl.qs, b pq * scl.ps}
-          pp = scl.ps;  pq = scl.qs
           sp' = scl.ps > h ? 0 : scl.ps < -h ? 1 : sp
           sq' = scl.qs > h ? 0 : scl.qs < -h ? 1 : sq
           delta = (k(sp', sq') - k(sp, sq)) mod 4
           net' = net + (delta == 1 ? 1 : delta == 3 ? -1 : 0)
           double' = double || delta == 2
           sp = sp';  sq = sq'
-          if g >= 1:  Qpeak = max(Qpeak, scl.qa)
           if wcount + 1 >= 2**fd_window:
-            decide (below) with net' and double', and Qpeak before this vector
+            decide (below)
             net = 0;  double = 0;  wcount = 0
           else:
             net = net';  double = double';  wcount = wcount + 1
@@ -1526,6 +1526,7 @@ cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
 
 ``k(sp, sq)`` is the quadrant index of the signs (1 for negative) of the
 scaled pair: 0 for (0, 0), 1 for (1, 0), 2 for (1, 1) and 3 for (0, 1).
+``satP`` clamps to the range of ``PD_W`` bits, ``-2**22`` to ``2**22 - 1``.
 ``sat16`` clamps to -32767 to +32767, and ``sat`` clamps the drive to
 ``-(2**23 - 1)`` to ``2**23 - 1``. ``>>>`` is an arithmetic shift that
 rounds toward minus infinity, and ``rsh`` is the rounded shift of the loop
@@ -1545,7 +1546,11 @@ with more vectors than its new length ends with the next vector.
 
 ``sum_p`` and ``sum_q`` hold 128 values of ``P`` and the means keep
 ``2**ms`` times their value, so both are ``PD_W + 7`` bits wide and never
-wrap. ``mq`` is the mean of ``Q`` that was removed from the vector, so the
+wrap. ``satP`` acts on an average only where a step down of the gear or a
+smaller ``fd_m_shift`` has shortened the sub-window in progress below the
+cycles it already holds, so that it ends at once with more words than its
+new length, and on a mean only after a smaller ``fd_mean_shift`` was written
+while the detector ran. ``mq`` is the mean of ``Q`` that was removed from the vector, so the
 Q fraction test compares the mean cursor sum at the window end with
 ``Qpeak`` as it was before that vector. ``Qpeak`` collects the sub-window
 averages of ``Q`` at gears 1 and above, where a sub-window spans enough of

@@ -66,6 +66,7 @@ module jw_cdr
   // Detect the phase error, S10 to S14
   logic                           lock_detector_tracking;
   logic signed [        PD_W-1:0] detector_loop_pd_s14;
+  logic signed [        PD_W-1:0] detector_freq_q_s14;
   logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s14;
   logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s14;
   logic                           detector_loop_tracking_s14;
@@ -86,27 +87,54 @@ module jw_cdr
       .sat_lane_i (sat_lane_i),
       .tables_i   (tables_i),
       .pd_o       (detector_loop_pd_s14),
+      .q_o        (detector_freq_q_s14),
       .tr_count_o (detector_loop_tr_count_s14),
       .err_count_o(detector_loop_err_count_s14),
       .tracking_o (detector_loop_tracking_s14),
       .valid_o    (detector_loop_valid_s14)
   );
 
+  // Detect the frequency error, S15 to S20
+  logic                     lock_freq_captured;
+  logic                     lock_freq_slewing;
+  logic                     loop_ok_s14;
+  logic                     freq_loop_drive_valid;
+  logic signed [FREQ_W-1:0] freq_loop_drive;
+  logic                     freq_lock_capture;
+
+  jw_cdr_freq u_freq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable_i       (cfg_i.cdr_enable),
+      .acq_enable_i   (cfg_i.cdr_acq_enable),
+      .captured_i     (lock_freq_captured),
+      .slewing_i      (lock_freq_slewing),
+      .m_shift_i      (cfg_i.fd_m_shift),
+      .last_gear_i    (cfg_i.fd_last_gear),
+      .window_i       (cfg_i.fd_window),
+      .mean_shift_i   (cfg_i.fd_mean_shift),
+      .gain_i         (cfg_i.fd_gain),
+      .shift_i        (cfg_i.fd_shift),
+      .hyst_i         (cfg_i.fd_hyst),
+      .gear_turns_i   (cfg_i.fd_gear_turns),
+      .capture_count_i(cfg_i.fd_capture_count),
+      .q_frac_i       (cfg_i.fd_q_frac),
+      .ok_i           (loop_ok_s14),
+      .pd_i           (detector_loop_pd_s14),
+      .q_i            (detector_freq_q_s14),
+      .drive_valid_o  (freq_loop_drive_valid),
+      .drive_o        (freq_loop_drive),
+      .capture_o      (freq_lock_capture),
+      .gear_o         (fd_gear_o),
+      .running_o      (fd_running_o)
+  );
+
   // Run the loop filter, S14 to S15
-  // The word's ok flag is read only by the saturation checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           loop_ok_s14;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [        PH_W-1:0] loop_phase_inc_s15;
   logic                           loop_lock_ok_s15;
   logic        [LANE_COUNT_W-1:0] loop_lock_err_count_s15;
   logic signed [      FREQ_W-1:0] loop_lock_freq_s15;
-  logic                           loop_lock_turn_s15;
-  logic signed [      PULL_W-1:0] loop_lock_pull_s15;
   logic signed [      CLIP_W-1:0] loop_lock_clip_s15;
-  logic                           loop_lock_down_s15;
-  logic                           lock_loop_sweep_up;
-  logic                           lock_loop_captured;
 
   jw_cdr_loop #(
       .LANE_COUNT_W(LANE_COUNT_W)
@@ -124,16 +152,15 @@ module jw_cdr
       .kp_gain_i       (cfg_i.cdr_kp_gain),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),
-      .sweep_step_i    (16'(0)),
-      .sweep_limit_i   (cfg_i.cdr_freq_limit),
-      .capture_frac_i  (4'(0)),
       .valid_i         (detector_loop_valid_s14),
       .pd_sum_i        (detector_loop_pd_s14),
       .tr_count_i      (detector_loop_tr_count_s14),
       .err_count_i     (detector_loop_err_count_s14),
       .tracking_i      (detector_loop_tracking_s14),
-      .captured_i      (lock_loop_captured),
-      .sweep_up_i      (lock_loop_sweep_up),
+      .captured_i      (lock_freq_captured),
+      .slewing_i       (lock_freq_slewing),
+      .drive_valid_i   (freq_loop_drive_valid),
+      .drive_i         (freq_loop_drive),
       .ok_o            (loop_ok_s14),
       .inc_o           (loop_phase_inc_s15),
       .freq_o          (freq_o),
@@ -141,9 +168,6 @@ module jw_cdr
       .lock_ok_o       (loop_lock_ok_s15),
       .lock_err_count_o(loop_lock_err_count_s15),
       .lock_freq_o     (loop_lock_freq_s15),
-      .lock_turn_o     (loop_lock_turn_s15),
-      .lock_down_o     (loop_lock_down_s15),
-      .lock_pull_o     (loop_lock_pull_s15),
       .lock_clip_o     (loop_lock_clip_s15)
   );
 
@@ -169,24 +193,20 @@ module jw_cdr
       .ok_i             (loop_lock_ok_s15),
       .err_count_i      (loop_lock_err_count_s15),
       .freq_i           (loop_lock_freq_s15),
-      .turn_i           (loop_lock_turn_s15),
-      .down_i           (loop_lock_down_s15),
-      .pull_i           (loop_lock_pull_s15),
       .clip_i           (loop_lock_clip_s15),
-      .captured_o       (lock_loop_captured),
+      .fd_capture_i     (freq_lock_capture),
+      .captured_o       (lock_freq_captured),
       .tracking_o       (lock_detector_tracking),
       .lock_o           (lock_o),
       .lock_lost_o      (lock_lost_o),
       .restore_o        (restore_o),
-      .sweep_up_o       (lock_loop_sweep_up)
+      .first_capture_o  (first_capture_o),
+      .slewing_o        (lock_freq_slewing)
   );
 
-  assign captured_o = lock_loop_captured;
-  assign first_capture_o = 1'b0;
-  assign fd_gear_o = '0;
-  assign fd_running_o = 1'b0;
-  assign slewing_o = 1'b0;
+  assign captured_o = lock_freq_captured;
   assign tracking_o = lock_detector_tracking;
+  assign slewing_o  = lock_freq_slewing;
 
   // Accumulate the phase, S16
   // Only the reset of both pins clears the phase, so a data-path reset alone holds pi_code.

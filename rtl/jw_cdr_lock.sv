@@ -23,64 +23,51 @@ module jw_cdr_lock
     input  logic                           ok_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic signed [      FREQ_W-1:0] freq_i,
-    input  logic                           turn_i,
-    input  logic                           down_i,
-    input  logic signed [      PULL_W-1:0] pull_i,
     input  logic signed [      CLIP_W-1:0] clip_i,
+    input  logic                           fd_capture_i,
     output logic                           captured_o,
     output logic                           tracking_o,
     output logic                           lock_o,
     output logic                           lock_lost_o,
     output logic                           restore_o,
-    output logic                           sweep_up_o
+    output logic                           first_capture_o,
+    output logic                           slewing_o
 );
 
   localparam int RUN_W = 8;
   localparam int WORDS_W = 24;
   localparam int TEST_W = CNT_W + 3;
-  localparam int RES_W = CNT_W;
-  localparam int SUM_W = RES_W + 2;
+  localparam int CLIP_TOTAL_W = CNT_W;
+  localparam int SUM_W = CLIP_TOTAL_W + 2;
   localparam int MOVE_W = FREQ_W + 3;
   localparam int CHECK_W = SUM_W + 1;
   localparam int SCALE_W = WORDS_W + 32;
+  localparam int SLEW_W = $clog2(CDR_SLEW_CYCLES + 1);
 
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [WORDS_W-1:0] words_t;
   typedef logic [RUN_W-1:0] run_t;
   typedef logic signed [TEST_W-1:0] test_t;
-  typedef logic signed [RES_W-1:0] res_t;
+  typedef logic signed [CLIP_TOTAL_W-1:0] clip_total_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [MOVE_W-1:0] move_t;
   typedef logic signed [CHECK_W-1:0] check_t;
   typedef logic [SCALE_W-1:0] scale_t;
-  typedef logic [RES_W-1:0] bound_t;
-
-  localparam sum_t RES_MAX = sum_t'(2 ** (RES_W - 1) - 1);
-  localparam sum_t RES_MIN = -sum_t'(2 ** (RES_W - 1));
-  localparam sum_t CLIP_MAX = RES_MAX;
-  localparam sum_t CLIP_MIN = -RES_MAX;
-
-  function automatic res_t saturate(input sum_t value);
-    res_t result;
-    result = res_t'(value);
-    if (value > RES_MAX) begin
-      result = res_t'(RES_MAX);
-    end
-    if (value < RES_MIN) begin
-      result = res_t'(RES_MIN);
-    end
-    return result;
-  endfunction
+  typedef logic [CLIP_TOTAL_W-1:0] bound_t;
+  typedef logic [SLEW_W-1:0] slew_t;
 
   // The clamp totals saturate symmetrically, so that their magnitude always fits.
-  function automatic res_t saturate_clip(input sum_t value);
-    res_t result;
-    result = res_t'(value);
-    if (value > CLIP_MAX) begin
-      result = res_t'(CLIP_MAX);
+  localparam sum_t CLIP_MAX = sum_t'(2 ** (CLIP_TOTAL_W - 1) - 1);
+  localparam sum_t CLIP_MIN = -CLIP_MAX;
+
+  function automatic clip_total_t saturate(input sum_t value, input sum_t low, input sum_t high);
+    clip_total_t result;
+    result = clip_total_t'(value);
+    if (value > high) begin
+      result = clip_total_t'(high);
     end
-    if (value < CLIP_MIN) begin
-      result = res_t'(CLIP_MIN);
+    if (value < low) begin
+      result = clip_total_t'(low);
     end
     return result;
   endfunction
@@ -88,17 +75,13 @@ module jw_cdr_lock
   count_t window_count_q;
   words_t words_q;
   count_t err_total_q;
-  res_t res_q;
-  res_t fclip_q;
+  clip_total_t fclip_q;
   words_t words_total_q;
-  logic turn_seen_q;
-  logic down_turn_q;
   logic signed [FREQ_W-1:0] freq_start_q;
   run_t capture_run_q;
-  res_t capture_sum_q;
   run_t form_run_q;
   run_t lock_run_q;
-  res_t run_clip_q;
+  clip_total_t run_clip_q;
   words_t run_words_q;
   run_t capture_timer_q;
   run_t relock_timer_q;
@@ -108,6 +91,10 @@ module jw_cdr_lock
   logic lock_q;
   logic lock_lost_q;
   logic restore_q;
+  logic fresh_q;
+  logic first_capture_q;
+  logic slew_request_q;
+  slew_t slew_count_q;
 
   // Find the window end
   // A window also ends when lock_window shrinks below the cycles already counted.
@@ -125,48 +112,20 @@ module jw_cdr_lock
   words_t words_next;
   logic [CNT_W:0] err_total_sum;
   count_t err_total_next;
-  sum_t pull_term;
-  sum_t res_sum;
-  res_t res_next;
   sum_t fclip_sum;
   logic fclip_high;
   logic fclip_low;
-  res_t fclip_next;
+  clip_total_t fclip_next;
   words_t words_total_next;
-  logic turn_seen_next;
-  logic down_turn_next;
 
   assign words_next = (ok_i && (words_q != '1)) ? words_q + 1'b1 : words_q;
   assign err_total_sum = {1'b0, err_total_q} + (ok_i ? (CNT_W + 1)'(err_count_i) : '0);
   assign err_total_next = err_total_sum[CNT_W] ? '1 : err_total_sum[CNT_W-1:0];
-  assign pull_term = ok_i ? sum_t'(pull_i) : '0;
-  assign res_sum = sum_t'(res_q) + pull_term;
-  assign res_next = saturate(res_sum);
   assign fclip_sum = sum_t'(fclip_q) + sum_t'(clip_i);
   assign fclip_high = fclip_sum > CLIP_MAX;
   assign fclip_low = fclip_sum < CLIP_MIN;
-  assign fclip_next = saturate_clip(fclip_sum);
+  assign fclip_next = saturate(fclip_sum, CLIP_MIN, CLIP_MAX);
   assign words_total_next = (ok_i && (words_total_q != '1)) ? words_total_q + 1'b1 : words_total_q;
-  assign turn_seen_next = turn_seen_q || turn_i;
-  assign down_turn_next = down_turn_q || (turn_i && down_i);
-
-  // Add the window to the capture run sum
-  // The three sums for a free, a high and a low window total run in parallel with the
-  // saturation test of the window total, so the judging path holds one carry chain.
-  sum_t run_free_sum;
-  sum_t run_high_sum;
-  sum_t run_low_sum;
-  sum_t run_sum;
-  res_t run_sum_next;
-  logic run_positive;
-
-  assign run_free_sum = sum_t'(capture_sum_q) + sum_t'(res_q) + pull_term;
-  assign run_high_sum = sum_t'(capture_sum_q) + RES_MAX;
-  assign run_low_sum = sum_t'(capture_sum_q) + RES_MIN;
-  assign run_sum = (res_sum > RES_MAX) ? run_high_sum : (res_sum < RES_MIN) ? run_low_sum :
-      run_free_sum;
-  assign run_sum_next = saturate(run_sum);
-  assign run_positive = !run_sum[SUM_W-1] && (run_sum != '0);
 
   // Judge the window
   // The error test compares the room left under lock_e_max, so it needs no saturated total.
@@ -177,7 +136,6 @@ module jw_cdr_lock
   logic  counted;
   logic  freq_ok;
   logic  err_ok;
-  logic  capture_ok;
   logic  good;
 
   assign err_room = test_t'(e_max_i) - test_t'(err_total_q) - (ok_i ? test_t'(err_count_i) : '0);
@@ -188,7 +146,6 @@ module jw_cdr_lock
   assign counted = words_next >= words_t'(min_words_i);
   assign freq_ok = move_high_sum[MOVE_W-1] && !move_low_sum[MOVE_W-1];
   assign err_ok = !err_room[TEST_W-1];
-  assign capture_ok = acq_enable_i ? !turn_seen_next : freq_ok;
   assign good = captured_q && tracking_q && freq_ok && err_ok;
 
   // Judge the clamp residue of the lock run
@@ -212,7 +169,7 @@ module jw_cdr_lock
   logic high_clip_ok;
   logic low_clip_ok;
   logic clip_ok;
-  res_t run_clip_next;
+  clip_total_t run_clip_next;
 
   assign scale_shift = $signed({1'b0, clip_shift_i}) - $signed({1'b0, ki_shift_i});
   assign scaled_words = scale_shift[5] ? scale_t'(words_total_next) >> (-scale_shift) :
@@ -239,22 +196,21 @@ module jw_cdr_lock
 
   always_comb begin
     if (fclip_high) begin
-      run_clip_next = saturate_clip(run_high_clip);
+      run_clip_next = saturate(run_high_clip, CLIP_MIN, CLIP_MAX);
     end else if (fclip_low) begin
-      run_clip_next = saturate_clip(run_low_clip);
+      run_clip_next = saturate(run_low_clip, CLIP_MIN, CLIP_MAX);
     end else begin
-      run_clip_next = saturate_clip(run_free_clip);
+      run_clip_next = saturate(run_free_clip, CLIP_MIN, CLIP_MAX);
     end
   end
 
   // Count the runs of a counted window
-  // A count of 0 acts as 1 because run + 1 is never below 1. With acquisition on, the
-  // capture run ends at lock_count windows and captures only on a positive run sum. A lock run
-  // that reaches lock_count sets cdr_lock only with c_ok, and restarts either way.
+  // A count of 0 acts as 1 because run + 1 is never below 1. With acquisition on, capture comes
+  // from the frequency detector and the capture run stays at 0. A lock run that reaches
+  // lock_count sets cdr_lock only with c_ok, and restarts either way.
   logic score;
   logic capture_step;
   logic capture_end;
-  logic capture_flip;
   logic form_active;
   logic form_flip;
   logic lock_step;
@@ -265,9 +221,8 @@ module jw_cdr_lock
   run_t lock_limit;
 
   assign score = judge && counted;
-  assign capture_step = score && !captured_q && capture_ok;
+  assign capture_step = score && !captured_q && !acq_enable_i && freq_ok;
   assign capture_end = capture_step && (int'(capture_run_q) + 1 >= int'(lock_count_i));
-  assign capture_flip = capture_end && (!acq_enable_i || run_positive);
   assign form_active = score && captured_q && !tracking_q && acq_enable_i;
   assign form_flip = form_active && err_ok && (int'(form_run_q) + 1 >= int'(form_count_i));
   assign lock_step = score && (lock_q ? !good : good);
@@ -276,6 +231,13 @@ module jw_cdr_lock
   assign lock_flip = lock_reach && (lock_q || clip_ok);
   assign lock_extend = lock_step && !lock_reach;
   assign run_extend = lock_extend && !lock_q;
+
+  // Take a capture of the frequency detector in any enabled cycle
+  logic fd_take;
+  logic capture_set;
+
+  assign fd_take = enable_i && acq_enable_i && fd_capture_i && !captured_q;
+  assign capture_set = fd_take || capture_end;
 
   // Advance the timeouts on every judging cycle
   // A judging cycle that sets captured or cdr_lock expires neither timer, because what the
@@ -293,18 +255,13 @@ module jw_cdr_lock
   assign relock_timing = judge && acq_enable_i && relock_on_q && !captured_q;
   assign capture_expire = capture_timing && !lock_rise && capture_timeout_i != '0
       && (int'(capture_timer_q) + 1 >= int'(capture_timeout_i));
-  assign relock_expire = relock_timing && !capture_flip && relock_timeout_i != '0
+  assign relock_expire = relock_timing && !capture_set && relock_timeout_i != '0
       && (int'(relock_timer_q) + 1 >= int'(relock_timeout_i));
 
-  // Request a bank restore
-  // A window with a turn of the sweep to downward restores the committed banks, so that no
-  // downward pass runs on adapted banks. The window after any request counts as turned, because
-  // the adapted banks still feed the detector until the restore reaches it.
-  logic down_restore;
+  // Request a bank restore, and a slew after a dropped capture
   logic restore_request;
 
-  assign down_restore = judge && acq_enable_i && down_turn_next;
-  assign restore_request = capture_expire || relock_expire || down_restore;
+  assign restore_request = capture_expire || relock_expire;
 
   // Change the detector state
   // Loss of lock and a capture timeout take precedence over the form run.
@@ -318,7 +275,7 @@ module jw_cdr_lock
   always_comb begin
     captured_next = captured_q;
     tracking_next = tracking_q;
-    if (capture_flip) begin
+    if (capture_set) begin
       captured_next = 1'b1;
     end
     if (form_flip) begin
@@ -334,7 +291,7 @@ module jw_cdr_lock
   logic run_restart;
 
   assign capture_change = (captured_next != captured_q) || (tracking_next != tracking_q);
-  assign run_restart = (judge && capture_change) || (!acq_enable_i && !tracking_q);
+  assign run_restart = capture_change || (!acq_enable_i && !tracking_q);
 
   // Register the window totals
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,37 +299,25 @@ module jw_cdr_lock
       window_count_q <= '0;
       words_q        <= '0;
       err_total_q    <= '0;
-      res_q          <= '0;
       fclip_q        <= '0;
-      turn_seen_q    <= 1'b0;
-      down_turn_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (!enable_i) begin
       window_count_q <= '0;
       words_q        <= '0;
       err_total_q    <= '0;
-      res_q          <= '0;
       fclip_q        <= '0;
-      turn_seen_q    <= 1'b0;
-      down_turn_q    <= 1'b0;
       freq_start_q   <= '0;
     end else if (window_last) begin
       window_count_q <= '0;
       words_q        <= '0;
       err_total_q    <= '0;
-      res_q          <= '0;
       fclip_q        <= '0;
-      turn_seen_q    <= restore_request;
-      down_turn_q    <= 1'b0;
       freq_start_q   <= freq_i;
     end else begin
       window_count_q <= window_count_q + 1'b1;
       words_q        <= words_next;
       err_total_q    <= err_total_next;
-      res_q          <= res_next;
       fclip_q        <= fclip_next;
-      turn_seen_q    <= turn_seen_next;
-      down_turn_q    <= down_turn_next;
     end
   end
 
@@ -381,23 +326,17 @@ module jw_cdr_lock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_run_q <= '0;
-      capture_sum_q <= '0;
       form_run_q    <= '0;
       lock_run_q    <= '0;
     end else if (!enable_i) begin
       capture_run_q <= '0;
-      capture_sum_q <= '0;
       form_run_q    <= '0;
       lock_run_q    <= '0;
     end else begin
       if (run_restart || (score && !captured_q && (!capture_step || capture_end))) begin
         capture_run_q <= '0;
-        capture_sum_q <= '0;
       end else if (capture_step) begin
         capture_run_q <= capture_run_q + 1'b1;
-        if (acq_enable_i) begin
-          capture_sum_q <= run_sum_next;
-        end
       end
       if (run_restart || (form_active && (!err_ok || form_flip))) begin
         form_run_q <= '0;
@@ -434,7 +373,9 @@ module jw_cdr_lock
   end
 
   // Register the timers
-  // The timers stop at their top value, so a timeout lowered below them expires at once.
+  // The timers stop at their top value, so a timeout lowered below them expires at once. A
+  // capture of the frequency detector restarts the capture timer and stops the relock timer in
+  // any cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_timer_q <= '0;
@@ -444,8 +385,8 @@ module jw_cdr_lock
       capture_timer_q <= '0;
       relock_timer_q  <= '0;
       relock_on_q     <= 1'b0;
-    end else if (judge) begin
-      if (capture_flip) begin
+    end else begin
+      if (capture_set) begin
         capture_timer_q <= '0;
       end else if (capture_timing && capture_timer_q != '1) begin
         capture_timer_q <= capture_timer_q + 1'b1;
@@ -453,7 +394,7 @@ module jw_cdr_lock
       if (lock_fall) begin
         relock_on_q    <= 1'b1;
         relock_timer_q <= '0;
-      end else if (capture_flip || relock_expire) begin
+      end else if (capture_set || relock_expire) begin
         relock_on_q <= 1'b0;
       end else if (relock_timing && relock_timer_q != '1) begin
         relock_timer_q <= relock_timer_q + 1'b1;
@@ -483,28 +424,59 @@ module jw_cdr_lock
     end else if (!enable_i) begin
       captured_q <= 1'b0;
       lock_q     <= 1'b0;
-    end else if (judge) begin
+    end else begin
       captured_q <= captured_next;
-      lock_q     <= lock_q ^ lock_flip;
+      if (judge) begin
+        lock_q <= lock_q ^ lock_flip;
+      end
     end
   end
 
-  // Pulse on loss of lock and on a bank restore
+  // Mark the first capture after the enable or a restore
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_lost_q <= 1'b0;
-      restore_q   <= 1'b0;
-    end else begin
-      lock_lost_q <= lock_fall;
-      restore_q   <= restore_request;
+      fresh_q <= 1'b1;
+    end else if (!enable_i || restore_request) begin
+      fresh_q <= 1'b1;
+    end else if (capture_set) begin
+      fresh_q <= 1'b0;
     end
   end
 
-  assign captured_o  = captured_q;
-  assign tracking_o  = tracking_q;
-  assign lock_o      = lock_q;
-  assign lock_lost_o = lock_lost_q;
-  assign restore_o   = restore_q;
-  assign sweep_up_o  = lock_fall && acq_enable_i;
+  // Pulse on loss of lock, a bank restore, a slew request and the first capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_lost_q     <= 1'b0;
+      restore_q       <= 1'b0;
+      slew_request_q  <= 1'b0;
+      first_capture_q <= 1'b0;
+    end else begin
+      lock_lost_q     <= lock_fall;
+      restore_q       <= restore_request;
+      slew_request_q  <= capture_expire;
+      first_capture_q <= capture_set && fresh_q;
+    end
+  end
+
+  // Count the slew down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_count_q <= '0;
+    end else if (!enable_i) begin
+      slew_count_q <= '0;
+    end else if (slew_request_q) begin
+      slew_count_q <= slew_t'(CDR_SLEW_CYCLES);
+    end else if (slew_count_q != '0) begin
+      slew_count_q <= slew_count_q - 1'b1;
+    end
+  end
+
+  assign captured_o      = captured_q;
+  assign tracking_o      = tracking_q;
+  assign lock_o          = lock_q;
+  assign lock_lost_o     = lock_lost_q;
+  assign restore_o       = restore_q;
+  assign first_capture_o = first_capture_q;
+  assign slewing_o       = slew_count_q != '0;
 
 endmodule

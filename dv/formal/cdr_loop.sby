@@ -1,13 +1,18 @@
 # CDR phase step and frequency integrator limit, N_LANES = 16
 #
-# The detector and the lock detector are cut, so the loop filter sees any detector output and
-# any capture state. The induction needs two steps, from the loop input through the registered
-# terms of the increment to the phase accumulator; depth 4 leaves a margin. A second loop filter
-# on free inputs checks where the sweep starts and its first direction, and a checker bound into
-# both loop filters checks that the movement past the clamp (clip) is 0 unless the clamp acted
-# and has the sign of the limit it set. A lock detector on free loop terms, outside the CDR and
-# left uncut, checks the saturating totals of clip over the window and the lock run and the
-# frequency test of the window.
+# The detector, the frequency detector and the lock detector are cut, so the loop filter sees
+# any detector output, any drive and any capture and slew state. The induction needs two steps,
+# from the loop input through the registered terms of the increment to the phase accumulator;
+# depth 4 leaves a margin. A second loop filter on free inputs checks that acquisition starts
+# from 0, that the integrator moves only by the drive in acquisition and not at all during a
+# slew, and that a slew steps by at most 4 steps against the sign of freq, and a checker bound
+# into both loop filters checks that the movement past the clamp (clip) is 0 unless the clamp
+# acted and has the sign of the limit it set. A lock detector on free loop terms, outside the
+# CDR and left uncut, checks the saturating totals of clip over the window and the lock run and
+# the frequency test of the window. A frequency detector on free inputs, also uncut, checks
+# that a cycle without run clears it, that the gear steps by one at a window end and never
+# above fd_last_gear, that capture comes only from a passing window at the last gear, and that
+# the drive is the rounded, negated and saturated cross product.
 
 [tasks]
 prove
@@ -17,13 +22,13 @@ cover
 prove: mode prove
 cover: mode cover
 prove: depth 4
-cover: depth 8
+cover: depth 12
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_cdr*.sv jw_cdr_loop_formal.sv jw_cdr_lock_formal.sv jw_cdr_formal.sv
+read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_cdr*.sv jw_cdr_loop_formal.sv jw_cdr_lock_formal.sv jw_cdr_freq_formal.sv jw_cdr_formal.sv
 cutpoint jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_* jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_loop* %d
 prep -top jw_cdr_formal
 
@@ -31,4 +36,5 @@ prep -top jw_cdr_formal
 rtl
 dv/formal/jw_cdr_loop_formal.sv
 dv/formal/jw_cdr_lock_formal.sv
+dv/formal/jw_cdr_freq_formal.sv
 dv/formal/jw_cdr_formal.sv

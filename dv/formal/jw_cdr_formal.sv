@@ -24,14 +24,19 @@ module jw_cdr_formal
     input logic           [COUNT_W-1:0] loop_err_count_i,
     input logic                         loop_tracking_i,
     input logic                         loop_captured_i,
-    input logic                         loop_sweep_up_i,
+    input logic                         loop_slewing_i,
+    input logic                         loop_drive_valid_i,
+    input logic signed    [ FREQ_W-1:0] loop_drive_i,
     input logic                         lock_ok_i,
     input logic           [COUNT_W-1:0] lock_err_count_i,
     input logic signed    [ FREQ_W-1:0] lock_freq_i,
-    input logic                         lock_turn_i,
-    input logic                         lock_down_i,
-    input logic signed    [ PULL_W-1:0] lock_pull_i,
-    input logic signed    [ CLIP_W-1:0] lock_clip_i
+    input logic signed    [ CLIP_W-1:0] lock_clip_i,
+    input logic                         lock_fd_capture_i,
+    input logic                         fd_captured_i,
+    input logic                         fd_slewing_i,
+    input logic                         fd_ok_i,
+    input logic signed    [   PD_W-1:0] fd_pd_i,
+    input logic signed    [   PD_W-1:0] fd_q_i
 );
 
   localparam int STEP_MAX = PI_STEP_MAX * (2 ** PH_FRAC);
@@ -62,7 +67,11 @@ module jw_cdr_formal
       .freq_at_limit_o(),
       .lock_lost_o    (),
       .freq_o         (cdr_formal_freq),
-      .phase_o        (cdr_formal_phase)
+      .phase_o        (cdr_formal_phase),
+      .first_capture_o(),
+      .fd_gear_o      (),
+      .fd_running_o   (),
+      .slewing_o      ()
   );
 
   // Start from both resets
@@ -108,10 +117,9 @@ module jw_cdr_formal
     end
   end
 
-  // Drive a second loop filter from free detector and lock terms
-  logic loop_ok;
+  // Drive a second loop filter from free detector, lock and frequency detector terms
   logic signed [FREQ_W-1:0] loop_freq;
-  logic loop_turn;
+  logic signed [  PH_W-1:0] loop_inc;
 
   jw_cdr_loop #(
       .LANE_COUNT_W(COUNT_W)
@@ -129,66 +137,75 @@ module jw_cdr_formal
       .kp_gain_i       (cfg_i.cdr_kp_gain),
       .tr_min_i        (cfg_i.cdr_tr_min),
       .freq_limit_i    (cfg_i.cdr_freq_limit),
-      .sweep_step_i    (cfg_i.cdr_sweep_step),
-      .sweep_limit_i   (cfg_i.cdr_sweep_limit),
-      .capture_frac_i  (cfg_i.capture_frac),
       .valid_i         (loop_valid_i),
       .pd_sum_i        (loop_pd_i),
       .tr_count_i      (loop_tr_count_i),
       .err_count_i     (loop_err_count_i),
       .tracking_i      (loop_tracking_i),
       .captured_i      (loop_captured_i),
-      .sweep_up_i      (loop_sweep_up_i),
-      .ok_o            (loop_ok),
-      .inc_o           (),
+      .slewing_i       (loop_slewing_i),
+      .drive_valid_i   (loop_drive_valid_i),
+      .drive_i         (loop_drive_i),
+      .ok_o            (),
+      .inc_o           (loop_inc),
       .freq_o          (loop_freq),
       .at_limit_o      (),
       .lock_ok_o       (),
       .lock_err_count_o(),
       .lock_freq_o     (),
-      .lock_turn_o     (loop_turn),
-      .lock_down_o     (),
-      .lock_pull_o     (),
       .lock_clip_o     ()
   );
 
-  // Follow the first enabled cycle
-  // The loop there takes no word, or a word with a detector sum of 0, so the next freq is known
-  // without a model of the integral term.
+  // Keep the terms of the cycle before
+  // A cycle whose freq lies within the limit of that cycle leaves freq unchanged when neither
+  // the integral term nor a drive acts, and a slew adds 4 steps against the sign of freq.
+  localparam int SLEW_STEP = CDR_SLEW_STEP * (2 ** PH_FRAC);
+  localparam int SLEW_LIMIT = 2 * SLEW_STEP;
+
+  logic signed [FREQ_W-1:0] limit;
   logic enable_q;
   logic first;
-  logic sweep_on;
-  logic signed [FREQ_W-1:0] limit;
-  logic signed [FREQ_W-1:0] sweep_top;
-  logic signed [FREQ_W-1:0] swept;
-  logic preset_held_q;
-  logic preset_swept_q;
-  logic signed [FREQ_W-1:0] preset_freq_q;
-  logic signed [FREQ_W-1:0] swept_freq_q;
+  logic in_limit;
+  logic first_acq_q;
+  logic held_q;
+  logic slew_q;
+  logic slew_small_q;
+  logic signed [FREQ_W-1:0] loop_freq_q;
+  logic signed [PH_W-1:0] slew_inc_q;
+  int slew_sum;
+
+  assign slew_sum = int'(loop_freq) + ((loop_freq >= 0) ? -SLEW_STEP : SLEW_STEP);
 
   assign first = cfg_i.cdr_enable && !enable_q;
-  assign sweep_on = cfg_i.cdr_acq_enable && !loop_captured_i && (cfg_i.cdr_sweep_step != '0);
+  assign in_limit = (loop_freq <= limit) && (loop_freq >= -limit);
   assign limit = FREQ_W'(cfg_i.cdr_freq_limit);
-  assign sweep_top = (cfg_i.cdr_sweep_limit < cfg_i.cdr_freq_limit) ?
-      FREQ_W'(cfg_i.cdr_sweep_limit) : limit;
-  assign swept = -sweep_top + FREQ_W'(cfg_i.cdr_sweep_step);
 
   always_ff @(posedge clk) begin
     enable_q <= rst_n && cfg_i.cdr_enable;
-    preset_held_q <= rst_n && first && cfg_i.cdr_acq_enable && !loop_ok;
-    preset_swept_q <= rst_n && first && sweep_on && loop_ok && (loop_pd_i == '0);
-    preset_freq_q <= -sweep_top;
-    swept_freq_q <= (swept > limit) ? limit : swept;
+    first_acq_q <= rst_n && first && cfg_i.cdr_acq_enable && !loop_captured_i
+        && !loop_drive_valid_i;
+    held_q <= rst_n && cfg_i.cdr_enable && in_limit && !loop_drive_valid_i
+        && (loop_slewing_i || (cfg_i.cdr_acq_enable && !loop_captured_i));
+    slew_q <= rst_n && cfg_i.cdr_enable && loop_slewing_i;
+    slew_small_q <= (int'(loop_freq) <= SLEW_LIMIT) && (int'(loop_freq) >= -SLEW_LIMIT);
+    slew_inc_q <= (slew_sum > STEP_MAX) ? PH_W'(STEP_MAX) : (slew_sum < -STEP_MAX) ?
+        -PH_W'(STEP_MAX) : PH_W'(slew_sum);
+    loop_freq_q <= loop_freq;
   end
 
-  // Start the sweep at the bottom, moving up, with no turn
+  // Start from 0, keep the integral term off in acquisition and during a slew, and bound the slew
   always_comb begin
-    if (started_q && rst_n && preset_held_q) begin
-      assert (loop_freq == preset_freq_q);
-      assert (!loop_turn);
+    if (started_q && rst_n && first_acq_q) begin
+      assert (loop_freq == '0);
     end
-    if (started_q && rst_n && preset_swept_q) begin
-      assert (loop_freq == swept_freq_q);
+    if (started_q && rst_n && held_q) begin
+      assert (loop_freq == loop_freq_q);
+    end
+    if (started_q && rst_n && slew_q && slew_small_q) begin
+      assert ((loop_inc <= PH_W'(SLEW_STEP)) && (loop_inc >= -PH_W'(SLEW_STEP)));
+    end
+    if (started_q && rst_n && slew_q) begin
+      assert (loop_inc == slew_inc_q);
     end
   end
 
@@ -215,16 +232,48 @@ module jw_cdr_formal
       .ok_i             (lock_ok_i),
       .err_count_i      (lock_err_count_i),
       .freq_i           (lock_freq_i),
-      .turn_i           (lock_turn_i),
-      .down_i           (lock_down_i),
-      .pull_i           (lock_pull_i),
       .clip_i           (lock_clip_i),
+      .fd_capture_i     (lock_fd_capture_i),
       .captured_o       (),
       .tracking_o       (),
       .lock_o           (),
       .lock_lost_o      (),
       .restore_o        (),
-      .sweep_up_o       ()
+      .first_capture_o  (),
+      .slewing_o        ()
+  );
+
+  // Drive a frequency detector from free detector terms
+  // The detector inside the CDR is cut, so this one carries the checks of jw_cdr_freq_formal.
+  logic fd_drive_valid;
+  logic fd_capture;
+  logic [FD_GEAR_W-1:0] fd_gear;
+
+  jw_cdr_freq u_freq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable_i       (cfg_i.cdr_enable),
+      .acq_enable_i   (cfg_i.cdr_acq_enable),
+      .captured_i     (fd_captured_i),
+      .slewing_i      (fd_slewing_i),
+      .m_shift_i      (cfg_i.fd_m_shift),
+      .last_gear_i    (cfg_i.fd_last_gear),
+      .window_i       (cfg_i.fd_window),
+      .mean_shift_i   (cfg_i.fd_mean_shift),
+      .gain_i         (cfg_i.fd_gain),
+      .shift_i        (cfg_i.fd_shift),
+      .hyst_i         (cfg_i.fd_hyst),
+      .gear_turns_i   (cfg_i.fd_gear_turns),
+      .capture_count_i(cfg_i.fd_capture_count),
+      .q_frac_i       (cfg_i.fd_q_frac),
+      .ok_i           (fd_ok_i),
+      .pd_i           (fd_pd_i),
+      .q_i            (fd_q_i),
+      .drive_valid_o  (fd_drive_valid),
+      .drive_o        (),
+      .capture_o      (fd_capture),
+      .gear_o         (fd_gear),
+      .running_o      ()
   );
 
   // Reach both wraps and both limits
@@ -238,8 +287,11 @@ module jw_cdr_formal
       cover (cdr_formal_freq == -freq_bound);
     end
     if (started_q && rst_n) begin
-      cover (preset_held_q && loop_freq != '0);
-      cover (preset_swept_q && loop_freq > preset_freq_q);
+      cover (slew_q && loop_inc != '0);
+      cover (held_q && loop_freq != '0);
+      cover (fd_drive_valid);
+      cover (fd_gear != '0);
+      cover (fd_capture);
     end
   end
 

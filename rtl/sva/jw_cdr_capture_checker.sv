@@ -7,13 +7,10 @@ module jw_cdr_capture_checker
     input logic                     rst_n,
     input logic                     enable_i,
     input logic                     acq_enable_i,
-    input logic        [       7:0] lock_count_i,
     input logic        [       4:0] ki_shift_i,
     input logic        [       4:0] clip_shift_i,
     input logic        [      23:0] freq_thr_i,
     input logic                     ok_i,
-    input logic                     turn_i,
-    input logic signed [PULL_W-1:0] pull_i,
     input logic signed [FREQ_W-1:0] freq_i,
     input logic signed [CLIP_W-1:0] clip_i,
     input logic                     window_last,
@@ -27,71 +24,28 @@ module jw_cdr_capture_checker
     input logic                     clip_ok,
     input logic                     run_extend,
     input logic                     restore_request,
-    input logic                     down_turn_next,
+    input logic                     fd_capture_i,
     input logic                     captured_q,
     input logic                     tracking_q,
     input logic                     lock_q,
     input logic                     lock_lost_o,
-    input logic                     restore_o
+    input logic                     restore_o,
+    input logic                     first_capture_o,
+    input logic                     slew_request_q
 );
 
   localparam int WIDE_W = 64;
-  localparam int RUN_W = 9;
-  localparam logic signed [WIDE_W-1:0] SMALL = WIDE_W'(2 ** 30);
 
-  // Follow the capture run with a wide sum of its own
-  // The run sum of the design saturates, so the sign is compared only while every total of
-  // the run stays small.
-  logic signed [WIDE_W-1:0] window_q;
-  logic signed [WIDE_W-1:0] window_total;
-  logic signed [WIDE_W-1:0] run_sum_q;
-  logic signed [WIDE_W-1:0] run_total;
-  logic [RUN_W-1:0] run_q;
-  logic turn_seen_q;
-  logic small_q;
-  logic clean;
-  logic run_step;
-  logic run_end;
-  logic expect_capture;
-
-  assign window_total = window_q + (ok_i ? WIDE_W'(pull_i) : '0);
-  assign run_total = run_sum_q + window_total;
-  assign clean = !(turn_seen_q || turn_i);
-  assign run_step = window_last && counted && !captured_q && clean;
-  assign run_end = run_step && (int'(run_q) + 1 >= int'(lock_count_i));
-  assign expect_capture = run_end && run_total > 0;
+  // Note a capture since the enable or the last restore request
+  logic seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_q    <= '0;
-      turn_seen_q <= 1'b0;
-    end else if (!enable_i) begin
-      window_q    <= '0;
-      turn_seen_q <= 1'b0;
-    end else if (window_last) begin
-      window_q    <= '0;
-      turn_seen_q <= restore_request;
-    end else begin
-      window_q    <= window_total;
-      turn_seen_q <= turn_seen_q || turn_i;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q     <= '0;
-      run_sum_q <= '0;
-      small_q   <= 1'b1;
-    end else if (!enable_i || !acq_enable_i || captured_q
-                 || (window_last && counted && (!clean || run_end))) begin
-      run_q     <= '0;
-      run_sum_q <= '0;
-      small_q   <= 1'b1;
-    end else if (run_step) begin
-      run_q <= run_q + 1'b1;
-      run_sum_q <= run_total;
-      small_q   <= small_q && (window_total < SMALL) && (window_total > -SMALL)
-          && (run_total < SMALL) && (run_total > -SMALL);
+      seen_q <= 1'b0;
+    end else if (!enable_i || restore_request) begin
+      seen_q <= 1'b0;
+    end else if (captured_q) begin
+      seen_q <= 1'b1;
     end
   end
 
@@ -168,20 +122,41 @@ module jw_cdr_capture_checker
       |=> !lock_q)
   else $error("lock declared without the frequency test and the residue test");
 
-  a_capture_needs_clean_window :
+  a_capture_from_fd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && acq_enable_i && !captured_q && !(window_last && counted && clean)
-      |=> !captured_q)
-  else $error("capture declared in the acquisition mode on a window with a turn");
+      enable_i && acq_enable_i && !captured_q && !fd_capture_i |=> !captured_q)
+  else $error("capture declared in the acquisition mode without the frequency detector");
 
-  a_capture_follows_run_sum :
+  a_fd_capture_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && acq_enable_i && !captured_q && run_end && small_q
-      && (window_total < SMALL) && (window_total > -SMALL)
-      |=> captured_q == $past(
-      expect_capture
-  ))
-  else $error("capture does not follow the sign of the run sum");
+      enable_i && acq_enable_i && !captured_q && fd_capture_i |=> captured_q)
+  else $error("capture pulse of the frequency detector was not taken");
+
+  a_capture_without_acq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && !acq_enable_i && !captured_q && !(window_last && counted && freq_ok)
+      |=> !captured_q)
+  else $error("capture declared without acquisition outside a judging cycle with f_ok");
+
+  a_first_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) first_capture_o == ($rose(
+      captured_q
+  ) && !seen_q))
+  else $error("first_capture differs from a capture after the enable or a restore");
+
+  a_dropped_capture_slews :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      enable_i
+  ) && $fell(
+      captured_q
+  ) |-> lock_lost_o != slew_request_q)
+  else $error("dropped capture without exactly one of a slew and LOCK_LOST");
+
+  a_slew_after_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_request_q |-> $fell(
+      captured_q
+  ) && restore_o)
+  else $error("slew requested without a capture timeout");
 
   a_tracking_needs_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,11 +165,11 @@ module jw_cdr_capture_checker
 
   a_state_changes_on_judge :
   assert property (@(posedge clk) disable iff (!rst_n) enable_i && !window_last |=> $stable(
-      captured_q
-  ) && $stable(
       lock_q
-  ))
-  else $error("capture or lock changed outside a judging cycle");
+  ) && (!$fell(
+      captured_q
+  )))
+  else $error("lock changed or capture dropped outside a judging cycle");
 
   a_drop_is_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -212,11 +187,6 @@ module jw_cdr_capture_checker
   ))
   else $error("restore requested outside a judging cycle with acquisition enabled");
 
-  a_down_turn_restores :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && acq_enable_i && window_last && down_turn_next |=> restore_o)
-  else $error("window with a turn to downward did not request a restore");
-
   a_restore_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) restore_o |=> !restore_o)
   else $error("restore request longer than one cycle");
@@ -229,13 +199,10 @@ bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
     .rst_n          (rst_n),
     .enable_i       (enable_i),
     .acq_enable_i   (acq_enable_i),
-    .lock_count_i   (lock_count_i),
     .ki_shift_i     (ki_shift_i),
     .clip_shift_i   (clip_shift_i),
     .freq_thr_i     (freq_thr_i),
     .ok_i           (ok_i),
-    .turn_i         (turn_i),
-    .pull_i         (pull_i),
     .freq_i         (freq_i),
     .clip_i         (clip_i),
     .window_last    (window_last),
@@ -249,10 +216,12 @@ bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
     .clip_ok        (clip_ok),
     .run_extend     (run_extend),
     .restore_request(restore_request),
-    .down_turn_next (down_turn_next),
+    .fd_capture_i   (fd_capture_i),
     .captured_q     (captured_q),
     .tracking_q     (tracking_q),
     .lock_q         (lock_q),
     .lock_lost_o    (lock_lost_o),
-    .restore_o      (restore_o)
+    .restore_o      (restore_o),
+    .first_capture_o(first_capture_o),
+    .slew_request_q (slew_request_q)
 );

@@ -14,8 +14,6 @@ module jw_cdr_checker
     input logic        [             4:0] ki_shift_i,
     input logic        [             4:0] acq_ki_shift_i,
     input logic        [      FREQ_W-2:0] freq_limit_i,
-    input logic        [            15:0] sweep_step_i,
-    input logic        [      FREQ_W-2:0] sweep_limit_i,
     input logic        [        PI_W-1:0] pi_code_i,
     input logic signed [      FREQ_W-1:0] freq_i,
     input logic signed [        PH_W-1:0] inc_i,
@@ -26,12 +24,14 @@ module jw_cdr_checker
     input logic                           at_limit_i,
     input logic                           valid_s14,
     input logic                           ok_s14,
-    input logic                           turn_s15,
     input logic signed [      CLIP_W-1:0] clip_s15,
     input logic signed [        PD_W-1:0] pd_s14,
     input logic        [LANE_COUNT_W-1:0] tr_count_s14,
     input logic                           tracking_s14,
-    input logic                           dir_q,
+    input logic                           slewing,
+    input logic                           drive_valid,
+    input logic signed [      FREQ_W-1:0] drive,
+    input logic                           fd_running,
     input jw_x_t       [     N_LANES-1:0] x_i,
     input jw_x_t       [     N_LANES-1:0] x_s10
 );
@@ -124,10 +124,11 @@ module jw_cdr_checker
   a_freq_zero_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> (freq_i == '0));
 
-  a_loss_sweeps_up :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i && $past(
+  a_loss_restarts_fd :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i && acq_enable_i && $past(
       acq_enable_i
-  ) |-> !dir_q);
+  ) && enable_i |-> !captured_i)
+  else $error("loss of lock with acquisition on left capture set");
 
   a_lock_lost_on_fall :
   assert property (@(posedge clk) disable iff (!rst_n) lock_lost_i |-> (lock_q && !lock_i));
@@ -186,50 +187,62 @@ module jw_cdr_checker
   end
 
   c_limit_with_jitter :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enable_i && at_limit_i && drive_q);
+  cover property (@(posedge clk) disable iff (!rst_n) enable_i && at_limit_i && drive_q);
 
-  // Follow the first enabled cycle
-  // A held word or a word with a detector sum of 0 leaves freq at a value known from the
-  // configuration alone.
-  logic first;
-  logic signed [FREQ_W-1:0] limit;
-  logic signed [FREQ_W-1:0] sweep_top;
-  logic signed [FREQ_W-1:0] swept;
+  // Start every acquisition from 0
+  // The disabled cycle before wrote 0, and neither the integral term nor a drive acts in the
+  // first enabled cycle of an acquisition.
   logic enable_q;
-  logic signed [FREQ_W-1:0] bottom_q;
-  logic signed [FREQ_W-1:0] swept_q;
-
-  assign first = enable_i && !enable_q;
-  assign limit = FREQ_W'(freq_limit_i);
-  assign sweep_top = (sweep_limit_i < freq_limit_i) ? FREQ_W'(sweep_limit_i) : limit;
-  assign swept = -sweep_top + FREQ_W'(sweep_step_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
-      bottom_q <= '0;
-      swept_q  <= '0;
     end else begin
       enable_q <= enable_i;
-      bottom_q <= -sweep_top;
-      swept_q  <= (swept > limit) ? limit : swept;
     end
   end
 
-  // Start the sweep at the bottom, moving up
-  a_preset_at_bottom :
+  a_first_from_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first && acq_enable_i && !ok_s14 |=> freq_i == bottom_q);
+      enable_i && !enable_q && acq_enable_i |=> freq_i == '0)
+  else $error("acquisition did not start from freq = 0");
 
-  a_preset_no_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first && acq_enable_i && !ok_s14 |=> !turn_s15);
+  // Slew for 16 cycles against the learned frequency
+  localparam logic signed [PH_W-1:0] SLEW_STEP = PH_W'(CDR_SLEW_STEP * (2 ** PH_FRAC));
 
-  a_first_sweep_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first && acq_enable_i && !captured_i && (sweep_step_i != '0) && ok_s14 && (pd_s14 == '0)
-      |=> freq_i == swept_q);
+  logic slew_expect;
+  logic signed [PH_W+1:0] slew_sum;
+  logic signed [PH_W-1:0] slew_inc;
+
+  assign slew_sum = (PH_W + 2)'(freq_i) + (freq_i >= 0 ? -(PH_W + 2)'(SLEW_STEP) :
+      (PH_W + 2)'(SLEW_STEP));
+  assign slew_inc = (slew_sum > (PH_W + 2)'(PHASE_STEP_MAX)) ? PHASE_STEP_MAX :
+      (slew_sum < -(PH_W + 2)'(PHASE_STEP_MAX)) ? -PHASE_STEP_MAX : PH_W'(slew_sum);
+  assign slew_expect = enable_i && slewing;
+
+  a_slew_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable_i) $rose(
+      slewing
+  ) |-> slewing [* CDR_SLEW_CYCLES] ##1 !slewing)
+  else $error("slew does not last CDR_SLEW_CYCLES cycles");
+
+  a_slew_step :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_expect |=> inc_i == $past(slew_inc))
+  else $error("slew step is not 4 steps against the sign of freq");
+
+  a_slew_holds_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_expect |=> !enable_i || freq_i == $past(
+      freq_i
+  ))
+  else $error("integrator moved during a slew");
+
+  a_slew_stops_fd :
+  assert property (@(posedge clk) disable iff (!rst_n) slewing |-> !drive_valid)
+  else $error("frequency detector drive during a slew");
+
+  a_captured_stops_fd :
+  assert property (@(posedge clk) disable iff (!rst_n) captured_i ##1 captured_i |-> !fd_running)
+  else $error("frequency detector ran while captured");
 
   // Follow the integrator sum f1 with a rounding shift of its own
   localparam int WIDE_W = 40;
@@ -239,20 +252,19 @@ module jw_cdr_checker
   logic [4:0] int_shift;
   wide_t int_half;
   wide_t int_term;
-  wide_t sweep_term;
-  wide_t freq_base;
+  wide_t drive_term;
+  logic int_on;
   wide_t f1;
   wide_t f1_clamped;
 
   assign int_shift = tracking_s14 ? ki_shift_i : acq_ki_shift_i;
   assign int_half = (int_shift == '0) ? '0 : (wide_t'(1) <<< (int_shift - 5'd1));
   assign int_term = (wide_t'(pd_s14) + int_half) >>> int_shift;
-  assign sweep_term = !(acq_enable_i && !captured_i) ? '0 :
-      (!first && dir_q) ? -wide_t'(sweep_step_i) : wide_t'(sweep_step_i);
-  assign freq_base = (first && acq_enable_i) ? -wide_t'(sweep_top) : wide_t'(freq_i);
-  assign f1 = freq_base + (ok_s14 ? int_term + sweep_term : '0);
-  assign f1_clamped = (f1 > wide_t'(limit)) ? wide_t'(limit) :
-      (f1 < -wide_t'(limit)) ? -wide_t'(limit) : f1;
+  assign int_on = ok_s14 && !slewing && (captured_i || !acq_enable_i);
+  assign drive_term = drive_valid ? wide_t'(drive) : '0;
+  assign f1 = wide_t'(freq_i) + (int_on ? int_term : '0) + drive_term;
+  assign f1_clamped = (f1 > wide_t'(freq_limit_i)) ? wide_t'(freq_limit_i) :
+      (f1 < -wide_t'(freq_limit_i)) ? -wide_t'(freq_limit_i) : f1;
 
   // Clamp f1 into freq and register what the clamp took away
   a_freq_is_clamped_sum :
@@ -281,8 +293,6 @@ bind jw_cdr jw_cdr_checker #(
     .ki_shift_i    (cfg_i.cdr_ki_shift),
     .acq_ki_shift_i(cfg_i.cdr_acq_ki_shift),
     .freq_limit_i  (cfg_i.cdr_freq_limit),
-    .sweep_step_i  (16'(0)),
-    .sweep_limit_i (cfg_i.cdr_freq_limit),
     .pi_code_i     (pi_code_o),
     .freq_i        (freq_o),
     .inc_i         (loop_phase_inc_s15),
@@ -293,12 +303,14 @@ bind jw_cdr jw_cdr_checker #(
     .at_limit_i    (freq_at_limit_o),
     .valid_s14     (detector_loop_valid_s14),
     .ok_s14        (loop_ok_s14),
-    .turn_s15      (loop_lock_turn_s15),
     .clip_s15      (loop_lock_clip_s15),
     .pd_s14        (detector_loop_pd_s14),
     .tr_count_s14  (detector_loop_tr_count_s14),
     .tracking_s14  (detector_loop_tracking_s14),
-    .dir_q         (u_loop.dir_q),
+    .slewing       (lock_freq_slewing),
+    .drive_valid   (freq_loop_drive_valid),
+    .drive         (freq_loop_drive),
+    .fd_running    (fd_running_o),
     .x_i           (x_i),
     .x_s10         (delay_detector_x_s10)
 );
