@@ -96,6 +96,55 @@ module jw_cdr_freq
     product_t b;
   } products_t;
 
+  // Shift by explicit stages
+  // Every variable shift of the detector is built from fixed stages, so that synthesis cannot
+  // share its shifter with a loop filter shift that is never active in the same cycle. Such a
+  // shared shifter would join the drive path to the integrator path in one cycle.
+  function automatic acc_t shift_acc_right(input acc_t value, input logic [2:0] amount);
+    acc_t result;
+    result = value;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic acc_t shift_acc_left(input acc_t value, input logic [2:0] amount);
+    acc_t result;
+    result = value;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (amount[stage]) begin
+        result = result <<< (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic centred_t shift_centred_right(input centred_t value, input logic [3:0] amount);
+    centred_t result;
+    result = value;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic drive_sum_t shift_drive_right(input drive_sum_t value,
+                                                   input logic [4:0] amount);
+    drive_sum_t result;
+    result = value;
+    for (int stage = 0; stage < 5; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
   // Run only while acquiring and not slewing
   logic run;
 
@@ -144,7 +193,12 @@ module jw_cdr_freq
 
   assign gs_sum = (GS_W + 1)'(m_shift_i) + (GS_W + 1)'(gear_q);
   assign gs = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
-  assign cycle_last = ~(cycle_t'('1) << gs);
+  always_comb begin
+    for (int bit_index = 0; bit_index < CYCLE_W; bit_index++) begin
+      cycle_last[bit_index] = bit_index < int'(gs);
+    end
+  end
+
   assign sum_p_next = sum_p_q + (in_ok_f0 ? sum_t'(in_p_f0) : '0);
   assign sum_q_next = sum_q_q + (in_ok_f0 ? sum_t'(in_q_f0) : '0);
   assign n_ok_next = n_ok_q + count_t'(in_ok_f0);
@@ -204,6 +258,7 @@ module jw_cdr_freq
   vector_t vector_f2;
 
   logic [COUNT_W:0] half_count;
+  logic [COUNT_W:0] sub_length;
   logic usable;
   mean_t average_p;
   mean_t average_q;
@@ -218,13 +273,19 @@ module jw_cdr_freq
   acc_t mean_q_wide;
 
   assign half_count = {end_f1.n, 1'b0};
-  assign usable = end_f1.valid && (half_count >= ((COUNT_W + 1)'(1) << end_f1.gs));
-  assign average_p_wide = end_f1.p >>> end_f1.gs;
-  assign average_q_wide = end_f1.q >>> end_f1.gs;
+  always_comb begin
+    for (int bit_index = 0; bit_index <= COUNT_W; bit_index++) begin
+      sub_length[bit_index] = bit_index == int'(end_f1.gs);
+    end
+  end
+
+  assign usable = end_f1.valid && (half_count >= sub_length);
+  assign average_p_wide = shift_acc_right(end_f1.p, end_f1.gs);
+  assign average_q_wide = shift_acc_right(end_f1.q, end_f1.gs);
   assign average_p = clamp_mean(acc_t'(average_p_wide));
   assign average_q = clamp_mean(acc_t'(average_q_wide));
-  assign mean_p_wide = acc_p_q >>> mean_shift_i;
-  assign mean_q_wide = acc_q_q >>> mean_shift_i;
+  assign mean_p_wide = shift_acc_right(acc_p_q, mean_shift_i);
+  assign mean_q_wide = shift_acc_right(acc_q_q, mean_shift_i);
   assign mean_p = clamp_mean(mean_p_wide);
   assign mean_q = clamp_mean(mean_q_wide);
   assign centred_p = centred_t'(average_p) - centred_t'(mean_p);
@@ -242,8 +303,8 @@ module jw_cdr_freq
       init_q    <= 1'b0;
       vector_f2 <= '0;
     end else if (usable && !init_q) begin
-      acc_p_q         <= acc_t'(average_p) <<< mean_shift_i;
-      acc_q_q         <= acc_t'(average_q) <<< mean_shift_i;
+      acc_p_q         <= shift_acc_left(acc_t'(average_p), mean_shift_i);
+      acc_q_q         <= shift_acc_left(acc_t'(average_q), mean_shift_i);
       init_q          <= 1'b1;
       vector_f2.valid <= 1'b0;
     end else if (usable) begin
@@ -277,8 +338,8 @@ module jw_cdr_freq
       scaled_f3 <= '0;
     end else begin
       scaled_f3.valid <= vector_f2.valid;
-      scaled_f3.ps    <= saturate_scaled(vector_f2.pc >>> shift_i);
-      scaled_f3.qs    <= saturate_scaled(vector_f2.qc >>> shift_i);
+      scaled_f3.ps    <= saturate_scaled(shift_centred_right(vector_f2.pc, shift_i));
+      scaled_f3.qs    <= saturate_scaled(shift_centred_right(vector_f2.qc, shift_i));
       scaled_f3.qa    <= vector_f2.qa;
       scaled_f3.mq    <= vector_f2.mq;
     end
@@ -333,6 +394,7 @@ module jw_cdr_freq
 
   // Decide at the window end
   window_t window_next;
+  window_t window_length;
   logic window_end;
   net_t net_size;
   logic gear_top;
@@ -348,13 +410,27 @@ module jw_cdr_freq
   logic [RUN_W:0] capture_need;
 
   assign window_next = window_count_q + 1'b1;
-  assign window_end = step && (window_next >= (window_t'(1) << window_i));
+  always_comb begin
+    for (int bit_index = 0; bit_index < WINDOW_W; bit_index++) begin
+      window_length[bit_index] = bit_index == int'(window_i);
+    end
+  end
+
+  assign window_end = step && (window_next >= window_length);
   assign net_size = net_next[NET_W-1] ? -net_next : net_next;
   assign gear_top = gear_q == last_gear_i;
   assign fast = double_next;
   assign slow = (net_size <= net_t'(gear_turns_i)) && !double_next;
   assign cursor_test = peak_test_t'(scaled_f3.mq) <<< 4;
-  assign peak_test = peak_test_t'(peak_q) * peak_test_t'({1'b0, q_frac_i});
+  always_comb begin
+    peak_test = '0;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      if (q_frac_i[bit_index]) begin
+        peak_test = peak_test + (peak_test_t'(peak_q) <<< bit_index);
+      end
+    end
+  end
+
   assign cursor_ok = cursor_test >= peak_test;
   assign pass = gear_top && (net_size < net_t'(4)) && !double_next && cursor_ok;
   assign gear_down = fast && (gear_q != '0);
@@ -442,9 +518,14 @@ module jw_cdr_freq
   drive_sum_t shifted;
   logic signed [FREQ_W-1:0] drive;
 
-  assign round_term = (gain_i == '0) ? '0 : (drive_sum_t'(1) <<< (gain_i - 1'b1)) - 1'b1;
+  always_comb begin
+    for (int bit_index = 0; bit_index < DRIVE_SUM_W; bit_index++) begin
+      round_term[bit_index] = bit_index + 1 < int'(gain_i);
+    end
+  end
+
   assign negated = drive_sum_t'(products_f4.b) - drive_sum_t'(products_f4.a) + round_term;
-  assign shifted = negated >>> gain_i;
+  assign shifted = shift_drive_right(negated, gain_i);
   assign drive = (shifted > DRIVE_MAX) ? FREQ_W'(DRIVE_MAX) :
       (shifted < -DRIVE_MAX) ? FREQ_W'(-DRIVE_MAX) : FREQ_W'(shifted);
 
