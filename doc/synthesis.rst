@@ -209,13 +209,13 @@ are in picoseconds at the slow corner.
      - +57
      - +50
    * - ``jw_cdr``
-     - N_LANES = 16
-     - 18,927
-     - 782
-     - 2,369
-     - +116
-     - +26
-     - +70
+     - N_LANES = 16, ``SYN_ABC_LIGHT``
+     - 40,381
+     - 2,476
+     - 5,267
+     - +46
+     - +83
+     - +1,921
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -244,8 +244,7 @@ are in picoseconds at the slow corner.
 The 144-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
 syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 6 minutes) on the
 revision with the clamp residue of the lock run and the restore at a
-downward turn, and the 16-lane row with ``syn/synth.sh jw_cdr
-rtl/jw_rxdsp.f N_LANES=16`` on an earlier revision. The 7-cycle delay of
+downward turn, before the frequency detector replaced the sweep. The 7-cycle delay of
 ``x`` holds 7,056 of the 11,738 flops. The loop registers the shifted
 proportional and integral terms at ``t_m + 14`` and clamps the phase
 increment from those registers in ``t_m + 15``, and it forms the integrator
@@ -262,6 +261,23 @@ these two changes gave 170,978 cells and +331 ps, +82 ps and +132 ps. Every
 path into the lock detector keeps at least +394 ps, from ``cdr_ki_shift``
 through the residue test (a ``report_checks`` on the buffered netlist of
 the same run).
+
+The 16-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16`` on this revision, with the
+cursor sum ``Q`` and the frequency detector. The worst register-to-register
+path runs from ``factor_before_s11`` to ``group_cursor_s12`` (+46 ps), the
+cursor group sum beside the group sum of ``P``, and the worst input path from
+``fd_gain`` through the rounding, the staged shift and the saturation of the
+drive to its register (+83 ps). Inside the frequency detector the worst path
+ends in the mean registers at F2 (+545 ps), the cross products keep +624 ps
+and the drive +660 ps, the loop filter keeps +1,038 ps and the lock detector
++346 ps (a ``report_checks`` to the registers of each unit on the buffered
+netlist of the same run). The frequency detector builds every variable shift
+from fixed stages and its Q fraction product from shifted terms. With plain
+shift operators Yosys shared the drive shifter with the integral shift of
+the loop filter, because the two are never active in the same cycle, and the
+shared shifter joined the cross products to the integrator in one cycle
+(-533 ps).
 
 The units below changed after the run of their row.
 
@@ -288,11 +304,12 @@ The units below changed after the run of their row.
    * - ``jw_agc_baseline``
      - the shared clamp and lane-group adder trees
    * - ``jw_apb_regs``
-     - the reset copies, the new CDR gain fields, and new reset values of the
-       CDR gains, the upward sweep and the lock detector
+     - the reset copies, the new CDR gain fields, new reset values of the
+       CDR gains and the lock detector, and the frequency detector registers
+       in place of the sweep registers
    * - ``jw_cdr``
-     - at 144 lanes the upward sweep, and at 16 lanes also the detector on
-       the FFE input and the final gains
+     - at 144 lanes the cursor sum ``Q``, the frequency detector, the slew
+       and the capture of the lock detector in place of the sweep
    * - ``jw_output``
      - the PRBS loss flag, now raised in the cycle that judges the word
 

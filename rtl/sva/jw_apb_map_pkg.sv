@@ -27,7 +27,7 @@ package jw_apb_map_pkg;
     if (word >= 'h200 && word <= 'h224) return 2'b10;
     if (word >= 'h280 && word <= 'h2A4) return 2'b11;
     if (word >= 'h300 && word <= 'h31C) return 2'b10;
-    if (word == 'h430 || word == 'h434) return 2'b11;
+    if (word == 'h430 || word == 'h434 || word == 'h440) return 2'b11;
     if (word == 'h420) return 2'b00;
     if (word >= 'h400 && word <= 'h43C) return 2'b10;
     if (word >= 'h500 && word <= 'h50C) return 2'b10;
