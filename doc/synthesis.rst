@@ -277,7 +277,8 @@ from fixed stages and its Q fraction product from shifted terms. With plain
 shift operators Yosys shared the drive shifter with the integral shift of
 the loop filter, because the two are never active in the same cycle, and the
 shared shifter joined the cross products to the integrator in one cycle
-(-533 ps).
+(-533 ps). The same command on the revision with the sweep gave 26,611
+cells, 1,880 flops, 3,508 um² and +445 ps, +100 ps and +1,989 ps.
 
 The units below changed after the run of their row.
 
