@@ -1456,22 +1456,23 @@ cycles:
 
 In the rules below every name read is the register as it is in the cycle
 of the stage, before that cycle's update, and a name with a prime is a new
-value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is ``fd_hyst``.
+value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
+``fd_hyst``.
 
 .. code-block:: text
 
    F0:  in_run = 1;  in_ok = ok;  in_p = P;  in_q = Q
 
    F1:  if in_run:
-          sp' = sum_p + (in_ok ? in_p : 0);  sq' = sum_q + (in_ok ? in_q : 0)
+          sum_p' = sum_p + (in_ok ? in_p : 0);  sum_q' = sum_q + (in_ok ? in_q : 0)
           n'  = n_ok + in_ok
           gs  = min(fd_m_shift + g, 7)
           if cyc >= 2**gs - 1:
-            end = {valid 1, p sp', q sq', n n', gs}
+            end = {valid 1, p sum_p', q sum_q', n n', gs}
             cyc = 0;  sum_p = 0;  sum_q = 0;  n_ok = 0
           else:
             end.valid = 0
-            cyc = cyc + 1;  sum_p = sp';  sum_q = sq';  n_ok = n'
+            cyc = cyc + 1;  sum_p = sum_p';  sum_q = sum_q';  n_ok = n'
         else:
           end.valid = 0
 
