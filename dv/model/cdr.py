@@ -1,17 +1,26 @@
-"""CDR phase detector, loop filter, capture and lock."""
+"""CDR phase detector, frequency detector, loop filter, capture and lock."""
 
 import numpy as np
 
-from .fixed import CDR_NORM_MSB_MIN, PH_FRAC, PH_W, PI_STEP_MAX
+from .fixed import CDR_NORM_MSB_MIN, FREQ_W, PH_FRAC, PH_W, PI_STEP_MAX, PKG
 
 COUNT_MAX = (1 << 32) - 1
-RES_MIN = -(1 << 31)
-RES_MAX = (1 << 31) - 1
 CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "turn": False, "down": False, "pull": 0, "clip": 0}
+# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all
+CDR_SLEW_CYCLES = PKG.get("CDR_SLEW_CYCLES", 16)
+CDR_SLEW_STEP = PKG.get("CDR_SLEW_STEP", 4)
+
+# Frequency detector widths
+FD_SCALED_MAX = (1 << 15) - 1
+FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
+FD_GS_MAX = 7
+FD_MEAN_W = PKG["PD_W"] + 7
+FD_CROSS_W = 32
+
+NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
 
 
 def msb(value):
@@ -24,6 +33,15 @@ def rsh(value, shift):
     if shift == 0:
         return value
     return (value + (1 << (shift - 1))) >> shift
+
+
+def clamp(value, limit):
+    return min(max(value, -limit), limit)
+
+
+def wrap(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 def normalize(s_sum, ntr):
@@ -60,40 +78,250 @@ def detector_terms(d, x, d_prev, x_prev, tables, sat_lane=None, sat_prev=False, 
     return np.where(used, term, 0), used
 
 
+def cursor_sum(d, x, used, tables):
+    """Sum of x[i]*A[i] over the lanes that the form uses, without the tau term."""
+    level = np.asarray(tables.level, dtype=np.int64)
+    terms = np.asarray(x, dtype=np.int64) * level[np.asarray(d, dtype=np.int64)]
+    return int(np.where(used, terms, 0).sum())
+
+
 def phase_detector(d, e, x, d_prev, x_prev, tables, e_thr, sat_lane=None, sat_prev=False,
                    tracking=True):
-    """Return P, NTR and NE of one S10 word with its delayed x."""
+    """Return P, NTR, NE and Q of one S10 word with its delayed x."""
     terms, used = detector_terms(d, x, d_prev, x_prev, tables, sat_lane, sat_prev, tracking)
     marked = np.zeros(len(terms), dtype=bool) if sat_lane is None else np.asarray(sat_lane, dtype=bool)
     ntr = int(used.sum())
     ne = int(((np.abs(np.asarray(e, dtype=np.int64)) > e_thr) & ~marked).sum())
-    return normalize(int(terms.sum()), ntr), ntr, ne
+    q_sum = normalize(cursor_sum(d, x, used, tables), ntr)
+    return normalize(int(terms.sum()), ntr), ntr, ne, q_sum
 
 
-class CdrLoop:
-    """Loop filter, phase accumulator, and the lock detector one cycle behind the loop.
+def quadrant(negative_p, negative_q):
+    """Quadrant index of a pair of signs, counted in the direction of P then Q."""
+    return {(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}[(int(negative_p), int(negative_q))]
 
-    An update of a cycle with cdr_enable clear writes 0 to every loop and lock register,
-    except tracking, which every cycle with cdr_acq_enable clear writes to 1, and raises no
-    event. lock_lost and restore are registered pulses, high in the cycle after the judging
-    cycle that raises them. at_limit is registered with the update, so the flag seen during a
-    cycle is that of the update of the cycle before.
+
+class FreqDetector:
+    """Rotational frequency detector, one call of step() per cycle.
+
+    step() takes run, the loop's ok flag, and P and Q of the word whose P is in the detector
+    output register in that cycle, with the fd_* fields of that cycle. It returns the drive,
+    drive_valid, capture and gear registers as they are during that cycle and then advances
+    every register to the end of it, so a word's drive comes out of step() six calls later.
+    With run clear every register is written 0.
     """
 
     def __init__(self):
+        self.trace = None
+        self.clear()
+
+    def clear(self):
+        # F0 input register
+        self.in_run = False
+        self.in_ok = False
+        self.in_p = 0
+        self.in_q = 0
+
+        # F1 sub-window and its end register
+        self.cyc = 0
+        self.sum_p = 0
+        self.sum_q = 0
+        self.n_ok = 0
+        self.end = None
+
+        # F2 means and the vector register
+        self.init = False
+        self.acc_p = 0
+        self.acc_q = 0
+        self.vector = None
+
+        # F3 scaled register
+        self.scaled = None
+
+        # F4 previous vector, products, quadrant, window and gear
+        self.have_prev = False
+        self.prev_p = 0
+        self.prev_q = 0
+        self.prod = None
+        self.have_quad = False
+        self.sign_p = 0
+        self.sign_q = 0
+        self.net = 0
+        self.double = False
+        self.wcount = 0
+        self.qpeak = 0
+        self.gear = 0
+        self.crun = 0
+        self.capture = False
+
+        # F5 drive
+        self.drive = 0
+        self.drive_valid = False
+
+    def outputs(self):
+        return {"drive": self.drive, "drive_valid": self.drive_valid, "capture": self.capture,
+                "gear": self.gear, "running": self.in_run}
+
+    def sub_shift(self, cfg, gear=None):
+        """log2 of the sub-window length at a gear, the present one by default."""
+        return min(cfg["fd_m_shift"] + (self.gear if gear is None else gear), FD_GS_MAX)
+
+    def step(self, run, ok, p, q, cfg):
+        out = self.outputs()
+        if not run:
+            self.clear()
+            return out
+        gear = self.gear
+
+        # F5: drive from the cross products
+        if self.prod is not None:
+            cross = wrap(self.prod[0] - self.prod[1], FD_CROSS_W)
+            drive = clamp(-rsh(cross, cfg["fd_gain"]), FD_DRIVE_MAX)
+            next_drive = (drive, True)
+        else:
+            next_drive = (0, False)
+
+        # F4: products, quadrant turns, window decision and gear
+        next_prod = None
+        next_capture = False
+        if self.scaled is not None:
+            ps, qs, qa, mq = self.scaled
+            if self.have_prev:
+                next_prod = (self.prev_p * qs, self.prev_q * ps)
+            self.f4_vector(ps, qs, qa, mq, cfg)
+            next_capture = self.capture_next
+        self.prod = next_prod
+
+        # F3: scale the mean-removed pair
+        if self.vector is not None:
+            pc, qc, qa, mq = self.vector
+            shift = cfg["fd_shift"]
+            self.scaled = (clamp(pc >> shift, FD_SCALED_MAX), clamp(qc >> shift, FD_SCALED_MAX), qa, mq)
+        else:
+            self.scaled = None
+
+        # F2: sub-window means and the running means
+        self.vector = None
+        if self.end is not None:
+            end_p, end_q, end_n, gs = self.end
+            if end_n >= (1 << gs) >> 1:
+                self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
+
+        # F1: sub-window accumulation at the gear of this cycle
+        self.end = None
+        if self.in_run:
+            gs = self.sub_shift(cfg, gear)
+            sum_p = self.sum_p + (self.in_p if self.in_ok else 0)
+            sum_q = self.sum_q + (self.in_q if self.in_ok else 0)
+            n_ok = self.n_ok + int(self.in_ok)
+            if self.cyc >= (1 << gs) - 1:
+                self.end = (sum_p, sum_q, n_ok, gs)
+                self.cyc, self.sum_p, self.sum_q, self.n_ok = 0, 0, 0, 0
+            else:
+                self.cyc += 1
+                self.sum_p, self.sum_q, self.n_ok = sum_p, sum_q, n_ok
+
+        # F0: input register
+        self.in_run, self.in_ok, self.in_p, self.in_q = True, bool(ok), int(p), int(q)
+
+        self.capture = next_capture
+        self.drive, self.drive_valid = next_drive
+        return out
+
+    def f2_means(self, pa, qa, ms):
+        if not self.init:
+            self.acc_p = wrap(pa << ms, FD_MEAN_W)
+            self.acc_q = wrap(qa << ms, FD_MEAN_W)
+            self.init = True
+            return
+        mp = self.acc_p >> ms
+        mq = self.acc_q >> ms
+        pc = pa - mp
+        qc = qa - mq
+        self.acc_p = wrap(self.acc_p + pc, FD_MEAN_W)
+        self.acc_q = wrap(self.acc_q + qc, FD_MEAN_W)
+        self.vector = (pc, qc, qa, mq)
+
+    def f4_vector(self, ps, qs, qa, mq, cfg):
+        self.capture_next = False
+        counted = self.have_prev
+        self.prev_p, self.prev_q, self.have_prev = ps, qs, True
+
+        # quadrant turns with hysteresis
+        if not self.have_quad:
+            self.sign_p, self.sign_q, self.have_quad = int(ps < 0), int(qs < 0), True
+        else:
+            h = cfg["fd_hyst"]
+            sign_p = 0 if ps > h else 1 if ps < -h else self.sign_p
+            sign_q = 0 if qs > h else 1 if qs < -h else self.sign_q
+            delta = (quadrant(sign_p, sign_q) - quadrant(self.sign_p, self.sign_q)) % 4
+            if delta == 1:
+                self.net += 1
+            elif delta == 3:
+                self.net -= 1
+            elif delta == 2:
+                self.double = True
+            self.sign_p, self.sign_q = sign_p, sign_q
+
+        # largest cursor mean, from the second gear on
+        gear = self.gear
+        qpeak = self.qpeak
+        if gear >= 1:
+            self.qpeak = max(self.qpeak, qa)
+        if not counted:
+            return
+
+        # window end: gear change and the capture run
+        self.wcount += 1
+        if self.wcount < (1 << cfg["fd_window"]):
+            return
+        last = cfg["fd_last_gear"]
+        net, double = self.net, self.double
+        fast = double
+        slow = abs(net) <= cfg["fd_gear_turns"] and not double
+        passed = gear == last and abs(net) < 4 and not double and 16 * mq >= cfg["fd_q_frac"] * qpeak
+        if fast and gear > 0:
+            self.gear = gear - 1
+        elif slow and gear < last:
+            self.gear = gear + 1
+        self.crun = self.crun + 1 if passed else 0
+        if passed and self.crun >= max(cfg["fd_capture_count"], 1):
+            self.capture_next = True
+        if self.trace is not None:
+            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "mq": mq,
+                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next})
+        self.net, self.double, self.wcount = 0, False, 0
+
+
+class CdrLoop:
+    """Loop filter, phase accumulator, frequency detector and the lock detector one cycle behind the loop.
+
+    An update of a cycle with cdr_enable clear writes 0 to every loop, lock and frequency-detector
+    register, except tracking, which every cycle with cdr_acq_enable clear writes to 1, and
+    raises no event. lock_lost, restore, slew and first_capture are registered pulses, high in the
+    cycle after the cycle that raises them. at_limit is registered with the update, so the flag
+    seen during a cycle is that of the update of the cycle before.
+    """
+
+    def __init__(self):
+        self.fd = FreqDetector()
         self.reset_loop()
         self.phase = 0
 
     def reset_loop(self):
         self.freq = 0
-        self.direction = 0
         self.inc = 0
         self.at_limit = False
         self.enabled = False
         self.lock_lost = False
         self.restore = False
+        self.slew = False
+        self.first_capture = False
+        self.slew_count = 0
+        self.fresh = True
         self.tracking = False
         self.last_window = None
+        self.fd.clear()
         self.clear_lock()
 
     def clear_lock(self):
@@ -101,16 +329,11 @@ class CdrLoop:
         self.window_count = 0
         self.nw = 0
         self.ne = 0
-        self.res = 0
         self.fclip = 0
-        self.turn = False
-        self.down_turn = False
-        self.sweep_up = False
         self.f_start = 0
         self.captured = False
         self.lock = False
         self.capture_run = 0
-        self.run_sum = 0
         self.form_run = 0
         self.lock_run = 0
         self.run_clip = 0
@@ -124,157 +347,166 @@ class CdrLoop:
     def pi_code(self):
         return self.phase >> PH_FRAC
 
+    @property
+    def slewing(self):
+        return self.slew_count > 0
+
+    def fd_run(self, cfg):
+        """run of the frequency detector in this cycle, from the registered captured and slewing."""
+        return bool(cfg["cdr_enable"] and cfg["cdr_acq_enable"] and not self.captured and not self.slewing)
+
+    def minimum(self, cfg, tracking):
+        return cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
+
     def loop_step(self, p_sum, ntr, valid, cfg, tracking=True):
         """Return the loop update of one cycle and the terms it registers for the lock detector.
 
-        tracking is the detector form of the word, which sets its transition minimum.
+        tracking is the detector form of the word, which sets its transition minimum. The slew
+        and the drive are those registered during the cycle.
         """
         if not cfg["cdr_enable"]:
-            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "direction": 0, "at_limit": False,
-                    "terms": dict(NO_TERMS)}
+            return {"ok": False, "inc": 0, "f1": 0, "freq": 0, "at_limit": False, "terms": dict(NO_TERMS)}
         acq = bool(cfg["cdr_acq_enable"])
         limit = cfg["cdr_freq_limit"]
-        top = min(cfg["cdr_sweep_limit"], limit)
-        step = cfg["cdr_sweep_step"]
+        freq = self.freq if self.enabled else 0
+        slewing = self.slewing
 
-        # preset in the first enabled cycle
-        freq, direction = self.freq, self.direction
-        if not self.enabled:
-            freq, direction = (-top if acq else 0), 0
-
-        # proportional path and integrator
-        minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
-        ok = bool(valid) and ntr >= minimum
+        # proportional path, or the slew against the learned frequency
+        ok = bool(valid) and ntr >= self.minimum(cfg, tracking)
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        if tracking:
+        if slewing:
+            prop = (-1 if freq >= 0 else 1) * (CDR_SLEW_STEP << PH_FRAC)
+        elif tracking:
             prop = rsh(pd << cfg.get("cdr_kp_gain", 0), cfg["cdr_kp_shift"])
         else:
             prop = rsh(pd << cfg["cdr_acq_kp_gain"], cfg.get("cdr_acq_kp_shift", 0))
         inc = min(max(prop + freq, -step_max), step_max)
-        if acq and not self.captured:
-            sweep = -step if direction else step
-        else:
-            sweep = 0
-        iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]) if ok else 0
-        f1 = freq + iterm + (sweep if ok else 0)
+
+        # integrator: P after capture, the frequency detector before
+        iterm = 0
+        if ok and not slewing and (self.captured or not acq):
+            iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"])
+        fterm = self.fd.drive if self.fd.drive_valid and not slewing else 0
+        f1 = freq + iterm + fterm
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
+        terms = {"ok": ok, "ne": 0, "freq": new_freq, "clip": f1 - new_freq}
+        return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "at_limit": at_limit, "terms": terms}
 
-        # turn the sweep at either end
-        new_direction = direction
-        if sweep != 0 and f1 >= top:
-            new_direction = 1
-        if sweep != 0 and f1 <= -top:
-            new_direction = 0
-
-        # terms for the lock detector
-        need = (step * cfg["capture_frac"]) >> 4
-        pull = ((iterm if direction else -iterm) - need) if ok and sweep != 0 else 0
-        terms = {"ok": ok, "ne": 0, "freq": new_freq, "turn": new_direction != direction,
-                 "down": bool(new_direction), "pull": pull, "clip": f1 - new_freq}
-        return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "direction": new_direction,
-                "at_limit": at_limit, "terms": terms}
-
-    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True):
-        """Loop update of the word's P (end of t_m + 14) and the lock detector of this cycle.
+    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True, q_sum=0):
+        """Loop update of the word's P (end of t_m + 14), the frequency detector and the lock detector.
 
         Returns the events of this cycle as their registers hold them during this cycle:
-        at_limit of the update of the cycle before, lock_lost and restore.
+        at_limit of the update of the cycle before, lock_lost, restore, slew and first_capture.
         """
-        events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore}
+        events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore,
+                  "slew": self.slew, "first_capture": self.first_capture}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
         self.lock_lost = False
         self.restore = False
+        self.slew = False
+        self.first_capture = False
         if not cfg["cdr_enable"]:
             self.freq = 0
-            self.direction = 0
             self.inc = 0
             self.at_limit = False
             self.enabled = False
+            self.slew_count = 0
+            self.fresh = True
+            self.fd.clear()
             self.clear_lock()
             self.tracking = not cfg["cdr_acq_enable"]
             return events
 
+        # frequency detector on this cycle's word, with captured and slewing as registered
+        run = self.fd_run(cfg)
+        capture = self.fd.capture
+        self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg)
+
         # lock detector on the terms registered last cycle, with the flags before this update
-        self.detect(cfg)
+        self.detect(cfg, capture)
         if not cfg["cdr_acq_enable"] and not self.tracking:
             self.tracking = True
             self.capture_run = 0
-            self.run_sum = 0
             self.form_run = 0
+
+        # fresh until a capture, again after every restore request
+        if events["restore"]:
+            self.fresh = True
+
+        # slew counter
+        if events["slew"]:
+            self.slew_count = CDR_SLEW_CYCLES
+        elif self.slew_count:
+            self.slew_count -= 1
 
         # loop registers
         self.inc = update["inc"]
         self.freq = update["freq"]
-        self.direction = 0 if self.sweep_up else update["direction"]
-        self.sweep_up = False
         self.at_limit = update["at_limit"]
         self.enabled = True
         self.terms = dict(update["terms"], ne=int(ne_word))
         return events
 
-    def detect(self, cfg):
-        """Add the registered terms to the window totals and judge the window in its last cycle."""
+    def detect(self, cfg, capture):
+        """Add the registered terms to the window totals, judge the window in its last cycle, and
+        take a capture pulse of the frequency detector."""
         terms = self.terms
         if terms["ok"]:
             self.nw = min(self.nw + 1, COUNT_MAX)
             self.ne = min(self.ne + terms["ne"], COUNT_MAX)
-            self.res = min(max(self.res + terms["pull"], RES_MIN), RES_MAX)
-        self.turn = self.turn or terms["turn"]
-        self.down_turn = self.down_turn or (terms["turn"] and terms["down"])
         self.fclip = min(max(self.fclip + terms["clip"], -CLIP_MAX), CLIP_MAX)
+        pulse = bool(capture) and bool(cfg["cdr_acq_enable"]) and not self.captured
 
         if self.window_count >= (1 << cfg["lock_window"]) - 1:
-            self.judge(cfg, terms["freq"])
+            self.judge(cfg, terms["freq"], pulse)
             self.window_count = 0
             self.nw = 0
             self.ne = 0
-            self.res = 0
             self.fclip = 0
-
-            # a restore marks the next window as turned, so that it never counts toward capture
-            self.turn = self.restore
-            self.down_turn = False
             self.f_start = terms["freq"]
         else:
             self.window_count += 1
+            if pulse:
+                self.set_captured()
+                self.capture_run = 0
+                self.form_run = 0
 
-    def judge(self, cfg, freq):
-        """Apply one finished window to capture, form, lock and the timeouts."""
+    def set_captured(self):
+        """Capture: the capture timer restarts, the relock timer stops, a fresh capture is the first."""
+        self.captured = True
+        self.capture_timer = 0
+        self.relock_active = False
+        if self.fresh:
+            self.first_capture = True
+        self.fresh = False
+
+    def judge(self, cfg, freq, pulse=False):
+        """Apply one finished window and a capture pulse of the same cycle to capture, form, lock and the timeouts."""
         acq = bool(cfg["cdr_acq_enable"])
         captured, tracking, lock = self.captured, self.tracking, self.lock
         counted = self.nw >= cfg["lock_min_words"]
         f_ok = abs(freq - self.f_start) <= cfg["lock_freq_thr"]
         e_ok = self.ne <= cfg["lock_e_max"]
-        cap_ok = not self.turn if acq else f_ok
         good = captured and tracking and f_ok and e_ok
         c_ok = None
         run = None
         lock_count = max(cfg["lock_count"], 1)
         loss_count = max(cfg["loss_count"], 1)
         form_count = max(cfg["form_count"], 1)
-        new_captured, new_tracking, new_lock = captured, tracking, lock
+        new_captured, new_tracking, new_lock = captured or pulse, tracking, lock
         lost = False
         restore = False
+        slew = False
 
         if counted:
-            # capture run and its sum, form run
-            if not captured:
-                if cap_ok:
-                    self.capture_run += 1
-                    if acq:
-                        self.run_sum = min(max(self.run_sum + self.res, RES_MIN), RES_MAX)
-                else:
-                    self.capture_run = 0
-                    self.run_sum = 0
+            # capture run without acquisition, form run
+            if not captured and not acq:
+                self.capture_run = self.capture_run + 1 if f_ok else 0
                 if self.capture_run >= lock_count:
-                    if not acq or self.run_sum > 0:
-                        new_captured = True
-                    else:
-                        self.capture_run = 0
-                        self.run_sum = 0
-            elif acq and not tracking:
+                    new_captured = True
+            elif captured and acq and not tracking:
                 self.form_run = self.form_run + 1 if e_ok else 0
                 if self.form_run >= form_count:
                     new_tracking = True
@@ -304,7 +536,6 @@ class CdrLoop:
                     if acq:
                         new_captured = False
                         new_tracking = False
-                        self.sweep_up = True
         setting = (new_captured and not captured) or (new_lock and not lock)
 
         # timeouts, counted window or not
@@ -316,19 +547,15 @@ class CdrLoop:
                     new_captured = False
                     new_tracking = False
                     restore = True
+                    slew = True
             if self.relock_active and not captured:
                 self.relock_timer = min(self.relock_timer + 1, TIMER_MAX)
                 timeout = cfg["relock_timeout"]
                 if timeout != 0 and self.relock_timer >= timeout and not setting:
                     restore = True
                     self.relock_active = False
-
-            # a downward pass must run on the committed banks
-            if self.down_turn:
-                restore = True
         if new_captured and not captured:
-            self.capture_timer = 0
-            self.relock_active = False
+            self.set_captured()
         if lost:
             self.relock_timer = 0
             self.relock_active = True
@@ -336,7 +563,6 @@ class CdrLoop:
         # restart the runs of a flag that changes
         if new_captured != captured or new_tracking != tracking:
             self.capture_run = 0
-            self.run_sum = 0
             self.form_run = 0
         if new_lock != lock:
             self.clear_lock_run()
@@ -344,11 +570,11 @@ class CdrLoop:
         self.captured, self.tracking, self.lock = new_captured, new_tracking, new_lock
         self.lock_lost = lost
         self.restore = restore
-        self.last_window = {"counted": counted, "turn": self.turn, "down_turn": self.down_turn, "res": self.res, "ne": self.ne,
-                            "nw": self.nw, "freq": freq, "fclip": self.fclip, "f_ok": f_ok,
-                            "e_ok": e_ok, "c_ok": c_ok, "run": run,
+        self.slew = slew
+        self.last_window = {"counted": counted, "ne": self.ne, "nw": self.nw, "freq": freq, "fclip": self.fclip,
+                            "f_ok": f_ok, "e_ok": e_ok, "c_ok": c_ok, "run": run, "pulse": pulse,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
-                            "lock": (lock, new_lock), "lost": lost, "restore": restore}
+                            "lock": (lock, new_lock), "lost": lost, "restore": restore, "slew": slew}
 
     def clear_lock_run(self):
         self.lock_run = 0

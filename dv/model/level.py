@@ -191,8 +191,8 @@ class LevelAdapt:
             sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
             sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev,
                                         self.zero_vote)
-            considered = bool(word.y_valid) and not in_flight
-            alpha_considered = considered and not (cdr_enable and not captured)
+            considered = bool(word.y_valid) and not in_flight and not (cdr_enable and not captured)
+            alpha_considered = considered
             record.update(sums=sums, alpha_sum=alpha_sum, considered=considered,
                           alpha_considered=alpha_considered)
 

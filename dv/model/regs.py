@@ -56,8 +56,8 @@ CDR_CTRL = 0x400
 CDR_GAIN = 0x404
 CDR_TR_MIN = 0x408
 CDR_FREQ_LIMIT = 0x40C
-CDR_SWEEP_STEP = 0x410
-CDR_SWEEP_LIMIT = 0x414
+CDR_FD_CTRL = 0x410
+CDR_FD_TURN = 0x414
 LOCK_CTRL = 0x418
 LOCK_MIN_WORDS = 0x41C
 LOCK_FREQ_THR = 0x424
@@ -65,8 +65,9 @@ LOCK_E_THR = 0x428
 LOCK_E_MAX = 0x42C
 CDR_FREQ = 0x430
 CDR_PHASE = 0x434
-CDR_CAPTURE = 0x438
+CDR_FD_CAPTURE = 0x438
 CDR_ACQ = 0x43C
+CDR_FD_STATUS = 0x440
 
 # output
 OUT_CTRL = 0x500
@@ -135,14 +136,14 @@ RW_REGS = {
     CDR_GAIN: (0x77FF1F1F, 0x00070800),
     CDR_TR_MIN: (0xFF, 16),
     CDR_FREQ_LIMIT: (0x7FFFFF, 0x042000),
-    CDR_SWEEP_STEP: (0xFFFF, 48),
-    CDR_SWEEP_LIMIT: (0x7FFFFF, 0x040000),
+    CDR_FD_CTRL: (0x0F1F7F77, 0x1 | (4 << 4) | (4 << 8) | (3 << 12) | (18 << 16) | (1 << 24)),
+    CDR_FD_TURN: (0x0F0FFFFF, 2048 | (4 << 16) | (3 << 24)),
     LOCK_CTRL: (0x1FFFFF1F, 0x0C040307),
     LOCK_MIN_WORDS: (0xFFFF, 64),
     LOCK_FREQ_THR: (0xFFFFFF, 8192),
     LOCK_E_THR: (0x7F, 12),
     LOCK_E_MAX: (0xFFFFFF, 512),
-    CDR_CAPTURE: (0xF, 15),
+    CDR_FD_CAPTURE: (0xF, 12),
     CDR_ACQ: (0xFFFFFF, 2 | (96 << 8) | (96 << 16)),
     OUT_CTRL: (0x7, 0),
     PRBS_LOS_THR: (0x1FF, 32),
@@ -167,7 +168,7 @@ MON_RO_REGS |= {MON_SLICER_CNT + 4 * j for j in range(3)}
 MON_COUNTERS = (MON_LIMIT_CNT, MON_DET_CNT)
 
 COUNTERS = (ADC_SAT_CNT, FFE_SAT_CNT, ERR_SAT_CNT, PRBS_ERR_CNT, PRBS_LOS_CNT, LEVEL_UPD_CNT)
-RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE}
+RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE, CDR_FD_STATUS}
 RO_REGS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
 RO_REGS |= {THR_ACTIVE + offset for offset in range(0, 0x28, 4)}
 
@@ -286,8 +287,16 @@ class RegisterFile:
             "cdr_kp_gain": field(v[CDR_GAIN], 28, 3),
             "cdr_tr_min": field(v[CDR_TR_MIN], 0, 8),
             "cdr_freq_limit": field(v[CDR_FREQ_LIMIT], 0, 23),
-            "cdr_sweep_step": field(v[CDR_SWEEP_STEP], 0, 16),
-            "cdr_sweep_limit": field(v[CDR_SWEEP_LIMIT], 0, 23),
+            "fd_m_shift": field(v[CDR_FD_CTRL], 0, 3),
+            "fd_last_gear": field(v[CDR_FD_CTRL], 4, 3),
+            "fd_window": field(v[CDR_FD_CTRL], 8, 4),
+            "fd_mean_shift": field(v[CDR_FD_CTRL], 12, 3),
+            "fd_gain": field(v[CDR_FD_CTRL], 16, 5),
+            "fd_shift": field(v[CDR_FD_CTRL], 24, 4),
+            "fd_hyst": field(v[CDR_FD_TURN], 0, 16),
+            "fd_gear_turns": field(v[CDR_FD_TURN], 16, 4),
+            "fd_capture_count": field(v[CDR_FD_TURN], 24, 4),
+            "fd_q_frac": field(v[CDR_FD_CAPTURE], 0, 4),
             "lock_window": field(v[LOCK_CTRL], 0, 5),
             "lock_count": field(v[LOCK_CTRL], 8, 8),
             "loss_count": field(v[LOCK_CTRL], 16, 8),
@@ -301,7 +310,6 @@ class RegisterFile:
             "prbs_chk_enable": field(v[OUT_CTRL], 2, 1),
             "prbs_los_thr": field(v[PRBS_LOS_THR], 0, 9),
             "sat_lane_limit": field(v[SAT_LANE_LIMIT], 0, 9),
-            "capture_frac": field(v[CDR_CAPTURE], 0, 4),
             "form_count": field(v[CDR_ACQ], 0, 8),
             "capture_timeout": field(v[CDR_ACQ], 8, 8),
             "relock_timeout": field(v[CDR_ACQ], 16, 8),

@@ -57,7 +57,7 @@ class Word:
 
     __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
                  "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
-                 "ntr", "cdr_valid", "cdr_tracking", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
+                 "q_sum", "ntr", "cdr_valid", "cdr_tracking", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
                  "out_data", "upd_mark", "fs", "sat_lane", "nsat", "sat_over", "est", "est_u",
                  "est_apply")
 
@@ -80,6 +80,7 @@ class Word:
         self.e_clip = zeros.astype(bool)
         self.d_prev = 0
         self.p_sum = 0
+        self.q_sum = 0
         self.ntr = 0
         self.cdr_valid = False
         self.cdr_tracking = True
@@ -216,6 +217,13 @@ class TopModel:
             return False
         return self.cdr.at_limit
 
+    def fd_status_word(self):
+        """CDR_FD_STATUS: the gear, the frequency detector running and the slew, 0 in the data-path reset."""
+        if self.in_reset()[0]:
+            return 0
+        cdr = self.cdr
+        return cdr.fd.gear | (int(cdr.fd_run(self.regs.cfg())) << 8) | (int(cdr.slewing) << 9)
+
     def status_word(self):
         cdr = self.cdr
         return (int(cdr.lock) | (int(cdr.captured) << 1) | (int(self.at_limit_now()) << 2)
@@ -266,6 +274,8 @@ class TopModel:
             return self.cdr.freq & 0xFFFFFFFF
         if addr == r.CDR_PHASE:
             return self.cdr.phase
+        if addr == r.CDR_FD_STATUS:
+            return self.fd_status_word()
         if r.TAP_ACTIVE <= addr < r.TAP_ACTIVE + 4 * N_TAPS:
             return int(self.taps[(addr - r.TAP_ACTIVE) >> 2]) & 0xFFFFFFFF
         if r.THR_ACTIVE <= addr < r.THR_ACTIVE + 0x28:
@@ -356,7 +366,8 @@ class TopModel:
                             swap_request[bank] = True
 
         # data path, then its reset
-        events = {"lock_lost": False, "at_limit": False, "prbs_los": False, "agc_overload": False}
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False, "agc_overload": False,
+                  "first_capture": False}
         if not dp_reset_now:
             events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release, write)
             if write is not None:
@@ -480,9 +491,10 @@ class TopModel:
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
         loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg,
-                                      word.cdr_tracking)
+                                      word.cdr_tracking, word.q_sum)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
+        events["first_capture"] = loop_events["first_capture"]
         restore_request = loop_events["restore"]
         if self.cdr.last_window is not None:
             if self.window_trace is not None:
@@ -529,7 +541,7 @@ class TopModel:
             self.cdr_tables = staged_tables
             self.mlse_tables = staged_tables
         word.mlse_ref = self.mlse_tables.ref
-        word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.x, word.d_prev,
+        word.p_sum, word.ntr, word.ne, word.q_sum = phase_detector(word.d, word.e, word.x, word.d_prev,
                                                        self.cdr_x_last, self.cdr_tables,
                                                        cfg["lock_e_thr"], word.sat_lane,
                                                        self.cdr_sat_last, tracking_now)

@@ -17,15 +17,16 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import simrun  # noqa: E402
 from model import cdr_linear, floatrx, regs  # noqa: E402
 from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE,  # noqa: E402
-                           TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig,
-                           PulseShape)
+                           OPTICAL_CTLE_AMPLITUDE, OPTICAL_CTLE_SHAPE, OPTICAL_LEVELS,
+                           TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, UNIFORM_LEVELS, Channel,
+                           ChannelConfig, PulseShape)
 from model.top import TopModel  # noqa: E402
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 
 # Targets of the requirements and the start-up budget
 LOCK_UI = 2_000_000
-MARGIN = 0.1
+MARGIN = 0.2
 RMS_TARGET = 2.0
 HOLD_CYCLES = 2048
 
@@ -43,8 +44,9 @@ ACQ_WRITE = 318
 ENABLE_WRITE = 320
 ADAPT_WRITE = 322
 PROFILES = {
-    "testbench": (TESTBENCH_CTLE_SHAPE, TESTBENCH_CTLE_AMPLITUDE),
-    "long_reach": (LONG_REACH_CTLE_SHAPE, LONG_REACH_CTLE_AMPLITUDE),
+    "testbench": (TESTBENCH_CTLE_SHAPE, TESTBENCH_CTLE_AMPLITUDE, UNIFORM_LEVELS),
+    "long_reach": (LONG_REACH_CTLE_SHAPE, LONG_REACH_CTLE_AMPLITUDE, UNIFORM_LEVELS),
+    "optical": (OPTICAL_CTLE_SHAPE, OPTICAL_CTLE_AMPLITUDE, OPTICAL_LEVELS),
 }
 OFFSETS = (-200.0, -100.0, 0.0, 100.0, 200.0)
 PHASES = 16
@@ -112,16 +114,20 @@ def status_of(model):
     return int(cdr.captured), int(cdr.tracking), int(cdr.lock)
 
 
+def wrapped_steps(value):
+    return float((value + 64.0) % 128.0 - 64.0)
+
+
 def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
     """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
 
     settings are (address, value) register writes made before the cold start, for trial values.
     """
-    shape, amplitude = PROFILES[profile]
+    shape, amplitude, levels = PROFILES[profile]
     phase = phase_index / PHASES
     seed = case_seed(profile, ppm, phase_index)
     channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
-                                    snr_db=SNR_DB, ppm=ppm, phase0_ui=phase))
+                                    snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
     writes = cold_start_writes(settings)
@@ -130,6 +136,7 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
     status = (0, 0, 0)
     lock_cycle = None
     locks = []
+    slews = 0
     started = time.time()
 
     # step the model and the channel until lock, then hold
@@ -138,7 +145,9 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
         reset = int(cycle >= POR_CYCLES)
         out = model.outputs()
         samples = channel.word(out["pi_code"], out["afe_gain_code"])
+        slewing = model.cdr.slewing
         out = model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
+        slews += int(model.cdr.slewing and not slewing)
         locks.append(out["cdr_lock"])
         if lock_cycle is None and out["cdr_lock"]:
             lock_cycle = cycle
@@ -156,18 +165,28 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
     def first(bit):
         return next((at for at, state in changes if at > ENABLE_WRITE and state[bit]), None)
 
+    def phase_error(at):
+        return wrapped_steps(channel.sample_phase[at] - channel.ideal_phase_steps(at))
+
     result = {"case": case_name(profile, ppm, phase_index), "profile": profile, "ppm": ppm, "phase": phase,
               "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
               "changes": [(ui(at), state) for at, state in changes]}
+
+    # where each capture settled, as the phase error a window after it
     captures = [at for index, (at, state) in enumerate(changes)
                 if state[0] and (index == 0 or not changes[index - 1][1][0])]
+    settle = 1 << model.regs.cfg()["lock_window"]
     result["captures"] = len(captures)
+    result["capture_phases"] = [round(phase_error(min(at + settle, len(channel.sample_phase) - 1)), 1)
+                                for at in captures]
+    result["slews"] = slews
     if lock_cycle is not None:
         start, stop = lock_cycle, lock_cycle + hold_cycles
         phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
         ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
         error = phases - ideal
         result["rms"] = float(np.sqrt(np.mean((error - error.mean()) ** 2)))
+        result["lock_phase"] = round(wrapped_steps(float(error.mean())), 1)
         result["held"] = bool(all(locks[start:stop]))
         result["margin"] = 1.0 - result["lock_ui"] / LOCK_UI
         result["stage"] = None
@@ -196,33 +215,24 @@ def failures(result):
 
 
 def describe(result):
+    captures = f"{result['captures']} captures settling at {result['capture_phases']} steps, {result['slews']} slews"
     if result["lock_ui"] is None:
         return (f"{result['case']}: no lock, capture at {result['capture_ui']} UI, form change at "
-                f"{result['tracking_ui']} UI, {result['captures']} captures, stopped at {result['stage']}")
+                f"{result['tracking_ui']} UI, {captures}, stopped at {result['stage']}")
     return (f"{result['case']}: capture {result['capture_ui']} UI, form change {result['tracking_ui']} UI, "
-            f"lock {result['lock_ui']} UI ({100 * result['margin']:.1f} % left), RMS {result['rms']:.2f} steps, "
-            f"held {result['held']}, {result['captures']} captures, {result['seconds']} s")
+            f"lock {result['lock_ui']} UI ({100 * result['margin']:.1f} % left) at {result['lock_phase']:+.1f} steps, "
+            f"RMS {result['rms']:.2f} steps, held {result['held']}, {captures}, {result['seconds']} s")
 
 
-# A subset that fits the CI time: the far end of the upward sweep on each profile
-CI_CASES = [("testbench", -200.0, 0), ("long_reach", -200.0, 8)]
+# A subset that fits the CI time: both far ends of every profile
+CI_CASES = [("testbench", -200.0, 0), ("testbench", 200.0, 8), ("long_reach", -200.0, 8),
+            ("long_reach", 200.0, 4), ("optical", -200.0, 12), ("optical", 200.0, 2)]
 ALL_CASES = [(profile, ppm, k) for profile in PROFILES for ppm in OFFSETS for k in range(PHASES)]
 FULL = os.environ.get("JW_LOCK_FULL") == "1"
 CASES = ALL_CASES if FULL else CI_CASES
 
-# Starts of the full set that miss at the reset values
-NEAR_END_MISS = "the near end misses capture on the first upward pass and never returns in time"
-FIRST_PASS_MISS = "the long-reach start misses capture on the first upward pass and does not lock within the budget"
-KNOWN_LOCK = {
-    ("testbench", 200.0, 8): NEAR_END_MISS,
-    ("long_reach", 200.0, 9): NEAR_END_MISS,
-    ("long_reach", 200.0, 10): NEAR_END_MISS,
-    ("long_reach", 100.0, 4): FIRST_PASS_MISS,
-    ("long_reach", 0.0, 0): FIRST_PASS_MISS,
-    ("long_reach", 0.0, 14): FIRST_PASS_MISS,
-    ("long_reach", -100.0, 4): FIRST_PASS_MISS,
-    ("long_reach", -100.0, 5): FIRST_PASS_MISS,
-}
+# Starts of the full set that miss a target at the reset values
+KNOWN_LOCK = {}
 
 
 def marked_cases(cases):
@@ -244,76 +254,6 @@ def test_cold_start_lock(profile, ppm, phase_index):
         raise simrun.CheckFailed("; ".join(missed))
 
 
-# --- sweep turns inside windows at 16 lanes, as exact_turn_mid_window runs them
-
-TURN_LANES = 16
-TURN_AMPLITUDE = 7.0
-TURN_WINDOW = 6
-TURN_STEP = 40
-TURN_WINDOWS = 100
-
-
-def turn_case(seed, mlse, lock_count=1, capture_frac=None):
-    """Sweep on an offset outside the sweep range at 16 lanes; returns the captures and the share of every
-    counted window before the first capture."""
-    from rxenv import cdr_defaults, config_writes
-    top = TURN_STEP * ((3 << TURN_WINDOW) + (1 << (TURN_WINDOW - 1))) // 2
-    cdr = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * TURN_LANES // N_LANES, sweep_step=TURN_STEP,
-               sweep_limit=top, lock_window=TURN_WINDOW, lock_count=lock_count, lock_min_words=8)
-    if capture_frac is not None:
-        cdr["capture_frac"] = capture_frac
-    frac = cdr_defaults()["capture_frac"] if capture_frac is None else capture_frac
-    channel = Channel(ChannelConfig(n_lanes=TURN_LANES, seed=seed, shape=TESTBENCH_CTLE_SHAPE,
-                                    amplitude=TURN_AMPLITUDE, snr_db=SNR_DB, ppm=200.0, phase0_ui=0.1))
-    model = TopModel(n_lanes=TURN_LANES, mlse_en=bool(mlse))
-    model.window_trace = []
-
-    # program the settings, then acquisition, the enable and the adaptation
-    writes = {AGC_WRITE + index: (addr, value, 0xF) for index, (addr, value) in enumerate(config_writes(cdr))}
-    start = AGC_WRITE + len(writes)
-    writes[start] = (regs.CDR_CTRL, 2, 0xF)
-    writes[start + 1] = (regs.CDR_CTRL, 3, 0xF)
-    writes[start + 2] = (regs.ADAPT_CTRL, regs.RW_REGS[regs.ADAPT_CTRL][1] | 0x7, 0xF)
-    for cycle in range(start + 3 + (TURN_WINDOWS << TURN_WINDOW)):
-        reset = int(cycle >= POR_CYCLES)
-        out = model.outputs()
-        samples = channel.word(out["pi_code"], out["afe_gain_code"])
-        model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
-
-    # share of the sweep that the integral term cancelled in every counted window before a capture
-    need = (TURN_STEP * frac) >> 4
-    shares = [window["res"] / (TURN_STEP * window["nw"]) + need / TURN_STEP for window in model.window_trace
-              if window["counted"] and not window["turn"] and not window["captured"][0]]
-    captures = sum(1 for window in model.window_trace if window["captured"] == (False, True))
-    return {"seed": seed, "mlse": mlse, "captures": captures, "shares": shares}
-
-
-def run_turn(case):
-    return turn_case(*case)
-
-
-def turn_main(args):
-    """Run the 16-lane turn case on a range of seeds on both builds and summarize the captures."""
-    first, last = args.turn_seeds
-    cases = [(seed, mlse, args.turn_lock_count, args.turn_capture_frac)
-             for seed in range(first, last) for mlse in (0, 1)]
-    print(f"{len(cases)} runs of the 16-lane turn case, lock_count {args.turn_lock_count}, "
-          f"capture_frac {args.turn_capture_frac or 'at reset'}", flush=True)
-    results = []
-    with multiprocessing.Pool(args.jobs) as pool:
-        for result in pool.imap_unordered(run_turn, cases):
-            results.append(result)
-            print(f"[{len(results)}/{len(cases)}] seed {result['seed']}, MLSE_EN {result['mlse']}: "
-                  f"{result['captures']} captures, {len(result['shares'])} windows before", flush=True)
-    for mlse in (0, 1):
-        group = [r for r in results if r["mlse"] == mlse]
-        shares = np.asarray([s for r in group for s in r["shares"]])
-        print(f"MLSE_EN {mlse}: {sum(1 for r in group if r['captures'])} of {len(group)} seeds captured; window "
-              f"share before a capture: {len(shares)} windows, mean {shares.mean():.3f}, std {shares.std():.3f}, "
-              f"largest {shares.max():.3f}, {100 * np.mean(shares > 15 / 16):.1f} % above 15/16")
-    return 0
-
-
 # --- full set outside CI
 
 def phase_order(count):
@@ -329,23 +269,18 @@ def run_one(case):
 def main():
     parser = argparse.ArgumentParser(description="Cold-start lock runs on the cycle-accurate model")
     parser.add_argument("--profiles", nargs="+", default=list(PROFILES))
+    parser.add_argument("--offsets", nargs="+", type=float, default=list(OFFSETS))
     parser.add_argument("--phases", type=int, default=PHASES, help="phases per offset, spread over the UI")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--output", default=str(RESULTS / "lock_runs.jsonl"))
     parser.add_argument("--write", nargs="*", default=[], metavar="ADDR=VALUE",
                         help="register writes before the cold start, in place of reset values")
-    parser.add_argument("--turn-seeds", nargs=2, type=int, metavar=("FIRST", "END"),
-                        help="run the 16-lane turn case on these seeds instead of the cold starts")
-    parser.add_argument("--turn-lock-count", type=int, default=1)
-    parser.add_argument("--turn-capture-frac", type=int, default=None)
     args = parser.parse_args()
-    if args.turn_seeds:
-        return turn_main(args)
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
-    cases = [(profile, ppm, k, settings) for k in order for profile in args.profiles for ppm in OFFSETS]
+    cases = [(profile, ppm, k, settings) for k in order for profile in args.profiles for ppm in args.offsets]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)
@@ -360,7 +295,7 @@ def main():
     # summarize per profile and offset
     print(f"{'profile':12} {'ppm':>5} {'runs':>4} {'locked':>6} {'worst lock UI':>13} {'margin':>7} {'RMS max':>7}")
     for profile in args.profiles:
-        for ppm in OFFSETS:
+        for ppm in args.offsets:
             group = [r for r in results if r["profile"] == profile and r["ppm"] == ppm]
             locked = [r for r in group if r["lock_ui"] is not None]
             worst = max((r["lock_ui"] for r in locked), default=None)
