@@ -218,11 +218,11 @@ class TopModel:
         return self.cdr.at_limit
 
     def fd_status_word(self):
-        """CDR_FD_STATUS: the gear, the frequency detector running and the slew, 0 in the data-path reset."""
+        """CDR_FD_STATUS: the gear, whether the frequency detector ran in the cycle before, and the slew."""
         if self.in_reset()[0]:
             return 0
         cdr = self.cdr
-        return cdr.fd.gear | (int(cdr.fd_run(self.regs.cfg())) << 8) | (int(cdr.slewing) << 9)
+        return cdr.fd.gear | (int(cdr.fd.in_run) << 8) | (int(cdr.slewing) << 9)
 
     def status_word(self):
         cdr = self.cdr
