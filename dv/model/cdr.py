@@ -19,6 +19,7 @@ FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
 FD_MEAN_W = PKG["PD_W"] + 7
 FD_CROSS_W = 32
+FD_CRUN_MAX = 15
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
 
@@ -143,7 +144,6 @@ class FreqDetector:
         self.prev_p = 0
         self.prev_q = 0
         self.prod = None
-        self.have_quad = False
         self.sign_p = 0
         self.sign_q = 0
         self.net = 0
@@ -204,7 +204,7 @@ class FreqDetector:
         self.vector = None
         if self.end is not None:
             end_p, end_q, end_n, gs = self.end
-            if end_n >= (1 << gs) >> 1:
+            if 2 * end_n >= 1 << gs:
                 self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
 
         # F1: sub-window accumulation at the gear of this cycle
@@ -246,30 +246,28 @@ class FreqDetector:
         self.capture_next = False
         counted = self.have_prev
         self.prev_p, self.prev_q, self.have_prev = ps, qs, True
+        if not counted:
+            self.sign_p, self.sign_q = int(ps < 0), int(qs < 0)
+            return
 
         # quadrant turns with hysteresis
-        if not self.have_quad:
-            self.sign_p, self.sign_q, self.have_quad = int(ps < 0), int(qs < 0), True
-        else:
-            h = cfg["fd_hyst"]
-            sign_p = 0 if ps > h else 1 if ps < -h else self.sign_p
-            sign_q = 0 if qs > h else 1 if qs < -h else self.sign_q
-            delta = (quadrant(sign_p, sign_q) - quadrant(self.sign_p, self.sign_q)) % 4
-            if delta == 1:
-                self.net += 1
-            elif delta == 3:
-                self.net -= 1
-            elif delta == 2:
-                self.double = True
-            self.sign_p, self.sign_q = sign_p, sign_q
+        h = cfg["fd_hyst"]
+        sign_p = 0 if ps > h else 1 if ps < -h else self.sign_p
+        sign_q = 0 if qs > h else 1 if qs < -h else self.sign_q
+        delta = (quadrant(sign_p, sign_q) - quadrant(self.sign_p, self.sign_q)) % 4
+        if delta == 1:
+            self.net += 1
+        elif delta == 3:
+            self.net -= 1
+        elif delta == 2:
+            self.double = True
+        self.sign_p, self.sign_q = sign_p, sign_q
 
         # largest cursor mean, from the second gear on
         gear = self.gear
         qpeak = self.qpeak
         if gear >= 1:
             self.qpeak = max(self.qpeak, qa)
-        if not counted:
-            return
 
         # window end: gear change and the capture run
         self.wcount += 1
@@ -284,9 +282,9 @@ class FreqDetector:
             self.gear = gear - 1
         elif slow and gear < last:
             self.gear = gear + 1
-        self.crun = self.crun + 1 if passed else 0
-        if passed and self.crun >= max(cfg["fd_capture_count"], 1):
+        if passed and self.crun + 1 >= max(cfg["fd_capture_count"], 1):
             self.capture_next = True
+        self.crun = min(self.crun + 1, FD_CRUN_MAX) if passed else 0
         if self.trace is not None:
             self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "mq": mq,
                                "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next})
@@ -387,7 +385,7 @@ class CdrLoop:
         iterm = 0
         if ok and not slewing and (self.captured or not acq):
             iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"])
-        fterm = self.fd.drive if self.fd.drive_valid and not slewing else 0
+        fterm = self.fd.drive if self.fd.drive_valid else 0
         f1 = freq + iterm + fterm
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
@@ -430,10 +428,6 @@ class CdrLoop:
             self.tracking = True
             self.capture_run = 0
             self.form_run = 0
-
-        # fresh until a capture, again after every restore request
-        if events["restore"]:
-            self.fresh = True
 
         # slew counter
         if events["slew"]:
@@ -571,6 +565,8 @@ class CdrLoop:
         self.lock_lost = lost
         self.restore = restore
         self.slew = slew
+        if restore:
+            self.fresh = True
         self.last_window = {"counted": counted, "ne": self.ne, "nw": self.nw, "freq": freq, "fclip": self.fclip,
                             "f_ok": f_ok, "e_ok": e_ok, "c_ok": c_ok, "run": run, "pulse": pulse,
                             "captured": (captured, new_captured), "tracking": (tracking, new_tracking),
