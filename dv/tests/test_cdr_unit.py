@@ -1,5 +1,6 @@
 """CDR unit test against the loop model"""
 
+import math
 import random
 import sys
 from collections import deque
@@ -14,7 +15,7 @@ import simrun
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import regs  # noqa: E402
-from model.cdr import RES_MAX, RES_MIN, CdrLoop, phase_detector  # noqa: E402
+from model.cdr import CDR_SLEW_CYCLES, CDR_SLEW_STEP, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
 PH_W = 23
@@ -38,8 +39,9 @@ CFG_FIELDS = (
     ("sat_lane_limit", 9), ("cdr_enable", 1), ("cdr_acq_enable", 1), ("cdr_hold_sat", 1),
     ("cdr_kp_shift", 5), ("cdr_ki_shift", 5), ("cdr_acq_ki_shift", 5), ("cdr_acq_kp_gain", 3),
     ("cdr_acq_kp_shift", 3), ("cdr_kp_gain", 3),
-    ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("cdr_sweep_step", 16), ("cdr_sweep_limit", 23),
-    ("capture_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
+    ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("fd_m_shift", 3), ("fd_last_gear", 3), ("fd_window", 4),
+    ("fd_mean_shift", 3), ("fd_gain", 5), ("fd_shift", 4), ("fd_hyst", 16), ("fd_gear_turns", 4),
+    ("fd_capture_count", 4), ("fd_q_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
     ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_clip_shift", 5), ("lock_min_words", 16),
     ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
     ("precode_enable", 1), ("prbs_gen_enable", 1), ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
@@ -47,7 +49,7 @@ CFG_FIELDS = (
 
 TABLES_W = 16 * 9 + 12 * 9 + 4 * 8 + 4 * 8
 OUTPUTS = ("pi_code", "phase", "freq", "lock", "captured", "tracking", "lock_lost", "restore",
-           "freq_at_limit")
+           "freq_at_limit", "first_capture", "slewing", "fd_gear", "fd_running")
 
 
 def make_cfg(**fields):
@@ -160,18 +162,19 @@ class UnitModel:
         loop = self.loop
         return {"pi_code": loop.pi_code, "phase": loop.phase, "freq": loop.freq,
                 "lock": int(loop.lock), "captured": int(loop.captured),
-                "tracking": int(loop.tracking)}
+                "tracking": int(loop.tracking), "slewing": int(loop.slewing), "fd_gear": loop.fd.gear,
+                "fd_running": int(loop.fd.in_run)}
 
     def detect(self, word, cfg):
         if word.thr_mark or word.upd_mark:
             self.tables = word.tables
         tracking = self.loop.tracking
-        p_sum, ntr, ne = phase_detector(word.d, word.e, word.x, word.d_prev, self.x_last, self.tables,
-                                        cfg["lock_e_thr"], word.sat_lane, self.sat_last, tracking)
+        p_sum, ntr, ne, q_sum = phase_detector(word.d, word.e, word.x, word.d_prev, self.x_last, self.tables,
+                                               cfg["lock_e_thr"], word.sat_lane, self.sat_last, tracking)
         self.x_last = word.x[-1]
         self.sat_last = bool(word.sat_lane[-1])
         valid = word.valid and not (cfg["cdr_hold_sat"] and word.sat)
-        return {"p": p_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking}
+        return {"p": p_sum, "q": q_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking}
 
     def cycle(self, word, cfg, rst_n, rst_phase_n):
         """Advance over one cycle with word at S10; return the pulses and at_limit seen during it"""
@@ -180,15 +183,15 @@ class UnitModel:
             loop.advance_phase(loop.inc)
         if not rst_n:
             self.detected = None
-            return {"lock_lost": 0, "restore": 0, "freq_at_limit": 0}
+            return {"lock_lost": 0, "restore": 0, "freq_at_limit": 0, "first_capture": 0}
         entry = self.detect(word, cfg)
         self.detected = entry
-        old = self.pipe[-1] or {"p": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False}
+        old = self.pipe[-1] or {"p": 0, "q": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False}
         self.pipe = [entry] + self.pipe[:-1]
-        events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"])
+        events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"], old["q"])
         self.filtered = old
         return {"lock_lost": int(events["lock_lost"]), "restore": int(events["restore"]),
-                "freq_at_limit": int(events["at_limit"])}
+                "freq_at_limit": int(events["at_limit"]), "first_capture": int(events["first_capture"])}
 
 
 class Bench:
@@ -208,6 +211,7 @@ class Bench:
         self.history = []
         self.pending = deque(self.idle_word() for _ in range(X_DELAY))
         self.s10 = []
+        self.s10_words = []
         assert len(dut.cfg_i) == sum(w for _, w in CFG_FIELDS), "jw_cfg_t layout changed"
         assert len(dut.tables_i) == TABLES_W, "jw_thr_tables_t layout changed"
         assert len(dut.flags_i) == 5, "jw_flags_t layout changed"
@@ -283,7 +287,31 @@ class Bench:
         if not word.rst_phase_n:
             self.model.loop.phase = 0
         await Timer(1, unit="ns")
-        got = {
+        got = self.read_outputs()
+        expected = self.model.outputs()
+        expected.update(self.model.cycle(s10, self.cfg, word.rst_n, word.rst_phase_n))
+        self.s10.append(self.model.detected)
+        self.s10_words.append(s10)
+        for name in OUTPUTS:
+            if got[name] != expected[name]:
+                loop = self.model.loop
+                self.dut._log.error("cycle %d: loop word %s, freq %d, last window %s, configuration %s",
+                                    self.cycle, getattr(self.model, "filtered", None), loop.freq,
+                                    loop.last_window, {k: v for k, v in self.cfg.items()
+                                                       if k.startswith(("cdr_", "lock_", "capture", "form", "relock",
+                                                                        "fd_"))})
+            assert got[name] == expected[name], (
+                f"cycle {self.cycle}: {name} is {got[name]}, model expects {expected[name]}")
+            self.seen[name] += int(got[name] != 0)
+        self.last = got
+        self.history.append(got)
+        self.cycle += 1
+        await FallingEdge(dut.clk)
+        return got
+
+    def read_outputs(self):
+        dut = self.dut
+        return {
             "pi_code": dut.pi_code_o.value.to_unsigned(),
             "phase": dut.phase_o.value.to_unsigned(),
             "freq": dut.freq_o.value.to_signed(),
@@ -293,25 +321,11 @@ class Bench:
             "lock_lost": int(dut.lock_lost_o.value),
             "restore": int(dut.restore_o.value),
             "freq_at_limit": int(dut.freq_at_limit_o.value),
+            "first_capture": int(dut.first_capture_o.value),
+            "slewing": int(dut.slewing_o.value),
+            "fd_gear": dut.fd_gear_o.value.to_unsigned(),
+            "fd_running": int(dut.fd_running_o.value),
         }
-        expected = self.model.outputs()
-        expected.update(self.model.cycle(s10, self.cfg, word.rst_n, word.rst_phase_n))
-        self.s10.append(self.model.detected)
-        for name in OUTPUTS:
-            if got[name] != expected[name]:
-                loop = self.model.loop
-                self.dut._log.error("cycle %d: loop word %s, freq %d, last window %s, configuration %s",
-                                    self.cycle, getattr(self.model, "filtered", None), loop.freq,
-                                    loop.last_window, {k: v for k, v in self.cfg.items()
-                                                       if k.startswith(("cdr_", "lock_", "capture", "form", "relock"))})
-            assert got[name] == expected[name], (
-                f"cycle {self.cycle}: {name} is {got[name]}, model expects {expected[name]}")
-            self.seen[name] += int(got[name] != 0)
-        self.last = got
-        self.history.append(got)
-        self.cycle += 1
-        await FallingEdge(dut.clk)
-        return got
 
     def freq_step(self, s10):
         """Change of freq made by the loop update of the word at S10 in cycle s10"""
@@ -364,6 +378,109 @@ def freq_steps(results, first_s10, count):
     return [results[c]["freq"] - results[c - 1]["freq"] for c in range(start, start + count)]
 
 
+# --- frequency detector stimulus
+
+# Settings under which the frequency detector captures three vectors after it starts on steady words
+FAST_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=0, fd_capture_count=1, fd_q_frac=0)
+
+
+def fd_word(bench, p, q, error=0, **kwargs):
+    """An outer word of the pattern 0 3 3 0 whose acquisition-form P and Q are 48 times p and q
+    per group of four lanes, before the normalization"""
+    p, q = int(round(p)), int(round(q))
+    half = q // 2
+    group = (0, half, p + q, half - q)
+    assert all(-64 <= value < 64 for value in group), f"p {p} and q {q} do not fit in x"
+    d = [(0, 3, 3, 0)[i % 4] for i in range(bench.n)]
+    x = [group[i % 4] for i in range(bench.n)]
+    word = bench.word(d, [error] * bench.n, x, **kwargs)
+    word.fd_pq = (p, q)
+    return word
+
+
+class Rotation:
+    """Words of a phase error that turns at a set rate, P = -R sin(phi) and Q = Q0 + R cos(phi), with
+    uniform noise on both. A positive rate is a phase that runs ahead of the channel, which turns the
+    pair from P toward Q and must drive freq down."""
+
+    def __init__(self, bench, amplitude=20, q_mean=20, noise=0):
+        self.bench = bench
+        self.amplitude = amplitude
+        self.q_mean = q_mean
+        self.noise = noise
+        self.angle = 0.0
+
+    def word(self, rate, **kwargs):
+        """The next word, then advance the phase by rate turns"""
+        rng = self.bench.rng
+        p = -self.amplitude * math.sin(self.angle)
+        q = self.q_mean + self.amplitude * math.cos(self.angle)
+        if self.noise:
+            p += rng.uniform(-self.noise, self.noise)
+            q += rng.uniform(-self.noise, self.noise)
+        self.angle += 2 * math.pi * rate
+        return fd_word(self.bench, p, q, **kwargs)
+
+    def words(self, count, rate, **kwargs):
+        return [self.word(rate, **kwargs) for _ in range(count)]
+
+
+def reference_drives(entries, cfg):
+    """Drives of the frequency detector at gear 0 in floating point, from the detector entries of its
+    words in order from the restart: sub-window means, running means, scaling and cross products"""
+    length = 1 << cfg["fd_m_shift"]
+    weight = 2.0 ** -cfg["fd_mean_shift"]
+    scale = 2.0 ** -cfg["fd_shift"]
+    gain = 2.0 ** -cfg["fd_gain"]
+    minimum = max(1, cfg["cdr_tr_min"] >> 4)
+    means = None
+    previous = None
+    drives = []
+    for start in range(0, len(entries) - length + 1, length):
+        block = [e for e in entries[start:start + length] if e and e["valid"] and e["ntr"] >= minimum]
+        if 2 * len(block) < length:
+            continue
+        p = sum(e["p"] for e in block) / length
+        q = sum(e["q"] for e in block) / length
+        if means is None:
+            means = [p, q]
+            continue
+        pc, qc = p - means[0], q - means[1]
+        means = [means[0] + weight * pc, means[1] + weight * qc]
+        vector = (pc * scale, qc * scale)
+        if previous is not None:
+            drives.append(-(previous[0] * vector[1] - previous[1] * vector[0]) * gain)
+        previous = vector
+    return drives
+
+
+async def restart(bench, **settings):
+    """Stop the loop for two cycles with new settings, then enable it again"""
+    bench.cfg.update(settings, cdr_enable=0)
+    await bench.idle(2)
+    bench.cfg["cdr_enable"] = 1
+
+
+async def wait_for(bench, flag, words, limit):
+    """Run words from a function until the output flag is set, at most limit cycles; return the cycles"""
+    for count in range(limit):
+        got = await bench.step(words())
+        if got[flag]:
+            return count + 1
+    return None
+
+
+def run_lengths(values):
+    """Return (value, length) of every run of equal values"""
+    runs = []
+    for value in values:
+        if runs and runs[-1][0] == value:
+            runs[-1][1] += 1
+        else:
+            runs.append([value, 1])
+    return [tuple(run) for run in runs]
+
+
 # --- detector
 
 
@@ -392,8 +509,8 @@ async def detector_sum_random(dut):
             checked += int(entry["p"] != 0)
     assert checked > 300, f"only {checked} nonzero P checked"
 
-    dut._log.info("acquisition form, swept, with ki_shift 0")
-    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_sweep_step=3, cdr_sweep_limit=(1 << 23) - 1)
+    dut._log.info("acquisition form, driven by the frequency detector")
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     outer = 0
@@ -607,39 +724,6 @@ async def integrator_limit(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def sweep_preset_and_turn(dut):
-    """The first enabled cycle presets freq to the bottom going up, and the sweep turns at +-min(sweep, freq limit)"""
-    bench = Bench(dut, 105)
-    await bench.start()
-    for sweep_limit, freq_limit in ((30000, 100000), (90000, 25000)):
-        top = min(sweep_limit, freq_limit)
-        bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
-                         cdr_acq_ki_shift=31, cdr_acq_kp_gain=0, cdr_tr_min=16,
-                         cdr_freq_limit=freq_limit, cdr_sweep_step=5000,
-                         cdr_sweep_limit=sweep_limit, lock_window=2, lock_min_words=60000)
-        await bench.idle(3)
-        bench.cfg["cdr_enable"] = 1
-        dut._log.info("sweeping from the preset, top %d", top)
-        freqs = []
-        for count in range(120):
-            word = outer_words(bench, 1, 0)[0]
-            if count % 9 == 4:
-                word.valid = False
-            got = await bench.step(word)
-            freqs.append(got["freq"])
-        assert freqs[1] == -top, f"freq after the preset is {freqs[1]}"
-        assert [f for f in freqs[1:] if f != -top][0] > -top, "the sweep did not start upward"
-        assert max(freqs) == top and min(freqs) == -top, "sweep did not reach its top"
-
-        # drop held words, then the turns must alternate, at +top going up and at -top coming down
-        moves = [f for index, f in enumerate(freqs[1:]) if index == 0 or f != freqs[index]]
-        turns = [b for a, b, c in zip(moves, moves[1:], moves[2:]) if (b - a) * (c - b) < 0]
-        assert len(turns) >= 3, f"only {len(turns)} reversals"
-        assert turns == [top if k % 2 == 0 else -top for k in range(len(turns))], f"turns at {turns}"
-        dut._log.info("sweep turned %d times, first at %d", len(turns), turns[0])
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def detector_forms(dut):
     """Acquisition form, its transition minimum and gains, and the tracking form"""
     bench = Bench(dut, 112)
@@ -651,9 +735,9 @@ async def detector_forms(dut):
                             cdr_ki_shift=rng.randrange(0, 12), cdr_acq_ki_shift=rng.randrange(0, 12),
                             cdr_acq_kp_gain=rng.randrange(0, 8), cdr_acq_kp_shift=rng.randrange(0, 8),
                             cdr_tr_min=tr_min,
-                            cdr_freq_limit=rng.randrange(50000, 400000), cdr_sweep_step=rng.randrange(1, 300),
-                            cdr_sweep_limit=rng.randrange(50000, 400000), capture_frac=rng.randrange(16),
-                            lock_window=3, lock_min_words=65535)
+                            cdr_freq_limit=rng.randrange(50000, 400000), fd_m_shift=rng.randrange(4),
+                            fd_window=rng.randrange(4), fd_gain=rng.randrange(8, 16), fd_shift=rng.randrange(5),
+                            fd_hyst=rng.randrange(512), lock_window=3, lock_min_words=65535)
             dut._log.info("acquisition form, tr_min %d, %s", tr_min, settings)
             bench.cfg.update(settings, cdr_enable=0)
             await bench.idle(2)
@@ -697,7 +781,7 @@ async def tau_in_tracking_form_only(dut):
     shifted = Tables.from_bank(rng, levels, 24)
     assert plain.tau_level != shifted.tau_level
     for form, acq in (("tracking", 0), ("acquisition", 1)):
-        bench.cfg.update(cdr_enable=0, cdr_acq_enable=acq, cdr_sweep_step=1, cdr_sweep_limit=(1 << 23) - 1)
+        bench.cfg.update(cdr_enable=0, cdr_acq_enable=acq)
         await bench.idle(2)
         bench.cfg["cdr_enable"] = 1
         differ = 0
@@ -736,7 +820,7 @@ async def loop_gains_rounded(dut):
         acq = trial % 2
         gain, shift, ki_shift = rng.randrange(8), rng.randrange(8), rng.randrange(1, 12)
         bench.cfg.update(cdr_enable=0, cdr_acq_enable=acq, cdr_tr_min=0, cdr_freq_limit=(1 << 23) - 1,
-                         cdr_sweep_step=1, cdr_sweep_limit=(1 << 23) - 1, lock_min_words=65535)
+                         lock_min_words=65535, form_count=255, capture_timeout=0, **FAST_CAPTURE)
         if acq:
             bench.cfg.update(cdr_acq_kp_gain=gain, cdr_acq_kp_shift=shift, cdr_acq_ki_shift=ki_shift,
                              cdr_kp_gain=7 - gain, cdr_kp_shift=31, cdr_ki_shift=0)
@@ -745,11 +829,14 @@ async def loop_gains_rounded(dut):
                              cdr_acq_kp_gain=7 - gain, cdr_acq_kp_shift=0, cdr_acq_ki_shift=0)
         await bench.idle(2)
         bench.cfg["cdr_enable"] = 1
+        if acq:
+            # capture first, because the integral term of P is off in frequency acquisition
+            assert await wait_for(bench, "captured", lambda: quiet_words(bench, 1)[0], 100), "no capture"
         first = bench.cycle + X_DELAY
         await bench.run([bench.random_word(x_span=rng.choice((4, 16, 64))) for _ in range(20)])
         await bench.flush()
 
-        # increments and freq steps from the model's P by the rounding rule; the sweep moves freq by 1
+        # increments and freq steps from the model's P by the rounding rule
         for s10 in range(first + 1, first + 20):
             entry = bench.s10[s10]
             assert entry["tracking"] == (not acq)
@@ -758,7 +845,7 @@ async def loop_gains_rounded(dut):
             iterm = rounded_shift(p, ki_shift)
             prop = rounded_shift(p * 2 ** gain, shift)
             if abs(freq + iterm) < bench.cfg["cdr_freq_limit"] - 1:
-                assert abs(bench.freq_step(s10) - iterm) <= acq, f"S10 cycle {s10}: freq step, integral term {iterm}"
+                assert bench.freq_step(s10) == iterm, f"S10 cycle {s10}: freq step, integral term {iterm}"
             step = (bench.history[s10 + PI_LATENCY]["phase"] - bench.history[s10 + PI_LATENCY - 1]["phase"]) % (1 << PH_W)
             inc = max(-INC_MAX, min(INC_MAX, prop + freq))
             assert step == inc % (1 << PH_W), f"S10 cycle {s10}: phase step {step}, expected {inc}"
@@ -828,47 +915,369 @@ async def error_count(dut):
     assert changes > 40
 
 
-# --- capture, form change and lock
+# --- frequency detector
+
+
+# Acquisition with a weak proportional term, an open integrator limit and no lock windows, so that
+# freq moves by the drive of the frequency detector alone
+FD_OPEN = dict(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_kp_shift=7, cdr_tr_min=16,
+               cdr_freq_limit=(1 << 23) - 1, lock_min_words=65535, capture_timeout=0, relock_timeout=0,
+               fd_mean_shift=3, fd_shift=3, fd_gain=12, fd_hyst=64)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def pull_capture(dut):
-    """A run sum above 0 captures, a pull below need never does, a turn blocks the window"""
-    bench = Bench(dut, 113)
+async def fd_drive_sign_and_size(dut):
+    """A phase turning at a set rate moves freq against the turn by the floating-point drive"""
+    bench = Bench(dut, 130)
     await bench.start()
-    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_ki_shift=9,
-                     cdr_tr_min=16, cdr_freq_limit=400000, cdr_sweep_step=72,
-                     cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=3,
-                     lock_min_words=4, form_count=60, capture_timeout=0, relock_timeout=0)
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=0, fd_window=4, fd_q_frac=1)
+    span = 512
+    sizes = {}
+    for turns in (200, 100, 50, 25):
+        for direction in (1, -1):
+            # a negative cursor mean fails the Q fraction test, so the detector never captures
+            await restart(bench, **fields)
+            enabled = bench.cycle
+            rotation = Rotation(bench, q_mean=-20)
+            await bench.run(rotation.words(span + 24, direction / turns))
+            assert not any(r["captured"] for r in bench.history[enabled:])
+            assert all(r["fd_gear"] == 0 for r in bench.history[enabled:])
+
+            # the drive of the sub-window that ends with the word at S10 in cycle c is in freq from c + 11
+            first = enabled - FILTER_DELAY
+            last = first + span - 1
+            expected = reference_drives(bench.s10[first:last + 1], bench.cfg)
+            moved = bench.history[last + FILTER_DELAY + 7]["freq"] - bench.history[enabled]["freq"]
+            total = sum(expected)
+            tolerance = 0.5 * len(expected) + 0.01 * abs(total)
+            dut._log.info("%+d turn in %d cycles: freq moved %d over %d vectors, floating point %.0f",
+                          direction, turns, moved, len(expected), total)
+            assert abs(moved - total) <= tolerance, f"drive {moved}, floating point {total:.0f}"
+            assert moved * direction < 0, "the drive does not oppose the turn"
+            sizes[(turns, direction)] = abs(moved)
+
+    # P and Q of every rotation word against their construction
+    groups, pairs = bench.n // 4, bench.n // 2
+    checked = 0
+    for entry, word in zip(bench.s10, bench.s10_words):
+        if entry is not None and hasattr(word, "fd_pq"):
+            p, q = word.fd_pq
+            assert (entry["p"], entry["q"]) == (normalized(48 * groups * p, pairs), normalized(48 * groups * q, pairs))
+            checked += 1
+    assert checked > 3000, f"only {checked} words checked"
+
+    # the drive grows with the rate and is the same in both directions
+    for direction in (1, -1):
+        row = [sizes[(turns, direction)] for turns in (200, 100, 50, 25)]
+        assert row == sorted(row) and row[0] > 0, f"drive against rate {row}"
+    for turns in (200, 100, 50, 25):
+        assert abs(sizes[(turns, 1)] - sizes[(turns, -1)]) <= 0.1 * sizes[(turns, 1)]
+    dut._log.info("frequency detector drive matches the floating-point detector")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_gear_changes(dut):
+    """Slow turns step the gear up one at a time to fd_last_gear, and a double step steps it down"""
+    bench = Bench(dut, 131)
+    await bench.start()
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=3, fd_window=2, fd_gear_turns=2, fd_q_frac=1)
+    for direction in (1, -1):
+        await restart(bench, **fields)
+        rotation = Rotation(bench, q_mean=-20)
+        dut._log.info("direction %+d: a turn in 400 cycles", direction)
+        gears = [r["fd_gear"] for r in await bench.run(rotation.words(400, direction / 400))]
+        dut._log.info("gears %s", run_lengths(gears))
+        assert gears[-1] == 3, "the gear did not reach fd_last_gear"
+        assert all(b - a in (0, 1) for a, b in zip(gears, gears[1:])), "the gear fell on slow turns"
+
+        # nearly half a turn per sub-window of the last gear flips both signs on most vectors
+        dut._log.info("direction %+d: a turn in 36 cycles", direction)
+        gears = [r["fd_gear"] for r in await bench.run(rotation.words(300, direction / 36))]
+        dut._log.info("gears %s", run_lengths(gears))
+        assert min(gears) < 3, "the gear did not step down"
+        assert all(abs(b - a) <= 1 for a, b in zip(gears, gears[1:])), "the gear moved by more than one"
+
+        # fd_last_gear of 1 stops the climb there
+        bench.cfg["fd_last_gear"] = 1
+        await restart(bench)
+        gears = [r["fd_gear"] for r in await bench.run(rotation.words(300, direction / 400))]
+        assert max(gears) == 1 and gears[-1] == 1, f"gears {run_lengths(gears)} with fd_last_gear 1"
+        bench.cfg["fd_last_gear"] = 3
+    dut._log.info("gear changes match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_turns_with_noise(dut):
+    """Noise within the hysteresis counts no turn: a still pair captures, 1.25 turns a window never do"""
+    bench = Bench(dut, 132)
+    await bench.start()
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=0, fd_window=3, fd_gear_turns=3, fd_capture_count=4,
+                  fd_q_frac=0)
+    window = 8 * 2
+    fd = bench.model.loop.fd
+
+    dut._log.info("noise alone without hysteresis")
+    await restart(bench, **dict(fields, fd_hyst=0))
+    rotation = Rotation(bench, amplitude=0, q_mean=20, noise=4)
+    results = await bench.run(rotation.words(60 * window, 0))
+    assert not any(r["captured"] for r in results), "captured on quadrant changes of noise"
+
+    dut._log.info("the same noise within the hysteresis")
+    await restart(bench, **dict(fields, fd_hyst=2048))
+    cycles = await wait_for(bench, "captured", lambda: rotation.word(0), 20 * window)
+    assert cycles is not None, "no capture on a still pair"
+    dut._log.info("captured after %d cycles", cycles)
+
+    for direction in (1, -1):
+        dut._log.info("direction %+d: 1.25 turns a window with noise inside the hysteresis", direction)
+        rotation = Rotation(bench, amplitude=20, q_mean=20, noise=2)
+        await restart(bench, **dict(fields, fd_hyst=1024))
+        fd.trace = []
+        results = await bench.run(rotation.words(60 * window, direction * 1.25 / window))
+        # the first windows hold the settling of the running means
+        nets = [entry["net"] for entry in fd.trace]
+        dut._log.info("net turns of the windows: %s", run_lengths(nets))
+        assert not any(r["captured"] for r in results), "captured while the pair turns"
+        assert len(nets) > 50 and all(direction * net >= 4 for net in nets[2:]), f"net turns {nets}"
+
+        dut._log.info("direction %+d: half a turn a window", direction)
+        await restart(bench)
+        cycles = await wait_for(bench, "captured", lambda: rotation.word(direction * 0.5 / window), 30 * window)
+        assert cycles is not None, "no capture at half a turn a window"
+        dut._log.info("captured after %d cycles", cycles)
+        fd.trace = None
+    dut._log.info("turn counts match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_q_fraction(dut):
+    """Capture needs the mean cursor sum at fd_q_frac/16 of the largest sub-window mean from gear 1 on"""
+    bench = Bench(dut, 133)
+    await bench.start()
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=1, fd_window=3, fd_gear_turns=4, fd_capture_count=2,
+                  fd_q_frac=12, fd_hyst=256)
+    await restart(bench, **fields)
+    window = 8 * 4
+
+    # a high cursor sum at gear 0 must not count toward the peak
+    dut._log.info("Q of 55 at gear 0, then 30 +- 10 turning 1.25 times a window of gear 1")
+    results = await bench.run([fd_word(bench, 0, 55) for _ in range(16)])
+    rotation = Rotation(bench, amplitude=10, q_mean=30)
+    results += await bench.run(rotation.words(20 * window, 1.25 / window))
+    assert results[-1]["fd_gear"] == 1, "the detector did not reach gear 1"
+    assert not any(r["captured"] for r in results), "captured while the pair turns"
+
+    dut._log.info("a still pair at Q of 24, 0.6 of the peak")
+    results = await bench.run([fd_word(bench, 0, 24) for _ in range(20 * window)])
+    assert not any(r["captured"] for r in results), "captured below the Q fraction"
+
+    dut._log.info("a still pair at Q of 34, 0.86 of the peak")
+    cycles = await wait_for(bench, "captured", lambda: fd_word(bench, 0, 34), 10 * window)
+    assert cycles is not None, "no capture above the Q fraction"
+    dut._log.info("captured after %d cycles", cycles)
+
+    dut._log.info("fd_q_frac of 0 captures at Q of 24")
+    await restart(bench, fd_q_frac=0)
+    await bench.run([fd_word(bench, 0, 55) for _ in range(16)])
+    await bench.run(rotation.words(10 * window, 1.25 / window))
+    cycles = await wait_for(bench, "captured", lambda: fd_word(bench, 0, 24), 10 * window)
+    assert cycles is not None, "no capture with fd_q_frac 0"
+    dut._log.info("Q fraction test matches the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def capture_timeout_slew(dut):
+    """A capture without lock for capture_timeout windows restores the banks, slews half a UI against
+    freq, and the frequency detector restarts at gear 0 when the slew ends"""
+    bench = Bench(dut, 115)
+    await bench.start()
+    slews = set()
+    signs = set()
+    for post, ki_shift in ((4, 4), (-4, 4), (0, 31)):
+        await capture_acq(bench, capture_timeout=6, form_count=255, cdr_acq_ki_shift=ki_shift)
+        start = bench.cycle
+        captured = await wait_for(bench, "restore", lambda: outer_words(bench, 1, post, error=30)[0], 200)
+        assert captured is not None, "no restore"
+        restore = bench.cycle - 1
+        await bench.run(outer_words(bench, 40, 0))
+        history = bench.history
+        assert not history[restore]["captured"] and all(h["captured"] for h in history[start:restore - 1])
+
+        # sixteen slewing cycles from the cycle after the restore, with freq still
+        slewing = [c for c in range(start, bench.cycle) if history[c]["slewing"]]
+        assert slewing == list(range(restore + 1, restore + 1 + CDR_SLEW_CYCLES)), f"slewing in {slewing}"
+        freq = history[restore + 1]["freq"]
+        assert all(history[c]["freq"] == freq for c in range(restore + 1, restore + CDR_SLEW_CYCLES + 2))
+
+        # the phase moves by half a UI against freq, on top of freq
+        slew = (-CDR_SLEW_STEP if freq >= 0 else CDR_SLEW_STEP) << PH_FRAC
+        steps = [(history[c]["phase"] - history[c - 1]["phase"]) % (1 << PH_W)
+                 for c in range(restore + 3, restore + 3 + CDR_SLEW_CYCLES)]
+        assert steps == [(freq + slew) % (1 << PH_W)] * CDR_SLEW_CYCLES, f"phase steps {steps}, freq {freq}"
+        slews.add(slew)
+        signs.add((freq > 0) - (freq < 0))
+
+        # the detector stays stopped through the slew and restarts at gear 0
+        ran = [history[c]["fd_running"] for c in range(restore + 2, restore + CDR_SLEW_CYCLES + 2)]
+        assert not any(ran) and history[restore + CDR_SLEW_CYCLES + 2]["fd_running"], "detector during the slew"
+        assert history[restore + CDR_SLEW_CYCLES + 2]["fd_gear"] == 0
+        dut._log.info("freq %d: slew of %d steps a cycle for %d cycles", freq, slew >> PH_FRAC, len(slewing))
+
+    assert len(slews) == 2 and signs == {-1, 0, 1}, "the slew did not meet freq of both signs and 0"
+    dut._log.info("a timeout of 0 never expires")
+    await capture_acq(bench, capture_timeout=0)
+    results = await bench.run(outer_words(bench, 300, 0, error=30))
+    assert all(r["captured"] for r in results) and not any(r["restore"] or r["slewing"] for r in results)
+    dut._log.info("capture timeout and slew match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def first_capture_fresh(dut):
+    """first_capture marks the first capture after the enable and after a restore, never a recapture"""
+    bench = Bench(dut, 134)
+    await bench.start()
+    loop = bench.model.loop
+
+    def pulses(first):
+        return [c for c in range(first, bench.cycle) if bench.history[c]["first_capture"]]
+
+    def capture_cycles(first):
+        return [c for c in range(first, bench.cycle)
+                if bench.history[c]["captured"] and not bench.history[c - 1]["captured"]]
+
+    dut._log.info("capture after the enable")
+    start = bench.cycle
+    await capture_acq(bench)
     await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
-    dut._log.info("zero P: pull is -need, no capture")
-    results = await bench.run(outer_words(bench, 120, 0))
-    assert not any(r["captured"] for r in results), "captured with a negative run sum"
-    dut._log.info("P against the upward sweep: pull above need, capture after three windows")
-    results = await bench.run(outer_words(bench, 60, -2))
-    assert results[-1]["captured"], "no capture with a positive run sum"
-    assert not results[-1]["tracking"], "tracking set before the form run"
-    dut._log.info("a window with a turn never counts toward capture")
-    bench.cfg.update(cdr_enable=0, cdr_sweep_limit=1500, cdr_sweep_step=1000)
+    assert pulses(start) == capture_cycles(start) and len(pulses(start)) == 1, "first_capture after the enable"
+
+    dut._log.info("lock, then a loss of lock and a recapture")
+    start = bench.cycle
+    assert await wait_for(bench, "lock", lambda: quiet_words(bench, 1)[0], 400), "no lock"
+    bench.cfg["cdr_tr_min"] = 4
+    assert await wait_for(bench, "lock_lost", lambda: bench.random_word(), 400), "no loss of lock"
+    freq = bench.last["freq"]
+    bench.cfg["cdr_tr_min"] = 15
+    lost = bench.cycle - 1
+    await bench.run(outer_words(bench, 40, -2))
+    history = bench.history
+    assert not history[lost + 1]["captured"] and history[lost + 2]["freq"] == freq, "freq moved at the loss"
+    assert history[lost + 2]["fd_running"] and history[lost + 2]["fd_gear"] == 0, "no restart at gear 0"
+    assert len(capture_cycles(lost)) == 1 and not pulses(start), "a recapture raised first_capture"
+
+    dut._log.info("lock again, a loss, then a relock timeout before the recapture")
+    assert await wait_for(bench, "lock", lambda: quiet_words(bench, 1)[0], 400), "no lock"
+    bench.cfg["cdr_tr_min"] = 4
+    assert await wait_for(bench, "lock_lost", lambda: bench.random_word(), 400), "no loss of lock"
+    bench.cfg.update(cdr_tr_min=15, fd_window=15, relock_timeout=2)
+    start = bench.cycle
+    assert await wait_for(bench, "restore", lambda: outer_words(bench, 1, -2)[0], 200), "no relock timeout"
+    assert not loop.captured
+    bench.cfg["fd_window"] = 0
+    await bench.run(outer_words(bench, 40, -2))
+    assert len(pulses(start)) == 1 and pulses(start) == capture_cycles(start), "no first_capture after the restore"
+
+    dut._log.info("a new enable")
+    start = bench.cycle
+    await capture_acq(bench)
     await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
-    results = await bench.run(outer_words(bench, 200, -2))
-    assert not any(r["captured"] for r in results), "captured across sweep turns"
-    dut._log.info("pull capture matches the model")
+    assert len(pulses(start)) == 1 and pulses(start) == capture_cycles(start), "no first_capture after the enable"
+
+    dut._log.info("acquisition off: the capture run also raises first_capture")
+    start = bench.cycle
+    bench.cfg.update(cdr_acq_enable=0, lock_freq_thr=1 << 20)
+    await restart(bench)
+    await bench.run(quiet_words(bench, 60))
+    assert len(pulses(start)) == 1 and pulses(start) == capture_cycles(start), "no first_capture of the capture run"
+    dut._log.info("first_capture matches the model")
+
+
+class LoopChannel:
+    """Outer words from the phase error between the loop's phase accumulator and a channel whose phase
+    advances by rate units a cycle. Decision errors rise away from the eye centre."""
+
+    def __init__(self, bench, rate, amplitude=20, q_mean=25, noise=2):
+        self.bench = bench
+        self.rate = rate
+        self.amplitude = amplitude
+        self.q_mean = q_mean
+        self.noise = noise
+        self.phase = 0
+
+    def word(self):
+        bench = self.bench
+        error = ((bench.model.loop.phase - self.phase + (1 << (PH_W - 1))) % (1 << PH_W)) - (1 << (PH_W - 1))
+        angle = 2 * math.pi * error / (1 << PH_W)
+        self.phase = (self.phase + self.rate) % (1 << PH_W)
+        p = -self.amplitude * math.sin(angle) + bench.rng.uniform(-self.noise, self.noise)
+        q = self.q_mean + self.amplitude * math.cos(angle) + bench.rng.uniform(-self.noise, self.noise)
+        return fd_word(bench, p, q, error=40 if abs(angle) > 0.6 else 0)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_closed_loop(dut):
+    """A loop that follows a channel of set frequency: frequency acquisition, capture near the channel,
+    lock, a dropped capture with its slew, and the losses of lock at a burst and at a frequency step"""
+    bench = Bench(dut, 135)
+    await bench.start()
+    bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=0, cdr_ki_shift=8, cdr_acq_kp_gain=0, cdr_acq_kp_shift=0,
+                     cdr_acq_ki_shift=7, cdr_tr_min=8, cdr_freq_limit=270336, lock_window=6, lock_count=3,
+                     loss_count=2, form_count=2, lock_min_words=32, lock_freq_thr=8192, lock_e_thr=24,
+                     lock_e_max=0, capture_timeout=6, relock_timeout=8,
+                     fd_m_shift=1, fd_last_gear=3, fd_window=3, fd_mean_shift=3, fd_shift=3, fd_gain=11,
+                     fd_hyst=256, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=10)
+    limit = 12000
+
+    async def follow(channel, flag, what):
+        cycles = await wait_for(bench, flag, channel.word, limit)
+        assert cycles is not None, f"no {what} within {limit} cycles"
+        dut._log.info("%s after %d cycles, freq %d against the channel %d", what, cycles, bench.last["freq"],
+                      channel.rate)
+        return cycles
+
+    for rate in (150000, -120000):
+        dut._log.info("channel at %d units a cycle", rate)
+        channel = LoopChannel(bench, rate)
+        await restart(bench)
+        await follow(channel, "captured", "capture")
+        assert abs(bench.last["freq"] - rate) < 36000, "captured beyond the lock-in range"
+        await follow(channel, "lock", "lock")
+
+        # the channel runs on through the burst
+        dut._log.info("an error burst drops lock, the loop recaptures on its own frequency")
+
+        def burst():
+            channel.word()
+            return bench.random_word()
+
+        assert await wait_for(bench, "lock_lost", burst, 2000), "no loss at the burst"
+        await follow(channel, "lock", "relock")
+
+    dut._log.info("a frequency step of the channel")
+    channel.rate = 150000
+    assert await wait_for(bench, "lock_lost", channel.word, limit), "no loss at the step"
+    await follow(channel, "lock", "relock after the step")
+
+    dut._log.info("a capture that never locks is dropped and slewed")
+    bench.cfg["form_count"] = 255
+    await restart(bench)
+    assert await wait_for(bench, "slewing", channel.word, limit), "no slew"
+    bench.cfg["form_count"] = 2
+    await follow(channel, "lock", "lock after the slew")
+    dut._log.info("closed loop matches the model: %s", bench.seen)
+
+
+# --- capture, form change and lock
 
 
 async def capture_acq(bench, **settings):
-    """Enable the loop with acquisition on and capture it with P against the upward sweep"""
+    """Enable the loop with acquisition on and let the frequency detector capture on steady outer words"""
     bench.cfg.update(cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
-                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=72,
-                     cdr_sweep_limit=300000, capture_frac=12, lock_window=3, lock_count=2,
+                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, lock_window=3, lock_count=2,
                      loss_count=2, form_count=2, lock_min_words=4, lock_freq_thr=1 << 20,
-                     lock_e_thr=24, lock_e_max=0, capture_timeout=0, relock_timeout=0)
+                     lock_e_thr=24, lock_e_max=0, capture_timeout=0, relock_timeout=0, **FAST_CAPTURE)
     bench.cfg.update(settings)
-    bench.cfg["cdr_enable"] = 0
-    await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
+    await restart(bench)
     for _ in range(20):
         await bench.run(outer_words(bench, 8, -2, error=30))
         if bench.last["captured"]:
@@ -891,102 +1300,17 @@ async def form_run_and_loss(dut):
     lock = [r["lock"] for r in results]
     assert 1 in tracking and 1 in lock and tracking.index(1) < lock.index(1), (
         f"form run or lock: tracking {tracking}, lock {lock}, captured {[r['captured'] for r in results]}")
+    # a frequency detector window longer than the test keeps the loop from recapturing
     dut._log.info("noisy words: loss of lock")
-    bench.cfg["cdr_tr_min"] = 4
+    bench.cfg.update(cdr_tr_min=4, fd_window=15)
     results = await bench.run([bench.random_word() for _ in range(40)])
     assert sum(r["lock_lost"] for r in results) == 1, "lock_lost must pulse once"
     assert not results[-1]["captured"] and not results[-1]["tracking"], "loss kept capture"
-    dut._log.info("relock timeout while the sweep runs")
+    dut._log.info("relock timeout while the frequency detector runs")
     results += await bench.run(outer_words(bench, 60, 0))
     restores = sum(r["restore"] for r in results)
     assert restores == 1, f"the relock timeout restored {restores} times"
     dut._log.info("form run and loss match the model")
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def capture_timeout(dut):
-    """Captured without lock for capture_timeout windows: captured and tracking clear, restore"""
-    bench = Bench(dut, 115)
-    await bench.start()
-    await capture_acq(bench, capture_timeout=4, form_count=1)
-    dut._log.info("captured, no lock, waiting for the timeout")
-    results = await bench.run(outer_words(bench, 60, 0, error=30))
-    restores = [r["restore"] for r in results]
-    assert sum(restores) >= 1, "no restore pulse"
-    after = results[restores.index(1)]
-    assert not after["captured"] and not after["tracking"], "timeout kept capture"
-    dut._log.info("a timeout of 0 never expires")
-    await capture_acq(bench, capture_timeout=0)
-    results = await bench.run(outer_words(bench, 300, 0, error=30))
-    assert all(r["captured"] for r in results) and not any(r["restore"] for r in results)
-    dut._log.info("capture timeout matches the model")
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def downward_turn_restore(dut):
-    """A turn down at the top restores the banks and turns the next window, and a loss of lock sweeps upward"""
-    bench = Bench(dut, 127)
-    await bench.start()
-    loop = bench.model.loop
-    top = 20000
-    window = 8
-    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31, cdr_acq_kp_gain=0,
-                     cdr_acq_ki_shift=9, cdr_tr_min=15, cdr_freq_limit=400000, cdr_sweep_step=500,
-                     cdr_sweep_limit=top, capture_frac=12, lock_window=3, lock_count=2, loss_count=2,
-                     form_count=2, lock_min_words=4, lock_freq_thr=1 << 20, lock_e_thr=24, lock_e_max=0,
-                     capture_timeout=0, relock_timeout=0)
-    await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
-
-    # a free sweep with P of 0 turns at both ends and never captures
-    dut._log.info("free sweep between -%d and +%d", top, top)
-    windows = []
-    results = []
-    last = loop.last_window
-    for _ in range(400):
-        results.append(await bench.step(outer_words(bench, 1, 0)[0]))
-        if loop.last_window is not last:
-            last = loop.last_window
-            windows.append((bench.cycle - 1, last))
-    freqs = [r["freq"] for r in results]
-    tops = [k for k in range(1, len(freqs) - 1) if freqs[k] == top and freqs[k + 1] < top]
-    bottoms = [k for k in range(1, len(freqs) - 1) if freqs[k] == -top and freqs[k + 1] > -top]
-    restores = [k for k, r in enumerate(results) if r["restore"]]
-    dut._log.info("turns at the top in cycles %s, at the bottom in %s, restores in %s", tops, bottoms, restores)
-    assert len(tops) >= 2 and len(bottoms) >= 2, "the sweep did not turn at both ends"
-    assert len(restores) == len(tops), "every turn down, and nothing else, must restore"
-    assert all(0 < r - t <= window + 2 for t, r in zip(tops, restores)), "restore too far from its turn"
-    assert not any(r["captured"] for r in results)
-    for (cycle, judged), (_, following) in zip(windows, windows[1:]):
-        if judged["restore"]:
-            assert following["turn"], f"the window after the restore in cycle {cycle} was not marked"
-
-    # capture on a downward pass, lock, then lose lock: the sweep resumes upward
-    while not loop.direction or loop.freq > 0:
-        await bench.step(outer_words(bench, 1, 0)[0])
-    dut._log.info("capture on the downward pass at freq %d", loop.freq)
-    for _ in range(200):
-        got = await bench.step(outer_words(bench, 1, 8)[0])
-        if got["captured"]:
-            break
-    assert got["captured"] and loop.direction == 1, "no capture on the downward pass"
-    for _ in range(200):
-        got = await bench.step(quiet_words(bench, 1)[0])
-        if got["lock"]:
-            break
-    assert got["lock"], "no lock after the capture"
-    bench.cfg["cdr_tr_min"] = 4
-    for _ in range(200):
-        got = await bench.step(bench.random_word())
-        if got["lock_lost"]:
-            break
-    assert got["lock_lost"] and loop.direction == 0, "the loss of lock did not turn the sweep up"
-    freq = loop.freq
-    results = (await bench.run(outer_words(bench, 30, 0)))[X_DELAY + FILTER_DELAY + 2:]
-    moves = {b["freq"] - a["freq"] for a, b in zip(results, results[1:])}
-    dut._log.info("after the loss at freq %d the sweep moves by %s a cycle", freq, sorted(moves))
-    assert moves == {500}, "the sweep did not resume upward"
-    dut._log.info("downward turns and losses match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1068,13 +1392,13 @@ MOVING_POSTS = (0, 1, 2, 3, 3, 3, 2, 1, 0, -1, -2, -3, -3, -3, -2, 0)
 
 async def judged_windows(bench, words):
     """Run words and return every judged window of the model with its clamp residue, summed here
-    from the integral term and the sweep of each update and the freq that the update left"""
+    from the integral term and the drive of each update and the freq that the update left"""
     loop = bench.model.loop
     last = loop.last_window
     clips = []
     windows = []
     for word in words:
-        freq, captured, direction = loop.freq, loop.captured, loop.direction
+        freq, captured, drive = loop.freq, loop.captured, loop.fd.drive if loop.fd.drive_valid else 0
         await bench.step(word)
         entry = bench.model.filtered
         cfg = bench.cfg
@@ -1082,8 +1406,8 @@ async def judged_windows(bench, words):
         minimum = cfg["cdr_tr_min"] if tracking else max(1, cfg["cdr_tr_min"] >> 4)
         ok = entry["valid"] and entry["ntr"] >= minimum
         shift = cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"]
-        sweep = cfg["cdr_sweep_step"] * (-1 if direction else 1) if cfg["cdr_acq_enable"] and not captured else 0
-        clips.append(freq + rounded_shift(entry["p"], shift) + sweep - loop.freq if ok else freq - loop.freq)
+        iterm = rounded_shift(entry["p"], shift) if ok and (captured or not cfg["cdr_acq_enable"]) else 0
+        clips.append(freq + iterm + drive - loop.freq)
         if loop.last_window is not last:
             last = loop.last_window
             windows.append(dict(last, residue=sum(clips[:-1])))
@@ -1148,12 +1472,12 @@ async def limit_held_by_proportional(dut):
     assert all(w["c_ok"] is None and w["fclip"] == 8 * 80 for w in windows[3:])
     assert all(r["lock"] for r in results) and not any(r["lock_lost"] for r in results), "the residue dropped lock"
 
-    # Acquisition on: a P against the upward sweep at the bottom limit captures and changes form,
-    # and the capture timeout then drops every capture without a lock
+    # Acquisition on: the frequency detector captures on steady words, the integral term of a P of
+    # one sign takes freq to the bottom limit and changes form, and the capture timeout then drops every
+    # capture without a lock
     dut._log.info("acquisition at the bottom limit with the capture timeout")
-    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_acq_ki_shift=9, cdr_acq_kp_gain=0,
-                     cdr_sweep_limit=30000, cdr_sweep_step=72, capture_frac=12, form_count=2,
-                     lock_freq_thr=1000, capture_timeout=6, relock_timeout=0)
+    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_acq_ki_shift=4, cdr_acq_kp_gain=0, form_count=2,
+                     lock_freq_thr=1000, capture_timeout=6, relock_timeout=0, **FAST_CAPTURE)
     await bench.flush()
     bench.cfg["cdr_enable"] = 1
     windows = await judged_windows(bench, outer_words(bench, 50 * 8, -2))
@@ -1162,7 +1486,7 @@ async def limit_held_by_proportional(dut):
     tracking = [w for w in windows if w["tracking"][0]]
     dut._log.info("%d windows, %d in the tracking form, residues judged there %s, %d restores", len(windows),
                   len(tracking), sorted({w["run"] for w in tracking if w["run"]}), sum(r["restore"] for r in results))
-    assert all(r["freq"] == -LIMIT for r in results[X_DELAY + FILTER_DELAY + 2:]), "freq left the limit"
+    assert sum(r["freq"] == -LIMIT for r in results) > len(results) // 2, "freq did not stay at the limit"
     assert tracking and all(w["f_ok"] and w["e_ok"] and w["c_ok"] is not True for w in tracking)
     assert any(w["c_ok"] is False for w in tracking)
     assert sum(r["restore"] for r in results) >= 3, "the capture timeout did not drop the captures"
@@ -1215,11 +1539,13 @@ async def datapath_reset_holds_phase(dut):
     dut._log.info("pulsing both resets")
     got = await bench.reset(2, phase=True)
     assert got[-1]["phase"] == 0 and got[-1]["pi_code"] == 0
-    dut._log.info("acquisition preset in the first cycle after the reset")
-    bench.cfg.update(cdr_acq_enable=1, cdr_sweep_step=100, cdr_sweep_limit=70000)
+    dut._log.info("acquisition from freq 0 and gear 0 after the reset")
+    bench.cfg.update(cdr_acq_enable=1, cdr_acq_ki_shift=2)
+    await bench.run(outer_words(bench, 20, 0))
     await bench.reset(1)
-    got = await bench.run(drive_words(bench, 10, post=-4))
-    assert got[1]["freq"] == -70000, "no preset after the reset"
+    got = await bench.run(outer_words(bench, 20, -4))
+    assert got[0]["freq"] == 0 and got[0]["fd_gear"] == 0 and not got[0]["fd_running"], "state after the reset"
+    assert got[2]["fd_running"], "the frequency detector did not start after the reset"
     dut._log.info("resets match the model")
 
 
@@ -1254,94 +1580,26 @@ async def table_swap_on_marked_word(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def at_limit_in_reset(dut):
-    """No at_limit in a data-path reset cycle, also with the preset at the frequency limit"""
+    """No at_limit in a data-path reset cycle, also when freq presses on the limit before and after it"""
     bench = Bench(dut, 117)
     await bench.start()
-    bench.cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_freq_limit=50000, cdr_sweep_limit=90000,
-                     cdr_sweep_step=100)
-    await bench.run(outer_words(bench, 10, 0))
-    dut._log.info("data-path reset with the loop enabled and top at the limit")
-    await bench.reset(3)
-    await bench.run(outer_words(bench, 10, 0))
+    for acq in (0, 1):
+        bench.cfg.update(cdr_enable=1, cdr_acq_enable=acq, cdr_kp_shift=31, cdr_ki_shift=2, cdr_acq_ki_shift=2,
+                         cdr_tr_min=1, cdr_freq_limit=50000, fd_gain=0, fd_shift=0, **FAST_CAPTURE)
+        results = await bench.run(drive_words(bench, 40, post=8) if not acq else outer_words(bench, 40, -8))
+        assert any(r["freq_at_limit"] for r in results), "freq did not reach the limit"
+        dut._log.info("data-path reset with freq at the limit, acquisition %d", acq)
+        await bench.reset(3, filler=lambda: drive_words(bench, 1, post=8)[0])
+        await bench.run(drive_words(bench, 10, post=8))
     dut._log.info("no at_limit in reset")
-
-
-# Tables and x of outer words whose acquisition-form P is about +-2**20, or +-2**18 at a scale of 1/4
-EXTREME_TABLES = Tables((-128, -16, 16, 127), (0, 0, 0, 0))
-EXTREME_X = (-64, -64, 63, 63)
-
-
-def clamp_word(bench, sign, scale=1):
-    x = [max(-64, min(63, sign * EXTREME_X[i % 4] // scale)) for i in range(bench.n)]
-    return bench.word([(0, 3, 3, 0)[i % 4] for i in range(bench.n)], [0] * bench.n, x,
-                      tables=EXTREME_TABLES, thr_mark=True)
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def window_total_clamps(dut):
-    """The window total and the run sum stop at RES_MAX and RES_MIN, and capture follows the clamped sums"""
-    bench = Bench(dut, 118)
-    await bench.start()
-    loop = bench.model.loop
-
-    # Hold freq at the preset -limit with a large negative P, so that the pull is about +2**20 a word
-    bench.cfg.update(cdr_enable=0, cdr_acq_enable=1, cdr_kp_shift=31, cdr_ki_shift=31,
-                     cdr_acq_kp_gain=0, cdr_acq_ki_shift=0, cdr_tr_min=16, cdr_freq_limit=100000,
-                     cdr_sweep_step=1000, cdr_sweep_limit=200000, capture_frac=0, lock_window=2,
-                     lock_count=2, lock_min_words=3000, form_count=255, capture_timeout=0,
-                     relock_timeout=0)
-    await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
-    await bench.run([clamp_word(bench, -1) for _ in range(30)])
-    assert loop.direction == 0 and loop.freq == -100000, "freq left the lower limit"
-
-    # Two turn-free windows of 4,096 words: a wrapped total would read negative and never capture
-    dut._log.info("positive pull over two windows of 4096 words")
-    bench.cfg["lock_window"] = 12
-    top_words = 0
-    top_runs = 0
-    for count in range(8400):
-        got = await bench.step(clamp_word(bench, -1))
-        top_words += int(loop.res == RES_MAX)
-        top_runs += int(loop.run_sum == RES_MAX)
-        if got["captured"]:
-            break
-    dut._log.info("captured after %d words, %d words at RES_MAX, %d at a run sum of RES_MAX",
-                  count + 1, top_words, top_runs)
-    assert got["captured"], "no capture on a window total clamped at RES_MAX"
-    assert top_words > 1000 and top_runs > 1000, "the totals did not reach RES_MAX"
-
-    # Pull against the sweep while freq is far from the turns, so that a word submitted before a
-    # turn never reaches the loop after it, and leave P at 0 near the turns
-    dut._log.info("negative pull with P against the sweep direction")
-    top = (1 << 23) - 1
-    bench.cfg.update(cdr_enable=0, capture_frac=15, cdr_sweep_step=65535, cdr_freq_limit=top,
-                     cdr_sweep_limit=top, lock_window=15, lock_min_words=1)
-    await bench.idle(2)
-    bench.cfg["cdr_enable"] = 1
-    bottom_words = 0
-    for count in range(30000):
-        if abs(loop.freq) < top // 2:
-            word = clamp_word(bench, -1 if loop.direction else 1, 4)
-        else:
-            word = clamp_word(bench, 0)
-        got = await bench.step(word)
-        assert not got["captured"], "captured on a window with sweep turns"
-        bottom_words += int(loop.res == RES_MIN)
-        if bottom_words >= 8:
-            break
-    dut._log.info("%d words at RES_MIN after %d words", bottom_words, count + 1)
-    assert bottom_words >= 8, "the window total did not reach RES_MIN"
-    await bench.run([clamp_word(bench, 1, 4) for _ in range(8)])
-    dut._log.info("window total clamps match the model")
-
 
 # Ranges of the configuration changes in the random run
 RANDOM_CFG = {
     "cdr_acq_enable": (0, 1), "cdr_kp_shift": (0, 8), "cdr_kp_gain": (0, 7), "cdr_ki_shift": (0, 12),
     "cdr_acq_ki_shift": (0, 12), "cdr_acq_kp_gain": (0, 7), "cdr_acq_kp_shift": (0, 7), "cdr_tr_min": (0, 40),
-    "cdr_freq_limit": (20000, 200000), "cdr_sweep_step": (1, 2000),
-    "cdr_sweep_limit": (10000, 200000), "capture_frac": (0, 15), "form_count": (0, 3),
+    "cdr_freq_limit": (20000, 200000), "fd_m_shift": (0, 7), "fd_last_gear": (0, 7), "fd_window": (0, 5),
+    "fd_mean_shift": (0, 7), "fd_gain": (0, 31), "fd_shift": (0, 15), "fd_hyst": (0, 4096),
+    "fd_gear_turns": (0, 15), "fd_capture_count": (0, 15), "fd_q_frac": (0, 15), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
     "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
     "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_shift": (0, 20),
@@ -1360,10 +1618,12 @@ async def random_regression(dut):
     staged = tables[1]
     baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_kp_gain=0, cdr_ki_shift=10,
                     cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
-                    cdr_sweep_step=72, cdr_sweep_limit=120000, capture_frac=12, form_count=2,
-                    capture_timeout=0, relock_timeout=1, lock_window=4, lock_count=2,
+                    fd_m_shift=0, fd_last_gear=2, fd_window=1, fd_mean_shift=2, fd_gain=10, fd_shift=2,
+                    fd_hyst=128, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=8, form_count=2,
+                    capture_timeout=3, relock_timeout=1, lock_window=4, lock_count=2,
                     loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_shift=12)
-    modes = ("quiet", "pull", "noisy", "random", "quiet", "run", "idle", "pull", "noisy")
+    modes = ("quiet", "pull", "noisy", "turn", "random", "quiet", "run", "idle", "turn", "pull", "noisy")
+    rotation = Rotation(bench, noise=2)
     resets = 0
     for count in range(6000):
         if count % 1000 == 0:
@@ -1391,6 +1651,8 @@ async def random_regression(dut):
             word = bench.pattern_word([rng.randrange(4)], [rng.randrange(-9, 9)], **marks)
         elif mode == "idle":
             word = bench.random_word(valid=False, **marks)
+        elif mode == "turn":
+            word = rotation.word(rng.choice((1, -1)) / rng.choice((16, 40, 100)), **marks)
         else:
             span = 128 if mode == "noisy" else 20
             word = bench.random_word(valid=rng.random() < 0.9, e_span=span, x_span=64 if mode == "noisy" else 24,
@@ -1406,9 +1668,7 @@ async def random_regression(dut):
 
     # end with a capture, a form change, a lock and its loss from the baseline settings
     dut._log.info("capture, lock and loss from the baseline settings")
-    # Lift the frequency limit, because the capture presses on the preset at the bottom of the sweep
-    # and a loop held beyond its limit never locks
-    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12, cdr_freq_limit=(1 << 23) - 1)
+    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for phase, words, flag in (("capture", lambda: outer_words(bench, 1, -4), "captured"),
@@ -1420,23 +1680,24 @@ async def random_regression(dut):
                 break
         dut._log.info("%s after %d cycles", phase, count + 1)
     dut._log.info("cycles with each output nonzero: %s, %d resets", bench.seen, resets)
-    missed = [name for name in ("lock", "captured", "tracking", "lock_lost", "freq_at_limit")
-              if not bench.seen[name]]
+    missed = [name for name in ("lock", "captured", "tracking", "lock_lost", "freq_at_limit", "first_capture",
+                                "slewing", "fd_gear", "fd_running") if not bench.seen[name]]
     assert not missed, f"the random run missed {missed}"
     dut._log.info("6000 random cycles match the model")
 
 
 CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "held_words",
-         "saturated_words", "increment_clamp", "integrator_limit", "sweep_preset_and_turn",
-         "detector_forms", "tau_in_tracking_form_only", "loop_gains_rounded", "detector_latency",
-         "error_count", "pull_capture", "form_run_and_loss", "capture_timeout",
-         "downward_turn_restore", "tracking_without_acquisition", "capture_and_lock", "limit_held_by_proportional",
-         "limit_with_moving_input", "datapath_reset_holds_phase",
-         "table_swap_on_marked_word", "at_limit_in_reset", "window_total_clamps", "random_regression"]
+         "saturated_words", "increment_clamp", "integrator_limit", "detector_forms", "tau_in_tracking_form_only",
+         "loop_gains_rounded", "detector_latency", "error_count", "fd_drive_sign_and_size", "fd_gear_changes",
+         "fd_turns_with_noise", "fd_q_fraction", "form_run_and_loss", "capture_timeout_slew",
+         "first_capture_fresh", "fd_closed_loop", "tracking_without_acquisition", "capture_and_lock",
+         "limit_held_by_proportional", "limit_with_moving_input", "datapath_reset_holds_phase",
+         "table_swap_on_marked_word", "at_limit_in_reset", "random_regression"]
 
 # Cases that also run at the full lane count, where the transition count reaches 96 and 144
 WIDE_CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "saturated_words",
-              "detector_latency", "error_count"]
+              "detector_latency", "error_count", "fd_drive_sign_and_size"]
+
 
 KNOWN_FAILURES = {}
 
