@@ -9,16 +9,17 @@ CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all
+# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all, then
+# CDR_SLEW_WAIT cycles that let the words of the slew leave the detector
 CDR_SLEW_CYCLES = PKG.get("CDR_SLEW_CYCLES", 16)
 CDR_SLEW_STEP = PKG.get("CDR_SLEW_STEP", 4)
+CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 
 # Frequency detector widths
 FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
-FD_MEAN_W = PKG["PD_W"] + 7
-FD_CROSS_W = 32
+FD_PD_MAX = (1 << (PKG["PD_W"] - 1)) - 1
 FD_CRUN_MAX = 15
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
@@ -40,9 +41,9 @@ def clamp(value, limit):
     return min(max(value, -limit), limit)
 
 
-def wrap(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
+def sat_pd(value):
+    """Clamp to the PD_W range of P."""
+    return min(max(value, -FD_PD_MAX - 1), FD_PD_MAX)
 
 
 def normalize(s_sum, ntr):
@@ -102,18 +103,25 @@ def quadrant(negative_p, negative_q):
     return {(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}[(int(negative_p), int(negative_q))]
 
 
+FD_FIELDS = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_mean_shift", "fd_gain", "fd_shift", "fd_hyst",
+             "fd_gear_turns", "fd_capture_count", "fd_q_frac")
+
+
 class FreqDetector:
     """Rotational frequency detector, one call of step() per cycle.
 
-    step() takes run, the loop's ok flag, and P and Q of the word whose P is in the detector
-    output register in that cycle, with the fd_* fields of that cycle. It returns the drive,
-    drive_valid, capture and gear registers as they are during that cycle and then advances
-    every register to the end of it, so a word's drive comes out of step() six calls later.
-    With run clear every register is written 0.
+    step() takes run, the loop's ok flag, P and Q of the word whose P is in the detector output
+    register in that cycle, the swap marks of that word, and the fd_* fields of that cycle. It
+    returns the drive, drive_valid, capture and gear registers as they are during that cycle and
+    then advances every register to the end of it, so a word's drive comes out of step() six calls
+    later. A cycle with run clear, with a marked word or with a field that differs from the copy
+    registered in the cycle before writes 0 to every register but that copy.
     """
 
     def __init__(self):
         self.trace = None
+        self.dropped = 0
+        self.fields = (0,) * len(FD_FIELDS)
         self.clear()
 
     def clear(self):
@@ -123,8 +131,9 @@ class FreqDetector:
         self.in_p = 0
         self.in_q = 0
 
-        # F1 sub-window and its end register
+        # F1 sub-window with its latched length, and the end register
         self.cyc = 0
+        self.sub_gs = 0
         self.sum_p = 0
         self.sum_q = 0
         self.n_ok = 0
@@ -166,17 +175,19 @@ class FreqDetector:
         """log2 of the sub-window length at a gear, the present one by default."""
         return min(cfg["fd_m_shift"] + (self.gear if gear is None else gear), FD_GS_MAX)
 
-    def step(self, run, ok, p, q, cfg):
+    def step(self, run, ok, p, q, cfg, mark=False):
         out = self.outputs()
-        if not run:
+        fields = tuple(cfg[name] for name in FD_FIELDS)
+        changed = fields != self.fields
+        self.fields = fields
+        if not run or mark or changed:
             self.clear()
             return out
         gear = self.gear
 
         # F5: drive from the cross products
         if self.prod is not None:
-            cross = wrap(self.prod[0] - self.prod[1], FD_CROSS_W)
-            drive = clamp(-rsh(cross, cfg["fd_gain"]), FD_DRIVE_MAX)
+            drive = clamp(-rsh(self.prod[0] - self.prod[1], cfg["fd_gain"]), FD_DRIVE_MAX)
             next_drive = (drive, True)
         else:
             next_drive = (0, False)
@@ -200,17 +211,21 @@ class FreqDetector:
         else:
             self.scaled = None
 
-        # F2: sub-window means and the running means
+        # F2: sub-window means and the running means; an unusable sub-window breaks the chain
         self.vector = None
         if self.end is not None:
             end_p, end_q, end_n, gs = self.end
             if 2 * end_n >= 1 << gs:
-                self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
+                self.f2_means(sat_pd(end_p >> gs), sat_pd(end_q >> gs), cfg["fd_mean_shift"])
+            else:
+                self.have_prev = False
+                self.dropped += 1
 
-        # F1: sub-window accumulation at the gear of this cycle
+        # F1: sub-window accumulation, its length latched when it starts
         self.end = None
         if self.in_run:
-            gs = self.sub_shift(cfg, gear)
+            gs = self.sub_shift(cfg, gear) if self.cyc == 0 else self.sub_gs
+            self.sub_gs = gs
             sum_p = self.sum_p + (self.in_p if self.in_ok else 0)
             sum_q = self.sum_q + (self.in_q if self.in_ok else 0)
             n_ok = self.n_ok + int(self.in_ok)
@@ -230,22 +245,26 @@ class FreqDetector:
 
     def f2_means(self, pa, qa, ms):
         if not self.init:
-            self.acc_p = wrap(pa << ms, FD_MEAN_W)
-            self.acc_q = wrap(qa << ms, FD_MEAN_W)
+            self.acc_p = pa << ms
+            self.acc_q = qa << ms
             self.init = True
             return
-        mp = self.acc_p >> ms
-        mq = self.acc_q >> ms
+        mp = sat_pd(self.acc_p >> ms)
+        mq = sat_pd(self.acc_q >> ms)
         pc = pa - mp
         qc = qa - mq
-        self.acc_p = wrap(self.acc_p + pc, FD_MEAN_W)
-        self.acc_q = wrap(self.acc_q + qc, FD_MEAN_W)
+        self.acc_p += pc
+        self.acc_q += qc
         self.vector = (pc, qc, qa, mq)
 
     def f4_vector(self, ps, qs, qa, mq, cfg):
         self.capture_next = False
         counted = self.have_prev
+        gear = self.gear
+        qpeak = self.qpeak
         self.prev_p, self.prev_q, self.have_prev = ps, qs, True
+        if gear >= 1:
+            self.qpeak = max(self.qpeak, qa)
         if not counted:
             self.sign_p, self.sign_q = int(ps < 0), int(qs < 0)
             return
@@ -263,13 +282,7 @@ class FreqDetector:
             self.double = True
         self.sign_p, self.sign_q = sign_p, sign_q
 
-        # largest cursor mean, from the second gear on
-        gear = self.gear
-        qpeak = self.qpeak
-        if gear >= 1:
-            self.qpeak = max(self.qpeak, qa)
-
-        # window end: gear change and the capture run
+        # window end: gear change and the capture run, against Qpeak before this vector
         self.wcount += 1
         if self.wcount < (1 << cfg["fd_window"]):
             return
@@ -347,6 +360,15 @@ class CdrLoop:
 
     @property
     def slewing(self):
+        """The slew request or its counter, which keep the frequency detector stopped."""
+        return self.slew or self.slew_count > 0
+
+    @property
+    def slew_stepping(self):
+        return self.slew_count > CDR_SLEW_WAIT
+
+    @property
+    def slew_holding(self):
         return self.slew_count > 0
 
     def fd_run(self, cfg):
@@ -367,14 +389,16 @@ class CdrLoop:
         acq = bool(cfg["cdr_acq_enable"])
         limit = cfg["cdr_freq_limit"]
         freq = self.freq if self.enabled else 0
-        slewing = self.slewing
+        holding = self.slew_holding
 
-        # proportional path, or the slew against the learned frequency
+        # proportional path, or the slew against the learned frequency and its wait
         ok = bool(valid) and ntr >= self.minimum(cfg, tracking)
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        if slewing:
+        if self.slew_stepping:
             prop = (-1 if freq >= 0 else 1) * (CDR_SLEW_STEP << PH_FRAC)
+        elif holding:
+            prop = 0
         elif tracking:
             prop = rsh(pd << cfg.get("cdr_kp_gain", 0), cfg["cdr_kp_shift"])
         else:
@@ -383,24 +407,26 @@ class CdrLoop:
 
         # integrator: P after capture, the frequency detector before
         iterm = 0
-        if ok and not slewing and (self.captured or not acq):
+        if ok and not holding and (self.captured or not acq):
             iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"])
-        fterm = self.fd.drive if self.fd.drive_valid else 0
+        fterm = self.fd.drive if self.fd.drive_valid and not holding else 0
         f1 = freq + iterm + fterm
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
         terms = {"ok": ok, "ne": 0, "freq": new_freq, "clip": f1 - new_freq}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "at_limit": at_limit, "terms": terms}
 
-    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True, q_sum=0):
+    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True, q_sum=0, mark=False):
         """Loop update of the word's P (end of t_m + 14), the frequency detector and the lock detector.
 
-        Returns the events of this cycle as their registers hold them during this cycle:
-        at_limit of the update of the cycle before, lock_lost, restore, slew and first_capture.
+        mark tells that the word carries a tap or threshold swap mark. Returns the events of this
+        cycle as their registers hold them during this cycle: at_limit of the update of the cycle
+        before, lock_lost, restore, slew and first_capture.
         """
         events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore,
                   "slew": self.slew, "first_capture": self.first_capture}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
+        run = self.fd_run(cfg)
         self.lock_lost = False
         self.restore = False
         self.slew = False
@@ -412,18 +438,18 @@ class CdrLoop:
             self.enabled = False
             self.slew_count = 0
             self.fresh = True
-            self.fd.clear()
+            self.fd.step(False, False, 0, 0, cfg)
             self.clear_lock()
             self.tracking = not cfg["cdr_acq_enable"]
             return events
 
         # frequency detector on this cycle's word, with captured and slewing as registered
-        run = self.fd_run(cfg)
         capture = self.fd.capture
-        self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg)
+        self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg, mark)
 
-        # lock detector on the terms registered last cycle, with the flags before this update
-        self.detect(cfg, capture)
+        # lock detector on the terms registered last cycle, with the flags before this update; a
+        # restore request wins over a capture
+        self.detect(cfg, capture and not events["restore"])
         if not cfg["cdr_acq_enable"] and not self.tracking:
             self.tracking = True
             self.capture_run = 0
@@ -431,7 +457,7 @@ class CdrLoop:
 
         # slew counter
         if events["slew"]:
-            self.slew_count = CDR_SLEW_CYCLES
+            self.slew_count = CDR_SLEW_CYCLES + CDR_SLEW_WAIT
         elif self.slew_count:
             self.slew_count -= 1
 

@@ -491,7 +491,7 @@ class TopModel:
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
         loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg,
-                                      word.cdr_tracking, word.q_sum)
+                                      word.cdr_tracking, word.q_sum, word.tap_mark or word.thr_mark)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
         events["first_capture"] = loop_events["first_capture"]

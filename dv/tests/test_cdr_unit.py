@@ -15,7 +15,7 @@ import simrun
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import regs  # noqa: E402
-from model.cdr import CDR_SLEW_CYCLES, CDR_SLEW_STEP, CdrLoop, phase_detector  # noqa: E402
+from model.cdr import CDR_SLEW_CYCLES, CDR_SLEW_STEP, CDR_SLEW_WAIT, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
 PH_W = 23
@@ -121,7 +121,7 @@ class Word:
     in which the bench submits it"""
 
     def __init__(self, d, e, x, d_prev, valid=True, thr_mark=False, upd_mark=False, tables=None,
-                 sat=False, sat_lane=None, other_flags=0, rst_n=1, rst_phase_n=1):
+                 sat=False, sat_lane=None, tap_mark=False, rst_n=1, rst_phase_n=1):
         self.d = list(d)
         self.e = list(e)
         self.x = list(x)
@@ -132,13 +132,13 @@ class Word:
         self.tables = tables if tables is not None else DEFAULT_TABLES
         self.sat = sat
         self.sat_lane = list(sat_lane) if sat_lane is not None else [0] * len(self.d)
-        self.other_flags = other_flags
+        self.tap_mark = tap_mark
         self.rst_n = rst_n
         self.rst_phase_n = rst_phase_n
 
     def flags(self):
         return ((int(self.upd_mark) << 4) | (int(self.valid) << 3) | (int(self.sat) << 2)
-                | ((self.other_flags & 1) << 1) | int(self.thr_mark))
+                | (int(self.tap_mark) << 1) | int(self.thr_mark))
 
 
 class UnitModel:
@@ -174,7 +174,8 @@ class UnitModel:
         self.x_last = word.x[-1]
         self.sat_last = bool(word.sat_lane[-1])
         valid = word.valid and not (cfg["cdr_hold_sat"] and word.sat)
-        return {"p": p_sum, "q": q_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking}
+        return {"p": p_sum, "q": q_sum, "ntr": ntr, "ne": ne, "valid": valid, "tracking": tracking,
+                "mark": bool(word.thr_mark or word.tap_mark)}
 
     def cycle(self, word, cfg, rst_n, rst_phase_n):
         """Advance over one cycle with word at S10; return the pulses and at_limit seen during it"""
@@ -186,9 +187,10 @@ class UnitModel:
             return {"lock_lost": 0, "restore": 0, "freq_at_limit": 0, "first_capture": 0}
         entry = self.detect(word, cfg)
         self.detected = entry
-        old = self.pipe[-1] or {"p": 0, "q": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False}
+        old = self.pipe[-1] or {"p": 0, "q": 0, "ntr": 0, "ne": 0, "valid": False, "tracking": False, "mark": False}
         self.pipe = [entry] + self.pipe[:-1]
-        events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"], old["q"])
+        events = loop.filter(old["p"], old["ntr"], old["ne"], old["valid"], cfg, old["tracking"], old["q"],
+                             old["mark"])
         self.filtered = old
         return {"lock_lost": int(events["lock_lost"]), "restore": int(events["restore"]),
                 "freq_at_limit": int(events["at_limit"]), "first_capture": int(events["first_capture"])}
@@ -255,7 +257,8 @@ class Bench:
         d = [self.rng.randrange(4) for _ in range(self.n)]
         e = [self.rng.randrange(-e_span, e_span) for _ in range(self.n)]
         x = [self.rng.randrange(-x_span, x_span) for _ in range(self.n)]
-        return self.word(d, e, x, valid=valid, other_flags=self.rng.randrange(2), **kwargs)
+        kwargs.setdefault("tap_mark", self.rng.random() < 0.02)
+        return self.word(d, e, x, valid=valid, **kwargs)
 
     def pattern_word(self, symbols, errors=(0,), post=0, **kwargs):
         d = [symbols[i % len(symbols)] for i in range(self.n)]
@@ -1086,6 +1089,55 @@ async def fd_q_fraction(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_restarts(dut):
+    """A swap mark on the word in the loop and a write of any frequency detector field restart the
+    detector at gear 0, and invalid words break the chain of vectors"""
+    bench = Bench(dut, 136)
+    await bench.start()
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=3, fd_window=2, fd_gear_turns=2, fd_q_frac=1)
+    await restart(bench, **fields)
+    rotation = Rotation(bench, q_mean=-20)
+
+    async def climb():
+        gears = [r["fd_gear"] for r in await bench.run(rotation.words(300, 1 / 400))]
+        assert gears[-1] == 3, f"gears {run_lengths(gears)}"
+
+    def stopped(first):
+        return [c for c in range(first, bench.cycle) if not bench.history[c]["fd_running"]]
+
+    for mark in ("tap_mark", "thr_mark"):
+        await climb()
+        dut._log.info("a word with %s", mark)
+        start = bench.cycle
+        await bench.step(rotation.word(1 / 400, **{mark: True}))
+        await bench.run(rotation.words(20, 1 / 400))
+        first = start + X_DELAY + FILTER_DELAY
+        assert stopped(start) == [first + 1], f"detector stopped in {stopped(start)}, mark in the loop in {first}"
+        assert bench.history[first + 1]["fd_gear"] == 0, "the mark did not restart at gear 0"
+
+    for name, value in (("fd_hyst", 65), ("fd_q_frac", 2), ("fd_gain", 13), ("fd_m_shift", 1)):
+        await climb()
+        dut._log.info("a write of %s from %d to %d", name, bench.cfg[name], value)
+        start = bench.cycle
+        changed = value != bench.cfg[name]
+        bench.cfg[name] = value
+        await bench.run(rotation.words(20, 1 / 400))
+        assert stopped(start) == ([start + 1] if changed else []), f"{name}: detector stopped in {stopped(start)}"
+
+    dut._log.info("runs of invalid words inside the sub-windows of gear 0")
+    await restart(bench, fd_last_gear=0)
+    dropped = bench.model.loop.fd.dropped
+    words = rotation.words(600, 1 / 200)
+    for index in range(0, len(words), 37):
+        for word in words[index:index + 3]:
+            word.valid = False
+    await bench.run(words)
+    dut._log.info("%d sub-windows dropped", bench.model.loop.fd.dropped - dropped)
+    assert bench.model.loop.fd.dropped - dropped >= 5, "too few unusable sub-windows"
+    dut._log.info("restarts match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def capture_timeout_slew(dut):
     """A capture without lock for capture_timeout windows restores the banks, slews half a UI against
     freq, and the frequency detector restarts at gear 0 when the slew ends"""
@@ -1103,25 +1155,26 @@ async def capture_timeout_slew(dut):
         history = bench.history
         assert not history[restore]["captured"] and all(h["captured"] for h in history[start:restore - 1])
 
-        # sixteen slewing cycles from the cycle after the restore, with freq still
+        # the slew request, sixteen steps and the wait, with freq still from the cycle after the request
         slewing = [c for c in range(start, bench.cycle) if history[c]["slewing"]]
-        assert slewing == list(range(restore + 1, restore + 1 + CDR_SLEW_CYCLES)), f"slewing in {slewing}"
+        last = restore + CDR_SLEW_CYCLES + CDR_SLEW_WAIT
+        assert slewing == list(range(restore, last + 1)), f"slewing in {slewing}"
         freq = history[restore + 1]["freq"]
-        assert all(history[c]["freq"] == freq for c in range(restore + 1, restore + CDR_SLEW_CYCLES + 2))
+        assert all(history[c]["freq"] == freq for c in range(restore + 1, last + 2)), "freq moved in the slew"
 
-        # the phase moves by half a UI against freq, on top of freq
+        # the phase moves by half a UI against freq on top of freq, then at freq through the wait
         slew = (-CDR_SLEW_STEP if freq >= 0 else CDR_SLEW_STEP) << PH_FRAC
-        steps = [(history[c]["phase"] - history[c - 1]["phase"]) % (1 << PH_W)
-                 for c in range(restore + 3, restore + 3 + CDR_SLEW_CYCLES)]
-        assert steps == [(freq + slew) % (1 << PH_W)] * CDR_SLEW_CYCLES, f"phase steps {steps}, freq {freq}"
+        steps = [(history[c]["phase"] - history[c - 1]["phase"]) % (1 << PH_W) for c in range(restore + 3, last + 3)]
+        expected = [(freq + slew) % (1 << PH_W)] * CDR_SLEW_CYCLES + [freq % (1 << PH_W)] * CDR_SLEW_WAIT
+        assert steps == expected, f"phase steps {steps}, freq {freq}"
         slews.add(slew)
         signs.add((freq > 0) - (freq < 0))
 
         # the detector stays stopped through the slew and restarts at gear 0
-        ran = [history[c]["fd_running"] for c in range(restore + 2, restore + CDR_SLEW_CYCLES + 2)]
-        assert not any(ran) and history[restore + CDR_SLEW_CYCLES + 2]["fd_running"], "detector during the slew"
-        assert history[restore + CDR_SLEW_CYCLES + 2]["fd_gear"] == 0
-        dut._log.info("freq %d: slew of %d steps a cycle for %d cycles", freq, slew >> PH_FRAC, len(slewing))
+        ran = [history[c]["fd_running"] for c in range(restore + 1, last + 2)]
+        assert not any(ran) and history[last + 2]["fd_running"], "detector during the slew"
+        assert history[last + 2]["fd_gear"] == 0
+        dut._log.info("freq %d: slew of %d steps a cycle, slewing for %d cycles", freq, slew >> PH_FRAC, len(slewing))
 
     assert len(slews) == 2 and signs == {-1, 0, 1}, "the slew did not meet freq of both signs and 0"
     dut._log.info("a timeout of 0 never expires")
@@ -1668,7 +1721,7 @@ async def random_regression(dut):
 
     # end with a capture, a form change, a lock and its loss from the baseline settings
     dut._log.info("capture, lock and loss from the baseline settings")
-    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12)
+    bench.cfg.update(baseline, cdr_enable=0, lock_e_thr=12, capture_timeout=0)
     await bench.idle(2)
     bench.cfg["cdr_enable"] = 1
     for phase, words, flag in (("capture", lambda: outer_words(bench, 1, -4), "captured"),
@@ -1689,7 +1742,7 @@ async def random_regression(dut):
 CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "held_words",
          "saturated_words", "increment_clamp", "integrator_limit", "detector_forms", "tau_in_tracking_form_only",
          "loop_gains_rounded", "detector_latency", "error_count", "fd_drive_sign_and_size", "fd_gear_changes",
-         "fd_turns_with_noise", "fd_q_fraction", "form_run_and_loss", "capture_timeout_slew",
+         "fd_turns_with_noise", "fd_q_fraction", "fd_restarts", "form_run_and_loss", "capture_timeout_slew",
          "first_capture_fresh", "fd_closed_loop", "tracking_without_acquisition", "capture_and_lock",
          "limit_held_by_proportional", "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "random_regression"]
