@@ -637,12 +637,14 @@ def unpack(value, count):
 CDR_FIELDS = {
     "kp_shift": (0x404, 0, 5), "ki_shift": (0x404, 8, 5), "acq_ki_shift": (0x404, 16, 5),
     "acq_kp_shift": (0x404, 21, 3), "acq_kp_gain": (0x404, 24, 3), "kp_gain": (0x404, 28, 3),
-    "tr_min": (0x408, 0, 8), "freq_limit": (0x40C, 0, 23), "sweep_step": (0x410, 0, 16),
-    "sweep_limit": (0x414, 0, 23),
+    "tr_min": (0x408, 0, 8), "freq_limit": (0x40C, 0, 23),
+    "fd_m_shift": (0x410, 0, 3), "fd_last_gear": (0x410, 4, 3), "fd_window": (0x410, 8, 4),
+    "fd_mean_shift": (0x410, 12, 3), "fd_gain": (0x410, 16, 5), "fd_shift": (0x410, 24, 4),
+    "fd_hyst": (0x414, 0, 16), "fd_gear_turns": (0x414, 16, 4), "fd_capture_count": (0x414, 24, 4),
     "lock_window": (0x418, 0, 5), "lock_count": (0x418, 8, 8), "loss_count": (0x418, 16, 8),
     "lock_clip_shift": (0x418, 24, 5),
     "lock_min_words": (0x41C, 0, 16), "lock_freq_thr": (0x424, 0, 24), "lock_e_thr": (0x428, 0, 7),
-    "lock_e_max": (0x42C, 0, 24), "capture_frac": (0x438, 0, 4),
+    "lock_e_max": (0x42C, 0, 24), "fd_q_frac": (0x438, 0, 4),
     "form_count": (0x43C, 0, 8), "capture_timeout": (0x43C, 8, 8), "relock_timeout": (0x43C, 16, 8),
 }
 _DOCUMENTED = {}

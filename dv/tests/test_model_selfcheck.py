@@ -234,8 +234,9 @@ def floor_log2(count):
 
 
 def detector_by_lane(d, e, x, d_prev, x_prev, t, e_thr, sat_lane, sat_prev, tracking):
-    """P, NTR and NE of one word, lane by lane, with the normalization as a floor division."""
+    """P, NTR, NE and Q of one word, lane by lane, with the normalization as a floor division."""
     total = 0
+    cursor = 0
     count = 0
     for i in range(len(d)):
         before_d = int(d[i - 1]) if i else d_prev
@@ -246,17 +247,21 @@ def detector_by_lane(d, e, x, d_prev, x_prev, t, e_thr, sat_lane, sat_prev, trac
         here, before = int(t.level[d[i]]), int(t.level[before_d])
         if tracking and d[i] != before_d:
             total += int(x[i]) * (before + int(t.tau_level[d[i]])) - before_x * here
-            count += 1
         elif not tracking and {int(d[i]), before_d} == {0, 3}:
             total += int(x[i]) * before - before_x * here
-            count += 1
-    p_sum = 0 if count == 0 else (total * 64) // 2 ** max(floor_log2(count), fixed.CDR_NORM_MSB_MIN)
+        else:
+            continue
+        cursor += int(x[i]) * here
+        count += 1
+    scale = 2 ** max(floor_log2(count), fixed.CDR_NORM_MSB_MIN)
+    p_sum = 0 if count == 0 else (total * 64) // scale
+    q_sum = 0 if count == 0 else (cursor * 64) // scale
     ne = sum(1 for i in range(len(d)) if not sat_lane[i] and abs(int(e[i])) > e_thr)
-    return p_sum, count, ne
+    return p_sum, count, ne, q_sum
 
 
 def test_phase_detector_per_lane():
-    """Both forms on x, with marked lanes, lane 0 against the kept lane and every word length."""
+    """Both forms and the cursor sum on x, with marked lanes, lane 0 against the kept lane and every word length."""
     rng = np.random.default_rng(9)
     for trial in range(300):
         t = tables.make_tables(random_bank(rng))
@@ -392,7 +397,8 @@ def test_top_swap_timing_and_reset_release():
 
 
 def test_top_loop_invariants():
-    """With the CDR sweeping and the AGC and baseline on, the loop outputs keep their limits."""
+    """With the frequency detector driving at a high gain and the AGC and baseline on, the loop outputs
+    keep their limits."""
     n_lanes = 16
     rng = np.random.default_rng(11)
     model = TopModel(n_lanes=n_lanes, mlse_en=False)
@@ -402,7 +408,7 @@ def test_top_loop_invariants():
     model.step(1, 1, 0, zero)
     writes = [(regs.CDR_CTRL, 3, 0xF), (regs.CDR_TR_MIN, 1, 0xF), (regs.AGC_CTRL, 0x101, 0xF),
               (regs.BL_CTRL, 0x41, 0xF), (regs.LOCK_CTRL, 0x010104, 0xF),
-              (regs.LOCK_MIN_WORDS, 1, 0xF), (regs.CDR_SWEEP_STEP, 4000, 0xF)]
+              (regs.LOCK_MIN_WORDS, 1, 0xF), (regs.CDR_FD_CTRL, 0x00060000, 0xF)]
     codes = []
     agc_codes = set()
     for cycle in range(3000):
@@ -593,34 +599,34 @@ def test_top_freq_limit_timing():
     rng = np.random.default_rng(15)
     model = started(n_lanes)
     limit = 0x2000
-    settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x1F1F, 0xF),
-                   (regs.CDR_FREQ_LIMIT, limit, 0xF), (regs.CDR_SWEEP_STEP, 0x100, 0xF),
-                   (regs.CDR_SWEEP_LIMIT, 0x7FFFFF, 0xF), (regs.IRQ_ENABLE, 2, 0xF),
-                   (regs.CDR_CTRL, 3, 0xF)])
+    settle(model, [(regs.CDR_TR_MIN, 0, 0xF), (regs.CDR_GAIN, 0x001F, 0xF),
+                   (regs.CDR_FREQ_LIMIT, limit, 0xF), (regs.IRQ_ENABLE, 2, 0xF), (regs.CDR_CTRL, 1, 0xF)])
     words = rng.integers(-32, 32, (120, n_lanes))
     reads = (regs.STATUS, regs.IRQ_STATUS, regs.CDR_FREQ)
 
-    # the sweep starts at the preset bottom, which is -limit here, and turns at +limit
+    # the integral term at shift 0 walks freq into both limits, and the flag is set exactly after
+    # the updates that reach one
     trace = record(model, 100, lambda c: words[c], lambda c: 1, {20: (regs.IRQ_STATUS, 2, 0x1)},
                    reads=reads)
     freq = [fixed.wrap_signed(seen[regs.CDR_FREQ], 32) for seen in trace]
-    assert freq[0] == -limit
-    first = freq.index(limit)
-    event = first
-    assert [trace[event + k][regs.STATUS] >> 2 & 1 for k in (-2, -1, 0, 1)] == [0, 0, 1, 0]
+    flags = [seen[regs.STATUS] >> 2 & 1 for seen in trace]
+    assert flags == [int(abs(f) == limit) for f in freq]
+    assert flags.count(1) > 5 and flags.count(0) > 5
+    event = flags.index(1)
     assert [trace[event + k][regs.IRQ_STATUS] >> 1 & 1 for k in (0, 1)] == [0, 1]
     assert [trace[event + k]["irq"] for k in (0, 1)] == [0, 1]
 
-    # re-enable on invalid words, which hold the preset at the limit; a clear in an event
-    # cycle loses, also in the first disabled cycle, which still sees the flag of the last
-    # enabled update, and a clear one cycle later wins
-    writes = {0: (regs.CDR_CTRL, 0, 0xF), 14: (regs.CDR_CTRL, 3, 0xF),
-              16: (regs.IRQ_STATUS, 2, 0x1), 18: (regs.CDR_CTRL, 0, 0xF),
+    # hold freq at the limit on invalid words, then clear in an event cycle (loses), disable, clear
+    # in the first disabled cycle, which still sees the flag of the last enabled update (loses), and
+    # clear one cycle later (wins)
+    while abs(fixed.wrap_signed(model.read_reg(regs.CDR_FREQ), 32)) != limit:
+        model.step(1, 1, 1, rng.integers(-32, 32, n_lanes))
+    writes = {16: (regs.IRQ_STATUS, 2, 0x1), 18: (regs.CDR_CTRL, 0, 0xF),
               19: (regs.IRQ_STATUS, 2, 0x1), 20: (regs.IRQ_STATUS, 2, 0x1)}
     trace = record(model, 22, lambda c: words[100], lambda c: 0, writes, reads=reads)
-    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 22)] == [0, 0, 1, 1, 1, 1, 0, 0]
+    assert [trace[k][regs.STATUS] >> 2 & 1 for k in range(14, 22)] == [1, 1, 1, 1, 1, 1, 0, 0]
     assert trace[17][regs.IRQ_STATUS] & 2
-    assert fixed.wrap_signed(trace[19][regs.CDR_FREQ], 32) == -limit
+    assert abs(fixed.wrap_signed(trace[19][regs.CDR_FREQ], 32)) == limit
     assert trace[20][regs.CDR_FREQ] == 0
     assert trace[20][regs.IRQ_STATUS] & 2
     assert not trace[21][regs.IRQ_STATUS] & 2
@@ -777,77 +783,102 @@ def test_swap_during_reset_and_release():
     assert taps[:3] == [128, 128, 128] and set(taps[3:]) == {32}
 
 
+# Frequency detector settings under which a steady word captures three sub-windows after the start
+FAST_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=0, fd_capture_count=1, fd_q_frac=0)
+
+
 def acq_cfg(**fields):
     """Acquisition settings with short windows for the loop rules."""
     cfg = regs.RegisterFile().cfg()
     cfg.update(cdr_enable=1, cdr_acq_enable=1, cdr_tr_min=0, cdr_kp_shift=31, cdr_ki_shift=0, cdr_acq_ki_shift=0,
-               cdr_sweep_step=64, cdr_sweep_limit=1 << 20, cdr_freq_limit=1 << 20, capture_frac=8,
-               lock_window=2, lock_count=2, loss_count=1, lock_min_words=1, lock_freq_thr=1 << 23,
-               lock_e_max=0, form_count=2, capture_timeout=0, relock_timeout=0)
+               cdr_freq_limit=1 << 20, lock_window=2, lock_count=2, loss_count=1, lock_min_words=1,
+               lock_freq_thr=1 << 23, lock_e_max=0, form_count=2, capture_timeout=0, relock_timeout=0,
+               **FAST_CAPTURE)
     cfg.update(fields)
     return cfg
 
 
-def run_loop(loop, cfg, cycles, p_sum=0, ne=0):
+def disabled_loop(cfg):
+    """A loop after one disabled cycle with cfg, so that the next call is the first enabled cycle."""
+    loop = cdr.CdrLoop()
+    loop.filter(0, 0, 0, False, dict(cfg, cdr_enable=0))
+    return loop
+
+
+def run_loop(loop, cfg, cycles, p_sum=0, ne=0, q_sum=1000):
     """Step the loop with one word per cycle; returns the events and (captured, tracking, lock)."""
     trace = []
     for _ in range(cycles):
-        events = loop.filter(p_sum, 1, ne, True, cfg, loop.tracking)
+        events = loop.filter(p_sum, 1, ne, True, cfg, loop.tracking, q_sum)
         trace.append((events, (loop.captured, loop.tracking, loop.lock)))
     return trace
 
 
-def test_cdr_preset_and_capture_sum():
-    """The first enabled cycle presets the bottom going up, and capture needs a positive run sum."""
+def test_cdr_frequency_detector_capture():
+    """Acquisition starts from freq 0, the capture pulse of F4 sets captured at the end of T + 5 and
+    first_capture follows, and the detector output register still drives the update of T + 6."""
     cfg = acq_cfg()
-    loop = cdr.CdrLoop()
-    run_loop(loop, cfg, 1)
-    assert loop.freq == -(1 << 20) + 64 and loop.direction == 0 and not loop.terms["turn"]
+    loop = disabled_loop(cfg)
+    pulses = []
+    drives = []
+    trace = []
+    for cycle in range(12):
+        pulses.append(loop.fd.capture)
+        drives.append(loop.fd.drive if loop.fd.drive_valid else None)
+        trace.append(run_loop(loop, cfg, 1, p_sum=-64)[0])
+    states = [state for _, state in trace]
+    assert all(loop_state[0] is False for loop_state in states[:pulses.index(True)])
 
-    # an integral term that cancels the sweep captures after two windows of four cycles
+    # the word of cycle 0 fills the means in F2 at cycle 2, cycle 1 gives the first vector, and
+    # cycle 2 the first counted one, which F4 decides at cycle 6: the pulse is high in cycle 7. The
+    # detector still runs in cycle 7 and raises a second pulse, which the captured loop ignores.
+    assert pulses.index(True) == 7
+    assert states[7][0] and not states[6][0], "captured must set at the end of the pulse cycle"
+    assert [events["first_capture"] for events, _ in trace].index(True) == 8
+    assert drives[7] is None and drives[8] == 0 and drives[9] is None
+
+    # the integral term of P takes over from the update of the cycle after the pulse
+    loop = disabled_loop(cfg)
+    run_loop(loop, cfg, 8, p_sum=-64)
+    assert loop.freq == 0
+    run_loop(loop, cfg, 1, p_sum=-64)
+    assert loop.freq == -64, "the integral term did not start after the capture"
+
+    # after the data-path reset the registered copy of the fields is 0, so the first cycle restarts
     loop = cdr.CdrLoop()
     trace = run_loop(loop, cfg, 12, p_sum=-64)
-    captured = [state[0] for _, state in trace]
-    assert captured.index(True) == 7
-
-    # half the sweep is not more than capture_frac/16 of it, so the run sum stays at 0
-    loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 40, p_sum=-32)
-    assert not any(state[0] for _, state in trace)
-    loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 40, p_sum=-33)
-    assert any(state[0] for _, state in trace)
+    assert [state[0] for _, state in trace].index(True) == 8
 
 
-def test_cdr_turn_window_and_form_change():
-    """A window with a sweep turn never counts toward capture; the form changes on e_ok windows."""
-    # the integral term cancels 40 of the 64 of the sweep, and the sweep turns every four cycles
-    for top, expected in ((48, False), (1 << 20, True)):
-        cfg = acq_cfg(cdr_sweep_limit=top)
-        loop = cdr.CdrLoop()
-        captured = False
-        for _ in range(64):
-            loop.filter(40 if loop.direction else -40, 1, 0, True, cfg, False)
-            captured = captured or loop.captured
-        assert captured == expected, f"top {top}: captured {captured}"
-
-    # without turns the loop captures, then tracks after form_count windows with no error, with
-    # the frequency limit below the preset, so the clamp never acts
+def test_cdr_form_change_and_lock_after_capture():
+    """After the capture the form changes on form_count windows with no error, then lock follows."""
     cfg = acq_cfg(lock_e_max=10, cdr_freq_limit=1 << 21)
-    loop = cdr.CdrLoop()
+    loop = disabled_loop(cfg)
     trace = run_loop(loop, cfg, 40, p_sum=-64)
     states = [state for _, state in trace]
     first_capture = next(i for i, s in enumerate(states) if s[0])
     first_tracking = next(i for i, s in enumerate(states) if s[1])
     first_lock = next(i for i, s in enumerate(states) if s[2])
+
+    # windows of four cycles judge in cycles 3, 7, 11 and so on; the capture of cycle 7 restarts the
+    # form run, which needs the windows of cycles 11 and 15, and lock the windows of 19 and 23
     assert (first_capture, first_tracking, first_lock) == (7, 15, 23)
+
+    # errors on the words of cycles 12 to 15 reach the windows judged in 15 and 19, because the lock
+    # detector adds a word's terms one cycle after the loop update, so the form run restarts twice
+    loop = disabled_loop(cfg)
+    trace = run_loop(loop, cfg, 12, p_sum=-64)
+    trace += run_loop(loop, cfg, 4, p_sum=-64, ne=20)
+    trace += run_loop(loop, cfg, 16, p_sum=-64)
+    states = [state for _, state in trace]
+    assert next(i for i, s in enumerate(states) if s[1]) == 27
 
 
 def test_cdr_clip_blocks_lock_only():
     """A loop held beyond its limit captures and tracks but never locks, and a locked loop keeps lock."""
-    # the preset sits at the limit and P presses 64 a word beyond it once the sweep stops, which
-    # is a residue of 64 units of P per word at ki_shift 0
-    cfg = acq_cfg(lock_e_max=10, lock_clip_shift=5)
+    # the integral term presses 64 a word beyond a limit of 256, which is a residue of 64 units of P per
+    # word at ki_shift 0, with acquisition off so that the capture run captures
+    cfg = acq_cfg(cdr_acq_enable=0, cdr_freq_limit=256, lock_e_max=10, lock_clip_shift=5)
     loop = cdr.CdrLoop()
     judged = []
     for _ in range(60):
@@ -868,16 +899,28 @@ def test_cdr_clip_blocks_lock_only():
     assert all(state[2] for _, state in trace), "lock dropped by the residue"
 
 
-def test_cdr_capture_timeout_restore():
-    """A capture that does not reach lock is dropped with a one-cycle restore request."""
+def test_cdr_capture_timeout_restore_and_slew():
+    """A capture that does not reach lock is dropped with one-cycle restore and slew requests, the slew
+    steps for 16 cycles, holds for 20, and the frequency detector restarts after it."""
     cfg = acq_cfg(capture_timeout=3, lock_e_max=10)
-    loop = cdr.CdrLoop()
-    trace = run_loop(loop, cfg, 24, p_sum=-64, ne=100)
+    loop = disabled_loop(cfg)
+    trace = []
+    stepping = []
+    for _ in range(90):
+        trace += run_loop(loop, cfg, 1, p_sum=-64, ne=100)
+        stepping.append(loop.slew_stepping)
     states = [state for _, state in trace]
     restores = [index for index, (events, _) in enumerate(trace) if events["restore"]]
+    slews = [index for index, (events, _) in enumerate(trace) if events["slew"]]
+
+    # captured in cycle 7, the timer counts the windows judged in 11, 15 and 19
     assert states[7][0] and states[18][0] and not states[19][0]
     assert not any(s[1] for s in states)
-    assert restores == [20]
+    assert restores[0] == 20 and slews[0] == 20
+    assert [index for index in range(20, 60) if stepping[index]] == list(range(20, 36))
+    assert not any(s[0] for s in states[19:57]), "captured during the slew"
+    assert states[64][0], "no capture after the slew"
+    assert [index for index, (events, _) in enumerate(trace) if events["first_capture"]][:2] == [8, 65]
 
 
 def test_cdr_tracking_written_without_acquisition():
