@@ -64,8 +64,9 @@ CONTROL_REGS = [
     ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 8, "ACQ_KI_SHIFT": 7}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
     ("CDR_FREQ_LIMIT", 0x40C, "RW", {"VALUE": 0x042000}),
-    ("CDR_SWEEP_STEP", 0x410, "RW", {"VALUE": 48}),
-    ("CDR_SWEEP_LIMIT", 0x414, "RW", {"VALUE": 0x040000}),
+    ("CDR_FD_CTRL", 0x410, "RW", {"M_SHIFT": 1, "LAST_GEAR": 4, "WINDOW": 4, "MEAN_SHIFT": 3, "GAIN": 14,
+                                  "SHIFT": 3}),
+    ("CDR_FD_TURN", 0x414, "RW", {"HYST": 64, "GEAR_TURNS": 4, "CAPTURE_COUNT": 3}),
     ("LOCK_CTRL", 0x418, "RW", {"WINDOW": 7, "LOCK_COUNT": 3, "LOSS_COUNT": 4, "CLIP_SHIFT": 12}),
     ("LOCK_MIN_WORDS", 0x41C, "RW", {"VALUE": 64}),
     ("LOCK_FREQ_THR", 0x424, "RW", {"VALUE": 8192}),
@@ -73,8 +74,9 @@ CONTROL_REGS = [
     ("LOCK_E_MAX", 0x42C, "RW", {"VALUE": 512}),
     ("CDR_FREQ", 0x430, "RO", {}),
     ("CDR_PHASE", 0x434, "RO", {}),
-    ("CDR_CAPTURE", 0x438, "RW", {"FRAC": 15}),
+    ("CDR_FD_CAPTURE", 0x438, "RW", {"Q_FRAC": 12}),
     ("CDR_ACQ", 0x43C, "RW", {"FORM_COUNT": 2, "CAPTURE_TIMEOUT": 96, "RELOCK_TIMEOUT": 96}),
+    ("CDR_FD_STATUS", 0x440, "RO", {}),
     ("OUT_CTRL", 0x500, "RW", {}),
     ("PRBS_ERR_CNT", 0x504, "CNT", {}),
     ("PRBS_LOS_CNT", 0x508, "CNT", {}),
@@ -140,8 +142,9 @@ FIELDS = {
                  "ACQ_KP_GAIN": (24, 3), "KP_GAIN": (28, 3)},
     "CDR_TR_MIN": {"VALUE": (0, 8)},
     "CDR_FREQ_LIMIT": {"VALUE": (0, 23)},
-    "CDR_SWEEP_STEP": {"VALUE": (0, 16)},
-    "CDR_SWEEP_LIMIT": {"VALUE": (0, 23)},
+    "CDR_FD_CTRL": {"M_SHIFT": (0, 3), "LAST_GEAR": (4, 3), "WINDOW": (8, 4), "MEAN_SHIFT": (12, 3),
+                    "GAIN": (16, 5), "SHIFT": (24, 4)},
+    "CDR_FD_TURN": {"HYST": (0, 16), "GEAR_TURNS": (16, 4), "CAPTURE_COUNT": (24, 4)},
     "LOCK_CTRL": {"WINDOW": (0, 5), "LOCK_COUNT": (8, 8), "LOSS_COUNT": (16, 8), "CLIP_SHIFT": (24, 5)},
     "LOCK_MIN_WORDS": {"VALUE": (0, 16)},
     "LOCK_FREQ_THR": {"VALUE": (0, 24)},
@@ -149,7 +152,8 @@ FIELDS = {
     "LOCK_E_MAX": {"VALUE": (0, 24)},
     "CDR_FREQ": {"VALUE": (0, 24)},
     "CDR_PHASE": {"FRAC": (0, 16), "CODE": (16, 7)},
-    "CDR_CAPTURE": {"FRAC": (0, 4)},
+    "CDR_FD_CAPTURE": {"Q_FRAC": (0, 4)},
+    "CDR_FD_STATUS": {"GEAR": (0, 3), "RUNNING": (8, 1), "SLEWING": (9, 1)},
     "CDR_ACQ": {"FORM_COUNT": (0, 8), "CAPTURE_TIMEOUT": (8, 8), "RELOCK_TIMEOUT": (16, 8)},
     "OUT_CTRL": {"PRECODE_EN": (0, 1), "PRBS_GEN_EN": (1, 1), "PRBS_CHK_EN": (2, 1)},
     "PRBS_ERR_CNT": {"VALUE": (0, 32)},
@@ -185,14 +189,21 @@ CFG_MAP = {
     ("CDR_GAIN", "KP_GAIN"): "cdr_kp_gain",
     ("CDR_TR_MIN", "VALUE"): "cdr_tr_min",
     ("CDR_FREQ_LIMIT", "VALUE"): "cdr_freq_limit",
-    ("CDR_SWEEP_STEP", "VALUE"): "cdr_sweep_step",
-    ("CDR_SWEEP_LIMIT", "VALUE"): "cdr_sweep_limit",
+    ("CDR_FD_CTRL", "M_SHIFT"): "fd_m_shift",
+    ("CDR_FD_CTRL", "LAST_GEAR"): "fd_last_gear",
+    ("CDR_FD_CTRL", "WINDOW"): "fd_window",
+    ("CDR_FD_CTRL", "MEAN_SHIFT"): "fd_mean_shift",
+    ("CDR_FD_CTRL", "GAIN"): "fd_gain",
+    ("CDR_FD_CTRL", "SHIFT"): "fd_shift",
+    ("CDR_FD_TURN", "HYST"): "fd_hyst",
+    ("CDR_FD_TURN", "GEAR_TURNS"): "fd_gear_turns",
+    ("CDR_FD_TURN", "CAPTURE_COUNT"): "fd_capture_count",
     ("LOCK_CTRL", "WINDOW"): "lock_window",
     ("LOCK_CTRL", "LOCK_COUNT"): "lock_count",
     ("LOCK_CTRL", "LOSS_COUNT"): "loss_count",
     ("LOCK_CTRL", "CLIP_SHIFT"): "lock_clip_shift",
     ("LOCK_MIN_WORDS", "VALUE"): "lock_min_words",
-    ("CDR_CAPTURE", "FRAC"): "capture_frac",
+    ("CDR_FD_CAPTURE", "Q_FRAC"): "fd_q_frac",
     ("CDR_ACQ", "FORM_COUNT"): "form_count",
     ("CDR_ACQ", "CAPTURE_TIMEOUT"): "capture_timeout",
     ("CDR_ACQ", "RELOCK_TIMEOUT"): "relock_timeout",
@@ -934,11 +945,11 @@ async def test_errors(dut):
     before = await snapshot(tb)
 
     unmapped = [0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
-                0x320, 0x3FC, 0x420, 0x440, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
+                0x320, 0x3FC, 0x420, 0x444, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
         unmapped += [HDR.reg(name, tb.lanes), HDR.reg(name, 511)]
-    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE"]
+    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE", "CDR_FD_STATUS"]
     read_only_offsets = [HDR.reg(name) for name in read_only]
     read_only_offsets += [HDR.reg("TAP_ACTIVE", k) for k in (0, 11, 23)]
     read_only_offsets += [offset for offset, _, _, _ in thr_bank_offsets(THR_ACTIVE_BASE)]
@@ -1468,6 +1479,8 @@ async def test_status_reads(dut):
             "adc_sat_count": tb.rng.getrandbits(32), "ffe_sat_count": tb.rng.getrandbits(32),
             "err_sat_count": tb.rng.getrandbits(32), "prbs_err_count": tb.rng.getrandbits(32),
             "prbs_los_count": tb.rng.getrandbits(32), "level_upd_count": tb.rng.getrandbits(32),
+            "cdr_fd_gear": tb.rng.getrandbits(3), "cdr_fd_running": tb.rng.getrandbits(1),
+            "cdr_slewing": tb.rng.getrandbits(1),
         }
         tb.set_status(**values)
         expected = {
@@ -1478,6 +1491,9 @@ async def test_status_reads(dut):
             "STATUS": pack_fields("STATUS", {"CDR_LOCK": values["cdr_lock"],
                                              "CAPTURED": values["cdr_captured"],
                                              "PRBS_SYNC": values["prbs_sync"]}),
+            "CDR_FD_STATUS": pack_fields("CDR_FD_STATUS", {"GEAR": values["cdr_fd_gear"],
+                                                           "RUNNING": values["cdr_fd_running"],
+                                                           "SLEWING": values["cdr_slewing"]}),
         }
         for reg, (_, status_name) in COUNTER_COMMANDS.items():
             expected[reg] = values[status_name]
