@@ -121,6 +121,7 @@ class FreqDetector:
     def __init__(self):
         self.trace = None
         self.dropped = 0
+        self.restarts = 0
         self.fields = (0,) * len(FD_FIELDS)
         self.clear()
 
@@ -181,6 +182,7 @@ class FreqDetector:
         changed = fields != self.fields
         self.fields = fields
         if not run or mark or changed:
+            self.restarts += int(run and self.in_run)
             self.clear()
             return out
         gear = self.gear
@@ -316,6 +318,7 @@ class CdrLoop:
 
     def __init__(self):
         self.fd = FreqDetector()
+        self.captures = 0
         self.reset_loop()
         self.phase = 0
 
@@ -496,6 +499,7 @@ class CdrLoop:
     def set_captured(self):
         """Capture: the capture timer restarts, the relock timer stops, a fresh capture is the first."""
         self.captured = True
+        self.captures += 1
         self.capture_timer = 0
         self.relock_active = False
         if self.fresh:

@@ -30,8 +30,9 @@ HOLD_CYCLES = 2048
 IRQ_STATUS, IRQ_ENABLE, STATUS, SWAP = 0x010, 0x014, 0x018, 0x020
 TAP_ACTIVE, LEVEL, TAU, THR_ACTIVE = 0x180, 0x200, 0x220, 0x280
 ADAPT_CTRL, LEVEL_CTRL = 0x300, 0x314
-CDR_CTRL, CDR_FREQ, CDR_CAPTURE, CDR_ACQ = 0x400, 0x430, 0x438, 0x43C
+CDR_CTRL, CDR_FREQ, CDR_FD_CAPTURE, CDR_ACQ, CDR_FD_STATUS = 0x400, 0x430, 0x438, 0x43C, 0x440
 STATUS_LOCK, STATUS_CAPTURED, STATUS_LIMIT, STATUS_TRACKING = 0x1, 0x2, 0x4, 0x10
+FD_SLEWING = 0x200
 
 # Cold start on the testbench profile behind its CTLE, from the reset banks: c[4] at the anchor's
 # reset value, every other tap 0, default levels and alpha.
@@ -69,7 +70,7 @@ def signed(value, width=32):
 # --- start and watch
 
 async def cold_start(dut, seed, model=False, cdr=None, **channel_args):
-    """Start from the reset banks with every loop adapting, the CDR acquiring from its preset."""
+    """Start from the reset banks with every loop adapting, the CDR acquiring from freq 0."""
     channel = Channel(channel_config(seed, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
     env.status_log = []
@@ -131,18 +132,26 @@ async def wait_lock(env, label, limit_ui=LOCK_UI, every=32, report=2048, after=N
         if env.cycle - reported >= report:
             reported = env.cycle
             freq = signed((await env.read(CDR_FREQ)).rdata)
-            env.log.info("%s: %d UI, CDR_FREQ %d (%+.1f ppm of the sweep), STATUS %#x", label, ui(env, env.cycle),
-                         freq, freq / FREQ_PER_PPM, env.status)
+            gear = (await env.read(CDR_FD_STATUS)).rdata
+            env.log.info("%s: %d UI, CDR_FREQ %d (%+.1f ppm), STATUS %#x, CDR_FD_STATUS %#x", label,
+                         ui(env, env.cycle), freq, freq / FREQ_PER_PPM, env.status, gear)
     await poll_status(env, label)
     return env.lock_cycle(after)
 
 
-def phase_error(env, start, stop):
+def phase_error(env, start, stop, centred=True):
+    """The sampling phase against Channel.ideal_phase_steps in steps, mean removed unless centred is False."""
     channel = env.channel
     phases = np.asarray(channel.sample_phase[start:stop], dtype=float)
     ideal = np.array([channel.ideal_phase_steps(c) for c in range(start, stop)])
     error = phases - ideal
-    return error - error.mean()
+    return error - error.mean() if centred else error
+
+
+def sampling_point(env, start, stop):
+    """Mean sampling point over a cycle range in steps of the UI after the symbol, 0 to 128."""
+    error = phase_error(env, start, stop, centred=False)
+    return float((error.mean() + STEPS_PER_UI * env.channel.cfg.phase0_ui) % STEPS_PER_UI)
 
 
 async def lock_budget(env, label, after=None):
@@ -158,11 +167,13 @@ async def lock_budget(env, label, after=None):
     await env.cycles(HOLD_CYCLES)
     await poll_status(env, label)
     rms = float(np.sqrt(np.mean(phase_error(env, lock, env.cycle) ** 2)))
+    point = sampling_point(env, lock, env.cycle)
     held = all(env.trace_lock[lock:])
-    env.log.info("%s: capture at %d UI, form change at %d UI, lock at %d UI (budget %d UI), RMS phase error "
-                 "%.2f steps over %d cycles, lock held %s", label, ui(env, captured), ui(env, tracking),
-                 ui(env, lock), LOCK_UI, rms, env.cycle - lock, held)
-    return {"label": label, "lock_ui": ui(env, lock), "rms": rms, "held": held}
+    env.log.info("%s: capture at %d UI, form change at %d UI, lock at %d UI (budget %d UI, %.1f %% left) at %.1f "
+                 "steps after the symbol, RMS phase error %.2f steps over %d cycles, lock held %s", label,
+                 ui(env, captured), ui(env, tracking), ui(env, lock), LOCK_UI, 100 * (1 - ui(env, lock) / LOCK_UI),
+                 point, rms, env.cycle - lock, held)
+    return {"label": label, "lock_ui": ui(env, lock), "rms": rms, "held": held, "point": point}
 
 
 def check_locks(results):
@@ -314,25 +325,28 @@ async def limit_cold_start(dut):
 
 # --- the form change (C1)
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
-async def form_change_jitter(dut):
-    """The change to the tracking form during 0.04 UI of jitter at 1 MHz is followed by lock."""
-    env = await cold_start(dut, 140, phase0_ui=0.45, ppm=-180.0, sj_amp_ui=0.04, sj_freq_hz=1.0e6)
-    result = await lock_budget(env, "form change with jitter")
+async def form_change_with_jitter(dut, amplitude):
+    """The change to the tracking form during jitter at 1 MHz: lock, RMS within 2 steps and near the
+    linearized loop."""
+    label = f"form change with {amplitude:.2f} UI of jitter"
+    env = await cold_start(dut, 140, phase0_ui=0.45, ppm=-180.0, sj_amp_ui=amplitude, sj_freq_hz=JITTER_HZ)
+    result = await lock_budget(env, label)
     tracking = first_change(env, STATUS_TRACKING)
     assert tracking is not None, "the detector never changed to the tracking form"
-    check_locks([result])
+    failures = await jitter_against_prediction(env, label, result)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def form_change_jitter(dut):
+    """form_change_with_jitter at 0.04 UI."""
+    await form_change_with_jitter(dut, 0.04)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def form_change_jitter_small(dut):
-    """The setup of form_change_jitter at 0.02 UI: lock, RMS within 2 steps and near the linearized loop."""
-    env = await cold_start(dut, 140, phase0_ui=0.45, ppm=-180.0, sj_amp_ui=SMALL_JITTER_UI, sj_freq_hz=JITTER_HZ)
-    result = await lock_budget(env, "form change with small jitter")
-    tracking = first_change(env, STATUS_TRACKING)
-    assert tracking is not None, "the detector never changed to the tracking form"
-    failures = await jitter_against_prediction(env, "form change with small jitter", result)
-    assert not failures, "; ".join(failures)
+    """form_change_with_jitter at 0.02 UI."""
+    await form_change_with_jitter(dut, SMALL_JITTER_UI)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -476,20 +490,79 @@ async def form_change_offset(dut):
     assert rms <= RMS_TARGET, f"RMS phase error {rms:.2f} steps after the move"
 
 
-# --- offset step after lock (C4)
+# --- offset step after lock (C4, H5)
+
+WATCHED_TAPS = range(2, 8)
+COLD_TAPS = [MAIN_CURSOR if k == 4 else 0 for k in WATCHED_TAPS]
+
+
+class TapWatch:
+    """Read STATUS and the taps around the main cursor in turn, so that every tap read lies between two
+    STATUS reads; a read between two reads with captured clear saw the taps while they must hold."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        self.running = True
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        env = self.env
+        status = (await env.read(STATUS)).rdata
+        while self.running:
+            taps = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata) for k in WATCHED_TAPS]
+            after = (await env.read(STATUS)).rdata
+            self.reads.append((env.cycle, bool(status & STATUS_CAPTURED), bool(after & STATUS_CAPTURED), taps))
+            status = after
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+    def holds(self):
+        """Return the tap sets read while captured was clear, grouped by run of clear reads."""
+        groups = []
+        previous = True
+        for cycle, before, after, taps in self.reads:
+            clear = not before and not after
+            if clear and not previous:
+                groups.append([])
+            if clear:
+                groups[-1].append((cycle, taps))
+            previous = clear
+        return groups
+
+
+def check_holds(env, watch, label):
+    """Fail on any tap that moved while capture was clear, or a hold on the cold banks.
+
+    An update issued before captured cleared can still reach the FFE in the first cycles of a hold,
+    so every hold is compared with its second read."""
+    groups = [group[1:] for group in watch.holds() if len(group) > 1]
+    for group in groups:
+        env.log.info("%s: %d tap reads with capture clear from cycle %d to %d, taps c[2..7] %s", label, len(group),
+                     group[0][0], group[-1][0], group[0][1])
+    assert groups, f"{label}: no tap read while capture was clear"
+    moved = [(cycle, taps, group[0][1]) for group in groups for cycle, taps in group if taps != group[0][1]]
+    assert not moved, f"{label}: taps moved while capture was clear: {moved[:3]}"
+    assert all(group[0][1] != COLD_TAPS for group in groups), f"{label}: the taps were on the cold banks"
+
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def offset_step(dut):
-    """Locked at +200 ppm, the partner restarts at -200 ppm: lock is lost and regained."""
+    """Locked at +200 ppm, the partner restarts at -200 ppm: lock is lost, the taps hold while capture is
+    clear, and lock comes back on the adapted eye within the budget."""
     env = await cold_start(dut, 150, phase0_ui=0.3, ppm=200.0)
     await env.write(IRQ_ENABLE, 0x1)
     first = await lock_budget(env, "+200 ppm before the step")
     assert first["lock_ui"] is not None, "no lock at +200 ppm before the step"
+    adapted = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata) for k in WATCHED_TAPS]
+    watch = TapWatch(env)
     step = env.cycle
     step_offset(env.channel, -200.0)
-    env.log.info("offset step to -200 ppm at cycle %d", step - env.cdr_start)
+    env.log.info("offset step to -200 ppm at cycle %d, taps c[2..7] %s", step - env.cdr_start, adapted)
 
-    # loss of lock, LOCK_LOST and the return to the sweep
+    # loss of lock, LOCK_LOST and the return to the frequency detector
     while env.cycle < step + 4096 and env.last_outputs.get("cdr_lock"):
         await env.cycles(16)
     lost = env.cycle
@@ -503,42 +576,43 @@ async def offset_step(dut):
     # lock again within the budget, counted from the step, searched from the loss
     env.cdr_start = step
     result = await lock_budget(env, "-200 ppm after the step", after=lost)
+    await watch.stop()
+    relocked = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata) for k in WATCHED_TAPS]
+    env.log.info("taps c[2..7] %s before the step and %s after the relock", adapted, relocked)
+    check_holds(env, watch, "offset step")
     check_locks([result])
 
 
 # --- the integrator limit (C5)
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
-async def limit_with_jitter(dut):
-    """Limit and offset at 200 ppm with 0.04 UI of jitter at 1 MHz: lock with FREQ_LIMIT set."""
+async def limit_jitter(dut, amplitude):
+    """Limit and offset at 200 ppm with jitter at 1 MHz: lock with FREQ_LIMIT set, RMS within 2 steps and
+    near the linearized loop."""
+    label = f"limit at 200 ppm with {amplitude:.2f} UI of jitter"
     limit = int(round(200.0 * FREQ_PER_PPM))
-    env = await cold_start(dut, 160, phase0_ui=0.55, ppm=-200.0, sj_amp_ui=0.04, sj_freq_hz=1.0e6,
+    env = await cold_start(dut, 160, phase0_ui=0.55, ppm=-200.0, sj_amp_ui=amplitude, sj_freq_hz=JITTER_HZ,
                            cdr=dict(freq_limit=limit))
     await env.write(IRQ_ENABLE, 0x2)
-    result = await lock_budget(env, "limit at 200 ppm with jitter")
+    result = await lock_budget(env, label)
     irq = (await env.read(IRQ_STATUS)).rdata
     freq = signed((await env.read(CDR_FREQ)).rdata)
     env.log.info("limit %d: CDR_FREQ %d, IRQ_STATUS %#x, irq %d", limit, freq, irq, env.last_outputs["irq"])
     assert irq & 0x2 and env.last_outputs["irq"], "FREQ_LIMIT not raised"
     assert abs(freq) <= limit
-    check_locks([result])
+    failures = await jitter_against_prediction(env, label, result)
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def limit_with_jitter(dut):
+    """limit_jitter at 0.04 UI."""
+    await limit_jitter(dut, 0.04)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def limit_with_jitter_small(dut):
-    """The setup of limit_with_jitter at 0.02 UI: lock with FREQ_LIMIT, RMS within 2 steps and near the linear loop."""
-    limit = int(round(200.0 * FREQ_PER_PPM))
-    env = await cold_start(dut, 160, phase0_ui=0.55, ppm=-200.0, sj_amp_ui=SMALL_JITTER_UI, sj_freq_hz=JITTER_HZ,
-                           cdr=dict(freq_limit=limit))
-    await env.write(IRQ_ENABLE, 0x2)
-    result = await lock_budget(env, "limit at 200 ppm with small jitter")
-    irq = (await env.read(IRQ_STATUS)).rdata
-    freq = signed((await env.read(CDR_FREQ)).rdata)
-    env.log.info("limit %d: CDR_FREQ %d, IRQ_STATUS %#x, irq %d", limit, freq, irq, env.last_outputs["irq"])
-    assert irq & 0x2 and env.last_outputs["irq"], "FREQ_LIMIT not raised"
-    assert abs(freq) <= limit
-    failures = await jitter_against_prediction(env, "limit at 200 ppm with small jitter", result)
-    assert not failures, "; ".join(failures)
+    """limit_jitter at 0.02 UI."""
+    await limit_jitter(dut, SMALL_JITTER_UI)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -563,37 +637,51 @@ async def read_banks(env):
     return taps, values[0:4], values[7]
 
 
+# Frequency detector settings that capture a slipping loop: one gear of one-cycle sub-windows, whose
+# windows of 16 vectors hold too little of the beat to count a turn
+FORCED_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=4, fd_capture_count=2, fd_q_frac=0)
+FD_NAMES = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_capture_count", "fd_q_frac")
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def false_capture_timeout(dut):
-    """A capture forced with capture_frac 0 is dropped by the timeout, the banks return, then lock follows."""
+    """A capture forced on a slipping loop is dropped by the timeout with a slew, the banks return, then
+    lock follows."""
     env = await cold_start(dut, 170, model=N_LANES != 144, phase0_ui=0.15, ppm=-150.0,
-                           cdr=dict(capture_frac=0, form_count=2, capture_timeout=6, relock_timeout=0))
+                           cdr=dict(FORCED_CAPTURE, form_count=2, capture_timeout=6, relock_timeout=0))
     limit = env.cdr_start + LOCK_UI // N_LANES
     while env.cycle < limit and not env.status & STATUS_CAPTURED:
         await poll_status(env, "false capture")
         await env.cycles(8)
-    assert env.status & STATUS_CAPTURED, "capture_frac 0 did not capture"
+    assert env.status & STATUS_CAPTURED, "the forced settings did not capture"
     captured_at = env.cycle
     freq = signed((await env.read(CDR_FREQ)).rdata)
     env.log.info("capture at %d UI with CDR_FREQ %d against %d for the offset", ui(env, captured_at), freq,
                  int(round(150.0 * FREQ_PER_PPM)))
 
-    # the timeout drops it and both banks go in flight for the restore
-    dropped = None
+    # the timeout drops it, slews, and both banks go in flight for the restore
     swap_seen = 0
     while env.cycle < captured_at + 20 * (1 << 7) and env.status & STATUS_CAPTURED:
         await poll_status(env, "false capture")
     dropped = env.cycle
     assert not env.status & STATUS_CAPTURED, "the capture timeout did not drop the capture"
+    fd_status = (await env.read(CDR_FD_STATUS)).rdata
     for _ in range(8):
         swap_seen |= (await env.read(SWAP)).rdata
+
+    # Return the detector to its reset values before it restarts after the slew, because the forced
+    # settings would capture the slipping loop again
+    defaults = cdr_defaults()
+    if N_LANES == 144:
+        await env.program(config_writes({name: defaults[name] for name in FD_NAMES}))
     while (await env.read(SWAP)).rdata & 0x1:
         pass
     taps, levels, alpha = await read_banks(env)
-    env.log.info("capture dropped at %d UI; SWAP read %#x after it; active taps c[2..6] %s, levels %s, alpha %d",
-                 ui(env, dropped), swap_seen, taps[2:7], levels, alpha)
+    env.log.info("capture dropped at %d UI; CDR_FD_STATUS %#x and SWAP read %#x after it; active taps c[2..6] %s, "
+                 "levels %s, alpha %d", ui(env, dropped), fd_status, swap_seen, taps[2:7], levels, alpha)
     expected_taps = [0] * 24
     expected_taps[4] = MAIN_CURSOR
+    assert fd_status & FD_SLEWING, "no slew after the dropped capture"
     assert swap_seen == 0x3, "the restore did not put both banks in flight"
     assert taps == expected_taps, "the taps did not return to the committed bank"
     assert alpha == 0, "alpha did not return to the committed bank"
@@ -603,14 +691,54 @@ async def false_capture_timeout(dut):
     if N_LANES != 144:
         return
 
-    # Return the capture test and the timeouts to their reset values before the loop recaptures.
-    # A capture timeout of 6 windows would drop every later capture as well, because the form
-    # change after the restored cold banks alone takes about 5 windows.
-    defaults = cdr_defaults()
-    await env.program(config_writes({name: defaults[name] for name in
-                                     ("capture_frac", "form_count", "capture_timeout", "relock_timeout")}))
+    # Return the timeouts to their reset values as well. A capture timeout of 6 windows would drop
+    # every later capture, because the form change after the restored cold banks alone takes about
+    # 5 windows.
+    await env.program(config_writes({name: defaults[name] for name in ("form_count", "capture_timeout",
+                                                                       "relock_timeout")}))
     env.cdr_start = dropped
     result = await lock_budget(env, "after the dropped capture")
+    check_locks([result])
+
+
+# --- a capture at the side zero of the cold acquisition form (H3)
+
+# The cold testbench state has a second stable zero of the acquisition form 44.9 steps after the
+# symbol (the main zero lies at 8.2 steps), where the main cursor is low
+SIDE_ZERO = 44.9
+MAIN_ZERO = 8.2
+ZERO_TOLERANCE = 6.0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def side_zero_capture(dut):
+    """A capture forced at the side zero with fd_q_frac 0 at 0 ppm is dropped and slewed, and with fd_q_frac
+    back at its reset value the loop locks at the main zero within the budget."""
+    env = await cold_start(dut, 190, phase0_ui=SIDE_ZERO / STEPS_PER_UI, ppm=0.0, cdr=dict(fd_q_frac=0))
+    limit = env.cdr_start + LOCK_UI // N_LANES
+    while env.cycle < limit and not env.status & STATUS_CAPTURED:
+        await poll_status(env, "side zero")
+        await env.cycles(8)
+    assert env.status & STATUS_CAPTURED, "no capture at the side zero"
+    captured_at = env.cycle
+    await env.cycles(64)
+    point = sampling_point(env, captured_at, env.cycle)
+    env.log.info("capture at %d UI, sampling %.1f steps after the symbol", ui(env, captured_at), point)
+    assert abs(point - SIDE_ZERO) <= ZERO_TOLERANCE, f"the capture held {point:.1f} steps, not the side zero"
+
+    # restore the Q fraction, then the drop, the slew and the lock
+    await env.program(config_writes({"fd_q_frac": cdr_defaults()["fd_q_frac"]}))
+    slewed = False
+    while env.cycle < limit and env.status & STATUS_CAPTURED:
+        await poll_status(env, "side zero")
+    while env.cycle < limit and not slewed:
+        slewed = bool((await env.read(CDR_FD_STATUS)).rdata & FD_SLEWING)
+        await poll_status(env, "side zero")
+    env.log.info("capture dropped at %d UI, slew seen %s", ui(env, env.cycle), slewed)
+    assert slewed, "no slew after the dropped capture"
+    result = await lock_budget(env, "after the side zero")
+    assert result["lock_ui"] is not None, "no lock after the side zero"
+    assert abs(result["point"] - MAIN_ZERO) <= ZERO_TOLERANCE, f"lock at {result['point']:.1f} steps"
     check_locks([result])
 
 
@@ -620,12 +748,12 @@ def window_events(env):
     windows = env.model.window_trace
     counts = {
         "windows": len(windows),
-        "captures": sum(1 for w in windows if w["captured"] == (False, True)),
+        "captures": env.model.cdr.captures,
         "forms": sum(1 for w in windows if w["tracking"] == (False, True)),
         "locks": sum(1 for w in windows if w["lock"] == (False, True)),
         "losses": sum(1 for w in windows if w["lost"]),
         "restores": sum(1 for w in windows if w["restore"]),
-        "turns": sum(1 for w in windows if w["turn"]),
+        "slews": sum(1 for w in windows if w["slew"]),
     }
     env.log.info("model windows: %s", ", ".join(f"{value} {name}" for name, value in counts.items()))
     return counts
@@ -640,11 +768,11 @@ async def run_watched(env, cycles, label, every=16):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def exact_acquisition(dut):
-    """Sweep, capture, form change, lock, loss and the relock restore, bit-exact against the model."""
-    top = int(round(200.0 * FREQ_PER_PPM))
+    """Frequency acquisition, capture, form change, lock, loss, dropped captures with their slews and the
+    relock restore, bit-exact against the model."""
     env = await cold_start(dut, 180, model=True, phase0_ui=0.4, ppm=-190.0,
-                           cdr=dict(sweep_step=2, sweep_limit=top, lock_window=5, lock_count=2, loss_count=2,
-                                    form_count=1, capture_timeout=24, relock_timeout=8, lock_min_words=16))
+                           cdr=dict(lock_window=5, lock_count=2, loss_count=2, form_count=1, capture_timeout=24,
+                                    relock_timeout=8, lock_min_words=16))
     await env.write(IRQ_ENABLE, 0x3)
 
     # acquisition as it comes, then thresholds that pass every window, then thresholds that fail them
@@ -657,29 +785,39 @@ async def exact_acquisition(dut):
     await run_watched(env, 2500, "exact, closed thresholds")
     counts = window_events(env)
     env.assert_clean()
-    for name in ("captures", "forms", "locks", "losses", "restores"):
+    for name in ("captures", "forms", "locks", "losses", "restores", "slews"):
         assert counts[name] > 0, f"no {name[:-1]} in the exact run"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
-async def exact_turn_mid_window(dut):
-    """Sweep turns inside windows on an offset outside the sweep range, bit-exact against the model."""
-    window = 6
-    step = 40
-    # the first turn at -top falls half a window after a judging cycle
-    top = step * ((3 << window) + (1 << (window - 1))) // 2
-    env = await cold_start(dut, 181, model=True, phase0_ui=0.1, ppm=200.0,
-                           cdr=dict(sweep_step=step, sweep_limit=top, lock_window=window, lock_count=1,
-                                    lock_min_words=8))
-    await run_watched(env, 100 << window, "exact turns")
-    windows = env.model.window_trace
-    turned = [w for w in windows if w["turn"] and w["counted"]]
-    env.log.info("%d windows judged, %d counted with a turn, their sums of pull %s", len(windows), len(turned),
-                 [w["res"] for w in turned][:8])
-    window_events(env)
+async def exact_fd_writes_and_swaps(dut):
+    """Writes of the frequency detector fields and bank swaps during acquisition restart the detector,
+    bit-exact against the model."""
+    env = await cold_start(dut, 181, model=True, phase0_ui=0.1, ppm=120.0,
+                           cdr=dict(lock_window=5, lock_min_words=16, capture_timeout=8))
+    rng = np.random.default_rng(181)
+    fields = ("fd_m_shift", "fd_window", "fd_gain", "fd_hyst", "fd_gear_turns", "fd_capture_count", "fd_q_frac")
+    ranges = {"fd_m_shift": (0, 3), "fd_window": (2, 5), "fd_gain": (8, 14), "fd_hyst": (0, 2048),
+              "fd_gear_turns": (1, 6), "fd_capture_count": (1, 4), "fd_q_frac": (0, 12)}
+    stop = env.cycle + 6000
+    writes = 0
+    swaps = 0
+    while env.cycle < stop:
+        await env.cycles(int(rng.integers(20, 200)))
+        if rng.random() < 0.5:
+            name = fields[int(rng.integers(len(fields)))]
+            low, high = ranges[name]
+            await env.program(config_writes({name: int(rng.integers(low, high + 1))}))
+            writes += 1
+        else:
+            await env.write(SWAP, int(rng.integers(1, 4)))
+            swaps += 1
+    counts = window_events(env)
+    env.log.info("%d field writes and %d swaps, %d restarts of a running frequency detector", writes, swaps,
+                 env.model.cdr.fd.restarts)
     env.assert_clean()
-    assert len(turned) >= 3, "too few counted windows held a sweep turn"
-    assert not any(w["captured"] == (False, True) for w in windows), "captured outside the sweep range"
+    assert env.model.cdr.fd.restarts >= 10, "too few restarts of the frequency detector"
+    assert counts["captures"] > 0, "no capture in the run"
 
 
 class MarkWatch:
@@ -720,7 +858,7 @@ class MarkWatch:
 async def exact_restore_against_swap(dut):
     """Restores meet swap markers and swaps meet restore markers on both banks, stale updates dropped, bit-exact."""
     env = await cold_start(dut, 182, model=True, phase0_ui=0.8, ppm=-150.0,
-                           cdr=dict(capture_frac=0, lock_window=4, lock_count=1, form_count=8,
+                           cdr=dict(FORCED_CAPTURE, lock_window=4, lock_count=1, form_count=8,
                                     capture_timeout=2, relock_timeout=0, lock_min_words=4))
     watch = MarkWatch(env)
     env.after_step = watch
@@ -749,8 +887,8 @@ async def exact_restore_against_swap(dut):
 CASES_144 = ["cold_start_minus_200", "cold_start_plus_200", "cold_start_other_offsets", "limit_cold_start",
              "form_change_jitter", "form_change_jitter_small", "form_change_single_level", "form_change_offset",
              "offset_step", "limit_with_jitter", "limit_with_jitter_small", "limit_below_offset",
-             "false_capture_timeout"]
-CASES_16 = ["exact_acquisition", "exact_turn_mid_window", "exact_restore_against_swap", "false_capture_timeout"]
+             "false_capture_timeout", "side_zero_capture"]
+CASES_16 = ["exact_acquisition", "exact_fd_writes_and_swaps", "exact_restore_against_swap", "false_capture_timeout"]
 
 # Two of the eight phases, the first and the middle one, run at +-200 ppm in make test
 TWO_PHASES = (0, 4)
@@ -774,41 +912,24 @@ def test_top_cdr_exact_sim(case, mlse):
     run_case(case, 16, mlse)
 
 
-FULL_KNOWN = {
-    ("dfe", "cold_start_plus_200"): ("7 of 8 phases lock within 302,976 to 413,568 UI with an RMS phase error of 0.34 "
-                                     "to 0.37 steps; the start from 0.438 UI does not capture on the first pass of "
-                                     "the sweep, and no lock comes within two million UI"),
-    ("dfe", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error "
-                                    "is 3.08 steps against 2; the linearized loop predicts 2.79 (error transfer 0.760 "
-                                    "at 1 MHz, loop noise 0.46), so the target cannot be met at this amplitude"),
-    ("dfe", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the RMS "
-                                   "phase error is 2.90 steps against 2; the linearized loop predicts 2.80 (error "
-                                   "transfer 0.760 at 1 MHz, loop noise 0.52), so the target cannot be met at this "
-                                   "amplitude"),
-    ("dfe", "limit_cold_start"): ("the start at an offset equal to the limit captures and locks with and without "
-                                  "jitter, but with 0.04 UI at 1 MHz the RMS phase error is 2.73 steps against 2; the "
-                                  "linearized loop predicts 2.80, so the target cannot be met at this amplitude"),
-    ("mlse", "cold_start_plus_200"): ("7 of 8 phases lock within 321,408 to 432,000 UI with an RMS phase error of "
-                                      "0.34 to 0.37 steps; the start from 0.438 UI does not capture on the first pass "
-                                      "of the sweep, and no lock comes within two million UI"),
-    ("mlse", "form_change_jitter"): ("at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase "
-                                     "error is 3.06 steps against 2; the linearized loop predicts 2.79"),
-    ("mlse", "limit_with_jitter"): ("with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held but the "
-                                    "RMS phase error is 2.83 steps against 2; the linearized loop predicts 2.80"),
-    ("mlse", "limit_cold_start"): ("the start at an offset equal to the limit captures and locks with and without "
-                                   "jitter, but with 0.04 UI at 1 MHz the RMS phase error is 2.78 steps against 2; "
-                                   "the linearized loop predicts 2.80"),
-}
+# The linearized tracking loop predicts about 2.8 steps RMS with 0.04 UI of jitter at 1 MHz, so the target
+# of 2 steps cannot be met at that amplitude
+JITTER_LIMIT = ("with 0.04 UI of jitter at 1 MHz lock is held but the RMS phase error is above 2 steps; the "
+                "linearized loop predicts 2.79 to 2.80 (error transfer 0.760 at 1 MHz), so the target cannot be "
+                "met at this amplitude")
+FULL_KNOWN = {(build, case): JITTER_LIMIT for build in simrun.FULL_BUILDS
+              for case in ("form_change_jitter", "limit_with_jitter", "limit_cold_start")}
 
 TWO_PHASES_KNOWN = {}
 
 
-# The cases of make test on the MLSE_EN = 0 build. The cold starts at +-200 ppm run there on the
-# MLSE_EN = 1 build from two phases each (test_top_cdr_two_phases_sim), and all eight phases on
-# both builds run in make test-full.
+# The cases of make test on the MLSE_EN = 0 build. The cold starts at +-200 ppm run there on both
+# builds from two phases each (test_top_cdr_two_phases_sim), and all eight phases on both builds run
+# in make test-full.
 IN_TEST = {("dfe", case) for case in ("cold_start_other_offsets", "form_change_jitter", "form_change_jitter_small",
                                       "form_change_single_level", "offset_step", "limit_with_jitter",
-                                      "limit_with_jitter_small", "limit_below_offset", "false_capture_timeout")}
+                                      "limit_with_jitter_small", "limit_below_offset", "false_capture_timeout",
+                                      "side_zero_capture")}
 
 
 @pytest.mark.parametrize("build, case", simrun.full_size_params(CASES_144, FULL_KNOWN, IN_TEST))
@@ -819,7 +940,7 @@ def test_top_cdr_full_sim(build, case):
 @pytest.mark.parametrize("build, case", [
     pytest.param(build, case, id=f"{build}-{case}", marks=[simrun.known_failure(TWO_PHASES_KNOWN[(build, case)])]
                  if (build, case) in TWO_PHASES_KNOWN else [])
-    for build, case in (("mlse", "cold_start_minus_200"), ("mlse", "cold_start_plus_200"))])
+    for build in ("mlse", "dfe") for case in ("cold_start_minus_200", "cold_start_plus_200")])
 def test_top_cdr_two_phases_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build], phases=TWO_PHASES)
 

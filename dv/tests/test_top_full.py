@@ -226,18 +226,16 @@ async def single_level_runs(dut):
                  env.last_outputs["pi_code"])
     await env.cycles(3000 - env.cycle)
 
-    # no word is informative, so the integrator holds the preset at the bottom of the sweep and the
-    # phase moves at it
-    top = -min(CDR_DEFAULTS["sweep_limit"], CDR_DEFAULTS["freq_limit"])
+    # no word is informative, so the frequency detector has no usable sub-window, the integrator holds
+    # the 0 of the enable and the phase stands still
     phase = env.unwrapped_pi()
     first, last = env.cdr_start + 40, env.cycle - 1
     moved = int(phase[last] - phase[first])
-    expected = top * (last - first) / (1 << 16)
-    env.log.info("single level from reset: lock %d, phase moved %d steps in %d cycles against %.1f at the preset "
-                 "%#x", max(env.trace_lock), moved, last - first, expected, top)
+    env.log.info("single level from reset: lock %d, phase moved %d steps in %d cycles, CDR_FREQ %d",
+                 max(env.trace_lock), moved, last - first, signed(freq.rdata))
     assert not any(env.trace_lock), "lock asserted on a single level"
-    assert signed(freq.rdata) == top, "the integrator moved without transitions"
-    assert abs(moved - expected) <= 1, "the phase left the preset frequency without transitions"
+    assert signed(freq.rdata) == 0, "the integrator moved without transitions"
+    assert moved == 0, "the phase moved without transitions"
 
     # lock on data, then a run of one level
     env.cdr_start = env.cycle
@@ -268,7 +266,7 @@ def hold_from_reset(env, first_cycle, last_cycle):
 async def integrator_limits(dut):
     """The integrator clamps at 200 ppm with jitter, and a limit below the offset keeps lock low."""
     env = await bring_up(dut, 27, model=True, phase0_ui=0.9, ppm=-200.0, sj_amp_ui=0.05, sj_freq_hz=1e6,
-                         cdr=dict(freq_limit=0x03B000, sweep_limit=0x03A800))
+                         cdr=dict(freq_limit=0x03B000))
     await env.write(0x014, 0x2)
     await env.cycles(9000)
     freq = await env.read(0x430)
@@ -281,7 +279,7 @@ async def integrator_limits(dut):
     env.assert_clean()
     env.stop()
 
-    env = await bring_up(dut, 28, phase0_ui=0.2, ppm=200.0, cdr=dict(freq_limit=0x02C000, sweep_limit=0x02B000))
+    env = await bring_up(dut, 28, phase0_ui=0.2, ppm=200.0, cdr=dict(freq_limit=0x02C000))
     await env.cycles(6000)
     env.log.info("limit below the offset: cdr_lock high in %d of %d cycles", sum(env.trace_lock), env.cycle)
     assert not any(env.trace_lock[env.cdr_start:]), "lock asserted with the integrator below the offset"

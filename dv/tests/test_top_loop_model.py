@@ -118,16 +118,18 @@ def wrapped_steps(value):
     return float((value + 64.0) % 128.0 - 64.0)
 
 
-def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
+def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
     """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
 
-    settings are (address, value) register writes made before the cold start, for trial values.
+    settings are (address, value) register writes made before the cold start, for trial values, and
+    jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter.
     """
     shape, amplitude, levels = PROFILES[profile]
     phase = phase_index / PHASES
     seed = case_seed(profile, ppm, phase_index)
     channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
-                                    snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels))
+                                    snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels,
+                                    sj_amp_ui=jitter[0], sj_freq_hz=jitter[1]))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
     writes = cold_start_writes(settings)
@@ -168,7 +170,10 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=()):
     def phase_error(at):
         return wrapped_steps(channel.sample_phase[at] - channel.ideal_phase_steps(at))
 
-    result = {"case": case_name(profile, ppm, phase_index), "profile": profile, "ppm": ppm, "phase": phase,
+    name = case_name(profile, ppm, phase_index)
+    if jitter[0]:
+        name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
+    result = {"case": name, "profile": profile, "ppm": ppm, "phase": phase, "jitter": list(jitter),
               "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
               "changes": [(ui(at), state) for at, state in changes]}
 
@@ -254,6 +259,24 @@ def test_cold_start_lock(profile, ppm, phase_index):
         raise simrun.CheckFailed("; ".join(missed))
 
 
+# --- capture with jitter near the frequencies of review finding P2
+
+P2_JITTER_UI = 0.04
+P2_JITTER_HZ = (1.04e6, 1.1e6, 2.0e6)
+P2_CASES = [(ppm, freq) for ppm in (-200.0, 200.0) for freq in P2_JITTER_HZ]
+
+
+@pytest.mark.skipif(not FULL, reason="runs with JW_LOCK_FULL=1")
+@pytest.mark.parametrize("ppm,freq", P2_CASES, ids=[f"{ppm:+.0f}ppm_{freq / 1e6:.2f}mhz" for ppm, freq in P2_CASES])
+def test_capture_with_jitter(ppm, freq):
+    """With 0.04 UI of jitter near 1.04, 1.1 and 2 MHz the frequency detector captures and the loop locks
+    within the budget with a fifth left."""
+    result = run_case("testbench", ppm, 0, jitter=(P2_JITTER_UI, freq))
+    print(describe(result))
+    if result["lock_ui"] is None or result["margin"] < MARGIN or not result["held"]:
+        raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
+
+
 # --- full set outside CI
 
 def phase_order(count):
@@ -263,7 +286,7 @@ def phase_order(count):
 
 
 def run_one(case):
-    return run_case(*case[:3], settings=case[3])
+    return run_case(*case[:3], settings=case[3], jitter=case[4])
 
 
 def main():
@@ -275,12 +298,16 @@ def main():
     parser.add_argument("--output", default=str(RESULTS / "lock_runs.jsonl"))
     parser.add_argument("--write", nargs="*", default=[], metavar="ADDR=VALUE",
                         help="register writes before the cold start, in place of reset values")
+    parser.add_argument("--jitter-hz", nargs="*", type=float, default=[],
+                        help="run every start with 0.04 UI of jitter at each of these frequencies")
     args = parser.parse_args()
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
-    cases = [(profile, ppm, k, settings) for k in order for profile in args.profiles for ppm in args.offsets]
+    jitters = [(P2_JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
+    cases = [(profile, ppm, k, settings, jitter) for k in order for profile in args.profiles for ppm in args.offsets
+             for jitter in jitters]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)

@@ -159,6 +159,66 @@ async def burst_minus_200_hold_set(dut):
     await burst_case(dut, -200.0, True, 34)
 
 
+# A burst at 1.6 times the amplitude clips the outer symbols but leaves most samples inside the ADC
+# range, so the error count fails while the loop keeps tracking
+DROP_GAIN = 1.6
+DROP_LIMIT = 40 << 7
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def burst_drops_lock(dut):
+    """A burst that lasts until lock is lost: no tap moves while capture is clear, no restore and no
+    first capture, and the loop recaptures and relocks on its adapted eye within the budget."""
+    label = "burst until the loss of lock"
+    env = await bring_up(dut, 35, False, True, phase0_ui=0.3, ppm=-150.0)
+    lock_ui, rms, _ = await lock_figures(env, "before the burst")
+    assert lock_ui is not None, "no lock before the burst"
+
+    # record the taps, the capture and the pulses of the model at the end of every cycle
+    model = env.model
+    record = []
+
+    def watch(write):
+        cdr = model.cdr
+        record.append((env.cycle, cdr.captured, tuple(int(t) for t in model.taps), cdr.first_capture, cdr.restore))
+
+    env.after_step = watch
+    burst = env.cycle + 20
+    env.channel.cfg.saturation_bursts = ((burst, 10 ** 9, DROP_GAIN),)
+    while env.cycle < burst + DROP_LIMIT and (env.cycle < burst or env.last_outputs.get("cdr_lock")):
+        await env.cycles(8)
+    lost = env.cycle
+    assert not env.last_outputs.get("cdr_lock"), f"{label}: lock held through {DROP_LIMIT} cycles of the burst"
+    env.channel.cfg.saturation_bursts = ((burst, lost - burst, DROP_GAIN),)
+    env.log.info("%s: lock lost %d cycles into the burst, which ends there", label, lost - burst)
+
+    # relock within the budget from the end of the burst
+    env.cdr_start = lost
+    limit = lost + LOCK_CYCLES
+    while env.cycle < limit and not env.last_outputs.get("cdr_lock"):
+        await env.cycles(32)
+    relock = env.lock_cycle(lost)
+    await env.cycles(256)
+    env.after_step = None
+    assert relock is not None, f"{label}: no relock within {LOCK_UI} UI"
+
+    # taps still while capture is clear, and neither a restore nor a first capture
+    clear = [index for index in range(1, len(record)) if not record[index - 1][1]]
+    moved = [record[index][0] for index in clear if record[index][2] != record[index - 1][2]]
+    restores = [cycle for cycle, _, _, _, restore in record if restore]
+    firsts = [cycle for cycle, _, _, first, _ in record if first]
+    recaptured = next((record[index][0] for index in clear if record[index][1]), None)
+    env.log.info("%s: capture clear for %d cycles, recapture at cycle %s, relock %d UI after the burst; taps moved "
+                 "in %d of those cycles, %d restores, %d first captures", label, len(clear), recaptured,
+                 (relock - lost) * N_LANES, len(moved), len(restores), len(firsts))
+    assert clear, f"{label}: capture never cleared"
+    assert not moved, f"{label}: taps moved with capture clear in cycles {moved[:4]}"
+    assert not restores and not firsts, f"{label}: restore in {restores[:2]}, first capture in {firsts[:2]}"
+    assert recaptured is not None and recaptured <= relock
+    assert (relock - lost) * N_LANES <= LOCK_UI
+    env.assert_clean()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def scattered_full_scale(dut):
     """Isolated full-scale samples during acquisition: lock within two million UI, no false lock."""
@@ -180,7 +240,7 @@ async def scattered_full_scale(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def burst_during_acquisition(dut):
-    """A burst while the CDR sweeps: lock still within two million UI of the start."""
+    """A burst during frequency acquisition: lock still within two million UI of the start."""
     results = []
     for index, (ppm, hold_sat) in enumerate(((200.0, False), (-200.0, True))):
         label = f"burst during acquisition, {ppm:+.0f} ppm, cdr_hold_sat {int(hold_sat)}"
@@ -299,8 +359,8 @@ async def agc_long_burst(dut):
     """A burst of 160 clipped words with the AGC settled leaves the gain code where it was."""
     env = await bring_up(dut, 93, False, True, phase0_ui=0.1)
 
-    # Track from 0 ppm without the sweep, which at the 144-lane defaults runs the phase of the
-    # reduced build through the whole UI, so that the measured amplitude stays put
+    # Track from 0 ppm without acquisition, so that the phase of the reduced build and with it the
+    # measured amplitude stay put
     await env.write(CDR_CTRL, 0)
     await env.write(CDR_CTRL, 1)
     await env.write(SAT_LANE_LIMIT, N_LANES // 4)
@@ -444,6 +504,7 @@ def run_case(case, lanes, mlse):
     "burst_plus_200_hold_set",
     "burst_minus_200_hold_clear",
     "burst_minus_200_hold_set",
+    "burst_drops_lock",
     "scattered_full_scale",
     "burst_during_acquisition",
     "capture_margin",
