@@ -35,10 +35,10 @@ FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 
 # A 16-lane word holds about two outer pairs, below the floor of 8 in the normalization, so the
 # acquisition form has about a quarter of its 144-lane gain. The lock cases raise both acquisition
-# gains by 4 and keep the sweep range of the reset values in ppm, so that the sweep and its drive
-# against the lobes are those of the full build.
+# gains by 4 and shift the frequency detector's averages 2 bits less, so that its scaled pair, its
+# hysteresis and its drive are those of the full build.
 ACQUIRE_16 = dict(acq_kp_gain=2, acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2,
-                  sweep_limit=cdr_defaults()["sweep_limit"] * N_LANES // 144)
+                  fd_shift=cdr_defaults()["fd_shift"] - 2)
 
 
 def channel_config(seed, **extra):
@@ -55,14 +55,14 @@ def signed(value, width=32):
 
 
 async def bring_up(dut, seed, cdr=None, **channel_args):
-    """Start on the channel with designed taps and the CDR acquiring from its preset."""
+    """Start on the channel with designed taps and the CDR in acquisition."""
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(channel_config(seed, **channel_args)), seed=seed,
                 log_every=1000)
     await env.start()
     await env.program_taps(register_taps())
     await env.program(config_writes(dict(CDR_16, **(cdr or {}))))
 
-    # acquisition before the enable, so that the first enabled cycle presets freq to the bottom
+    # acquisition before the enable, so that a disabled cycle clears the form flag
     await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3)
     env.cdr_start = env.cycle
@@ -137,10 +137,10 @@ async def limit_with_jitter(dut):
     """Offset at the frequency limit with jitter: freq clamps, FREQ_LIMIT and irq, bit-exact."""
     limit = int(round(150.0 * FREQ_PER_PPM))
 
-    # Start the acquisition from its preset, which is the limit, with a sweep step of 1, because the
-    # tracking gains of a 16-lane build pull freq in from 0 over many thousand cycles.
+    # The frequency detector takes freq to the limit, because the tracking gains of a 16-lane build
+    # pull it in from 0 over many thousand cycles.
     env = await bring_up(dut, 42, ppm=-150.0, phase0_ui=0.7, sj_amp_ui=0.1, sj_freq_hz=1.0e6,
-                         cdr=dict(freq_limit=limit, sweep_step=1))
+                         cdr=dict(ACQUIRE_16, freq_limit=limit))
     await env.write(IRQ_ENABLE, IRQ_FREQ_LIMIT)
 
     # read freq and the live limit bit over more than one jitter period
