@@ -583,7 +583,8 @@ In acquisition the frequency integrator starts from 0 in the first cycle
 with ``cdr_enable`` set and is driven by the frequency detector, which runs
 while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
 captured and no slew is in progress. The detector starts at gear 0 with
-empty state whenever it starts to run. It steps its gear up after windows
+empty state whenever it starts to run, and it restarts in the same way on
+every word with a tap or threshold swap or restore marker. It steps its gear up after windows
 with few turns and down after a window with a double step, and it captures
 after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
 than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
@@ -594,9 +595,10 @@ is slewed by half a UI before the detector starts again. A loss of lock with
 frequency and holds the taps, levels and ``alpha``. The exact rules are in
 :doc:`spec` (CDR).
 
-Change ``fd_last_gear`` only while the detector is stopped. A value below
-the present gear written while it runs leaves the gear above it, where no
-window captures, until a window with a double step moves the gear down.
+A write that changes a field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
+``CDR_FD_CAPTURE`` restarts the detector at gear 0 in the first cycle that
+sees the new value, so the detector never runs a sub-window or a window
+with mixed settings. A write of the value already held changes nothing.
 
 .. list-table:: CDR
    :header-rows: 1

@@ -1319,10 +1319,12 @@ update in cycle ``T = t_m + 14`` and registers it at the end of that cycle:
 .. code-block:: text
 
    slew  = freq >= 0 ? -CDR_SLEW_STEP * 2**16 : +CDR_SLEW_STEP * 2**16
-   prop  = slewing ? slew :
-           form    ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
+   prop  = stepping ? slew :
+           waiting  ? 0 :
+           form     ? rsh(pd <<< kp_gain, kp_shift) : rsh(pd <<< acq_kp_gain, acq_kp_shift)
    inc   = clamp(prop + freq, -6*2**16, +6*2**16)
-   iterm = (ok && !slewing && (captured || !acq)) ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
+   iterm = (ok && !waiting && !stepping && (captured || !acq))
+           ? rsh(pd, form ? ki_shift : acq_ki_shift) : 0
    fterm = drive_valid ? drive : 0
    f1    = freq + iterm + fterm
    freq  = clamp(f1, -freq_limit, +freq_limit)
@@ -1331,8 +1333,9 @@ update in cycle ``T = t_m + 14`` and registers it at the end of that cycle:
    rsh(v, s) = s == 0 ? v : (v + 2**(s-1)) >>> s
 
 ``acq`` is ``cdr_acq_enable``, and ``form`` is the ``tracking`` flag that the
-detector used for word ``m``. ``captured`` and ``slewing`` are the values of
-the lock detector in cycle ``T``, and ``drive`` and ``drive_valid`` are the
+detector used for word ``m``. ``captured``, ``stepping`` and ``waiting`` are
+the values of the lock detector in cycle ``T`` (see the slew below), and
+``drive`` and ``drive_valid`` are the
 output register of the frequency detector in cycle ``T`` (see Frequency
 detector). ``rsh`` rounds to the nearest value, halves up. A plain ``>>>``
 would bias the terms by half a unit per word and move the balance point of
@@ -1358,19 +1361,32 @@ with ``cdr_enable`` clear and the data-path reset write 0 to it, so every
 acquisition starts from 0 and the worst start is 200 ppm away. When
 ``cdr_enable`` is clear, ``inc``, ``freq`` and ``at_limit`` are 0.
 
-A slew moves the phase by half a UI against the learned frequency. A slew
-request of the lock detector is a one-cycle pulse, and at the end of an
-enabled cycle in which it is high the slew counter is loaded with
-``CDR_SLEW_CYCLES`` = 16. ``slewing`` is set while the counter is not 0, and
-the counter counts down by one at the end of every such cycle, so ``slewing``
-lasts 16 cycles. Every cycle with ``cdr_enable`` clear writes 0 to the
-counter. While ``slewing`` is set the proportional term is replaced by
-``slew`` with ``CDR_SLEW_STEP`` = 4, the integrator takes neither ``iterm``
-nor ``fterm``, and the frequency detector is stopped, so ``freq`` keeps its
-value and ``freq >= 0``, read in each slewing cycle, has the same result in
-all 16. The phase moves by 64 steps relative to the phase at ``freq``. At the
-reset ``freq_limit`` ``|inc|`` stays at or below 4 steps, so the clamp never
-acts during a slew.
+A slew moves the phase by half a UI against the learned frequency and then
+waits until the words sampled during it have left the detector. The lock
+detector keeps a slew counter. A slew request is a one-cycle pulse, and at
+the end of an enabled cycle in which it is high the counter is loaded with
+``CDR_SLEW_CYCLES + CDR_SLEW_WAIT`` = 16 + 20 = 36. At the end of a
+cycle without the pulse in which the counter is not 0 it counts down by
+one. Every cycle with ``cdr_enable`` clear writes 0 to it. In cycle ``T``:
+
+.. code-block:: text
+
+   slewing  = slew pulse || counter != 0
+   stepping = counter > CDR_SLEW_WAIT
+   waiting  = counter != 0 && !stepping
+
+The cycle of the pulse is an ordinary loop cycle, in which only the
+frequency detector stops (``slewing`` clears ``run``). In the 16 cycles with
+``stepping`` set the proportional term is replaced by ``slew`` with
+``CDR_SLEW_STEP`` = 4, and in the 20 cycles with ``waiting`` set it is 0.
+In all 36 the integrator takes no ``iterm``, and the frequency detector has
+no drive, because its output register was written 0 at the end of the pulse
+cycle. ``freq`` therefore keeps its value through the counter, and ``freq >=
+0``, read in each stepping cycle, has the same result in all 16. The phase
+moves by 64 steps relative to the phase at ``freq``, and at ``freq`` alone
+through the wait. At the reset ``freq_limit`` ``|inc|`` stays at or below 4
+steps, so the clamp never acts during a slew. ``slewing`` is output as
+``CDR_FD_STATUS`` bit 9 (37 cycles for one slew).
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1412,13 +1428,30 @@ The detector runs while
    run = cdr_enable && cdr_acq_enable && !captured && !slewing
 
 with ``captured`` and ``slewing`` as registered in the lock detector in the
-cycle. In every cycle with ``run`` clear every register of the detector is
-written 0, which includes the valid bits of its stages, the gear, the means,
-``Qpeak``, the quadrant signs, the window counters, the capture run and the
-drive. The first cycle with ``run`` set therefore starts at gear 0 with empty
-state (a restart). A restart follows the enable, a slew, and every loss of
-capture or of lock. The fields of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` and
-``CDR_FD_CAPTURE`` are used in the cycle of the stage that reads them.
+cycle. A cycle is a restart when any of these holds:
+
+* ``run`` is clear.
+* The word in the detector output register (cycle ``T`` of the word) carries
+  ``tap_mark`` or ``thr_mark``, that is a tap or threshold swap or a bank
+  restore reaching the detector. The detector carries both bits with the
+  word from S10, valid or not, and ``upd_mark`` does not count.
+* A field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or ``CDR_FD_CAPTURE`` differs
+  from the copy of those fields that the detector registered at the end of
+  the cycle before.
+
+At the end of a restart cycle every register of the detector is written 0,
+which includes the valid bits of its stages, the gear, the means, ``Qpeak``,
+the quadrant signs, the window counters, the capture run and the drive, and
+the word of that cycle is not taken into F0. The copy of the fields is
+written at the end of every cycle, restart or not and also with ``run`` or
+``cdr_enable`` clear, and ``rst_n`` writes it 0, so the first cycle after
+the data-path reset is a restart. The first cycle after a restart with
+``run`` set starts at gear 0 with empty state. A restart follows the enable,
+a slew, every loss of capture or of lock, every swap or restore marker and
+every field write that changes a value, so the means and ``Qpeak`` never mix
+two banks and a sub-window never mixes two settings. The fields are used in
+the cycle of the stage that reads them, and the length of a sub-window is
+latched when it starts.
 
 The gear ``g`` runs from 0 to ``fd_last_gear``, and a sub-window of gear
 ``g`` is ``2**gs`` cycles long with ``gs = min(fd_m_shift + g, 7)``. At the
@@ -1466,7 +1499,8 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
    F1:  if in_run:
           sum_p' = sum_p + (in_ok ? in_p : 0);  sum_q' = sum_q + (in_ok ? in_q : 0)
           n'  = n_ok + in_ok
-          gs  = min(fd_m_shift + g, 7)
+          gs  = cyc == 0 ? min(fd_m_shift + g, 7) : sub_gs
+          sub_gs = gs
           if cyc >= 2**gs - 1:
             end = {valid 1, p sum_p', q sum_q', n n', gs}
             cyc = 0;  sum_p = 0;  sum_q = 0;  n_ok = 0
@@ -1478,12 +1512,14 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
 
    F2:  usable = end.valid && 2*end.n >= 2**end.gs
         vec.valid = 0
+        if end.valid && !usable:
+          have_prev = 0                    (wins over the F4 rule of the same cycle)
         if usable:
-          pa = satP(end.p >>> end.gs);  qa = satP(end.q >>> end.gs)
+          pa = end.p >>> end.gs;  qa = end.q >>> end.gs
           if !init:
             acc_p = pa <<< ms;  acc_q = qa <<< ms;  init = 1
           else:
-            mp = satP(acc_p >>> ms);  mq = satP(acc_q >>> ms)
+            mp = acc_p >>> ms;  mq = acc_q >>> ms
             pc = pa - mp;  qc = qa - mq
             acc_p = acc_p + pc;  acc_q = acc_q + qc
             vec = {valid 1, pc, qc, qa, mq}
@@ -1527,12 +1563,13 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
 
 ``k(sp, sq)`` is the quadrant index of the signs (1 for negative) of the
 scaled pair: 0 for (0, 0), 1 for (1, 0), 2 for (1, 1) and 3 for (0, 1).
-``satP`` clamps to the range of ``PD_W`` bits, ``-2**22`` to ``2**22 - 1``.
 ``sat16`` clamps to -32767 to +32767, and ``sat`` clamps the drive to
 ``-(2**23 - 1)`` to ``2**23 - 1``. ``>>>`` is an arithmetic shift that
 rounds toward minus infinity, and ``rsh`` is the rounded shift of the loop
-filter. ``prod.a - prod.b`` is formed in 32 bits and cannot wrap, because
-each product of two values within ``sat16`` is below ``2**30`` in size.
+filter. Each product of two values within ``sat16`` is below ``2**30`` in
+size, so ``prod.a - prod.b`` is below ``2**31`` and the rounding term of
+``rsh`` adds at most ``2**30``. F5 forms the difference, the rounding add and
+the shift in 34 bits ahead of ``sat``, so nothing in F5 wraps.
 
 A sub-window counts every cycle in which the detector runs, valid word or
 not, so its length in time is fixed. It is usable when at least half of its
@@ -1542,16 +1579,19 @@ moves no mean and does not count in any window. The first usable sub-window
 after a restart only loads the means, the first vector only loads ``pp``,
 ``pq`` and the quadrant signs, and every later vector forms a product, may
 count a turn and counts in the window. A window therefore holds
-``2**fd_window`` products. The window that a smaller ``fd_window`` leaves
-with more vectors than its new length ends with the next vector.
+``2**fd_window`` products. An unusable sub-window also clears
+``have_prev``, so the next vector starts a new chain: it loads ``pp``,
+``pq`` and the quadrant signs again, forms no product and counts no turn,
+and the window in progress keeps its count.
 
 ``sum_p`` and ``sum_q`` hold 128 values of ``P`` and the means keep
 ``2**ms`` times their value, so both are ``PD_W + 7`` bits wide and never
-wrap. ``satP`` acts on an average only where a step down of the gear or a
-smaller ``fd_m_shift`` has shortened the sub-window in progress below the
-cycles it already holds, so that it ends at once with more words than its
-new length, and on a mean only after a smaller ``fd_mean_shift`` was written
-while the detector ran. ``mq`` is the mean of ``Q`` that was removed from the vector, so the
+wrap. A sub-window holds at most ``2**gs`` words of its latched length, so
+its averages ``pa`` and ``qa`` lie in the range of ``P``. The running mean
+starts from an average and moves by a fraction ``2**-ms`` of the distance
+to the next one, with ``ms`` fixed between restarts, so ``mp`` and ``mq``
+stay in that range too, and no stage needs a clamp. ``mq`` is the mean of
+``Q`` that was removed from the vector, so the
 Q fraction test compares the mean cursor sum at the window end with
 ``Qpeak`` as it was before that vector. ``Qpeak`` collects the sub-window
 averages of ``Q`` at gears 1 and above, where a sub-window spans enough of
@@ -1560,9 +1600,8 @@ side zero of the acquisition form, where the main cursor is low. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
 slows, and steps down after a window with a double step, which shows that
 the pair turned more than a quarter between sub-windows. ``crun`` counts the
-windows in a row that pass, and a change of gear restarts it. A gear above
-``fd_last_gear``, which only a write of a smaller ``fd_last_gear`` can
-leave, never passes and never steps up.
+windows in a row that pass, and a change of gear restarts it. Because a
+write of ``fd_last_gear`` restarts the detector, the gear never exceeds it.
 
 The capture pulse is registered at the end of ``T + 4`` and high during
 ``T + 5``, and the lock detector sets ``captured`` at the end of that cycle
@@ -1573,7 +1612,7 @@ the sub-window that ends with word ``m`` is in the output register during
 ``pi_code`` from cycle ``t_m + 22``. A drive formed at the end of ``T + 5``
 still enters the update of ``T + 6`` when that cycle already has
 ``captured`` set, because the output register is written 0 only at the end
-of the first cycle with ``run`` clear.
+of the first restart cycle.
 
 A phase that rotates with the code ahead of the channel gives ``F > 0``, and
 the integrator must then fall, so the drive is ``-F`` scaled. ``fd_gain``
@@ -1662,9 +1701,12 @@ about 2,000 units of ``P`` per word, half the threshold, so such a loop
 locks.
 
 With ``acq`` set, ``captured`` sets at the end of every enabled cycle in
-which the capture pulse of the frequency detector is high and ``captured``
-is clear, whether or not the cycle ends a window. The capture timer then
-restarts at 0 and the relock timer stops. With ``acq`` clear the frequency
+which the capture pulse of the frequency detector is high, ``captured`` is
+clear and the restore pulse is low, whether or not the cycle ends a window.
+The capture timer then restarts at 0 and the relock timer stops. A restore
+request wins over a capture in the same cycle, because the banks that the
+capture would adapt are being replaced. Its capture pulse is lost, and the
+frequency detector restarts when the restore marker reaches it. With ``acq`` clear the frequency
 detector never runs, and capture comes from the capture run below.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
@@ -1700,7 +1742,8 @@ cycle. A timeout of 0 never expires:
 * Capture timeout: while ``captured`` is set and ``cdr_lock`` is clear, the
   capture timer counts judging cycles. When it reaches ``capture_timeout``,
   ``captured`` and ``tracking`` clear, a bank restore is requested and a
-  slew is requested. The frequency detector restarts when the slew ends.
+  slew is requested. The frequency detector runs again once the slew
+  counter has reached 0, after the steps and the wait.
 * Relock timeout: from a loss of lock until ``captured`` sets again, the
   relock timer counts judging cycles. When it reaches ``relock_timeout``, a
   bank restore is requested and the timer stops until the next loss of lock.
@@ -1719,7 +1762,7 @@ runs when ``cdr_lock`` changes.
 The lock detector keeps a flag ``fresh``, which ``rst_n`` and every cycle
 with ``cdr_enable`` clear set, which is set at the end of every judging
 cycle that requests a bank restore, and which clears when ``captured``
-sets. A capture in a cycle with ``fresh`` set is a first capture. It raises
+sets. Where it is set and cleared in one cycle, it is set. A capture in a cycle with ``fresh`` set is a first capture. It raises
 ``first_capture`` during the next cycle. The adaptation target of one
 million UI is counted from the first capture, and the alpha search restarts
 on it (see Level adaptation and table updates). A recapture after a loss of
@@ -1796,8 +1839,8 @@ spends its time in these parts:
 
 The frequency acquisition, the capture and the adaptation of this detector
 have not been measured yet, so the budget is not yet shown to be met. A
-capture that is dropped costs ``capture_timeout`` lock windows and a slew of
-16 cycles before the frequency detector restarts.
+capture that is dropped costs ``capture_timeout`` lock windows and the 37
+cycles of the slew before the frequency detector restarts.
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset

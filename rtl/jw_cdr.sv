@@ -70,6 +70,7 @@ module jw_cdr
   logic        [LANE_COUNT_W-1:0] detector_loop_tr_count_s14;
   logic        [LANE_COUNT_W-1:0] detector_loop_err_count_s14;
   logic                           detector_loop_tracking_s14;
+  logic                           detector_freq_mark_s14;
   logic                           detector_loop_valid_s14;
 
   jw_cdr_detector #(
@@ -91,12 +92,15 @@ module jw_cdr
       .tr_count_o (detector_loop_tr_count_s14),
       .err_count_o(detector_loop_err_count_s14),
       .tracking_o (detector_loop_tracking_s14),
+      .mark_o     (detector_freq_mark_s14),
       .valid_o    (detector_loop_valid_s14)
   );
 
   // Detect the frequency error, S15 to S20
   logic                     lock_freq_captured;
   logic                     lock_freq_slewing;
+  logic                     lock_loop_slew_stepping;
+  logic                     lock_loop_slew_holding;
   logic                     loop_ok_s14;
   logic                     freq_loop_drive_valid;
   logic signed [FREQ_W-1:0] freq_loop_drive;
@@ -120,6 +124,7 @@ module jw_cdr
       .capture_count_i(cfg_i.fd_capture_count),
       .q_frac_i       (cfg_i.fd_q_frac),
       .ok_i           (loop_ok_s14),
+      .mark_i         (detector_freq_mark_s14),
       .pd_i           (detector_loop_pd_s14),
       .q_i            (detector_freq_q_s14),
       .drive_valid_o  (freq_loop_drive_valid),
@@ -158,7 +163,8 @@ module jw_cdr
       .err_count_i     (detector_loop_err_count_s14),
       .tracking_i      (detector_loop_tracking_s14),
       .captured_i      (lock_freq_captured),
-      .slewing_i       (lock_freq_slewing),
+      .slew_stepping_i (lock_loop_slew_stepping),
+      .slew_holding_i  (lock_loop_slew_holding),
       .drive_valid_i   (freq_loop_drive_valid),
       .drive_i         (freq_loop_drive),
       .ok_o            (loop_ok_s14),
@@ -201,7 +207,9 @@ module jw_cdr
       .lock_lost_o      (lock_lost_o),
       .restore_o        (restore_o),
       .first_capture_o  (first_capture_o),
-      .slewing_o        (lock_freq_slewing)
+      .slewing_o        (lock_freq_slewing),
+      .slew_stepping_o  (lock_loop_slew_stepping),
+      .slew_holding_o   (lock_loop_slew_holding)
   );
 
   assign captured_o = lock_freq_captured;

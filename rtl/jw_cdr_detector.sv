@@ -14,7 +14,7 @@ module jw_cdr_detector
     input  jw_d_t          [     N_LANES-1:0] d_i,
     input  jw_e_t          [     N_LANES-1:0] e_i,
     input  jw_d_t                             d_prev_i,
-    // The sat and tap_mark flags take no part in the detector.
+    // The sat flag takes no part in the detector.
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_flags_t                         flags_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +28,7 @@ module jw_cdr_detector
     output logic           [LANE_COUNT_W-1:0] tr_count_o,
     output logic           [LANE_COUNT_W-1:0] err_count_o,
     output logic                              tracking_o,
+    output logic                              mark_o,
     output logic                              valid_o
 );
 
@@ -280,18 +281,32 @@ module jw_cdr_detector
     tracking_o  <= tracking_s13;
   end
 
-  // Delay the valid flag
+  // Delay the valid flag and the swap marks
+  // The marks of a tap or threshold swap or restore travel with the word, valid or not, so that
+  // the frequency detector can restart on the word where the banks change.
+  logic mark_s11;
+  logic mark_s12;
+  logic mark_s13;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s11 <= 1'b0;
       valid_s12 <= 1'b0;
       valid_s13 <= 1'b0;
       valid_o   <= 1'b0;
+      mark_s11  <= 1'b0;
+      mark_s12  <= 1'b0;
+      mark_s13  <= 1'b0;
+      mark_o    <= 1'b0;
     end else begin
       valid_s11 <= flags_i.valid;
       valid_s12 <= valid_s11;
       valid_s13 <= valid_s12;
       valid_o   <= valid_s13;
+      mark_s11  <= flags_i.tap_mark || flags_i.thr_mark;
+      mark_s12  <= mark_s11;
+      mark_s13  <= mark_s12;
+      mark_o    <= mark_s13;
     end
   end
 

@@ -20,6 +20,7 @@ module jw_cdr_freq
     input  logic        [           3:0] capture_count_i,
     input  logic        [           3:0] q_frac_i,
     input  logic                         ok_i,
+    input  logic                         mark_i,
     input  logic signed [      PD_W-1:0] pd_i,
     input  logic signed [      PD_W-1:0] q_i,
     output logic                         drive_valid_o,
@@ -39,7 +40,7 @@ module jw_cdr_freq
   localparam int NET_W = WINDOW_W + 1;
   localparam int RUN_W = 4;
   localparam int PEAK_TEST_W = PD_W + 6;
-  localparam int DRIVE_SUM_W = FD_PRODUCT_W + 1;
+  localparam int DRIVE_SUM_W = FD_PRODUCT_W + 2;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -57,8 +58,6 @@ module jw_cdr_freq
   typedef logic signed [PEAK_TEST_W-1:0] peak_test_t;
   typedef logic signed [DRIVE_SUM_W-1:0] drive_sum_t;
 
-  localparam mean_t MEAN_MAX = mean_t'(2 ** (PD_W - 1) - 1);
-  localparam mean_t MEAN_MIN = -mean_t'(2 ** (PD_W - 1));
   localparam centred_t SCALED_MAX = centred_t'(2 ** (FD_SCALED_W - 1) - 1);
   localparam drive_sum_t DRIVE_MAX = drive_sum_t'(2 ** (FREQ_W - 1) - 1);
 
@@ -150,6 +149,54 @@ module jw_cdr_freq
 
   assign run = enable_i && acq_enable_i && !captured_i && !slewing_i;
 
+  // Keep a copy of the fields
+  // The copy is written in every cycle and compared with the fields, so that a write of any
+  // field restarts the detector. The copy is 0 after the reset, so the first cycle after it
+  // restarts the detector as well.
+  typedef struct packed {
+    logic [FD_SHIFT_W-1:0] m_shift;
+    logic [FD_GEAR_W-1:0]  last_gear;
+    logic [3:0]            window;
+    logic [2:0]            mean_shift;
+    logic [4:0]            gain;
+    logic [3:0]            shift;
+    logic [15:0]           hyst;
+    logic [3:0]            gear_turns;
+    logic [3:0]            capture_count;
+    logic [3:0]            q_frac;
+  } fields_t;
+
+  fields_t fields;
+  fields_t fields_q;
+
+  assign fields = '{
+          m_shift: m_shift_i,
+          last_gear: last_gear_i,
+          window: window_i,
+          mean_shift: mean_shift_i,
+          gain: gain_i,
+          shift: shift_i,
+          hyst: hyst_i,
+          gear_turns: gear_turns_i,
+          capture_count: capture_count_i,
+          q_frac: q_frac_i
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_q <= '0;
+    end else begin
+      fields_q <= fields;
+    end
+  end
+
+  // Restart on a stop, a swap mark or a field change
+  // A word that carries a tap or threshold mark restarts the detector and is not taken, so that
+  // the means and Qpeak never mix the scales of two banks.
+  logic restart;
+
+  assign restart = !run || mark_i || (fields != fields_q);
+
   // Register the input, F0
   logic  in_run_f0;
   logic  in_ok_f0;
@@ -162,7 +209,7 @@ module jw_cdr_freq
       in_ok_f0  <= 1'b0;
       in_p_f0   <= '0;
       in_q_f0   <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       in_run_f0 <= 1'b0;
       in_ok_f0  <= 1'b0;
       in_p_f0   <= '0;
@@ -176,14 +223,18 @@ module jw_cdr_freq
   end
 
   // Accumulate the sub-window, F1
+  // The length is latched when a sub-window starts, so a gear step or a field write changes only
+  // the sub-windows that follow.
   gear_t gear_q;
   cycle_t cycle_q;
+  gs_t sub_gs_q;
   sum_t sum_p_q;
   sum_t sum_q_q;
   count_t n_ok_q;
   sub_window_t end_f1;
 
   logic [GS_W:0] gs_sum;
+  gs_t gs_start;
   gs_t gs;
   cycle_t cycle_last;
   sum_t sum_p_next;
@@ -192,7 +243,8 @@ module jw_cdr_freq
   logic sub_end;
 
   assign gs_sum = (GS_W + 1)'(m_shift_i) + (GS_W + 1)'(gear_q);
-  assign gs = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
+  assign gs_start = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
+  assign gs = (cycle_q == '0) ? gs_start : sub_gs_q;
   always_comb begin
     for (int bit_index = 0; bit_index < CYCLE_W; bit_index++) begin
       cycle_last[bit_index] = bit_index < int'(gs);
@@ -206,29 +258,33 @@ module jw_cdr_freq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '0;
-    end else if (!run) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '0;
+      cycle_q  <= '0;
+      sub_gs_q <= '0;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '0;
+    end else if (restart) begin
+      cycle_q  <= '0;
+      sub_gs_q <= '0;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '0;
     end else if (sub_end) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '{valid: 1'b1, p: sum_p_next, q: sum_q_next, n: n_ok_next, gs: gs};
+      cycle_q  <= '0;
+      sub_gs_q <= gs;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '{valid: 1'b1, p: sum_p_next, q: sum_q_next, n: n_ok_next, gs: gs};
     end else begin
       if (in_run_f0) begin
-        cycle_q <= cycle_q + 1'b1;
-        sum_p_q <= sum_p_next;
-        sum_q_q <= sum_q_next;
-        n_ok_q  <= n_ok_next;
+        cycle_q  <= cycle_q + 1'b1;
+        sub_gs_q <= gs;
+        sum_p_q  <= sum_p_next;
+        sum_q_q  <= sum_q_next;
+        n_ok_q   <= n_ok_next;
       end
       end_f1.valid <= 1'b0;
     end
@@ -236,22 +292,9 @@ module jw_cdr_freq
 
   // Average and remove the running means, F2
   // The mean registers hold 2**fd_mean_shift times the mean, and a sub-window with fewer than
-  // half of its cycles informative is dropped here. The average and the mean are clamped to
-  // the range of P, because a sub-window that a step down of the gear shortened holds more words
-  // than its length, and a smaller fd_mean_shift written while the detector runs leaves the mean
-  // register above it.
-  function automatic mean_t clamp_mean(input acc_t value);
-    mean_t result;
-    result = mean_t'(value);
-    if (value > acc_t'(MEAN_MAX)) begin
-      result = MEAN_MAX;
-    end
-    if (value < acc_t'(MEAN_MIN)) begin
-      result = MEAN_MIN;
-    end
-    return result;
-  endfunction
-
+  // half of its cycles informative is dropped here and breaks the chain of vectors. The average
+  // of a sub-window of its latched length and the running mean stay within the range of P, so
+  // both are taken at PD_W bits.
   acc_t acc_p_q;
   acc_t acc_q_q;
   logic init_q;
@@ -260,6 +303,7 @@ module jw_cdr_freq
   logic [COUNT_W:0] half_count;
   logic [COUNT_W:0] sub_length;
   logic usable;
+  logic chain_break;
   mean_t average_p;
   mean_t average_q;
   mean_t mean_p;
@@ -267,10 +311,13 @@ module jw_cdr_freq
   centred_t centred_p;
   centred_t centred_q;
 
+  // The top bits of the wide values only repeat their sign.
+  /* verilator lint_off UNUSEDSIGNAL */
   sum_t average_p_wide;
   sum_t average_q_wide;
   acc_t mean_p_wide;
   acc_t mean_q_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign half_count = {end_f1.n, 1'b0};
   always_comb begin
@@ -280,14 +327,15 @@ module jw_cdr_freq
   end
 
   assign usable = end_f1.valid && (half_count >= sub_length);
+  assign chain_break = end_f1.valid && !usable;
   assign average_p_wide = shift_acc_right(end_f1.p, end_f1.gs);
   assign average_q_wide = shift_acc_right(end_f1.q, end_f1.gs);
-  assign average_p = clamp_mean(acc_t'(average_p_wide));
-  assign average_q = clamp_mean(acc_t'(average_q_wide));
+  assign average_p = average_p_wide[PD_W-1:0];
+  assign average_q = average_q_wide[PD_W-1:0];
   assign mean_p_wide = shift_acc_right(acc_p_q, mean_shift_i);
   assign mean_q_wide = shift_acc_right(acc_q_q, mean_shift_i);
-  assign mean_p = clamp_mean(mean_p_wide);
-  assign mean_q = clamp_mean(mean_q_wide);
+  assign mean_p = mean_p_wide[PD_W-1:0];
+  assign mean_q = mean_q_wide[PD_W-1:0];
   assign centred_p = centred_t'(average_p) - centred_t'(mean_p);
   assign centred_q = centred_t'(average_q) - centred_t'(mean_q);
 
@@ -297,7 +345,7 @@ module jw_cdr_freq
       acc_q_q   <= '0;
       init_q    <= 1'b0;
       vector_f2 <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       acc_p_q   <= '0;
       acc_q_q   <= '0;
       init_q    <= 1'b0;
@@ -308,8 +356,8 @@ module jw_cdr_freq
       init_q          <= 1'b1;
       vector_f2.valid <= 1'b0;
     end else if (usable) begin
-      acc_p_q   <= acc_p_q + acc_t'(average_p) - acc_t'(mean_p);
-      acc_q_q   <= acc_q_q + acc_t'(average_q) - acc_t'(mean_q);
+      acc_p_q   <= acc_p_q + acc_t'(centred_p);
+      acc_q_q   <= acc_q_q + acc_t'(centred_q);
       vector_f2 <= '{valid: 1'b1, pc: centred_p, qc: centred_q, qa: average_q, mq: mean_q};
     end else begin
       vector_f2.valid <= 1'b0;
@@ -334,7 +382,7 @@ module jw_cdr_freq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scaled_f3 <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       scaled_f3 <= '0;
     end else begin
       scaled_f3.valid <= vector_f2.valid;
@@ -453,7 +501,7 @@ module jw_cdr_freq
       gear_q         <= '0;
       capture_run_q  <= '0;
       capture_q      <= 1'b0;
-    end else if (!run) begin
+    end else if (restart) begin
       prev_p_q       <= '0;
       prev_q_q       <= '0;
       have_prev_q    <= 1'b0;
@@ -486,6 +534,9 @@ module jw_cdr_freq
         products_f4 <= '{valid: 1'b1, a: product_a, b: product_b};
         sign_p_q <= sign_p_next;
         sign_q_q <= sign_q_next;
+      end
+      if (chain_break) begin
+        have_prev_q <= 1'b0;
       end
       if (window_end) begin
         net_q <= '0;
@@ -533,7 +584,7 @@ module jw_cdr_freq
     if (!rst_n) begin
       drive_valid_o <= 1'b0;
       drive_o       <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       drive_valid_o <= 1'b0;
       drive_o       <= '0;
     end else begin

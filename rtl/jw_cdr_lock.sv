@@ -31,7 +31,9 @@ module jw_cdr_lock
     output logic                           lock_lost_o,
     output logic                           restore_o,
     output logic                           first_capture_o,
-    output logic                           slewing_o
+    output logic                           slewing_o,
+    output logic                           slew_stepping_o,
+    output logic                           slew_holding_o
 );
 
   localparam int RUN_W = 8;
@@ -42,7 +44,7 @@ module jw_cdr_lock
   localparam int MOVE_W = FREQ_W + 3;
   localparam int CHECK_W = SUM_W + 1;
   localparam int SCALE_W = WORDS_W + 32;
-  localparam int SLEW_W = $clog2(CDR_SLEW_CYCLES + 1);
+  localparam int SLEW_W = $clog2(CDR_SLEW_CYCLES + CDR_SLEW_WAIT + 1);
 
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [WORDS_W-1:0] words_t;
@@ -233,10 +235,12 @@ module jw_cdr_lock
   assign run_extend = lock_extend && !lock_q;
 
   // Take a capture of the frequency detector in any enabled cycle
+  // A restore request wins over a capture of the same cycle, because the banks that the capture
+  // would adapt from are about to be replaced.
   logic fd_take;
   logic capture_set;
 
-  assign fd_take = enable_i && acq_enable_i && fd_capture_i && !captured_q;
+  assign fd_take = enable_i && acq_enable_i && fd_capture_i && !captured_q && !restore_q;
   assign capture_set = fd_take || capture_end;
 
   // Advance the timeouts on every judging cycle
@@ -458,14 +462,14 @@ module jw_cdr_lock
     end
   end
 
-  // Count the slew down
+  // Count the slew down, the steps first and then the wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_count_q <= '0;
     end else if (!enable_i) begin
       slew_count_q <= '0;
     end else if (slew_request_q) begin
-      slew_count_q <= slew_t'(CDR_SLEW_CYCLES);
+      slew_count_q <= slew_t'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
     end else if (slew_count_q != '0) begin
       slew_count_q <= slew_count_q - 1'b1;
     end
@@ -477,6 +481,8 @@ module jw_cdr_lock
   assign lock_lost_o     = lock_lost_q;
   assign restore_o       = restore_q;
   assign first_capture_o = first_capture_q;
-  assign slewing_o       = slew_count_q != '0;
+  assign slewing_o       = slew_request_q || (slew_count_q != '0);
+  assign slew_stepping_o = slew_count_q > slew_t'(CDR_SLEW_WAIT);
+  assign slew_holding_o  = slew_count_q != '0;
 
 endmodule

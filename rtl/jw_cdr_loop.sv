@@ -24,7 +24,8 @@ module jw_cdr_loop
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic                           tracking_i,
     input  logic                           captured_i,
-    input  logic                           slewing_i,
+    input  logic                           slew_stepping_i,
+    input  logic                           slew_holding_i,
     input  logic                           drive_valid_i,
     input  logic signed [      FREQ_W-1:0] drive_i,
     output logic                           ok_o,
@@ -116,10 +117,12 @@ module jw_cdr_loop
   assign acq_round = round_bit(acq_gained, acq_shift);
 
   // Slew against the learned frequency in place of the proportional term
+  // The proportional term stays 0 through the wait after the steps, so that the phase moves at
+  // freq alone while the words of the slew leave the detector.
   prop_t slew_term;
 
   assign slew_term = freq_q[FREQ_W-1] ? SLEW : -SLEW;
-  assign prop_term = (enable_i && slewing_i) ? slew_term : !ok_o ? '0 :
+  assign prop_term = (enable_i && slew_stepping_i) ? slew_term : (!ok_o || slew_holding_i) ? '0 :
       tracking_i ? track_shifted + prop_t'(track_round) : acq_shifted + prop_t'(acq_round);
 
   // Form the integral and drive terms
@@ -137,7 +140,7 @@ module jw_cdr_loop
   assign int_shift = tracking_i ? ki_shift_i : acq_ki_shift_i;
   assign int_floor = filter_t'(floor_shift(pd_wide, int_shift));
   assign int_round = round_bit(pd_wide, int_shift);
-  assign int_allowed = !slewing_i && (captured_i || !acq_enable_i);
+  assign int_allowed = !slew_holding_i && (captured_i || !acq_enable_i);
   assign int_on = ok_o && int_allowed;
   assign drive_term = drive_valid_i ? filter_t'(drive_i) : '0;
 

@@ -79,9 +79,12 @@ package jw_rxdsp_pkg;
   localparam int FD_SCALED_W = 16;
   localparam int FD_PRODUCT_W = 2 * FD_SCALED_W;
 
-  // Phase slew after a dropped capture, 16 cycles of 4 steps
+  // Phase slew after a dropped capture, 16 cycles of 4 steps and a wait
+  // The wait lets the words sampled during the slew leave the detector before the frequency
+  // detector restarts.
   localparam int CDR_SLEW_CYCLES = 16;
   localparam int CDR_SLEW_STEP = 4;
+  localparam int CDR_SLEW_WAIT = 20;
 
   // Integrator sum width
   // The sum f1 of the frequency integrator and its movement past the clamp share this width,

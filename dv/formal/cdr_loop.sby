@@ -5,14 +5,17 @@
 # from the loop input through the registered terms of the increment to the phase accumulator;
 # depth 4 leaves a margin. A second loop filter on free inputs checks that acquisition starts
 # from 0, that the integrator moves only by the drive in acquisition and not at all during a
-# slew, and that a slew steps by at most 4 steps against the sign of freq, and a checker bound
-# into both loop filters checks that the movement past the clamp (clip) is 0 unless the clamp
-# acted and has the sign of the limit it set. A lock detector on free loop terms, outside the
-# CDR and left uncut, checks the saturating totals of clip over the window and the lock run and
-# the frequency test of the window. A frequency detector on free inputs, also uncut, checks
-# that a cycle without run clears it, that the gear steps by one at a window end and never
-# above fd_last_gear, that capture comes only from a passing window at the last gear, and that
-# the drive is the rounded, negated and saturated cross product.
+# slew, that a slew steps by at most 4 steps against the sign of freq and then moves at freq
+# alone through its wait, and a checker bound into both loop filters checks that the movement
+# past the clamp (clip) is 0 unless the clamp acted and has the sign of the limit it set. A lock
+# detector on free loop terms, outside the CDR and left uncut, checks the saturating totals of
+# clip over the window and the lock run, the frequency test of the window, the load and flags
+# of the slew counter, and that a restore request wins over a capture. A frequency detector on
+# free inputs, also uncut, checks that a restart clears it, that the gear steps by one at a
+# window end and never above fd_last_gear, that capture comes only from a passing window at the
+# last gear, that an unusable sub-window breaks the chain of vectors, that a sub-window keeps
+# the length it started with, that the sub-window sums, averages and running means stay within
+# the range of P, and that the drive is the rounded, negated and saturated cross product.
 
 [tasks]
 prove

@@ -24,7 +24,8 @@ module jw_cdr_formal
     input logic           [COUNT_W-1:0] loop_err_count_i,
     input logic                         loop_tracking_i,
     input logic                         loop_captured_i,
-    input logic                         loop_slewing_i,
+    input logic                         loop_slew_stepping_i,
+    input logic                         loop_slew_holding_i,
     input logic                         loop_drive_valid_i,
     input logic signed    [ FREQ_W-1:0] loop_drive_i,
     input logic                         lock_ok_i,
@@ -35,6 +36,7 @@ module jw_cdr_formal
     input logic                         fd_captured_i,
     input logic                         fd_slewing_i,
     input logic                         fd_ok_i,
+    input logic                         fd_mark_i,
     input logic signed    [   PD_W-1:0] fd_pd_i,
     input logic signed    [   PD_W-1:0] fd_q_i
 );
@@ -143,7 +145,8 @@ module jw_cdr_formal
       .err_count_i     (loop_err_count_i),
       .tracking_i      (loop_tracking_i),
       .captured_i      (loop_captured_i),
-      .slewing_i       (loop_slewing_i),
+      .slew_stepping_i (loop_slew_stepping_i),
+      .slew_holding_i  (loop_slew_holding_i),
       .drive_valid_i   (loop_drive_valid_i),
       .drive_i         (loop_drive_i),
       .ok_o            (),
@@ -156,9 +159,15 @@ module jw_cdr_formal
       .lock_clip_o     ()
   );
 
+  // Step only inside a slew, as the lock detector does
+  always_comb begin
+    assume (!loop_slew_stepping_i || loop_slew_holding_i);
+  end
+
   // Keep the terms of the cycle before
   // A cycle whose freq lies within the limit of that cycle leaves freq unchanged when neither
-  // the integral term nor a drive acts, and a slew adds 4 steps against the sign of freq.
+  // the integral term nor a drive acts, a slew step adds 4 steps against the sign of freq, and
+  // the wait after the steps adds freq alone.
   localparam int SLEW_STEP = CDR_SLEW_STEP * (2 ** PH_FRAC);
   localparam int SLEW_LIMIT = 2 * SLEW_STEP;
 
@@ -169,9 +178,11 @@ module jw_cdr_formal
   logic first_acq_q;
   logic held_q;
   logic slew_q;
+  logic wait_q;
   logic slew_small_q;
   logic signed [FREQ_W-1:0] loop_freq_q;
   logic signed [PH_W-1:0] slew_inc_q;
+  logic signed [PH_W-1:0] wait_inc_q;
   int slew_sum;
 
   assign slew_sum = int'(loop_freq) + ((loop_freq >= 0) ? -SLEW_STEP : SLEW_STEP);
@@ -185,8 +196,11 @@ module jw_cdr_formal
     first_acq_q <= rst_n && first && cfg_i.cdr_acq_enable && !loop_captured_i
         && !loop_drive_valid_i;
     held_q <= rst_n && cfg_i.cdr_enable && in_limit && !loop_drive_valid_i
-        && (loop_slewing_i || (cfg_i.cdr_acq_enable && !loop_captured_i));
-    slew_q <= rst_n && cfg_i.cdr_enable && loop_slewing_i;
+        && (loop_slew_holding_i || (cfg_i.cdr_acq_enable && !loop_captured_i));
+    slew_q <= rst_n && cfg_i.cdr_enable && loop_slew_stepping_i;
+    wait_q <= rst_n && cfg_i.cdr_enable && loop_slew_holding_i && !loop_slew_stepping_i;
+    wait_inc_q <= (int'(loop_freq) > STEP_MAX) ? PH_W'(STEP_MAX) : (int'(loop_freq) < -STEP_MAX) ?
+        -PH_W'(STEP_MAX) : PH_W'(loop_freq);
     slew_small_q <= (int'(loop_freq) <= SLEW_LIMIT) && (int'(loop_freq) >= -SLEW_LIMIT);
     slew_inc_q <= (slew_sum > STEP_MAX) ? PH_W'(STEP_MAX) : (slew_sum < -STEP_MAX) ?
         -PH_W'(STEP_MAX) : PH_W'(slew_sum);
@@ -206,6 +220,9 @@ module jw_cdr_formal
     end
     if (started_q && rst_n && slew_q) begin
       assert (loop_inc == slew_inc_q);
+    end
+    if (started_q && rst_n && wait_q) begin
+      assert (loop_inc == wait_inc_q);
     end
   end
 
@@ -240,7 +257,9 @@ module jw_cdr_formal
       .lock_lost_o      (),
       .restore_o        (),
       .first_capture_o  (),
-      .slewing_o        ()
+      .slewing_o        (),
+      .slew_stepping_o  (),
+      .slew_holding_o   ()
   );
 
   // Drive a frequency detector from free detector terms
@@ -267,6 +286,7 @@ module jw_cdr_formal
       .capture_count_i(cfg_i.fd_capture_count),
       .q_frac_i       (cfg_i.fd_q_frac),
       .ok_i           (fd_ok_i),
+      .mark_i         (fd_mark_i),
       .pd_i           (fd_pd_i),
       .q_i            (fd_q_i),
       .drive_valid_o  (fd_drive_valid),
@@ -288,6 +308,7 @@ module jw_cdr_formal
     end
     if (started_q && rst_n) begin
       cover (slew_q && loop_inc != '0);
+      cover (wait_q && loop_inc != '0);
       cover (held_q && loop_freq != '0);
       cover (fd_drive_valid);
       cover (fd_gear != '0);

@@ -3,26 +3,42 @@
 module jw_cdr_freq_formal
   import jw_rxdsp_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           run,
-    input logic        [   FD_GEAR_W-1:0] last_gear_i,
-    input logic        [             4:0] gain_i,
-    input logic        [   FD_GEAR_W-1:0] gear_q,
-    input logic                           window_end,
-    input logic                           pass,
-    input logic                           capture_q,
-    input logic                           in_run_f0,
-    input logic                           init_q,
-    input logic                           have_prev_q,
-    input logic                           end_valid,
-    input logic                           vector_valid,
-    input logic                           scaled_valid,
-    input logic                           products_valid,
-    input logic signed [FD_PRODUCT_W-1:0] product_a,
-    input logic signed [FD_PRODUCT_W-1:0] product_b,
-    input logic                           drive_valid_o,
-    input logic signed [      FREQ_W-1:0] drive_o
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                restart,
+    input logic        [        FD_GEAR_W-1:0] last_gear_i,
+    input logic        [                  4:0] gain_i,
+    input logic        [        FD_GEAR_W-1:0] gear_q,
+    input logic                                window_end,
+    input logic                                pass,
+    input logic                                capture_q,
+    input logic                                in_run_f0,
+    input logic                                init_q,
+    input logic                                have_prev_q,
+    input logic                                end_valid,
+    input logic                                chain_break,
+    input logic        [     FD_SHIFT_MAX-1:0] cycle_q,
+    input logic        [                  2:0] gs,
+    input logic        [                  2:0] sub_gs_q,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] average_p_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] average_q_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] mean_p_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] mean_q_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] sum_p_q,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] sum_q_q,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] end_p,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] end_q,
+    input logic        [                  2:0] end_gs,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] acc_p_q,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] acc_q_q,
+    input logic        [                  2:0] mean_shift_q,
+    input logic                                vector_valid,
+    input logic                                scaled_valid,
+    input logic                                products_valid,
+    input logic signed [     FD_PRODUCT_W-1:0] product_a,
+    input logic signed [     FD_PRODUCT_W-1:0] product_b,
+    input logic                                drive_valid_o,
+    input logic signed [           FREQ_W-1:0] drive_o
 );
 
   localparam int WIDE_W = 40;
@@ -30,6 +46,29 @@ module jw_cdr_freq_formal
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   localparam wide_t DRIVE_MAX = wide_t'(2 ** (FREQ_W - 1) - 1);
+  localparam int SUM_W = PD_W + FD_SHIFT_MAX;
+
+  typedef logic signed [SUM_W:0] bound_t;
+
+  localparam logic signed [SUM_W-1:0] P_MAX = SUM_W'(2 ** (PD_W - 1) - 1);
+
+  // Bound a sum of count values of P, -2**22 * count to (2**22 - 1) * count
+  function automatic logic sum_in_range(input logic signed [SUM_W-1:0] value, input bound_t count);
+    bound_t low;
+    bound_t high;
+    low  = -(count <<< (PD_W - 1));
+    high = (count <<< (PD_W - 1)) - count;
+    return (bound_t'(value) >= low) && (bound_t'(value) <= high);
+  endfunction
+
+  // Bound a running mean register, -2**22 * 2**ms to (2**22 - 1) * 2**ms + 2**ms - 1
+  function automatic logic mean_in_range(input logic signed [SUM_W-1:0] value,
+                                         input logic [2:0] shift);
+    bound_t scale;
+    scale = bound_t'(1) <<< shift;
+    return (bound_t'(value) >= -(scale <<< (PD_W - 1)))
+        && (bound_t'(value) <= (scale <<< (PD_W - 1)) - 1);
+  endfunction
 
   // Form -rsh(a - b, fd_gain) in wide arithmetic
   wide_t difference;
@@ -52,20 +91,24 @@ module jw_cdr_freq_formal
   logic [FD_GEAR_W-1:0] last_before_q;
   logic window_end_q;
   logic capture_allowed_q;
+  logic chain_break_q;
 
   always_ff @(posedge clk) begin
     started_q         <= 1'b1;
-    stopped_q         <= rst_n && !run;
-    drive_known_q     <= rst_n && run;
+    stopped_q         <= rst_n && restart;
+    drive_known_q     <= rst_n && !restart;
     drive_expect_q    <= products_valid ? expect_drive : '0;
     gear_before_q     <= gear_q;
     last_before_q     <= last_gear_i;
-    window_end_q      <= rst_n && run && window_end;
-    capture_allowed_q <= rst_n && run && window_end && pass && (gear_q == last_gear_i);
+    window_end_q      <= rst_n && !restart && window_end;
+    capture_allowed_q <= rst_n && !restart && window_end && pass && (gear_q == last_gear_i);
+    chain_break_q     <= rst_n && chain_break;
   end
 
-  // Clear on a cycle without run, step the gear by one at a window end and never above the last
-  // gear, capture only at the last gear, and form the drive from the products
+  // Clear on a restart, step the gear by one at a window end and never above the last gear,
+  // capture only at the last gear, break the chain on an unusable sub-window, keep the
+  // sub-window length, keep the averages and means in the range of P, and form the drive from
+  // the products
   always_comb begin
     if (started_q && rst_n && stopped_q) begin
       assert (!in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && !end_valid
@@ -88,6 +131,34 @@ module jw_cdr_freq_formal
     if (rst_n) begin
       assert ((wide_t'(drive_o) <= DRIVE_MAX) && (wide_t'(drive_o) >= -DRIVE_MAX));
     end
+    if (started_q && rst_n && chain_break_q) begin
+      assert (!have_prev_q);
+    end
+    if (rst_n && in_run_f0 && !restart && cycle_q != '0) begin
+      assert (gs == sub_gs_q);
+    end
+    if (rst_n && cycle_q != '0) begin
+      assert (bound_t'(cycle_q) < (bound_t'(1) <<< sub_gs_q));
+    end
+    if (rst_n) begin
+      assert (sum_in_range(sum_p_q, bound_t'(cycle_q)) && sum_in_range(sum_q_q, bound_t'(cycle_q)));
+    end
+    if (rst_n && end_valid) begin
+      assert (sum_in_range(
+          end_p, bound_t'(1) <<< end_gs
+      ) && sum_in_range(
+          end_q, bound_t'(1) <<< end_gs
+      ));
+      assert ((average_p_wide <= P_MAX) && (average_p_wide >= -P_MAX - 1));
+      assert ((average_q_wide <= P_MAX) && (average_q_wide >= -P_MAX - 1));
+    end
+    if (rst_n && init_q) begin
+      assert (mean_in_range(acc_p_q, mean_shift_q) && mean_in_range(acc_q_q, mean_shift_q));
+    end
+    if (rst_n && init_q && !restart) begin
+      assert ((mean_p_wide <= P_MAX) && (mean_p_wide >= -P_MAX - 1));
+      assert ((mean_q_wide <= P_MAX) && (mean_q_wide >= -P_MAX - 1));
+    end
   end
 
 endmodule
@@ -95,7 +166,7 @@ endmodule
 bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
     .clk           (clk),
     .rst_n         (rst_n),
-    .run           (run),
+    .restart       (restart),
     .last_gear_i   (last_gear_i),
     .gain_i        (gain_i),
     .gear_q        (gear_q),
@@ -106,6 +177,22 @@ bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
     .init_q        (init_q),
     .have_prev_q   (have_prev_q),
     .end_valid     (end_f1.valid),
+    .chain_break   (chain_break),
+    .cycle_q       (cycle_q),
+    .gs            (gs),
+    .sub_gs_q      (sub_gs_q),
+    .average_p_wide(average_p_wide),
+    .average_q_wide(average_q_wide),
+    .mean_p_wide   (mean_p_wide),
+    .mean_q_wide   (mean_q_wide),
+    .sum_p_q       (sum_p_q),
+    .sum_q_q       (sum_q_q),
+    .end_p         (end_f1.p),
+    .end_q         (end_f1.q),
+    .end_gs        (end_f1.gs),
+    .acc_p_q       (acc_p_q),
+    .acc_q_q       (acc_q_q),
+    .mean_shift_q  (fields_q.mean_shift),
     .vector_valid  (vector_f2.valid),
     .scaled_valid  (scaled_f3.valid),
     .products_valid(products_f4.valid),

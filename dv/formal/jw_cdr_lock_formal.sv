@@ -1,4 +1,4 @@
-// CDR lock detector clamp residue properties
+// CDR lock detector clamp residue and slew properties
 
 module jw_cdr_lock_formal
   import jw_rxdsp_pkg::*;
@@ -15,7 +15,15 @@ module jw_cdr_lock_formal
     input logic signed [ CNT_W-1:0] fclip_q,
     input logic signed [ CNT_W-1:0] run_clip_q,
     input logic                     freq_ok,
-    input logic                     run_extend
+    input logic                     run_extend,
+    input logic                     acq_enable_i,
+    input logic                     captured_q,
+    input logic                     restore_o,
+    input logic                     slew_request_q,
+    input logic        [       5:0] slew_count_q,
+    input logic                     slewing_o,
+    input logic                     slew_stepping_o,
+    input logic                     slew_holding_o
 );
 
   localparam int WIDE_W = 64;
@@ -46,13 +54,19 @@ module jw_cdr_lock_formal
   wide_t fclip_expect_q;
   wide_t run_clip_expect_q;
   logic  run_clip_known_q;
+  logic  slew_load_q;
+  logic  restore_first_q;
 
   always_ff @(posedge clk) begin
     started_q         <= 1'b1;
     fclip_expect_q    <= (!rst_n || !enable_i || window_last) ? '0 : fclip_total;
     run_clip_known_q  <= !rst_n || !enable_i || (window_last && counted);
     run_clip_expect_q <= (rst_n && enable_i && run_extend) ? run_clip_total : '0;
+    slew_load_q       <= rst_n && enable_i && slew_request_q;
+    restore_first_q   <= rst_n && enable_i && acq_enable_i && !captured_q && restore_o;
   end
+
+  localparam logic [5:0] SLEW_LOAD = 6'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
 
   // Check the totals and the frequency test
   // The residue test c_ok is checked in simulation by jw_cdr_capture_checker, because its
@@ -67,22 +81,44 @@ module jw_cdr_lock_formal
     if (rst_n) begin
       assert (freq_ok == (move_size <= wide_t'(freq_thr_i)));
     end
+
+    // Load the steps and the wait, flag them, and let a restore win over a capture
+    if (started_q && rst_n && slew_load_q) begin
+      assert (slew_count_q == SLEW_LOAD);
+    end
+    if (rst_n) begin
+      assert (slew_count_q <= SLEW_LOAD);
+      assert (slewing_o == (slew_request_q || slew_count_q != '0));
+      assert (slew_stepping_o == (slew_count_q > 6'(CDR_SLEW_WAIT)));
+      assert (slew_holding_o == (slew_count_q != '0));
+    end
+    if (started_q && rst_n && restore_first_q) begin
+      assert (!captured_q);
+    end
   end
 
 endmodule
 
 bind jw_cdr_lock jw_cdr_lock_formal u_lock_formal (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .enable_i    (enable_i),
-    .freq_thr_i  (freq_thr_i),
-    .freq_i      (freq_i),
-    .clip_i      (clip_i),
-    .window_last (window_last),
-    .counted     (counted),
-    .freq_start_q(freq_start_q),
-    .fclip_q     (fclip_q),
-    .run_clip_q  (run_clip_q),
-    .freq_ok     (freq_ok),
-    .run_extend  (run_extend)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable_i       (enable_i),
+    .freq_thr_i     (freq_thr_i),
+    .freq_i         (freq_i),
+    .clip_i         (clip_i),
+    .window_last    (window_last),
+    .counted        (counted),
+    .freq_start_q   (freq_start_q),
+    .fclip_q        (fclip_q),
+    .run_clip_q     (run_clip_q),
+    .freq_ok        (freq_ok),
+    .run_extend     (run_extend),
+    .acq_enable_i   (acq_enable_i),
+    .captured_q     (captured_q),
+    .restore_o      (restore_o),
+    .slew_request_q (slew_request_q),
+    .slew_count_q   (slew_count_q),
+    .slewing_o      (slewing_o),
+    .slew_stepping_o(slew_stepping_o),
+    .slew_holding_o (slew_holding_o)
 );

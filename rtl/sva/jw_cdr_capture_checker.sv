@@ -31,7 +31,11 @@ module jw_cdr_capture_checker
     input logic                     lock_lost_o,
     input logic                     restore_o,
     input logic                     first_capture_o,
-    input logic                     slew_request_q
+    input logic                     slew_request_q,
+    input logic        [       5:0] slew_count_q,
+    input logic                     slewing_o,
+    input logic                     slew_stepping_o,
+    input logic                     slew_holding_o
 );
 
   localparam int WIDE_W = 64;
@@ -129,8 +133,13 @@ module jw_cdr_capture_checker
 
   a_fd_capture_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && acq_enable_i && !captured_q && fd_capture_i |=> captured_q)
+      enable_i && acq_enable_i && !captured_q && fd_capture_i && !restore_o |=> captured_q)
   else $error("capture pulse of the frequency detector was not taken");
+
+  a_restore_wins_over_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && acq_enable_i && !captured_q && restore_o |=> !captured_q)
+  else $error("capture taken in a cycle with a restore request");
 
   a_capture_without_acq :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,6 +196,32 @@ module jw_cdr_capture_checker
   ))
   else $error("restore requested outside a judging cycle with acquisition enabled");
 
+  // Load the slew counter with the steps and the wait, and count it down
+  localparam logic [5:0] SLEW_LOAD = 6'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
+
+  a_slew_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && slew_request_q |=> slew_count_q == SLEW_LOAD)
+  else $error("slew counter not loaded with the steps and the wait");
+
+  a_slew_count_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && !slew_request_q && slew_count_q != '0 |=> slew_count_q == $past(
+      slew_count_q
+  ) - 1'b1)
+  else $error("slew counter did not count down");
+
+  a_slew_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slewing_o == (slew_request_q || slew_count_q != '0)
+      && slew_stepping_o == (slew_count_q > 6'(CDR_SLEW_WAIT))
+      && slew_holding_o == (slew_count_q != '0))
+  else $error("slew flags differ from the pulse and the counter");
+
+  a_slew_zero_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable_i |=> slew_count_q == '0)
+  else $error("slew counter kept with cdr_enable clear");
+
   a_restore_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) restore_o |=> !restore_o)
   else $error("restore request longer than one cycle");
@@ -223,5 +258,9 @@ bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
     .lock_lost_o    (lock_lost_o),
     .restore_o      (restore_o),
     .first_capture_o(first_capture_o),
-    .slew_request_q (slew_request_q)
+    .slew_request_q (slew_request_q),
+    .slew_count_q   (slew_count_q),
+    .slewing_o      (slewing_o),
+    .slew_stepping_o(slew_stepping_o),
+    .slew_holding_o (slew_holding_o)
 );

@@ -29,6 +29,8 @@ module jw_cdr_checker
     input logic        [LANE_COUNT_W-1:0] tr_count_s14,
     input logic                           tracking_s14,
     input logic                           slewing,
+    input logic                           slew_stepping,
+    input logic                           slew_holding,
     input logic                           drive_valid,
     input logic signed [      FREQ_W-1:0] drive,
     input logic                           fd_running,
@@ -207,38 +209,54 @@ module jw_cdr_checker
       enable_i && !enable_q && acq_enable_i |=> freq_i == '0)
   else $error("acquisition did not start from freq = 0");
 
-  // Slew for 16 cycles against the learned frequency
+  // Slew against the learned frequency, then wait at freq
   localparam logic signed [PH_W-1:0] SLEW_STEP = PH_W'(CDR_SLEW_STEP * (2 ** PH_FRAC));
+  localparam int SLEW_TOTAL = 1 + CDR_SLEW_CYCLES + CDR_SLEW_WAIT;
 
-  logic slew_expect;
   logic signed [PH_W+1:0] slew_sum;
   logic signed [PH_W-1:0] slew_inc;
+  logic signed [PH_W-1:0] wait_inc;
 
   assign slew_sum = (PH_W + 2)'(freq_i) + (freq_i >= 0 ? -(PH_W + 2)'(SLEW_STEP) :
       (PH_W + 2)'(SLEW_STEP));
   assign slew_inc = (slew_sum > (PH_W + 2)'(PHASE_STEP_MAX)) ? PHASE_STEP_MAX :
       (slew_sum < -(PH_W + 2)'(PHASE_STEP_MAX)) ? -PHASE_STEP_MAX : PH_W'(slew_sum);
-  assign slew_expect = enable_i && slewing;
+  assign wait_inc = (freq_i > FREQ_W'(PHASE_STEP_MAX)) ? PHASE_STEP_MAX :
+      (freq_i < -FREQ_W'(PHASE_STEP_MAX)) ? -PHASE_STEP_MAX : PH_W'(freq_i);
 
   a_slew_length :
   assert property (@(posedge clk) disable iff (!rst_n || !enable_i) $rose(
       slewing
-  ) |-> slewing [* CDR_SLEW_CYCLES] ##1 !slewing)
-  else $error("slew does not last CDR_SLEW_CYCLES cycles");
+  ) |-> slewing [* SLEW_TOTAL])
+  else $error("slew shorter than the pulse, the steps and the wait");
 
   a_slew_step :
-  assert property (@(posedge clk) disable iff (!rst_n) slew_expect |=> inc_i == $past(slew_inc))
+  assert property (@(posedge clk) disable iff (!rst_n) enable_i && slew_stepping |=> inc_i == $past(
+      slew_inc
+  ))
   else $error("slew step is not 4 steps against the sign of freq");
 
+  a_slew_wait_at_freq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && slew_holding && !slew_stepping |=> inc_i == $past(
+      wait_inc
+  ))
+  else $error("phase moved other than at freq in the wait after a slew");
+
   a_slew_holds_freq :
-  assert property (@(posedge clk) disable iff (!rst_n) slew_expect |=> !enable_i || freq_i == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_i && slew_holding |=> !enable_i || freq_i == $past(
       freq_i
   ))
   else $error("integrator moved during a slew");
 
-  a_slew_stops_fd :
-  assert property (@(posedge clk) disable iff (!rst_n) slewing |-> !drive_valid)
+  a_slew_stops_drive :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_holding |-> !drive_valid)
   else $error("frequency detector drive during a slew");
+
+  a_slew_stops_fd :
+  assert property (@(posedge clk) disable iff (!rst_n) slewing |=> !fd_running)
+  else $error("frequency detector ran during a slew");
 
   a_captured_stops_fd :
   assert property (@(posedge clk) disable iff (!rst_n) captured_i ##1 captured_i |-> !fd_running)
@@ -260,7 +278,7 @@ module jw_cdr_checker
   assign int_shift = tracking_s14 ? ki_shift_i : acq_ki_shift_i;
   assign int_half = (int_shift == '0) ? '0 : (wide_t'(1) <<< (int_shift - 5'd1));
   assign int_term = (wide_t'(pd_s14) + int_half) >>> int_shift;
-  assign int_on = ok_s14 && !slewing && (captured_i || !acq_enable_i);
+  assign int_on = ok_s14 && !slew_holding && (captured_i || !acq_enable_i);
   assign drive_term = drive_valid ? wide_t'(drive) : '0;
   assign f1 = wide_t'(freq_i) + (int_on ? int_term : '0) + drive_term;
   assign f1_clamped = (f1 > wide_t'(freq_limit_i)) ? wide_t'(freq_limit_i) :
@@ -308,6 +326,8 @@ bind jw_cdr jw_cdr_checker #(
     .tr_count_s14  (detector_loop_tr_count_s14),
     .tracking_s14  (detector_loop_tracking_s14),
     .slewing       (lock_freq_slewing),
+    .slew_stepping (lock_loop_slew_stepping),
+    .slew_holding  (lock_loop_slew_holding),
     .drive_valid   (freq_loop_drive_valid),
     .drive         (freq_loop_drive),
     .fd_running    (fd_running_o),

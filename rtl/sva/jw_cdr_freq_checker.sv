@@ -3,31 +3,40 @@
 module jw_cdr_freq_checker
   import jw_rxdsp_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           run,
-    input logic        [   FD_GEAR_W-1:0] last_gear_i,
-    input logic        [             4:0] gain_i,
-    input logic        [   FD_GEAR_W-1:0] gear_q,
-    input logic                           window_end,
-    input logic                           pass,
-    input logic                           capture_q,
-    input logic                           in_run_f0,
-    input logic                           init_q,
-    input logic                           have_prev_q,
-    input logic signed [        PD_W-1:0] peak_q,
-    input logic                           end_valid,
-    input logic        [  FD_SHIFT_MAX:0] end_n,
-    input logic        [             2:0] end_gs,
-    input logic                           vector_valid,
-    input logic                           scaled_valid,
-    input logic signed [ FD_SCALED_W-1:0] scaled_p,
-    input logic signed [ FD_SCALED_W-1:0] scaled_q,
-    input logic                           products_valid,
-    input logic signed [FD_PRODUCT_W-1:0] product_a,
-    input logic signed [FD_PRODUCT_W-1:0] product_b,
-    input logic                           drive_valid_o,
-    input logic signed [      FREQ_W-1:0] drive_o
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                run,
+    input logic                                restart,
+    input logic        [        FD_GEAR_W-1:0] last_gear_i,
+    input logic        [                  4:0] gain_i,
+    input logic        [        FD_GEAR_W-1:0] gear_q,
+    input logic                                window_end,
+    input logic                                pass,
+    input logic                                capture_q,
+    input logic                                in_run_f0,
+    input logic                                init_q,
+    input logic                                have_prev_q,
+    input logic signed [             PD_W-1:0] peak_q,
+    input logic                                end_valid,
+    input logic        [       FD_SHIFT_MAX:0] end_n,
+    input logic        [                  2:0] end_gs,
+    input logic                                chain_break,
+    input logic        [     FD_SHIFT_MAX-1:0] cycle_q,
+    input logic        [                  2:0] gs,
+    input logic        [                  2:0] sub_gs_q,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] average_p_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] average_q_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] mean_p_wide,
+    input logic signed [PD_W+FD_SHIFT_MAX-1:0] mean_q_wide,
+    input logic                                vector_valid,
+    input logic                                scaled_valid,
+    input logic signed [      FD_SCALED_W-1:0] scaled_p,
+    input logic signed [      FD_SCALED_W-1:0] scaled_q,
+    input logic                                products_valid,
+    input logic signed [     FD_PRODUCT_W-1:0] product_a,
+    input logic signed [     FD_PRODUCT_W-1:0] product_b,
+    input logic                                drive_valid_o,
+    input logic signed [           FREQ_W-1:0] drive_o
 );
 
   localparam int WIDE_W = 40;
@@ -51,12 +60,41 @@ module jw_cdr_freq_checker
 
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
-  a_run_clear_clears :
+  a_restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run |=> !in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && peak_q == '0
+      restart |=> !in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && peak_q == '0
       && !end_valid && !vector_valid && !scaled_valid && !products_valid && !capture_q
       && !drive_valid_o && drive_o == '0)
-  else $error("frequency detector state left after a cycle with run clear");
+  else $error("frequency detector state left after a restart");
+
+  a_restart_on_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> restart)
+  else $error("frequency detector kept its state in a cycle with run clear");
+
+  a_chain_break_clears_prev :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_break |=> !have_prev_q)
+  else $error("an unusable sub-window left the previous vector in place");
+
+  a_length_latched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_run_f0 && !restart && cycle_q != '0 |-> gs == sub_gs_q)
+  else $error("sub-window length changed inside the sub-window");
+
+  // The average and the mean fit the range of P, so their narrow forms are exact.
+  localparam int SUM_W = PD_W + FD_SHIFT_MAX;
+  localparam logic signed [SUM_W-1:0] P_MAX = SUM_W'(2 ** (PD_W - 1) - 1);
+
+  a_average_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> average_p_wide <= P_MAX && average_p_wide >= -P_MAX - 1
+      && average_q_wide <= P_MAX && average_q_wide >= -P_MAX - 1)
+  else $error("sub-window average outside the range of P");
+
+  a_mean_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_q && !restart |-> mean_p_wide <= P_MAX && mean_p_wide >= -P_MAX - 1
+      && mean_q_wide <= P_MAX && mean_q_wide >= -P_MAX - 1)
+  else $error("running mean outside the range of P");
 
   a_gear_never_rises_above_last :
   assert property (@(posedge clk) disable iff (!rst_n) gear_q > $past(
@@ -69,17 +107,15 @@ module jw_cdr_freq_checker
   else $error("gear stepped up at or above fd_last_gear");
 
   a_gear_steps_by_one_at_window_end :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      run
-  ) && gear_q != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) !restart ##1 gear_q != $past(
       gear_q
   ) |-> $past(
       window_end
-  ) && ((gear_q == $past(
+  ) && (gear_q == $past(
       gear_q
-  ) + 1'b1) || (gear_q == $past(
+  ) + 1'b1 || gear_q == $past(
       gear_q
-  ) - 1'b1)))
+  ) - 1'b1))
   else $error("gear changed outside a window end or by more than one");
 
   a_capture_at_last_gear :
@@ -90,8 +126,8 @@ module jw_cdr_freq_checker
 
   a_sub_window_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> end_n <= (FD_SHIFT_MAX + 1)'(2 ** FD_SHIFT_MAX))
-  else $error("sub-window holds more than 128 words");
+      end_valid |-> end_n <= ((FD_SHIFT_MAX + 1)'(1) << end_gs))
+  else $error("sub-window holds more words than its length");
 
   a_scaled_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,7 +141,7 @@ module jw_cdr_freq_checker
 
   a_drive_is_rounded_product :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && products_valid |=> drive_valid_o && wide_t'(drive_o) == $past(
+      !restart && products_valid |=> drive_valid_o && wide_t'(drive_o) == $past(
       expect_drive
   ))
   else $error("drive differs from -rsh(a - b, fd_gain) saturated");
@@ -122,6 +158,7 @@ bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .run           (run),
+    .restart       (restart),
     .last_gear_i   (last_gear_i),
     .gain_i        (gain_i),
     .gear_q        (gear_q),
@@ -135,6 +172,14 @@ bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
     .end_valid     (end_f1.valid),
     .end_n         (end_f1.n),
     .end_gs        (end_f1.gs),
+    .chain_break   (chain_break),
+    .cycle_q       (cycle_q),
+    .gs            (gs),
+    .sub_gs_q      (sub_gs_q),
+    .average_p_wide(average_p_wide),
+    .average_q_wide(average_q_wide),
+    .mean_p_wide   (mean_p_wide),
+    .mean_q_wide   (mean_q_wide),
     .vector_valid  (vector_f2.valid),
     .scaled_valid  (scaled_f3.valid),
     .scaled_p      (scaled_f3.ps),
