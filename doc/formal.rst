@@ -52,6 +52,8 @@ the 32-lane one has four Kogge-Stone levels.
        -6 to +6, and every phase accumulator step within -6 * 2^16 to
        +6 * 2^16 modulo 2^23, except while the phase reset acts. ``freq``
        lies within ``-freq_limit`` to ``+freq_limit`` of the cycle before.
+       The slew, lock-detector and frequency-detector properties described
+       under How each proof is built.
      - 4 (2)
      - 1
    * - ``dfe_serial_prove``
@@ -130,9 +132,10 @@ every cover statement within their depth.
      - Depth
      - Time, s
    * - ``cdr_loop_cover``
-     - a +6 and a -6 step of ``pi_code`` across its wrap, and ``freq`` at
-       both limits
-     - 8
+     - a +6 and a -6 step of ``pi_code`` across its wrap, ``freq`` at both
+       limits, a slew step and a wait step, and a drive, a gear above 0, a
+       capture pulse and a side pulse of the frequency detector
+     - 12
      - 1
    * - ``dfe_serial_cover``
      - a word with a threshold mark, a carry of 3 and decisions of 0 and 2
@@ -168,12 +171,25 @@ accumulator, and it holds for any detector and lock logic.
 
 The same task binds a checker into the loop filter that proves the movement
 past the clamp (``clip``) is 0 unless the clamp acted and has the sign of the
-limit it set, and drives a second, uncut lock detector from free loop terms.
-That detector carries the proofs of the saturating clamp residue totals of the
-window and the lock run and of the frequency test of the window. The
-comparison of the residue of the lock run with its bound (``c_ok``) is not
-proved, because its induction did not finish within five minutes, and it is
-asserted in every simulation by ``a_clip_ok`` of ``jw_cdr_capture_checker``.
+limit it set. A second loop filter on free detector terms and free slew flags
+proves that acquisition starts from 0, that the integrator holds during a
+slew, that a slew step adds 4 steps against the sign of ``freq`` and that the
+wait after the steps adds ``freq`` alone. An uncut lock detector on free loop
+terms carries the proofs of the saturating clamp residue totals of the window
+and the lock run, of the frequency test of the window, of the load and the
+flags of the slew counter, and of a restore request winning over a capture in
+the same cycle. The comparison of the residue of the lock run with its bound
+(``c_ok``) is not proved, because its induction did not finish within five
+minutes, and it is asserted in every simulation by ``a_clip_ok`` of
+``jw_cdr_capture_checker``. An uncut frequency detector on free inputs proves
+that a restart (a stop, a marked word or a field change) clears it and writes
+``Qpeak`` to its floor, that the gear steps by one at a window end and never
+passes ``fd_last_gear``, that the capture and side pulses come only from still
+windows at the last gear and never together, that an unusable sub-window
+breaks the chain of vectors, that a sub-window keeps the length it started
+with, that the sub-window sums, averages and running means stay in the range
+of ``P``, so that F2 needs no clamp, and that the drive is the rounded, negated
+and saturated cross product.
 
 The DFE harness checks its serial model through two lemmas on internal
 signals of ``jw_dfe``: the thresholds that the comparators use
@@ -228,8 +244,15 @@ from reset and checks every cycle.
    * - Proof
      - Checker assertions
    * - ``cdr_loop``
-     - ``a_code_step``, ``a_phase_step`` and ``a_freq_within_limit`` of
-       ``jw_cdr_checker``.
+     - ``a_code_step``, ``a_phase_step``, ``a_freq_within_limit``,
+       ``a_slew_step``, ``a_slew_wait_at_freq`` and ``a_slew_holds_freq`` of
+       ``jw_cdr_checker``; ``a_slew_load``, ``a_slew_flags`` and
+       ``a_restore_wins_over_capture`` of ``jw_cdr_capture_checker``;
+       ``a_restart_clears``, ``a_gear_never_rises_above_last``,
+       ``a_gear_steps_by_one_at_window_end``, ``a_capture_at_last_gear``,
+       ``a_side_at_last_gear``, ``a_one_pulse``, ``a_chain_break_clears_prev``,
+       ``a_length_latched``, ``a_average_fits``, ``a_mean_fits`` and
+       ``a_drive_is_rounded_product`` of ``jw_cdr_freq_checker``.
    * - ``dfe_serial``, ``dfe_prefix``
      - ``a_serial_word``, ``a_serial_decision``, ``a_serial_error``,
        ``a_y_delay`` and ``a_flags_delay`` of ``jw_dfe_checker``, with the

@@ -588,9 +588,13 @@ every word with a tap or threshold swap or restore marker. It steps its gear up 
 with few turns and down after a window with a double step, and it captures
 after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
 than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
-largest seen. A capture that is not followed by lock within
-``capture_timeout`` windows is dropped, the banks are restored and the phase
-is slewed by half a UI before the detector starts again. A loss of lock with
+largest seen, where the largest starts from ``fd_q_floor * 1024``. The same
+number of such windows in a row with a lower cursor sum, which shows a side
+zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
+against the learned frequency, and the detector starts again after the slew.
+A capture that is not followed by lock within ``capture_timeout`` windows is
+dropped, the banks are restored and the phase is slewed in the same way
+before the detector starts again. A loss of lock with
 ``cdr_acq_enable`` set restarts the detector at gear 0 from the present
 frequency and holds the taps, levels and ``alpha``. The exact rules are in
 :doc:`spec` (CDR).
@@ -633,13 +637,13 @@ with mixed settings. A write of the value already held changes nothing.
      - 2:0 fd_m_shift (1), the sub-window of gear 0 as a power of two in
        cycles, 6:4 fd_last_gear (4), 11:8 fd_window (4), the window as a
        power of two in sub-windows, 14:12 fd_mean_shift (3), the time
-       constant of the running means in sub-windows, 20:16 fd_gain (14),
-       the rounded right shift of the drive, 27:24 fd_shift (3), the right
+       constant of the running means in sub-windows, 20:16 fd_gain (9),
+       the rounded right shift of the drive, 27:24 fd_shift (4), the right
        shift of the mean-removed averages before the cross product
    * - 0x414
      - ``CDR_FD_TURN``
      - RW
-     - 15:0 fd_hyst (64), the quadrant hysteresis, 19:16 fd_gear_turns (4),
+     - 15:0 fd_hyst (384), the quadrant hysteresis, 19:16 fd_gear_turns (4),
        the largest net turn count of a window that steps the gear up,
        27:24 fd_capture_count (3), the windows in a row that capture (0
        acts as 1)
@@ -676,12 +680,15 @@ with mixed settings. A write of the value already held changes nothing.
    * - 0x438
      - ``CDR_FD_CAPTURE``
      - RW
-     - 3:0 fd_q_frac (12), the smallest mean cursor sum that captures, in
-       sixteenths of the largest one seen since the detector started
+     - 3:0 fd_q_frac (7), the smallest mean cursor sum that captures, in
+       sixteenths of the largest one seen since the detector started,
+       11:8 fd_slew_cycles (11), the cycles of 4 steps in a slew (0 acts as
+       1), 23:16 fd_q_floor (125), the starting value of the largest cursor
+       sum in units of 1024
    * - 0x43C
      - ``CDR_ACQ``
      - RW
-     - 7:0 form_count (2), 15:8 capture_timeout (96), 23:16 relock_timeout
+     - 7:0 form_count (2), 15:8 capture_timeout (32), 23:16 relock_timeout
        (96); the timeouts count windows, and 0 never expires
    * - 0x440
      - ``CDR_FD_STATUS``

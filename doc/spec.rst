@@ -1361,13 +1361,15 @@ with ``cdr_enable`` clear and the data-path reset write 0 to it, so every
 acquisition starts from 0 and the worst start is 200 ppm away. When
 ``cdr_enable`` is clear, ``inc``, ``freq`` and ``at_limit`` are 0.
 
-A slew moves the phase by half a UI against the learned frequency and then
-waits until the words sampled during it have left the detector. The lock
-detector keeps a slew counter. A slew request is a one-cycle pulse, and at
-the end of an enabled cycle in which it is high the counter is loaded with
-``CDR_SLEW_CYCLES + CDR_SLEW_WAIT`` = 16 + 20 = 36. At the end of a
-cycle without the pulse in which the counter is not 0 it counts down by
-one. Every cycle with ``cdr_enable`` clear writes 0 to it. In cycle ``T``:
+A slew moves the phase against the learned frequency and then waits until
+the words sampled during it have left the detector. The lock detector keeps
+a slew counter. A slew request is a one-cycle pulse, and at the end of an
+enabled cycle in which it is high the counter is loaded with ``n +
+CDR_SLEW_WAIT``, where ``n = max(fd_slew_cycles, 1)`` with
+``fd_slew_cycles`` as it is in that cycle and ``CDR_SLEW_WAIT`` = 20. At the
+end of a cycle without the pulse in which the counter is not 0 it counts
+down by one. Every cycle with ``cdr_enable`` clear writes 0 to it. In cycle
+``T``:
 
 .. code-block:: text
 
@@ -1376,17 +1378,19 @@ one. Every cycle with ``cdr_enable`` clear writes 0 to it. In cycle ``T``:
    waiting  = counter != 0 && !stepping
 
 The cycle of the pulse is an ordinary loop cycle, in which only the
-frequency detector stops (``slewing`` clears ``run``). In the 16 cycles with
-``stepping`` set the proportional term is replaced by ``slew`` with
+frequency detector stops (``slewing`` clears ``run``). In the ``n`` cycles
+with ``stepping`` set the proportional term is replaced by ``slew`` with
 ``CDR_SLEW_STEP`` = 4, and in the 20 cycles with ``waiting`` set it is 0.
-In all 36 the integrator takes no ``iterm``, and the frequency detector has
-no drive, because its output register was written 0 at the end of the pulse
-cycle. ``freq`` therefore keeps its value through the counter, and ``freq >=
-0``, read in each stepping cycle, has the same result in all 16. The phase
-moves by 64 steps relative to the phase at ``freq``, and at ``freq`` alone
-through the wait. At the reset ``freq_limit`` ``|inc|`` stays at or below 4
-steps, so the clamp never acts during a slew. ``slewing`` is output as
-``CDR_FD_STATUS`` bit 9 (37 cycles for one slew).
+In all ``n + 20`` the integrator takes no ``iterm``, and the frequency
+detector has no drive, because its output register was written 0 at the end
+of the pulse cycle. ``freq`` therefore keeps its value through the counter,
+and ``freq >= 0``, read in each stepping cycle, has the same result in all
+``n``. The phase moves by ``4n`` steps relative to the phase at ``freq``
+(44 steps at the reset value of 11), and at ``freq`` alone through the wait.
+At the reset ``freq_limit`` ``|inc|`` stays at or below 4 steps, so the
+clamp never acts during a slew. ``slewing`` is output as ``CDR_FD_STATUS``
+bit 9 (``n + 21`` cycles for one slew). A write of ``fd_slew_cycles`` during
+a slew leaves the counter alone.
 
 At the end of cycle ``t_m + 15`` the phase accumulator adds ``inc`` modulo
 2^23, and ``pi_code`` is its top 7 bits, so ``pi_code`` reflects word ``m`` in
@@ -1440,18 +1444,21 @@ cycle. A cycle is a restart when any of these holds:
   the cycle before.
 
 At the end of a restart cycle every register of the detector is written 0,
-which includes the valid bits of its stages, the gear, the means, ``Qpeak``,
-the quadrant signs, the window counters, the capture run and the drive, and
-the word of that cycle is not taken into F0. The copy of the fields is
-written at the end of every cycle, restart or not and also with ``run`` or
-``cdr_enable`` clear, and ``rst_n`` writes it 0, so the first cycle after
-the data-path reset is a restart. The first cycle after a restart with
-``run`` set starts at gear 0 with empty state. A restart follows the enable,
-a slew, every loss of capture or of lock, every swap or restore marker and
-every field write that changes a value, so the means and ``Qpeak`` never mix
-two banks and a sub-window never mixes two settings. The fields are used in
-the cycle of the stage that reads them, and the length of a sub-window is
-latched when it starts.
+which includes the valid bits of its stages, the gear, the means, the
+quadrant signs, the window counters, both runs, both pulses and the drive,
+and the word of that cycle is not taken into F0. ``Qpeak`` is the exception.
+It is written ``fd_q_floor * 1024``, with ``fd_q_floor`` as it is in the
+restart cycle (the new value in the cycle of a write). ``rst_n`` writes it
+0, which no stage reads before the restart of the next cycle. The copy of
+the fields is written at the end of every cycle, restart or not and also
+with ``run`` or ``cdr_enable`` clear, and ``rst_n`` writes it 0, so the
+first cycle after the data-path reset is a restart. The first cycle after a
+restart with ``run`` set starts at gear 0 with empty state. A restart
+follows the enable, a slew, every loss of capture or of lock, every swap or
+restore marker and every field write that changes a value, so the means and
+``Qpeak`` never mix two banks and a sub-window never mixes two settings. The
+fields are used in the cycle of the stage that reads them, and the length of
+a sub-window is latched when it starts.
 
 The gear ``g`` runs from 0 to ``fd_last_gear``, and a sub-window of gear
 ``g`` is ``2**gs`` cycles long with ``gs = min(fd_m_shift + g, 7)``. At the
@@ -1527,7 +1534,7 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
    F3:  scl = {valid vec.valid, ps sat16(vec.pc >>> fd_shift),
                qs sat16(vec.qc >>> fd_shift), qa vec.qa, mq vec.mq}
 
-   F4:  prod.valid = 0;  pulse = 0
+   F4:  prod.valid = 0;  capture = 0;  side = 0
         if scl.valid:
           pp = scl.ps;  pq = scl.qs
           if g >= 1:  Qpeak = max(Qpeak, scl.qa)
@@ -1548,15 +1555,20 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
             net = net';  double = double';  wcount = wcount + 1
 
    decide:
-        fast = double'
-        slow = |net'| <= fd_gear_turns && !double'
-        pass = g == fd_last_gear && |net'| < 4 && !double'
-               && 16*scl.mq >= fd_q_frac*Qpeak
-        down = fast && g > 0
-        up   = !down && slow && g < fd_last_gear
-        g    = down ? g - 1 : up ? g + 1 : g
-        crun = (pass && !down && !up) ? min(crun + 1, 15) : 0
-        pulse = pass && crun + 1 >= max(fd_capture_count, 1)
+        fast   = double'
+        slow   = |net'| <= fd_gear_turns && !double'
+        still  = g == fd_last_gear && |net'| < 4 && !double'
+        high   = 16*scl.mq >= fd_q_frac*Qpeak
+        pass   = still && high
+        low    = still && !high
+        down   = fast && g > 0
+        up     = !down && slow && g < fd_last_gear
+        g      = down ? g - 1 : up ? g + 1 : g
+        crun   = pass ? min(crun + 1, 15) : 0
+        srun   = low  ? min(srun + 1, 15) : 0
+        need   = max(fd_capture_count, 1)
+        capture = pass && crun + 1 >= need
+        side    = low  && srun + 1 >= need
 
    F5:  drive_valid = prod.valid
         drive = prod.valid ? sat(-rsh(prod.a - prod.b, fd_gain)) : 0
@@ -1595,17 +1607,28 @@ stay in that range too, and no stage needs a clamp. ``mq`` is the mean of
 Q fraction test compares the mean cursor sum at the window end with
 ``Qpeak`` as it was before that vector. ``Qpeak`` collects the sub-window
 averages of ``Q`` at gears 1 and above, where a sub-window spans enough of
-the beat to pass over the peak of the curve. The test keeps capture off a
-side zero of the acquisition form, where the main cursor is low. The gear
+the beat to pass over the peak of the curve, and it starts from the floor
+``fd_q_floor * 1024``, so that a start that has never turned past the main
+peak still has a reference. The test keeps capture off a side zero of the
+acquisition form, where the main cursor is low. A window at the last gear
+that is still but fails the test counts in the side run ``srun`` instead.
+The side pulse, after ``fd_capture_count`` such windows in a row, requests
+a slew of the phase with no bank restore (see Capture and lock), so a start
+that the proportional term holds at a side zero moves off it. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
 slows, and steps down after a window with a double step, which shows that
 the pair turned more than a quarter between sub-windows. ``crun`` counts the
-windows in a row that pass, and a change of gear restarts it. Because a
+windows in a row that pass and ``srun`` those in a row that are still and
+low, each restarts at 0 on any other window end, and both stop at 15. A
+window that passes or is low never changes the gear. Because a
 write of ``fd_last_gear`` restarts the detector, the gear never exceeds it.
 
-The capture pulse is registered at the end of ``T + 4`` and high during
-``T + 5``, and the lock detector sets ``captured`` at the end of that cycle
-(see Capture and lock), so the detector stops from ``T + 6``. The drive of
+The capture pulse and the side pulse are registered at the end of ``T + 4``
+and high during ``T + 5``, so at most one of them is high in a cycle. The
+lock detector sets ``captured`` at the end of the cycle of a capture pulse
+(see Capture and lock), so the detector stops from ``T + 6``. A side pulse
+makes the slew pulse high during ``T + 6``, so the detector stops from that
+cycle. The drive of
 the sub-window that ends with word ``m`` is in the output register during
 ``T + 6`` = ``t_m + 20`` and enters the integrator update of that cycle,
 ``FD_LAT`` = 6 cycles after ``P`` of the word reached the loop. It moves
@@ -1617,9 +1640,9 @@ of the first restart cycle.
 A phase that rotates with the code ahead of the channel gives ``F > 0``, and
 the integrator must then fall, so the drive is ``-F`` scaled. ``fd_gain``
 sets the frequency loop gain, and ``fd_shift`` keeps the mean-removed
-averages within 16 bits on the largest eye. The reset values of
-``fd_gain``, ``fd_shift`` and ``fd_hyst`` are placeholders until the loop
-analysis of :doc:`cdr` has set them.
+averages within 16 bits on the largest eye. The reset values of the fields
+are listed in :doc:`interface`, and their derivation is not yet part of
+:doc:`cdr`.
 
 Capture and lock
 ~~~~~~~~~~~~~~~~
@@ -1706,7 +1729,15 @@ clear and the restore pulse is low, whether or not the cycle ends a window.
 The capture timer then restarts at 0 and the relock timer stops. A restore
 request wins over a capture in the same cycle, because the banks that the
 capture would adapt are being replaced. Its capture pulse is lost, and the
-frequency detector restarts when the restore marker reaches it. With ``acq`` clear the frequency
+frequency detector restarts when the restore marker reaches it.
+
+The side pulse of the frequency detector requests a slew in every enabled
+cycle in which it is high, ``acq`` is set and ``captured`` is clear. The
+slew pulse is then high in the next cycle, as after a capture timeout, with
+which the request is ORed. A side pulse requests no bank restore and changes
+neither ``captured``, ``tracking``, ``fresh`` nor a timer, so a relock timer
+that is counting goes on counting. The frequency detector runs again once
+the slew counter has reached 0. With ``acq`` clear the frequency
 detector never runs, and capture comes from the capture run below.
 
 Every judging cycle, counted or not, advances the two timeouts below. An
@@ -1839,8 +1870,10 @@ spends its time in these parts:
 
 The frequency acquisition, the capture and the adaptation of this detector
 have not been measured yet, so the budget is not yet shown to be met. A
-capture that is dropped costs ``capture_timeout`` lock windows and the 37
-cycles of the slew before the frequency detector restarts.
+capture that is dropped costs ``capture_timeout`` lock windows and the
+``n + 21`` cycles of the slew (see Loop filter, 32 at the reset value) before
+the frequency detector restarts, and a slew off a side zero costs
+``fd_capture_count`` windows at the last gear and the same slew.
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset

@@ -105,6 +105,7 @@ module jw_cdr
   logic                     freq_loop_drive_valid;
   logic signed [FREQ_W-1:0] freq_loop_drive;
   logic                     freq_lock_capture;
+  logic                     freq_lock_side;
 
   jw_cdr_freq u_freq (
       .clk            (clk),
@@ -123,6 +124,8 @@ module jw_cdr
       .gear_turns_i   (cfg_i.fd_gear_turns),
       .capture_count_i(cfg_i.fd_capture_count),
       .q_frac_i       (cfg_i.fd_q_frac),
+      .slew_cycles_i  (cfg_i.fd_slew_cycles),
+      .q_floor_i      (cfg_i.fd_q_floor),
       .ok_i           (loop_ok_s14),
       .mark_i         (detector_freq_mark_s14),
       .pd_i           (detector_loop_pd_s14),
@@ -130,6 +133,7 @@ module jw_cdr
       .drive_valid_o  (freq_loop_drive_valid),
       .drive_o        (freq_loop_drive),
       .capture_o      (freq_lock_capture),
+      .side_o         (freq_lock_side),
       .gear_o         (fd_gear_o),
       .running_o      (fd_running_o)
   );
@@ -196,11 +200,13 @@ module jw_cdr
       .clip_shift_i     (cfg_i.lock_clip_shift),
       .freq_thr_i       (cfg_i.lock_freq_thr),
       .e_max_i          (cfg_i.lock_e_max),
+      .slew_cycles_i    (cfg_i.fd_slew_cycles),
       .ok_i             (loop_lock_ok_s15),
       .err_count_i      (loop_lock_err_count_s15),
       .freq_i           (loop_lock_freq_s15),
       .clip_i           (loop_lock_clip_s15),
       .fd_capture_i     (freq_lock_capture),
+      .fd_side_i        (freq_lock_side),
       .captured_o       (lock_freq_captured),
       .tracking_o       (lock_detector_tracking),
       .lock_o           (lock_o),

@@ -19,6 +19,8 @@ module jw_cdr_freq
     input  logic        [           3:0] gear_turns_i,
     input  logic        [           3:0] capture_count_i,
     input  logic        [           3:0] q_frac_i,
+    input  logic        [ FD_SLEW_W-1:0] slew_cycles_i,
+    input  logic        [FD_FLOOR_W-1:0] q_floor_i,
     input  logic                         ok_i,
     input  logic                         mark_i,
     input  logic signed [      PD_W-1:0] pd_i,
@@ -26,6 +28,7 @@ module jw_cdr_freq
     output logic                         drive_valid_o,
     output logic signed [    FREQ_W-1:0] drive_o,
     output logic                         capture_o,
+    output logic                         side_o,
     output logic        [ FD_GEAR_W-1:0] gear_o,
     output logic                         running_o
 );
@@ -152,7 +155,8 @@ module jw_cdr_freq
   // Keep a copy of the fields
   // The copy is written in every cycle and compared with the fields, so that a write of any
   // field restarts the detector. The copy is 0 after the reset, so the first cycle after it
-  // restarts the detector as well.
+  // restarts the detector as well. The slew length belongs to the lock detector, and it is
+  // compared here only because it shares a register with the other fields.
   typedef struct packed {
     logic [FD_SHIFT_W-1:0] m_shift;
     logic [FD_GEAR_W-1:0]  last_gear;
@@ -164,6 +168,8 @@ module jw_cdr_freq
     logic [3:0]            gear_turns;
     logic [3:0]            capture_count;
     logic [3:0]            q_frac;
+    logic [FD_SLEW_W-1:0]  slew_cycles;
+    logic [FD_FLOOR_W-1:0] q_floor;
   } fields_t;
 
   fields_t fields;
@@ -179,7 +185,9 @@ module jw_cdr_freq
           hyst: hyst_i,
           gear_turns: gear_turns_i,
           capture_count: capture_count_i,
-          q_frac: q_frac_i
+          q_frac: q_frac_i,
+          slew_cycles: slew_cycles_i,
+          q_floor: q_floor_i
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -404,8 +412,10 @@ module jw_cdr_freq
   window_t window_count_q;
   mean_t peak_q;
   run_t capture_run_q;
+  run_t side_run_q;
   products_t products_f4;
   logic capture_q;
+  logic side_q;
 
   // Take a vector with a previous one
   logic step;
@@ -451,11 +461,15 @@ module jw_cdr_freq
   peak_test_t cursor_test;
   peak_test_t peak_test;
   logic cursor_ok;
+  logic still;
   logic pass;
+  logic low;
   logic gear_down;
   logic gear_up;
   logic [RUN_W:0] capture_run_next;
+  logic [RUN_W:0] side_run_next;
   logic [RUN_W:0] capture_need;
+  mean_t peak_floor;
 
   assign window_next = window_count_q + 1'b1;
   always_comb begin
@@ -479,11 +493,16 @@ module jw_cdr_freq
     end
   end
 
+  // A still window whose cursor sum is low sits at a side zero and counts toward a slew.
   assign cursor_ok = cursor_test >= peak_test;
-  assign pass = gear_top && (net_size < net_t'(4)) && !double_next && cursor_ok;
+  assign still = gear_top && (net_size < net_t'(4)) && !double_next;
+  assign pass = still && cursor_ok;
+  assign low = still && !cursor_ok;
   assign gear_down = fast && (gear_q != '0);
   assign gear_up = !gear_down && slow && (gear_q < last_gear_i);
   assign capture_run_next = (RUN_W + 1)'(capture_run_q) + 1'b1;
+  assign side_run_next = (RUN_W + 1)'(side_run_q) + 1'b1;
+  assign peak_floor = mean_t'(q_floor_i) <<< FD_FLOOR_SHIFT;
   assign capture_need = (capture_count_i == '0) ? (RUN_W + 1)'(1) : (RUN_W + 1)'(capture_count_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -500,24 +519,29 @@ module jw_cdr_freq
       window_count_q <= '0;
       gear_q         <= '0;
       capture_run_q  <= '0;
+      side_run_q     <= '0;
       capture_q      <= 1'b0;
+      side_q         <= 1'b0;
     end else if (restart) begin
       prev_p_q       <= '0;
       prev_q_q       <= '0;
       have_prev_q    <= 1'b0;
       sign_p_q       <= 1'b0;
       sign_q_q       <= 1'b0;
-      peak_q         <= '0;
+      peak_q         <= peak_floor;
       products_f4    <= '0;
       net_q          <= '0;
       double_q       <= 1'b0;
       window_count_q <= '0;
       gear_q         <= '0;
       capture_run_q  <= '0;
+      side_run_q     <= '0;
       capture_q      <= 1'b0;
+      side_q         <= 1'b0;
     end else begin
       products_f4.valid <= 1'b0;
       capture_q <= 1'b0;
+      side_q <= 1'b0;
       if (scaled_f3.valid) begin
         prev_p_q    <= scaled_f3.ps;
         prev_q_q    <= scaled_f3.qs;
@@ -547,12 +571,18 @@ module jw_cdr_freq
         end else if (gear_up) begin
           gear_q <= gear_q + 1'b1;
         end
-        if (pass && !gear_down && !gear_up) begin
+        if (pass) begin
           capture_run_q <= (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
         end else begin
           capture_run_q <= '0;
         end
+        if (low) begin
+          side_run_q <= (side_run_q == '1) ? side_run_q : side_run_q + 1'b1;
+        end else begin
+          side_run_q <= '0;
+        end
         capture_q <= pass && (capture_run_next >= capture_need);
+        side_q <= low && (side_run_next >= capture_need);
       end else if (step) begin
         net_q <= net_next;
         double_q <= double_next;
@@ -594,6 +624,7 @@ module jw_cdr_freq
   end
 
   assign capture_o = capture_q;
+  assign side_o    = side_q;
   assign gear_o    = gear_q;
   assign running_o = in_run_f0;
 

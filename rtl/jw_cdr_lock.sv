@@ -20,11 +20,13 @@ module jw_cdr_lock
     input  logic        [             4:0] clip_shift_i,
     input  logic        [            23:0] freq_thr_i,
     input  logic        [            23:0] e_max_i,
+    input  logic        [   FD_SLEW_W-1:0] slew_cycles_i,
     input  logic                           ok_i,
     input  logic        [LANE_COUNT_W-1:0] err_count_i,
     input  logic signed [      FREQ_W-1:0] freq_i,
     input  logic signed [      CLIP_W-1:0] clip_i,
     input  logic                           fd_capture_i,
+    input  logic                           fd_side_i,
     output logic                           captured_o,
     output logic                           tracking_o,
     output logic                           lock_o,
@@ -44,7 +46,7 @@ module jw_cdr_lock
   localparam int MOVE_W = FREQ_W + 3;
   localparam int CHECK_W = SUM_W + 1;
   localparam int SCALE_W = WORDS_W + 32;
-  localparam int SLEW_W = $clog2(CDR_SLEW_CYCLES + CDR_SLEW_WAIT + 1);
+  localparam int SLEW_W = $clog2(2 ** FD_SLEW_W + CDR_SLEW_WAIT);
 
   typedef logic [CNT_W-1:0] count_t;
   typedef logic [WORDS_W-1:0] words_t;
@@ -262,10 +264,15 @@ module jw_cdr_lock
   assign relock_expire = relock_timing && !capture_set && relock_timeout_i != '0
       && (int'(relock_timer_q) + 1 >= int'(relock_timeout_i));
 
-  // Request a bank restore, and a slew after a dropped capture
+  // Request a bank restore, and a slew after a dropped capture or at a side zero
+  // A side pulse of the frequency detector asks for a slew alone, with no restore.
   logic restore_request;
+  logic side_take;
+  logic slew_request;
 
   assign restore_request = capture_expire || relock_expire;
+  assign side_take = enable_i && acq_enable_i && fd_side_i && !captured_q;
+  assign slew_request = capture_expire || side_take;
 
   // Change the detector state
   // Loss of lock and a capture timeout take precedence over the form run.
@@ -457,19 +464,25 @@ module jw_cdr_lock
     end else begin
       lock_lost_q     <= lock_fall;
       restore_q       <= restore_request;
-      slew_request_q  <= capture_expire;
+      slew_request_q  <= slew_request;
       first_capture_q <= capture_set && fresh_q;
     end
   end
 
   // Count the slew down, the steps first and then the wait
+  // A slew length of 0 acts as 1.
+  slew_t slew_load;
+
+  assign slew_load = (slew_cycles_i == '0) ? slew_t'(1 + CDR_SLEW_WAIT) :
+      slew_t'(slew_cycles_i) + slew_t'(CDR_SLEW_WAIT);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_count_q <= '0;
     end else if (!enable_i) begin
       slew_count_q <= '0;
     end else if (slew_request_q) begin
-      slew_count_q <= slew_t'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
+      slew_count_q <= slew_load;
     end else if (slew_count_q != '0) begin
       slew_count_q <= slew_count_q - 1'b1;
     end

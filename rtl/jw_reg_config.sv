@@ -111,6 +111,15 @@ module jw_reg_config
   } fd_turn_t;
 
   typedef struct packed {
+    logic [7:0]            unused_31_24;
+    logic [FD_FLOOR_W-1:0] q_floor;
+    logic [3:0]            unused_15_12;
+    logic [FD_SLEW_W-1:0]  slew_cycles;
+    logic [3:0]            unused_7_4;
+    logic [3:0]            q_frac;
+  } fd_capture_t;
+
+  typedef struct packed {
     logic [7:0] unused_31_24;
     logic [7:0] relock_timeout;
     logic [7:0] capture_timeout;
@@ -161,6 +170,7 @@ module jw_reg_config
   cdr_acq_t                 cdr_acq;
   fd_ctrl_t                 fd_ctrl;
   fd_turn_t                 fd_turn;
+  fd_capture_t              fd_capture;
   out_ctrl_t                out_ctrl;
   adapt_ctrl_t              adapt_ctrl;
   level_ctrl_t              level_ctrl;
@@ -200,6 +210,7 @@ module jw_reg_config
   assign cdr_acq = cdr_acq_t'(rw_q[RW_CDR_ACQ]);
   assign fd_ctrl = fd_ctrl_t'(rw_q[RW_CDR_FD_CTRL]);
   assign fd_turn = fd_turn_t'(rw_q[RW_CDR_FD_TURN]);
+  assign fd_capture = fd_capture_t'(rw_q[RW_CDR_FD_CAPTURE]);
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
   assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
   assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
@@ -239,7 +250,9 @@ module jw_reg_config
     cfg.fd_hyst = fd_turn.hyst;
     cfg.fd_gear_turns = fd_turn.gear_turns;
     cfg.fd_capture_count = fd_turn.capture_count;
-    cfg.fd_q_frac = rw_q[RW_CDR_FD_CAPTURE][$bits(cfg.fd_q_frac)-1:0];
+    cfg.fd_q_frac = fd_capture.q_frac;
+    cfg.fd_slew_cycles = fd_capture.slew_cycles;
+    cfg.fd_q_floor = fd_capture.q_floor;
     cfg.form_count = cdr_acq.form_count;
     cfg.capture_timeout = cdr_acq.capture_timeout;
     cfg.relock_timeout = cdr_acq.relock_timeout;

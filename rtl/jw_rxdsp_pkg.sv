@@ -78,11 +78,13 @@ package jw_rxdsp_pkg;
   localparam int FD_SHIFT_MAX = 7;
   localparam int FD_SCALED_W = 16;
   localparam int FD_PRODUCT_W = 2 * FD_SCALED_W;
+  localparam int FD_SLEW_W = 4;
+  localparam int FD_FLOOR_W = 8;
+  localparam int FD_FLOOR_SHIFT = 10;
 
-  // Phase slew after a dropped capture, 16 cycles of 4 steps and a wait
+  // Phase slew, steps of 4 and a wait
   // The wait lets the words sampled during the slew leave the detector before the frequency
   // detector restarts.
-  localparam int CDR_SLEW_CYCLES = 16;
   localparam int CDR_SLEW_STEP = 4;
   localparam int CDR_SLEW_WAIT = 20;
 
@@ -219,6 +221,8 @@ package jw_rxdsp_pkg;
     logic [3:0] fd_gear_turns;
     logic [3:0] fd_capture_count;
     logic [3:0] fd_q_frac;
+    logic [FD_SLEW_W-1:0] fd_slew_cycles;
+    logic [FD_FLOOR_W-1:0] fd_q_floor;
     logic [7:0] form_count;
     logic [7:0] capture_timeout;
     logic [7:0] relock_timeout;

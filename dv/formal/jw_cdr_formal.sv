@@ -33,6 +33,7 @@ module jw_cdr_formal
     input logic signed    [ FREQ_W-1:0] lock_freq_i,
     input logic signed    [ CLIP_W-1:0] lock_clip_i,
     input logic                         lock_fd_capture_i,
+    input logic                         lock_fd_side_i,
     input logic                         fd_captured_i,
     input logic                         fd_slewing_i,
     input logic                         fd_ok_i,
@@ -246,11 +247,13 @@ module jw_cdr_formal
       .clip_shift_i     (cfg_i.lock_clip_shift),
       .freq_thr_i       (cfg_i.lock_freq_thr),
       .e_max_i          (cfg_i.lock_e_max),
+      .slew_cycles_i    (cfg_i.fd_slew_cycles),
       .ok_i             (lock_ok_i),
       .err_count_i      (lock_err_count_i),
       .freq_i           (lock_freq_i),
       .clip_i           (lock_clip_i),
       .fd_capture_i     (lock_fd_capture_i),
+      .fd_side_i        (lock_fd_side_i),
       .captured_o       (),
       .tracking_o       (),
       .lock_o           (),
@@ -266,6 +269,7 @@ module jw_cdr_formal
   // The detector inside the CDR is cut, so this one carries the checks of jw_cdr_freq_formal.
   logic fd_drive_valid;
   logic fd_capture;
+  logic fd_side;
   logic [FD_GEAR_W-1:0] fd_gear;
 
   jw_cdr_freq u_freq (
@@ -285,6 +289,8 @@ module jw_cdr_formal
       .gear_turns_i   (cfg_i.fd_gear_turns),
       .capture_count_i(cfg_i.fd_capture_count),
       .q_frac_i       (cfg_i.fd_q_frac),
+      .slew_cycles_i  (cfg_i.fd_slew_cycles),
+      .q_floor_i      (cfg_i.fd_q_floor),
       .ok_i           (fd_ok_i),
       .mark_i         (fd_mark_i),
       .pd_i           (fd_pd_i),
@@ -292,6 +298,7 @@ module jw_cdr_formal
       .drive_valid_o  (fd_drive_valid),
       .drive_o        (),
       .capture_o      (fd_capture),
+      .side_o         (fd_side),
       .gear_o         (fd_gear),
       .running_o      ()
   );
@@ -313,6 +320,7 @@ module jw_cdr_formal
       cover (fd_drive_valid);
       cover (fd_gear != '0);
       cover (fd_capture);
+      cover (fd_side);
     end
   end
 

@@ -12,6 +12,10 @@ module jw_cdr_freq_formal
     input logic                                window_end,
     input logic                                pass,
     input logic                                capture_q,
+    input logic                                side_q,
+    input logic                                low,
+    input logic signed [             PD_W-1:0] peak_q,
+    input logic signed [             PD_W-1:0] peak_floor,
     input logic                                in_run_f0,
     input logic                                init_q,
     input logic                                have_prev_q,
@@ -91,6 +95,8 @@ module jw_cdr_freq_formal
   logic [FD_GEAR_W-1:0] last_before_q;
   logic window_end_q;
   logic capture_allowed_q;
+  logic side_allowed_q;
+  logic signed [PD_W-1:0] floor_q;
   logic chain_break_q;
 
   always_ff @(posedge clk) begin
@@ -103,6 +109,8 @@ module jw_cdr_freq_formal
     window_end_q      <= rst_n && !restart && window_end;
     capture_allowed_q <= rst_n && !restart && window_end && pass && (gear_q == last_gear_i);
     chain_break_q     <= rst_n && chain_break;
+    side_allowed_q    <= rst_n && !restart && window_end && low && (gear_q == last_gear_i);
+    floor_q           <= peak_floor;
   end
 
   // Clear on a restart, step the gear by one at a window end and never above the last gear,
@@ -112,8 +120,8 @@ module jw_cdr_freq_formal
   always_comb begin
     if (started_q && rst_n && stopped_q) begin
       assert (!in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && !end_valid
-              && !vector_valid && !scaled_valid && !products_valid && !capture_q
-              && !drive_valid_o && drive_o == '0);
+              && !vector_valid && !scaled_valid && !products_valid && !capture_q && !side_q
+              && !drive_valid_o && drive_o == '0 && peak_q == floor_q);
     end
     if (started_q && rst_n && gear_q > gear_before_q) begin
       assert (gear_before_q < last_before_q);
@@ -124,6 +132,12 @@ module jw_cdr_freq_formal
     end
     if (started_q && rst_n && capture_q) begin
       assert (capture_allowed_q);
+    end
+    if (started_q && rst_n && side_q) begin
+      assert (side_allowed_q);
+    end
+    if (rst_n) begin
+      assert (!(capture_q && side_q));
     end
     if (started_q && rst_n && drive_known_q) begin
       assert (wide_t'(drive_o) == drive_expect_q);
@@ -173,6 +187,10 @@ bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
     .window_end    (window_end),
     .pass          (pass),
     .capture_q     (capture_q),
+    .side_q        (side_q),
+    .low           (low),
+    .peak_q        (peak_q),
+    .peak_floor    (peak_floor),
     .in_run_f0     (in_run_f0),
     .init_q        (init_q),
     .have_prev_q   (have_prev_q),

@@ -21,6 +21,7 @@ module jw_cdr_lock_formal
     input logic                     restore_o,
     input logic                     slew_request_q,
     input logic        [       5:0] slew_count_q,
+    input logic        [       3:0] slew_cycles_i,
     input logic                     slewing_o,
     input logic                     slew_stepping_o,
     input logic                     slew_holding_o
@@ -50,12 +51,13 @@ module jw_cdr_lock_formal
   assign move_size = (move < 0) ? -move : move;
 
   // Keep the expected totals of the next cycle
-  logic  started_q = 1'b0;
+  logic started_q = 1'b0;
   wide_t fclip_expect_q;
   wide_t run_clip_expect_q;
-  logic  run_clip_known_q;
-  logic  slew_load_q;
-  logic  restore_first_q;
+  logic run_clip_known_q;
+  logic slew_load_q;
+  logic [5:0] slew_expect_q;
+  logic restore_first_q;
 
   always_ff @(posedge clk) begin
     started_q         <= 1'b1;
@@ -63,10 +65,11 @@ module jw_cdr_lock_formal
     run_clip_known_q  <= !rst_n || !enable_i || (window_last && counted);
     run_clip_expect_q <= (rst_n && enable_i && run_extend) ? run_clip_total : '0;
     slew_load_q       <= rst_n && enable_i && slew_request_q;
+    slew_expect_q     <= 6'((slew_cycles_i == '0) ? 1 : slew_cycles_i) + 6'(CDR_SLEW_WAIT);
     restore_first_q   <= rst_n && enable_i && acq_enable_i && !captured_q && restore_o;
   end
 
-  localparam logic [5:0] SLEW_LOAD = 6'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
+  localparam logic [5:0] SLEW_MAX = 6'(15 + CDR_SLEW_WAIT);
 
   // Check the totals and the frequency test
   // The residue test c_ok is checked in simulation by jw_cdr_capture_checker, because its
@@ -84,10 +87,10 @@ module jw_cdr_lock_formal
 
     // Load the steps and the wait, flag them, and let a restore win over a capture
     if (started_q && rst_n && slew_load_q) begin
-      assert (slew_count_q == SLEW_LOAD);
+      assert (slew_count_q == slew_expect_q);
     end
     if (rst_n) begin
-      assert (slew_count_q <= SLEW_LOAD);
+      assert (slew_count_q <= SLEW_MAX);
       assert (slewing_o == (slew_request_q || slew_count_q != '0));
       assert (slew_stepping_o == (slew_count_q > 6'(CDR_SLEW_WAIT)));
       assert (slew_holding_o == (slew_count_q != '0));
@@ -118,6 +121,7 @@ bind jw_cdr_lock jw_cdr_lock_formal u_lock_formal (
     .restore_o      (restore_o),
     .slew_request_q (slew_request_q),
     .slew_count_q   (slew_count_q),
+    .slew_cycles_i  (slew_cycles_i),
     .slewing_o      (slewing_o),
     .slew_stepping_o(slew_stepping_o),
     .slew_holding_o (slew_holding_o)

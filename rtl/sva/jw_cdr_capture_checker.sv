@@ -25,6 +25,8 @@ module jw_cdr_capture_checker
     input logic                     run_extend,
     input logic                     restore_request,
     input logic                     fd_capture_i,
+    input logic                     side_take,
+    input logic        [       5:0] slew_load,
     input logic                     captured_q,
     input logic                     tracking_q,
     input logic                     lock_q,
@@ -162,10 +164,21 @@ module jw_cdr_capture_checker
   else $error("dropped capture without exactly one of a slew and LOCK_LOST");
 
   a_slew_after_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n) slew_request_q |-> $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) slew_request_q |-> ($fell(
       captured_q
-  ) && restore_o)
-  else $error("slew requested without a capture timeout");
+  ) && restore_o) || $past(
+      side_take
+  ))
+  else $error("slew requested without a capture timeout or a side pulse");
+
+  a_side_slews :
+  assert property (@(posedge clk) disable iff (!rst_n) side_take |=> slew_request_q)
+  else $error("side pulse of the frequency detector did not request a slew");
+
+  a_side_keeps_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_take && !restore_request |=> !restore_o && !captured_q)
+  else $error("side pulse restored the banks or set capture");
 
   a_tracking_needs_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,12 +210,17 @@ module jw_cdr_capture_checker
   else $error("restore requested outside a judging cycle with acquisition enabled");
 
   // Load the slew counter with the steps and the wait, and count it down
-  localparam logic [5:0] SLEW_LOAD = 6'(CDR_SLEW_CYCLES + CDR_SLEW_WAIT);
-
   a_slew_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && slew_request_q |=> slew_count_q == SLEW_LOAD)
+      enable_i && slew_request_q |=> slew_count_q == $past(
+      slew_load
+  ))
   else $error("slew counter not loaded with the steps and the wait");
+
+  a_slew_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slew_load >= 6'(1 + CDR_SLEW_WAIT) && slew_load <= 6'(15 + CDR_SLEW_WAIT))
+  else $error("slew length outside 1 to 15 steps and the wait");
 
   a_slew_count_down :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,6 +270,8 @@ bind jw_cdr_lock jw_cdr_capture_checker u_capture_checker (
     .run_extend     (run_extend),
     .restore_request(restore_request),
     .fd_capture_i   (fd_capture_i),
+    .side_take      (side_take),
+    .slew_load      (slew_load),
     .captured_q     (captured_q),
     .tracking_q     (tracking_q),
     .lock_q         (lock_q),

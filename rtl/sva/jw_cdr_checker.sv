@@ -211,7 +211,7 @@ module jw_cdr_checker
 
   // Slew against the learned frequency, then wait at freq
   localparam logic signed [PH_W-1:0] SLEW_STEP = PH_W'(CDR_SLEW_STEP * (2 ** PH_FRAC));
-  localparam int SLEW_TOTAL = 1 + CDR_SLEW_CYCLES + CDR_SLEW_WAIT;
+  localparam int SLEW_SHORTEST = 2 + CDR_SLEW_WAIT;
 
   logic signed [PH_W+1:0] slew_sum;
   logic signed [PH_W-1:0] slew_inc;
@@ -227,8 +227,8 @@ module jw_cdr_checker
   a_slew_length :
   assert property (@(posedge clk) disable iff (!rst_n || !enable_i) $rose(
       slewing
-  ) |-> slewing [* SLEW_TOTAL])
-  else $error("slew shorter than the pulse, the steps and the wait");
+  ) |-> slewing [* SLEW_SHORTEST])
+  else $error("slew shorter than the pulse, one step and the wait");
 
   a_slew_step :
   assert property (@(posedge clk) disable iff (!rst_n) enable_i && slew_stepping |=> inc_i == $past(

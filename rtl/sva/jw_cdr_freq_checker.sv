@@ -17,6 +17,9 @@ module jw_cdr_freq_checker
     input logic                                init_q,
     input logic                                have_prev_q,
     input logic signed [             PD_W-1:0] peak_q,
+    input logic signed [             PD_W-1:0] peak_floor,
+    input logic                                low,
+    input logic                                side_q,
     input logic                                end_valid,
     input logic        [       FD_SHIFT_MAX:0] end_n,
     input logic        [                  2:0] end_gs,
@@ -62,9 +65,11 @@ module jw_cdr_freq_checker
   /* verilator lint_off SYNCASYNCNET */
   a_restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart |=> !in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && peak_q == '0
-      && !end_valid && !vector_valid && !scaled_valid && !products_valid && !capture_q
-      && !drive_valid_o && drive_o == '0)
+      restart |=> !in_run_f0 && !init_q && !have_prev_q && gear_q == '0
+      && peak_q == $past(
+      peak_floor
+  ) && !end_valid && !vector_valid && !scaled_valid && !products_valid && !capture_q && !side_q &&
+      !drive_valid_o && drive_o == '0)
   else $error("frequency detector state left after a restart");
 
   a_restart_on_stop :
@@ -124,6 +129,16 @@ module jw_cdr_freq_checker
   ))
   else $error("capture pulse outside a passing window at the last gear");
 
+  a_side_at_last_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) side_q |-> $past(
+      window_end && low && gear_q == last_gear_i
+  ))
+  else $error("side pulse outside a still window with a low cursor sum at the last gear");
+
+  a_one_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_q && side_q))
+  else $error("capture and side pulse in one cycle");
+
   a_sub_window_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid |-> end_n <= ((FD_SHIFT_MAX + 1)'(1) << end_gs))
@@ -169,6 +184,9 @@ bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
     .init_q        (init_q),
     .have_prev_q   (have_prev_q),
     .peak_q        (peak_q),
+    .peak_floor    (peak_floor),
+    .low           (low),
+    .side_q        (side_q),
     .end_valid     (end_f1.valid),
     .end_n         (end_f1.n),
     .end_gs        (end_f1.gs),
