@@ -202,20 +202,20 @@ are in picoseconds at the slow corner.
      - +1,616
    * - ``jw_cdr``
      - N_LANES = 144, ``SYN_ABC_LIGHT``
-     - 173,011
-     - 11,738
-     - 23,098
-     - +338
-     - +57
-     - +50
+     - 232,127
+     - 12,574
+     - 30,645
+     - +362
+     - +186
+     - +1,862
    * - ``jw_cdr``
      - N_LANES = 16, ``SYN_ABC_LIGHT``
-     - 40,381
-     - 2,476
-     - 5,267
-     - +46
-     - +83
-     - +1,921
+     - 39,420
+     - 2,551
+     - 5,217
+     - +451
+     - +172
+     - +1,850
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -241,44 +241,34 @@ are in picoseconds at the slow corner.
      - +1,395
      - +161
 
-The 144-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
-syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 6 minutes) on the
-revision with the clamp residue of the lock run and the restore at a
-downward turn, before the frequency detector replaced the sweep. The 7-cycle delay of
-``x`` holds 7,056 of the 11,738 flops. The loop registers the shifted
-proportional and integral terms at ``t_m + 14`` and clamps the phase
-increment from those registers in ``t_m + 15``, and it forms the integrator
-sums of a taken and a held word side by side, so ``ok`` selects late. The
-movement past the clamp (``clip``) is taken from sums beside the integrator,
-and the lock detector compares the residue of the lock run with a bound
-scaled from its word total, with one sum per saturation case. The worst
-register-to-register path runs in the phase detector, from
-``factor_before_s11`` to ``group_sum_s12`` (+338 ps), the worst input path
-from ``cdr_sweep_limit`` to ``loop_lock_clip_s15`` (+57 ps) and the worst
-output path from the form flag to ``freq_at_limit_o`` (+50 ps). Both port
-paths meet the 540 ps port budget. The same run on the revision before
-these two changes gave 170,978 cells and +331 ps, +82 ps and +132 ps. Every
-path into the lock detector keeps at least +394 ps, from ``cdr_ki_shift``
-through the residue test (a ``report_checks`` on the buffered netlist of
-the same run).
+Both ``jw_cdr`` rows were measured on this revision, with the cursor sum
+``Q``, the frequency detector with its restarts, side run and Qpeak floor,
+and the slew with its wait, using ``SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr
+rtl/jw_rxdsp.f N_LANES=144`` (about 10 minutes) and the same command with
+``N_LANES=16`` (about 2 minutes). The 7-cycle delay of ``x`` holds 7,056 of
+the 12,574 flops at 144 lanes. At both sizes the worst
+register-to-register path is the phase accumulator, from the registered
+``freq`` term of the increment to ``phase_o``, and the worst input path runs
+from a loop field of ``cfg_i`` into the integrator or the clamp residue
+register of the lock detector. The worst output path is ``slewing_o`` from
+the slew counter.
 
-The 16-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
-syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16`` on this revision, with the
-cursor sum ``Q`` and the frequency detector. The worst register-to-register
-path runs from ``factor_before_s11`` to ``group_cursor_s12`` (+46 ps), the
-cursor group sum beside the group sum of ``P``, and the worst input path from
-``fd_gain`` through the rounding, the staged shift and the saturation of the
-drive to its register (+83 ps). Inside the frequency detector the worst path
-ends in the mean registers at F2 (+545 ps), the cross products keep +624 ps
-and the drive +660 ps, the loop filter keeps +1,038 ps and the lock detector
-+346 ps (a ``report_checks`` to the registers of each unit on the buffered
-netlist of the same run). The frequency detector builds every variable shift
-from fixed stages and its Q fraction product from shifted terms. With plain
-shift operators Yosys shared the drive shifter with the integral shift of
-the loop filter, because the two are never active in the same cycle, and the
-shared shifter joined the cross products to the integrator in one cycle
-(-533 ps). The same command on the revision with the sweep gave 26,611
-cells, 1,880 flops, 3,508 um² and +445 ps, +100 ps and +1,989 ps.
+Each group of 16 lanes reduces its products in carry-save form
+(``jw_csa_tree``) and ends in one add, for the detector sum and for the
+cursor sum. The chained sum that Yosys built from the plain sum of products
+left the cursor group sum with +46 ps at 16 lanes. With the trees the
+detector groups keep +458 ps (``group_sum_s12``) and +560 ps
+(``group_cursor_s12``) at 144 lanes, and +490 ps and +724 ps at 16 lanes,
+and the 16-lane run fell from 40,381 to 39,420 cells. The pipeline of the
+detector is unchanged, so the phase path keeps its 6 cycles. At 144 lanes
+the frequency detector keeps +660 ps between its registers, the lock
+detector +449 ps and the loop filter +1,061 ps (a ``report_checks`` to the
+registers of each unit on the buffered netlist of the same run). The
+frequency detector builds every variable shift from fixed stages and its Q
+fraction product from shifted terms. With plain shift operators Yosys shared
+the drive shifter with the integral shift of the loop filter, because the
+two are never active in the same cycle, and the shared shifter joined the
+cross products to the integrator in one cycle (-533 ps).
 
 The units below changed after the run of their row.
 
@@ -306,11 +296,9 @@ The units below changed after the run of their row.
      - the shared clamp and lane-group adder trees
    * - ``jw_apb_regs``
      - the reset copies, the new CDR gain fields, new reset values of the
-       CDR gains and the lock detector, and the frequency detector registers
-       in place of the sweep registers
-   * - ``jw_cdr``
-     - at 144 lanes the cursor sum ``Q``, the frequency detector, the slew
-       and the capture of the lock detector in place of the sweep
+       CDR gains and the lock detector, the frequency detector registers in
+       place of the sweep registers, and the slew and floor fields of
+       ``CDR_FD_CAPTURE``
    * - ``jw_output``
      - the PRBS loss flag, now raised in the cycle that judges the word
 
@@ -799,13 +787,15 @@ window the selects of that step also pass the survivor exchange before a
 flop, and the synthesis of one window, without wires, gives +887 ps for its
 worst register-to-register path.
 
-The rows of ``jw_cdr``, ``jw_apb_regs``, ``jw_mon_hist`` and ``jw_monitor``
-with ``HIST_EN`` = 0 were measured on this revision with ``PNR_CORES`` of 2
-or 3, two or three units at a time beside the test runs. The row of
+The rows of ``jw_apb_regs``, ``jw_mon_hist`` and ``jw_monitor`` with
+``HIST_EN`` = 0 were measured on this revision with ``PNR_CORES`` of 2 or 3,
+two or three units at a time beside the test runs. The row of
 ``jw_output`` was measured earlier, before its PRBS loss flag changed to
-rise in the cycle that judges the word.
+rise in the cycle that judges the word. The ``jw_cdr`` layout was made before
+the frequency detector replaced the sweep, and it has not been made again
+for the RTL with the frequency detector.
 
-The first layout of ``jw_cdr`` on this revision missed setup at the slow
+The first layout of ``jw_cdr`` on that revision missed setup at the slow
 corner by 183.1 ps, on the path from ``cfg_i[221]`` (``cdr_ki_shift``)
 through the integral shift and the limit sums of the loop straight to the
 output ``freq_at_limit_o``, which spends both port budgets in one cycle (35,428

@@ -1,4 +1,5 @@
 jw_rxdsp_pkg.sv
+jw_csa_tree.sv
 jw_cdr_delay.sv
 jw_cdr_detector.sv
 jw_cdr_freq.sv

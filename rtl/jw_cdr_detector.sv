@@ -173,8 +173,19 @@ module jw_cdr_detector
   end
 
   // Multiply and add groups of 16 lanes, S11
-  // The cursor term x[i]*A[i] reuses the factor of x[i-1], which is A[i] on a used lane.
+  // The cursor term x[i]*A[i] reuses the factor of x[i-1], which is A[i] on a used lane. Each
+  // group reduces its products in carry-save form and ends in one add, because a chained sum of
+  // the products left the group sums with almost no slack. The subtracted products enter
+  // inverted, and a constant row adds the ones that complete their negation.
+  localparam int SUM_ROWS = 2 * LANE_GROUP + 1;
+
   jw_x_t [N_LANES:0] x_before_s11;
+  group_t [N_GROUPS-1:0][SUM_ROWS-1:0] sum_rows;
+  group_t [N_GROUPS-1:0][LANE_GROUP-1:0] cursor_rows;
+  group_t [N_GROUPS-1:0] sum_save;
+  group_t [N_GROUPS-1:0] sum_carry;
+  group_t [N_GROUPS-1:0] cursor_save;
+  group_t [N_GROUPS-1:0] cursor_carry;
   group_t [N_GROUPS-1:0] group_sum;
   group_t [N_GROUPS-1:0] group_cursor;
   group_count_t [N_GROUPS-1:0] group_tr;
@@ -184,25 +195,47 @@ module jw_cdr_detector
 
   always_comb begin
     for (int group = 0; group < N_GROUPS; group++) begin
-      group_sum[group]    = '0;
-      group_cursor[group] = '0;
-      group_tr[group]     = '0;
-      group_err[group]    = '0;
+      group_tr[group]  = '0;
+      group_err[group] = '0;
       for (int k = 0; k < LANE_GROUP; k++) begin
         int lane;
-        term_t term;
-        term_t cursor;
+        term_t forward;
+        term_t backward;
 
         lane = group * LANE_GROUP + k;
-        term = term_t'(x_s11[lane]) * term_t'(factor_s11[lane])
-            - term_t'(x_before_s11[lane]) * term_t'(factor_before_s11[lane]);
-        cursor = term_t'(x_s11[lane]) * term_t'(factor_before_s11[lane]);
-        group_sum[group] = group_sum[group] + group_t'(term);
-        group_cursor[group] = group_cursor[group] + group_t'(cursor);
+        forward = term_t'(x_s11[lane]) * term_t'(factor_s11[lane]);
+        backward = term_t'(x_before_s11[lane]) * term_t'(factor_before_s11[lane]);
+        sum_rows[group][2*k] = group_t'(forward);
+        sum_rows[group][2*k+1] = ~group_t'(backward);
+        cursor_rows[group][k] = group_t'(term_t'(x_s11[lane]) * term_t'(factor_before_s11[lane]));
         group_tr[group] = group_tr[group] + group_count_t'(used_s11[lane]);
         group_err[group] = group_err[group] + group_count_t'(err_large_s11[lane]);
       end
+      sum_rows[group][SUM_ROWS-1] = group_t'(LANE_GROUP);
     end
+  end
+
+  for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
+    jw_csa_tree #(
+        .N_ROWS(SUM_ROWS),
+        .WIDTH (GROUP_W)
+    ) u_sum_tree (
+        .rows_i (sum_rows[group]),
+        .sum_o  (sum_save[group]),
+        .carry_o(sum_carry[group])
+    );
+
+    jw_csa_tree #(
+        .N_ROWS(LANE_GROUP),
+        .WIDTH (GROUP_W)
+    ) u_cursor_tree (
+        .rows_i (cursor_rows[group]),
+        .sum_o  (cursor_save[group]),
+        .carry_o(cursor_carry[group])
+    );
+
+    assign group_sum[group]    = sum_save[group] + sum_carry[group];
+    assign group_cursor[group] = cursor_save[group] + cursor_carry[group];
   end
 
   group_t [N_GROUPS-1:0] group_sum_s12;

@@ -31,7 +31,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_cdr*.sv jw_cdr_loop_formal.sv jw_cdr_lock_formal.sv jw_cdr_freq_formal.sv jw_cdr_formal.sv
+read_slang --best-effort-hierarchy --top jw_cdr_formal rtl/jw_rxdsp_pkg.sv rtl/jw_csa_tree.sv rtl/jw_cdr*.sv jw_cdr_loop_formal.sv jw_cdr_lock_formal.sv jw_cdr_freq_formal.sv jw_cdr_formal.sv
 cutpoint jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_* jw_cdr$jw_cdr_formal.u_cdr/t:jw_cdr_loop* %d
 prep -top jw_cdr_formal
 
