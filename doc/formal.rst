@@ -55,7 +55,7 @@ the 32-lane one has four Kogge-Stone levels.
        The slew, lock-detector and frequency-detector properties described
        under How each proof is built.
      - 4 (2)
-     - 1
+     - 7
    * - ``dfe_serial_prove``
      - ``jw_dfe``, 16 lanes
      - ``d`` and ``d_prev`` of every word equal a serial 1-tap DFE that runs
@@ -136,7 +136,7 @@ every cover statement within their depth.
        limits, a slew step and a wait step, and a drive, a gear above 0, a
        capture pulse and a side pulse of the frequency detector
      - 12
-     - 1
+     - 8
    * - ``dfe_serial_cover``
      - a word with a threshold mark, a carry of 3 and decisions of 0 and 2
        at its ends
