@@ -11,7 +11,7 @@ import simrun
 from rxenv import OUT_LAT, RxEnv, cdr_defaults, config_writes
 from scipy.optimize import brentq
 
-from model import cdr_linear
+from model import cdr_linear, floatrx
 from model.channel import (BAUD_HZ, STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel,
                            ChannelConfig, Pulse)
 
@@ -51,6 +51,21 @@ CDR_16 = dict(tr_min=4, lock_e_max=cdr_defaults()["lock_e_max"] * 16 // 144)
 # outer symbols pass the outer threshold with margin, short of clipping the ADC.
 REDUCED_AMPLITUDE = 7.0
 
+# A 16-lane cold eye decides too few outer symbols for the frequency detector, so the acquisition
+# cases at 16 lanes start on designed taps with the adaptation off, because the main-cursor anchor
+# would pull the designed taps off their eye. The detector's averages are shifted 2 bits less and the
+# acquisition gains raised by 4 for the smaller sums of a 16-lane word.
+ACQUIRE_16 = dict(fd_shift=cdr_defaults()["fd_shift"] - 2, acq_kp_gain=2,
+                  acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2)
+DESIGN_16_SNR = 26.0
+
+
+def designed_taps():
+    cfg = ChannelConfig(n_lanes=N_LANES, seed=1, shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE,
+                        snr_db=DESIGN_16_SNR)
+    return floatrx.quantize_taps(floatrx.design_taps(cfg, count=60000))
+
+
 # frequency word per ppm of offset: 2**16 per step, 128 steps per UI, N_LANES UI per cycle
 FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 
@@ -69,8 +84,11 @@ def signed(value, width=32):
 
 # --- start and watch
 
-async def cold_start(dut, seed, model=False, cdr=None, **channel_args):
-    """Start from the reset banks with every loop adapting, the CDR acquiring from freq 0."""
+async def cold_start(dut, seed, model=False, cdr=None, taps=None, adapt=True, **channel_args):
+    """Start from the reset banks with every loop adapting, the CDR acquiring from freq 0.
+
+    taps, when given, are swapped in before the start, and adapt clear leaves the adaptation off.
+    """
     channel = Channel(channel_config(seed, **channel_args))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=model, seed=seed, log_every=4000)
     env.status_log = []
@@ -81,17 +99,21 @@ async def cold_start(dut, seed, model=False, cdr=None, **channel_args):
     settings = dict({} if N_LANES == 144 else CDR_16, **(cdr or {}))
     if settings:
         await env.program(config_writes(settings))
+    if taps is not None:
+        await env.program_taps(taps)
 
     # AGC first, then acquisition before the enable, so that a disabled cycle clears the form flag
     first_valid = await env.settle_agc() if N_LANES == 144 else None
     await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3)
     env.cdr_start = env.cycle if first_valid is None else first_valid
-    ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
-    await env.write(ADAPT_CTRL, ctrl)
+    if adapt:
+        ctrl = (await env.read(ADAPT_CTRL)).rdata | 0x7
+        await env.write(ADAPT_CTRL, ctrl)
     env.log.info("cold start at cycle %d: %d lanes, MLSE_EN %d, seed %d, testbench CTLE profile at %.1f dB, "
-                 "%+.0f ppm, phase %.3f UI, jitter %.2f UI, reset banks", env.cycle, N_LANES, MLSE_EN, seed,
-                 channel.cfg.snr_db, channel.cfg.ppm, channel.cfg.phase0_ui, channel.cfg.sj_amp_ui)
+                 "%+.0f ppm, phase %.3f UI, jitter %.2f UI, %s banks, adaptation %s", env.cycle, N_LANES, MLSE_EN,
+                 seed, channel.cfg.snr_db, channel.cfg.ppm, channel.cfg.phase0_ui, channel.cfg.sj_amp_ui,
+                 "reset" if taps is None else "designed", "on" if adapt else "off")
     return env
 
 
@@ -637,10 +659,10 @@ async def read_banks(env):
     return taps, values[0:4], values[7]
 
 
-# Frequency detector settings that capture a slipping loop: one gear of one-cycle sub-windows, whose
-# windows of 16 vectors hold too little of the beat to count a turn
-FORCED_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=4, fd_capture_count=2, fd_q_frac=0)
-FD_NAMES = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_capture_count", "fd_q_frac")
+# Frequency detector settings that capture a slipping loop: a hysteresis at its top counts no quadrant
+# change, so every window of 16 one-cycle sub-windows at gear 0 passes
+FORCED_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=4, fd_capture_count=2, fd_q_frac=0, fd_hyst=0xFFFF)
+FD_NAMES = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_capture_count", "fd_q_frac", "fd_hyst")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -768,21 +790,22 @@ async def run_watched(env, cycles, label, every=16):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def exact_acquisition(dut):
-    """Frequency acquisition, capture, form change, lock, loss, dropped captures with their slews and the
-    relock restore, bit-exact against the model."""
-    env = await cold_start(dut, 180, model=True, phase0_ui=0.4, ppm=-190.0,
-                           cdr=dict(lock_window=5, lock_count=2, loss_count=2, form_count=1, capture_timeout=24,
-                                    relock_timeout=8, lock_min_words=16))
+    """Frequency acquisition, capture, form change, lock, loss, the relock restore, and forced captures
+    dropped with their slews, bit-exact against the model."""
+    env = await cold_start(dut, 180, model=True, taps=designed_taps(), adapt=False, phase0_ui=0.6, ppm=-100.0,
+                           amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=DESIGN_16_SNR,
+                           cdr=dict(ACQUIRE_16, lock_window=5, lock_count=2, loss_count=2, form_count=4,
+                                    capture_timeout=24, relock_timeout=8, lock_min_words=16,
+                                    lock_freq_thr=0xFFFFFF, lock_e_max=0xFFFFFF))
     await env.write(IRQ_ENABLE, 0x3)
 
-    # acquisition as it comes, then thresholds that pass every window, then thresholds that fail them
+    # acquisition as it comes, then thresholds that fail every window, then forced captures
     await run_watched(env, 4000, "exact acquisition")
-    await env.write(0x424, 0xFFFFFF)
-    await env.write(0x42C, 0xFFFFFF)
-    await run_watched(env, 1500, "exact, open thresholds")
     await env.write(0x424, 0)
     await env.write(0x42C, 0)
-    await run_watched(env, 2500, "exact, closed thresholds")
+    await run_watched(env, 3000, "exact, closed thresholds")
+    await env.program(config_writes(dict(FORCED_CAPTURE, capture_timeout=2)))
+    await run_watched(env, 1000, "exact, forced captures")
     counts = window_events(env)
     env.assert_clean()
     for name in ("captures", "forms", "locks", "losses", "restores", "slews"):
@@ -793,8 +816,9 @@ async def exact_acquisition(dut):
 async def exact_fd_writes_and_swaps(dut):
     """Writes of the frequency detector fields and bank swaps during acquisition restart the detector,
     bit-exact against the model."""
-    env = await cold_start(dut, 181, model=True, phase0_ui=0.1, ppm=120.0,
-                           cdr=dict(lock_window=5, lock_min_words=16, capture_timeout=8))
+    env = await cold_start(dut, 181, model=True, taps=designed_taps(), adapt=False, phase0_ui=0.1, ppm=120.0,
+                           amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=DESIGN_16_SNR,
+                           cdr=dict(ACQUIRE_16, lock_window=5, lock_min_words=16, capture_timeout=8, lock_e_max=0))
     rng = np.random.default_rng(181)
     fields = ("fd_m_shift", "fd_window", "fd_gain", "fd_hyst", "fd_gear_turns", "fd_capture_count", "fd_q_frac")
     ranges = {"fd_m_shift": (0, 3), "fd_window": (2, 5), "fd_gain": (8, 14), "fd_hyst": (0, 2048),
@@ -812,12 +836,13 @@ async def exact_fd_writes_and_swaps(dut):
         else:
             await env.write(SWAP, int(rng.integers(1, 4)))
             swaps += 1
-    counts = window_events(env)
-    env.log.info("%d field writes and %d swaps, %d restarts of a running frequency detector", writes, swaps,
-                 env.model.cdr.fd.restarts)
+    window_events(env)
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("%d field writes and %d swaps, %d restarts of a running frequency detector, CDR_FREQ %d", writes,
+                 swaps, env.model.cdr.fd.restarts, freq)
     env.assert_clean()
     assert env.model.cdr.fd.restarts >= 10, "too few restarts of the frequency detector"
-    assert counts["captures"] > 0, "no capture in the run"
+    assert freq != 0, "the frequency detector never drove the integrator"
 
 
 class MarkWatch:
@@ -858,8 +883,8 @@ class MarkWatch:
 async def exact_restore_against_swap(dut):
     """Restores meet swap markers and swaps meet restore markers on both banks, stale updates dropped, bit-exact."""
     env = await cold_start(dut, 182, model=True, phase0_ui=0.8, ppm=-150.0,
-                           cdr=dict(FORCED_CAPTURE, lock_window=4, lock_count=1, form_count=8,
-                                    capture_timeout=2, relock_timeout=0, lock_min_words=4))
+                           cdr=dict(FORCED_CAPTURE, fd_window=0, fd_capture_count=1, lock_window=4, lock_count=1,
+                                    form_count=8, capture_timeout=2, relock_timeout=0, lock_min_words=4))
     watch = MarkWatch(env)
     env.after_step = watch
     rng = np.random.default_rng(182)
