@@ -9,9 +9,8 @@ CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all, then
+# Slew after a dropped capture or a side run: fd_slew_cycles steps of CDR_SLEW_STEP, then
 # CDR_SLEW_WAIT cycles that let the words of the slew leave the detector
-CDR_SLEW_CYCLES = PKG.get("CDR_SLEW_CYCLES", 16)
 CDR_SLEW_STEP = PKG.get("CDR_SLEW_STEP", 4)
 CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 
@@ -104,7 +103,8 @@ def quadrant(negative_p, negative_q):
 
 
 FD_FIELDS = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_mean_shift", "fd_gain", "fd_shift", "fd_hyst",
-             "fd_gear_turns", "fd_capture_count", "fd_q_frac")
+             "fd_gear_turns", "fd_capture_count", "fd_q_frac", "fd_slew_cycles", "fd_q_floor")
+FD_Q_FLOOR_UNIT = 1024
 
 
 class FreqDetector:
@@ -112,10 +112,11 @@ class FreqDetector:
 
     step() takes run, the loop's ok flag, P and Q of the word whose P is in the detector output
     register in that cycle, the swap marks of that word, and the fd_* fields of that cycle. It
-    returns the drive, drive_valid, capture and gear registers as they are during that cycle and
-    then advances every register to the end of it, so a word's drive comes out of step() six calls
-    later. A cycle with run clear, with a marked word or with a field that differs from the copy
-    registered in the cycle before writes 0 to every register but that copy.
+    returns the drive, drive_valid, capture, side and gear registers as they are during that cycle
+    and then advances every register to the end of it, so a word's drive comes out of step() six
+    calls later. A cycle with run clear, with a marked word or with a field that differs from the
+    copy registered in the cycle before restarts the detector: every register but that copy is
+    written 0, and Qpeak the floor of that cycle.
     """
 
     def __init__(self):
@@ -162,7 +163,9 @@ class FreqDetector:
         self.qpeak = 0
         self.gear = 0
         self.crun = 0
+        self.srun = 0
         self.capture = False
+        self.side = False
 
         # F5 drive
         self.drive = 0
@@ -170,7 +173,11 @@ class FreqDetector:
 
     def outputs(self):
         return {"drive": self.drive, "drive_valid": self.drive_valid, "capture": self.capture,
-                "gear": self.gear, "running": self.in_run}
+                "side": self.side, "gear": self.gear, "running": self.in_run}
+
+    def restart(self, cfg):
+        self.clear()
+        self.qpeak = cfg["fd_q_floor"] * FD_Q_FLOOR_UNIT
 
     def sub_shift(self, cfg, gear=None):
         """log2 of the sub-window length at a gear, the present one by default."""
@@ -183,7 +190,7 @@ class FreqDetector:
         self.fields = fields
         if not run or mark or changed:
             self.restarts += int(run and self.in_run)
-            self.clear()
+            self.restart(cfg)
             return out
         gear = self.gear
 
@@ -197,12 +204,14 @@ class FreqDetector:
         # F4: products, quadrant turns, window decision and gear
         next_prod = None
         next_capture = False
+        next_side = False
         if self.scaled is not None:
             ps, qs, qa, mq = self.scaled
             if self.have_prev:
                 next_prod = (self.prev_p * qs, self.prev_q * ps)
             self.f4_vector(ps, qs, qa, mq, cfg)
             next_capture = self.capture_next
+            next_side = self.side_next
         self.prod = next_prod
 
         # F3: scale the mean-removed pair
@@ -242,6 +251,7 @@ class FreqDetector:
         self.in_run, self.in_ok, self.in_p, self.in_q = True, bool(ok), int(p), int(q)
 
         self.capture = next_capture
+        self.side = next_side
         self.drive, self.drive_valid = next_drive
         return out
 
@@ -261,6 +271,7 @@ class FreqDetector:
 
     def f4_vector(self, ps, qs, qa, mq, cfg):
         self.capture_next = False
+        self.side_next = False
         counted = self.have_prev
         gear = self.gear
         qpeak = self.qpeak
@@ -284,7 +295,7 @@ class FreqDetector:
             self.double = True
         self.sign_p, self.sign_q = sign_p, sign_q
 
-        # window end: gear change and the capture run, against Qpeak before this vector
+        # window end: gear change, the capture run and the side run, against Qpeak before this vector
         self.wcount += 1
         if self.wcount < (1 << cfg["fd_window"]):
             return
@@ -292,17 +303,23 @@ class FreqDetector:
         net, double = self.net, self.double
         fast = double
         slow = abs(net) <= cfg["fd_gear_turns"] and not double
-        passed = gear == last and abs(net) < 4 and not double and 16 * mq >= cfg["fd_q_frac"] * qpeak
+        still = gear == last and abs(net) < 4 and not double
+        high = 16 * mq >= cfg["fd_q_frac"] * qpeak
+        passed = still and high
+        side = still and not high
         if fast and gear > 0:
             self.gear = gear - 1
         elif slow and gear < last:
             self.gear = gear + 1
-        if passed and self.crun + 1 >= max(cfg["fd_capture_count"], 1):
-            self.capture_next = True
+        count = max(cfg["fd_capture_count"], 1)
+        self.capture_next = passed and self.crun + 1 >= count
+        self.side_next = side and self.srun + 1 >= count
         self.crun = min(self.crun + 1, FD_CRUN_MAX) if passed else 0
+        self.srun = min(self.srun + 1, FD_CRUN_MAX) if side else 0
         if self.trace is not None:
-            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "mq": mq,
-                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next})
+            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "side": side, "mq": mq,
+                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next,
+                               "side_pulse": self.side_next})
         self.net, self.double, self.wcount = 0, False, 0
 
 
@@ -362,9 +379,14 @@ class CdrLoop:
         return self.phase >> PH_FRAC
 
     @property
+    def slew_request(self):
+        """The slew pulse of the lock detector or the side pulse of the frequency detector."""
+        return self.slew or self.fd.side
+
+    @property
     def slewing(self):
         """The slew request or its counter, which keep the frequency detector stopped."""
-        return self.slew or self.slew_count > 0
+        return self.slew_request or self.slew_count > 0
 
     @property
     def slew_stepping(self):
@@ -427,7 +449,7 @@ class CdrLoop:
         before, lock_lost, restore, slew and first_capture.
         """
         events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore,
-                  "slew": self.slew, "first_capture": self.first_capture}
+                  "slew": self.slew_request, "first_capture": self.first_capture}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
         run = self.fd_run(cfg)
         self.lock_lost = False
@@ -460,7 +482,7 @@ class CdrLoop:
 
         # slew counter
         if events["slew"]:
-            self.slew_count = CDR_SLEW_CYCLES + CDR_SLEW_WAIT
+            self.slew_count = max(cfg["fd_slew_cycles"], 1) + CDR_SLEW_WAIT
         elif self.slew_count:
             self.slew_count -= 1
 

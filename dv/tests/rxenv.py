@@ -644,7 +644,8 @@ CDR_FIELDS = {
     "lock_window": (0x418, 0, 5), "lock_count": (0x418, 8, 8), "loss_count": (0x418, 16, 8),
     "lock_clip_shift": (0x418, 24, 5),
     "lock_min_words": (0x41C, 0, 16), "lock_freq_thr": (0x424, 0, 24), "lock_e_thr": (0x428, 0, 7),
-    "lock_e_max": (0x42C, 0, 24), "fd_q_frac": (0x438, 0, 4),
+    "lock_e_max": (0x42C, 0, 24), "fd_q_frac": (0x438, 0, 4), "fd_slew_cycles": (0x438, 8, 4),
+    "fd_q_floor": (0x438, 16, 8),
     "form_count": (0x43C, 0, 8), "capture_timeout": (0x43C, 8, 8), "relock_timeout": (0x43C, 16, 8),
 }
 _DOCUMENTED = {}

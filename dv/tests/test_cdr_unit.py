@@ -15,7 +15,7 @@ import simrun
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import regs  # noqa: E402
-from model.cdr import CDR_SLEW_CYCLES, CDR_SLEW_STEP, CDR_SLEW_WAIT, CdrLoop, phase_detector  # noqa: E402
+from model.cdr import CDR_SLEW_STEP, CDR_SLEW_WAIT, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
 PH_W = 23
@@ -41,7 +41,8 @@ CFG_FIELDS = (
     ("cdr_acq_kp_shift", 3), ("cdr_kp_gain", 3),
     ("cdr_tr_min", 8), ("cdr_freq_limit", 23), ("fd_m_shift", 3), ("fd_last_gear", 3), ("fd_window", 4),
     ("fd_mean_shift", 3), ("fd_gain", 5), ("fd_shift", 4), ("fd_hyst", 16), ("fd_gear_turns", 4),
-    ("fd_capture_count", 4), ("fd_q_frac", 4), ("form_count", 8), ("capture_timeout", 8), ("relock_timeout", 8),
+    ("fd_capture_count", 4), ("fd_q_frac", 4), ("fd_slew_cycles", 4), ("fd_q_floor", 8), ("form_count", 8),
+    ("capture_timeout", 8), ("relock_timeout", 8),
     ("lock_window", 5), ("lock_count", 8), ("loss_count", 8), ("lock_clip_shift", 5), ("lock_min_words", 16),
     ("lock_freq_thr", 24), ("lock_e_thr", 7), ("lock_e_max", 24),
     ("precode_enable", 1), ("prbs_gen_enable", 1), ("prbs_chk_enable", 1), ("prbs_los_thr", 9),
@@ -384,7 +385,7 @@ def freq_steps(results, first_s10, count):
 # --- frequency detector stimulus
 
 # Settings under which the frequency detector captures three vectors after it starts on steady words
-FAST_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=0, fd_capture_count=1, fd_q_frac=0)
+FAST_CAPTURE = dict(fd_m_shift=0, fd_last_gear=0, fd_window=0, fd_capture_count=1, fd_q_frac=0, fd_q_floor=0)
 
 
 def fd_word(bench, p, q, error=0, **kwargs):
@@ -922,10 +923,11 @@ async def error_count(dut):
 
 
 # Acquisition with a weak proportional term, an open integrator limit and no lock windows, so that
-# freq moves by the drive of the frequency detector alone
+# freq moves by the drive of the frequency detector alone. A capture or a side slew needs 15 still
+# windows in a row, longer than the runs of the cases that count on neither.
 FD_OPEN = dict(cdr_acq_enable=1, cdr_kp_shift=31, cdr_acq_kp_gain=0, cdr_acq_kp_shift=7, cdr_tr_min=16,
                cdr_freq_limit=(1 << 23) - 1, lock_min_words=65535, capture_timeout=0, relock_timeout=0,
-               fd_mean_shift=3, fd_shift=3, fd_gain=12, fd_hyst=64)
+               fd_mean_shift=3, fd_shift=3, fd_gain=12, fd_hyst=64, fd_capture_count=15, fd_q_floor=0)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -933,17 +935,18 @@ async def fd_drive_sign_and_size(dut):
     """A phase turning at a set rate moves freq against the turn by the floating-point drive"""
     bench = Bench(dut, 130)
     await bench.start()
-    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=0, fd_window=4, fd_q_frac=1)
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=0, fd_window=5, fd_q_frac=1)
     span = 512
     sizes = {}
     for turns in (200, 100, 50, 25):
         for direction in (1, -1):
-            # a negative cursor mean fails the Q fraction test, so the detector never captures
+            # a negative cursor mean fails the Q fraction test, so the detector never captures, and
+            # the side run needs longer than the run
             await restart(bench, **fields)
             enabled = bench.cycle
             rotation = Rotation(bench, q_mean=-20)
             await bench.run(rotation.words(span + 24, direction / turns))
-            assert not any(r["captured"] for r in bench.history[enabled:])
+            assert not any(r["captured"] or r["slewing"] for r in bench.history[enabled:])
             assert all(r["fd_gear"] == 0 for r in bench.history[enabled:])
 
             # the drive of the sub-window that ends with the word at S10 in cycle c is in freq from c + 11
@@ -1003,7 +1006,7 @@ async def fd_gear_changes(dut):
         # fd_last_gear of 1 stops the climb there
         bench.cfg["fd_last_gear"] = 1
         await restart(bench)
-        gears = [r["fd_gear"] for r in await bench.run(rotation.words(300, direction / 400))]
+        gears = [r["fd_gear"] for r in await bench.run(rotation.words(200, direction / 400))]
         assert max(gears) == 1 and gears[-1] == 1, f"gears {run_lengths(gears)} with fd_last_gear 1"
         bench.cfg["fd_last_gear"] = 3
     dut._log.info("gear changes match the model")
@@ -1054,11 +1057,12 @@ async def fd_turns_with_noise(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def fd_q_fraction(dut):
-    """Capture needs the mean cursor sum at fd_q_frac/16 of the largest sub-window mean from gear 1 on"""
+    """Capture needs the mean cursor sum at fd_q_frac/16 of the largest sub-window mean from gear 1 on, or of
+    the floor; a still pair below it is a side run, which slews without a restore"""
     bench = Bench(dut, 133)
     await bench.start()
     fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=1, fd_window=3, fd_gear_turns=4, fd_capture_count=2,
-                  fd_q_frac=12, fd_hyst=256)
+                  fd_q_frac=12, fd_hyst=256, fd_q_floor=0)
     await restart(bench, **fields)
     window = 8 * 4
 
@@ -1068,24 +1072,40 @@ async def fd_q_fraction(dut):
     rotation = Rotation(bench, amplitude=10, q_mean=30)
     results += await bench.run(rotation.words(20 * window, 1.25 / window))
     assert results[-1]["fd_gear"] == 1, "the detector did not reach gear 1"
-    assert not any(r["captured"] for r in results), "captured while the pair turns"
+    assert not any(r["captured"] or r["slewing"] for r in results), "captured or slewed while the pair turns"
 
+    # Q at 0.6 of the peak: the side run slews, and the restarted detector has seen only that Q
     dut._log.info("a still pair at Q of 24, 0.6 of the peak")
+    start = bench.cycle
     results = await bench.run([fd_word(bench, 0, 24) for _ in range(20 * window)])
-    assert not any(r["captured"] for r in results), "captured below the Q fraction"
+    slews = [c for c in range(start, bench.cycle) if bench.history[c]["slewing"]]
+    captures = [c for c in range(start, bench.cycle) if bench.history[c]["captured"]]
+    dut._log.info("slewing from cycle %s, captured from cycle %s", slews[:1], captures[:1])
+    assert slews and (not captures or captures[0] > slews[0]), "no side slew before a capture below the Q fraction"
+    assert not any(r["restore"] for r in results), "the side run requested a restore"
+    assert captures, "no capture after the side slew"
 
-    dut._log.info("a still pair at Q of 34, 0.86 of the peak")
+    dut._log.info("Q of 34, 0.86 of the peak")
+    await restart(bench, **fields)
+    await bench.run([fd_word(bench, 0, 55) for _ in range(16)])
+    await bench.run(rotation.words(20 * window, 1.25 / window))
+    start = bench.cycle
     cycles = await wait_for(bench, "captured", lambda: fd_word(bench, 0, 34), 10 * window)
     assert cycles is not None, "no capture above the Q fraction"
-    dut._log.info("captured after %d cycles", cycles)
+    slews = [c for c in range(start, bench.cycle) if bench.history[c]["slewing"]]
+    dut._log.info("captured after %d cycles, %d cycles slewing while the means settled", cycles, len(slews))
 
-    dut._log.info("fd_q_frac of 0 captures at Q of 24")
-    await restart(bench, fd_q_frac=0)
-    await bench.run([fd_word(bench, 0, 55) for _ in range(16)])
-    await bench.run(rotation.words(10 * window, 1.25 / window))
-    cycles = await wait_for(bench, "captured", lambda: fd_word(bench, 0, 24), 10 * window)
-    assert cycles is not None, "no capture with fd_q_frac 0"
-    dut._log.info("Q fraction test matches the model")
+    # the floor: 40 * 1024 fails a still pair at Q of 24 (36,864 at 16 lanes) with fd_q_frac 15, 30 * 1024 passes it
+    for floor, captures in ((40, False), (30, True)):
+        dut._log.info("fd_q_floor %d with fd_q_frac 15 at Q of 24", floor)
+        await restart(bench, **dict(fields, fd_q_frac=15, fd_q_floor=floor))
+        start = bench.cycle
+        await bench.run([fd_word(bench, 0, 24) for _ in range(8 * window)])
+        history = bench.history[start:]
+        first = next((k for k, r in enumerate(history) if r["captured"] or r["slewing"]), None)
+        assert first is not None, f"floor {floor}: neither a capture nor a slew"
+        assert bool(history[first]["captured"]) == captures, f"floor {floor}: {history[first]}"
+    dut._log.info("Q fraction test and side run match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1139,33 +1159,35 @@ async def fd_restarts(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def capture_timeout_slew(dut):
-    """A capture without lock for capture_timeout windows restores the banks, slews half a UI against
-    freq, and the frequency detector restarts at gear 0 when the slew ends"""
+    """A capture without lock for capture_timeout windows restores the banks, slews fd_slew_cycles steps
+    against freq, and the frequency detector restarts at gear 0 when the slew ends"""
     bench = Bench(dut, 115)
     await bench.start()
     slews = set()
     signs = set()
-    for post, ki_shift in ((4, 4), (-4, 4), (0, 31)):
+    for post, ki_shift, steps_set in ((4, 4, 11), (-4, 4, 15), (0, 31, 0)):
+        bench.cfg["fd_slew_cycles"] = steps_set
+        stepping = max(steps_set, 1)
         await capture_acq(bench, capture_timeout=6, form_count=255, cdr_acq_ki_shift=ki_shift)
         start = bench.cycle
         captured = await wait_for(bench, "restore", lambda: outer_words(bench, 1, post, error=30)[0], 200)
         assert captured is not None, "no restore"
         restore = bench.cycle - 1
-        await bench.run(outer_words(bench, 40, 0))
+        await bench.run(outer_words(bench, 60, 0))
         history = bench.history
         assert not history[restore]["captured"] and all(h["captured"] for h in history[start:restore - 1])
 
-        # the slew request, sixteen steps and the wait, with freq still from the cycle after the request
+        # the slew request, the steps and the wait, with freq still from the cycle after the request
         slewing = [c for c in range(start, bench.cycle) if history[c]["slewing"]]
-        last = restore + CDR_SLEW_CYCLES + CDR_SLEW_WAIT
+        last = restore + stepping + CDR_SLEW_WAIT
         assert slewing == list(range(restore, last + 1)), f"slewing in {slewing}"
         freq = history[restore + 1]["freq"]
         assert all(history[c]["freq"] == freq for c in range(restore + 1, last + 2)), "freq moved in the slew"
 
-        # the phase moves by half a UI against freq on top of freq, then at freq through the wait
+        # the phase moves against freq on top of freq, then at freq through the wait
         slew = (-CDR_SLEW_STEP if freq >= 0 else CDR_SLEW_STEP) << PH_FRAC
         steps = [(history[c]["phase"] - history[c - 1]["phase"]) % (1 << PH_W) for c in range(restore + 3, last + 3)]
-        expected = [(freq + slew) % (1 << PH_W)] * CDR_SLEW_CYCLES + [freq % (1 << PH_W)] * CDR_SLEW_WAIT
+        expected = [(freq + slew) % (1 << PH_W)] * stepping + [freq % (1 << PH_W)] * CDR_SLEW_WAIT
         assert steps == expected, f"phase steps {steps}, freq {freq}"
         slews.add(slew)
         signs.add((freq > 0) - (freq < 0))
@@ -1174,7 +1196,7 @@ async def capture_timeout_slew(dut):
         ran = [history[c]["fd_running"] for c in range(restore + 1, last + 2)]
         assert not any(ran) and history[last + 2]["fd_running"], "detector during the slew"
         assert history[last + 2]["fd_gear"] == 0
-        dut._log.info("freq %d: slew of %d steps a cycle, slewing for %d cycles", freq, slew >> PH_FRAC, len(slewing))
+        dut._log.info("freq %d: %d steps of %d, slewing for %d cycles", freq, stepping, slew >> PH_FRAC, len(slewing))
 
     assert len(slews) == 2 and signs == {-1, 0, 1}, "the slew did not meet freq of both signs and 0"
     dut._log.info("a timeout of 0 never expires")
@@ -1212,11 +1234,12 @@ async def first_capture_fresh(dut):
     freq = bench.last["freq"]
     bench.cfg["cdr_tr_min"] = 15
     lost = bench.cycle - 1
-    await bench.run(outer_words(bench, 40, -2))
+    await bench.run(outer_words(bench, 100, -2))
     history = bench.history
     assert not history[lost + 1]["captured"] and history[lost + 2]["freq"] == freq, "freq moved at the loss"
     assert history[lost + 2]["fd_running"] and history[lost + 2]["fd_gear"] == 0, "no restart at gear 0"
-    assert len(capture_cycles(lost)) == 1 and not pulses(start), "a recapture raised first_capture"
+    assert len(capture_cycles(lost)) == 1 and not pulses(start), \
+        f"captures {capture_cycles(lost)}, first_capture {pulses(start)}, slewing {[c for c in range(lost, bench.cycle) if bench.history[c]['slewing']][:3]}"
 
     dut._log.info("lock again, a loss, then a relock timeout before the recapture")
     assert await wait_for(bench, "lock", lambda: quiet_words(bench, 1)[0], 400), "no lock"
@@ -1227,7 +1250,7 @@ async def first_capture_fresh(dut):
     assert await wait_for(bench, "restore", lambda: outer_words(bench, 1, -2)[0], 200), "no relock timeout"
     assert not loop.captured
     bench.cfg["fd_window"] = 0
-    await bench.run(outer_words(bench, 40, -2))
+    await bench.run(outer_words(bench, 100, -2))
     assert len(pulses(start)) == 1 and pulses(start) == capture_cycles(start), "no first_capture after the restore"
 
     dut._log.info("a new enable")
@@ -1278,7 +1301,7 @@ async def fd_closed_loop(dut):
                      loss_count=2, form_count=2, lock_min_words=32, lock_freq_thr=8192, lock_e_thr=24,
                      lock_e_max=0, capture_timeout=6, relock_timeout=8,
                      fd_m_shift=1, fd_last_gear=3, fd_window=3, fd_mean_shift=3, fd_shift=3, fd_gain=11,
-                     fd_hyst=256, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=10)
+                     fd_hyst=256, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=10, fd_q_floor=0)
     limit = 12000
 
     async def follow(channel, flag, what):
@@ -1652,7 +1675,8 @@ RANDOM_CFG = {
     "cdr_acq_ki_shift": (0, 12), "cdr_acq_kp_gain": (0, 7), "cdr_acq_kp_shift": (0, 7), "cdr_tr_min": (0, 40),
     "cdr_freq_limit": (20000, 200000), "fd_m_shift": (0, 7), "fd_last_gear": (0, 7), "fd_window": (0, 5),
     "fd_mean_shift": (0, 7), "fd_gain": (0, 31), "fd_shift": (0, 15), "fd_hyst": (0, 4096),
-    "fd_gear_turns": (0, 15), "fd_capture_count": (0, 15), "fd_q_frac": (0, 15), "form_count": (0, 3),
+    "fd_gear_turns": (0, 15), "fd_capture_count": (0, 15), "fd_q_frac": (0, 15), "fd_slew_cycles": (0, 15),
+    "fd_q_floor": (0, 255), "form_count": (0, 3),
     "capture_timeout": (0, 12), "relock_timeout": (0, 12), "lock_window": (0, 5),
     "lock_count": (0, 3), "loss_count": (0, 3), "lock_min_words": (0, 20),
     "lock_freq_thr": (0, 20000), "lock_e_thr": (0, 127), "lock_e_max": (0, 1000), "lock_clip_shift": (0, 20),
@@ -1672,7 +1696,7 @@ async def random_regression(dut):
     baseline = dict(cdr_enable=1, cdr_acq_enable=1, cdr_kp_shift=3, cdr_kp_gain=0, cdr_ki_shift=10,
                     cdr_acq_ki_shift=9, cdr_acq_kp_gain=0, cdr_tr_min=6, cdr_freq_limit=100000,
                     fd_m_shift=0, fd_last_gear=2, fd_window=1, fd_mean_shift=2, fd_gain=10, fd_shift=2,
-                    fd_hyst=128, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=8, form_count=2,
+                    fd_hyst=128, fd_gear_turns=2, fd_capture_count=2, fd_q_frac=8, fd_q_floor=0, form_count=2,
                     capture_timeout=3, relock_timeout=1, lock_window=4, lock_count=2,
                     loss_count=2, lock_min_words=6, lock_freq_thr=3000, lock_e_max=100, lock_clip_shift=12)
     modes = ("quiet", "pull", "noisy", "turn", "random", "quiet", "run", "idle", "turn", "pull", "noisy")

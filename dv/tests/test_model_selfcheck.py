@@ -901,8 +901,8 @@ def test_cdr_clip_blocks_lock_only():
 
 def test_cdr_capture_timeout_restore_and_slew():
     """A capture that does not reach lock is dropped with one-cycle restore and slew requests, the slew
-    steps for 16 cycles, holds for 20, and the frequency detector restarts after it."""
-    cfg = acq_cfg(capture_timeout=3, lock_e_max=10)
+    steps for fd_slew_cycles cycles, holds for 20, and the frequency detector restarts after it."""
+    cfg = acq_cfg(capture_timeout=3, lock_e_max=10, fd_slew_cycles=15)
     loop = disabled_loop(cfg)
     trace = []
     stepping = []
@@ -917,10 +917,10 @@ def test_cdr_capture_timeout_restore_and_slew():
     assert states[7][0] and states[18][0] and not states[19][0]
     assert not any(s[1] for s in states)
     assert restores[0] == 20 and slews[0] == 20
-    assert [index for index in range(20, 60) if stepping[index]] == list(range(20, 36))
-    assert not any(s[0] for s in states[19:57]), "captured during the slew"
-    assert states[64][0], "no capture after the slew"
-    assert [index for index, (events, _) in enumerate(trace) if events["first_capture"]][:2] == [8, 65]
+    assert [index for index in range(20, 60) if stepping[index]] == list(range(20, 35))
+    assert not any(s[0] for s in states[19:56]), "captured during the slew"
+    assert states[63][0], "no capture after the slew"
+    assert [index for index, (events, _) in enumerate(trace) if events["first_capture"]][:2] == [8, 64]
 
 
 def test_cdr_tracking_written_without_acquisition():
