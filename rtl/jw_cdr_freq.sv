@@ -20,6 +20,7 @@ module jw_cdr_freq
     input  logic        [           3:0] capture_count_i,
     input  logic        [           3:0] q_frac_i,
     input  logic                         ok_i,
+    input  logic                         mark_i,
     input  logic signed [      PD_W-1:0] pd_i,
     input  logic signed [      PD_W-1:0] q_i,
     output logic                         drive_valid_o,
@@ -39,7 +40,7 @@ module jw_cdr_freq
   localparam int NET_W = WINDOW_W + 1;
   localparam int RUN_W = 4;
   localparam int PEAK_TEST_W = PD_W + 6;
-  localparam int DRIVE_SUM_W = FD_PRODUCT_W + 1;
+  localparam int DRIVE_SUM_W = FD_PRODUCT_W + 2;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -57,8 +58,6 @@ module jw_cdr_freq
   typedef logic signed [PEAK_TEST_W-1:0] peak_test_t;
   typedef logic signed [DRIVE_SUM_W-1:0] drive_sum_t;
 
-  localparam mean_t MEAN_MAX = mean_t'(2 ** (PD_W - 1) - 1);
-  localparam mean_t MEAN_MIN = -mean_t'(2 ** (PD_W - 1));
   localparam centred_t SCALED_MAX = centred_t'(2 ** (FD_SCALED_W - 1) - 1);
   localparam drive_sum_t DRIVE_MAX = drive_sum_t'(2 ** (FREQ_W - 1) - 1);
 
@@ -96,10 +95,107 @@ module jw_cdr_freq
     product_t b;
   } products_t;
 
+  // Shift by explicit stages
+  // Every variable shift of the detector is built from fixed stages, so that synthesis cannot
+  // share its shifter with a loop filter shift that is never active in the same cycle. Such a
+  // shared shifter would join the drive path to the integrator path in one cycle.
+  function automatic acc_t shift_acc_right(input acc_t value, input logic [2:0] amount);
+    acc_t result;
+    result = value;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic acc_t shift_acc_left(input acc_t value, input logic [2:0] amount);
+    acc_t result;
+    result = value;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (amount[stage]) begin
+        result = result <<< (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic centred_t shift_centred_right(input centred_t value, input logic [3:0] amount);
+    centred_t result;
+    result = value;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic drive_sum_t shift_drive_right(input drive_sum_t value,
+                                                   input logic [4:0] amount);
+    drive_sum_t result;
+    result = value;
+    for (int stage = 0; stage < 5; stage++) begin
+      if (amount[stage]) begin
+        result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
   // Run only while acquiring and not slewing
   logic run;
 
   assign run = enable_i && acq_enable_i && !captured_i && !slewing_i;
+
+  // Keep a copy of the fields
+  // The copy is written in every cycle and compared with the fields, so that a write of any
+  // field restarts the detector. The copy is 0 after the reset, so the first cycle after it
+  // restarts the detector as well.
+  typedef struct packed {
+    logic [FD_SHIFT_W-1:0] m_shift;
+    logic [FD_GEAR_W-1:0]  last_gear;
+    logic [3:0]            window;
+    logic [2:0]            mean_shift;
+    logic [4:0]            gain;
+    logic [3:0]            shift;
+    logic [15:0]           hyst;
+    logic [3:0]            gear_turns;
+    logic [3:0]            capture_count;
+    logic [3:0]            q_frac;
+  } fields_t;
+
+  fields_t fields;
+  fields_t fields_q;
+
+  assign fields = '{
+          m_shift: m_shift_i,
+          last_gear: last_gear_i,
+          window: window_i,
+          mean_shift: mean_shift_i,
+          gain: gain_i,
+          shift: shift_i,
+          hyst: hyst_i,
+          gear_turns: gear_turns_i,
+          capture_count: capture_count_i,
+          q_frac: q_frac_i
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_q <= '0;
+    end else begin
+      fields_q <= fields;
+    end
+  end
+
+  // Restart on a stop, a swap mark or a field change
+  // A word that carries a tap or threshold mark restarts the detector and is not taken, so that
+  // the means and Qpeak never mix the scales of two banks.
+  logic restart;
+
+  assign restart = !run || mark_i || (fields != fields_q);
 
   // Register the input, F0
   logic  in_run_f0;
@@ -113,7 +209,7 @@ module jw_cdr_freq
       in_ok_f0  <= 1'b0;
       in_p_f0   <= '0;
       in_q_f0   <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       in_run_f0 <= 1'b0;
       in_ok_f0  <= 1'b0;
       in_p_f0   <= '0;
@@ -127,14 +223,18 @@ module jw_cdr_freq
   end
 
   // Accumulate the sub-window, F1
+  // The length is latched when a sub-window starts, so a gear step or a field write changes only
+  // the sub-windows that follow.
   gear_t gear_q;
   cycle_t cycle_q;
+  gs_t sub_gs_q;
   sum_t sum_p_q;
   sum_t sum_q_q;
   count_t n_ok_q;
   sub_window_t end_f1;
 
   logic [GS_W:0] gs_sum;
+  gs_t gs_start;
   gs_t gs;
   cycle_t cycle_last;
   sum_t sum_p_next;
@@ -143,8 +243,14 @@ module jw_cdr_freq
   logic sub_end;
 
   assign gs_sum = (GS_W + 1)'(m_shift_i) + (GS_W + 1)'(gear_q);
-  assign gs = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
-  assign cycle_last = ~(cycle_t'('1) << gs);
+  assign gs_start = (gs_sum > (GS_W + 1)'(FD_SHIFT_MAX)) ? gs_t'(FD_SHIFT_MAX) : gs_t'(gs_sum);
+  assign gs = (cycle_q == '0) ? gs_start : sub_gs_q;
+  always_comb begin
+    for (int bit_index = 0; bit_index < CYCLE_W; bit_index++) begin
+      cycle_last[bit_index] = bit_index < int'(gs);
+    end
+  end
+
   assign sum_p_next = sum_p_q + (in_ok_f0 ? sum_t'(in_p_f0) : '0);
   assign sum_q_next = sum_q_q + (in_ok_f0 ? sum_t'(in_q_f0) : '0);
   assign n_ok_next = n_ok_q + count_t'(in_ok_f0);
@@ -152,29 +258,33 @@ module jw_cdr_freq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '0;
-    end else if (!run) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '0;
+      cycle_q  <= '0;
+      sub_gs_q <= '0;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '0;
+    end else if (restart) begin
+      cycle_q  <= '0;
+      sub_gs_q <= '0;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '0;
     end else if (sub_end) begin
-      cycle_q <= '0;
-      sum_p_q <= '0;
-      sum_q_q <= '0;
-      n_ok_q  <= '0;
-      end_f1  <= '{valid: 1'b1, p: sum_p_next, q: sum_q_next, n: n_ok_next, gs: gs};
+      cycle_q  <= '0;
+      sub_gs_q <= gs;
+      sum_p_q  <= '0;
+      sum_q_q  <= '0;
+      n_ok_q   <= '0;
+      end_f1   <= '{valid: 1'b1, p: sum_p_next, q: sum_q_next, n: n_ok_next, gs: gs};
     end else begin
       if (in_run_f0) begin
-        cycle_q <= cycle_q + 1'b1;
-        sum_p_q <= sum_p_next;
-        sum_q_q <= sum_q_next;
-        n_ok_q  <= n_ok_next;
+        cycle_q  <= cycle_q + 1'b1;
+        sub_gs_q <= gs;
+        sum_p_q  <= sum_p_next;
+        sum_q_q  <= sum_q_next;
+        n_ok_q   <= n_ok_next;
       end
       end_f1.valid <= 1'b0;
     end
@@ -182,29 +292,18 @@ module jw_cdr_freq
 
   // Average and remove the running means, F2
   // The mean registers hold 2**fd_mean_shift times the mean, and a sub-window with fewer than
-  // half of its cycles informative is dropped here. The average and the mean are clamped to
-  // the range of P, because a sub-window that a step down of the gear shortened holds more words
-  // than its length, and a smaller fd_mean_shift written while the detector runs leaves the mean
-  // register above it.
-  function automatic mean_t clamp_mean(input acc_t value);
-    mean_t result;
-    result = mean_t'(value);
-    if (value > acc_t'(MEAN_MAX)) begin
-      result = MEAN_MAX;
-    end
-    if (value < acc_t'(MEAN_MIN)) begin
-      result = MEAN_MIN;
-    end
-    return result;
-  endfunction
-
+  // half of its cycles informative is dropped here and breaks the chain of vectors. The average
+  // of a sub-window of its latched length and the running mean stay within the range of P, so
+  // both are taken at PD_W bits.
   acc_t acc_p_q;
   acc_t acc_q_q;
   logic init_q;
   vector_t vector_f2;
 
   logic [COUNT_W:0] half_count;
+  logic [COUNT_W:0] sub_length;
   logic usable;
+  logic chain_break;
   mean_t average_p;
   mean_t average_q;
   mean_t mean_p;
@@ -212,21 +311,31 @@ module jw_cdr_freq
   centred_t centred_p;
   centred_t centred_q;
 
+  // The top bits of the wide values only repeat their sign.
+  /* verilator lint_off UNUSEDSIGNAL */
   sum_t average_p_wide;
   sum_t average_q_wide;
   acc_t mean_p_wide;
   acc_t mean_q_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign half_count = {end_f1.n, 1'b0};
-  assign usable = end_f1.valid && (half_count >= ((COUNT_W + 1)'(1) << end_f1.gs));
-  assign average_p_wide = end_f1.p >>> end_f1.gs;
-  assign average_q_wide = end_f1.q >>> end_f1.gs;
-  assign average_p = clamp_mean(acc_t'(average_p_wide));
-  assign average_q = clamp_mean(acc_t'(average_q_wide));
-  assign mean_p_wide = acc_p_q >>> mean_shift_i;
-  assign mean_q_wide = acc_q_q >>> mean_shift_i;
-  assign mean_p = clamp_mean(mean_p_wide);
-  assign mean_q = clamp_mean(mean_q_wide);
+  always_comb begin
+    for (int bit_index = 0; bit_index <= COUNT_W; bit_index++) begin
+      sub_length[bit_index] = bit_index == int'(end_f1.gs);
+    end
+  end
+
+  assign usable = end_f1.valid && (half_count >= sub_length);
+  assign chain_break = end_f1.valid && !usable;
+  assign average_p_wide = shift_acc_right(end_f1.p, end_f1.gs);
+  assign average_q_wide = shift_acc_right(end_f1.q, end_f1.gs);
+  assign average_p = average_p_wide[PD_W-1:0];
+  assign average_q = average_q_wide[PD_W-1:0];
+  assign mean_p_wide = shift_acc_right(acc_p_q, mean_shift_i);
+  assign mean_q_wide = shift_acc_right(acc_q_q, mean_shift_i);
+  assign mean_p = mean_p_wide[PD_W-1:0];
+  assign mean_q = mean_q_wide[PD_W-1:0];
   assign centred_p = centred_t'(average_p) - centred_t'(mean_p);
   assign centred_q = centred_t'(average_q) - centred_t'(mean_q);
 
@@ -236,19 +345,19 @@ module jw_cdr_freq
       acc_q_q   <= '0;
       init_q    <= 1'b0;
       vector_f2 <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       acc_p_q   <= '0;
       acc_q_q   <= '0;
       init_q    <= 1'b0;
       vector_f2 <= '0;
     end else if (usable && !init_q) begin
-      acc_p_q         <= acc_t'(average_p) <<< mean_shift_i;
-      acc_q_q         <= acc_t'(average_q) <<< mean_shift_i;
+      acc_p_q         <= shift_acc_left(acc_t'(average_p), mean_shift_i);
+      acc_q_q         <= shift_acc_left(acc_t'(average_q), mean_shift_i);
       init_q          <= 1'b1;
       vector_f2.valid <= 1'b0;
     end else if (usable) begin
-      acc_p_q   <= acc_p_q + acc_t'(average_p) - acc_t'(mean_p);
-      acc_q_q   <= acc_q_q + acc_t'(average_q) - acc_t'(mean_q);
+      acc_p_q   <= acc_p_q + acc_t'(centred_p);
+      acc_q_q   <= acc_q_q + acc_t'(centred_q);
       vector_f2 <= '{valid: 1'b1, pc: centred_p, qc: centred_q, qa: average_q, mq: mean_q};
     end else begin
       vector_f2.valid <= 1'b0;
@@ -273,12 +382,12 @@ module jw_cdr_freq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scaled_f3 <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       scaled_f3 <= '0;
     end else begin
       scaled_f3.valid <= vector_f2.valid;
-      scaled_f3.ps    <= saturate_scaled(vector_f2.pc >>> shift_i);
-      scaled_f3.qs    <= saturate_scaled(vector_f2.qc >>> shift_i);
+      scaled_f3.ps    <= saturate_scaled(shift_centred_right(vector_f2.pc, shift_i));
+      scaled_f3.qs    <= saturate_scaled(shift_centred_right(vector_f2.qc, shift_i));
       scaled_f3.qa    <= vector_f2.qa;
       scaled_f3.mq    <= vector_f2.mq;
     end
@@ -333,6 +442,7 @@ module jw_cdr_freq
 
   // Decide at the window end
   window_t window_next;
+  window_t window_length;
   logic window_end;
   net_t net_size;
   logic gear_top;
@@ -348,13 +458,27 @@ module jw_cdr_freq
   logic [RUN_W:0] capture_need;
 
   assign window_next = window_count_q + 1'b1;
-  assign window_end = step && (window_next >= (window_t'(1) << window_i));
+  always_comb begin
+    for (int bit_index = 0; bit_index < WINDOW_W; bit_index++) begin
+      window_length[bit_index] = bit_index == int'(window_i);
+    end
+  end
+
+  assign window_end = step && (window_next >= window_length);
   assign net_size = net_next[NET_W-1] ? -net_next : net_next;
   assign gear_top = gear_q == last_gear_i;
   assign fast = double_next;
   assign slow = (net_size <= net_t'(gear_turns_i)) && !double_next;
   assign cursor_test = peak_test_t'(scaled_f3.mq) <<< 4;
-  assign peak_test = peak_test_t'(peak_q) * peak_test_t'({1'b0, q_frac_i});
+  always_comb begin
+    peak_test = '0;
+    for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      if (q_frac_i[bit_index]) begin
+        peak_test = peak_test + (peak_test_t'(peak_q) <<< bit_index);
+      end
+    end
+  end
+
   assign cursor_ok = cursor_test >= peak_test;
   assign pass = gear_top && (net_size < net_t'(4)) && !double_next && cursor_ok;
   assign gear_down = fast && (gear_q != '0);
@@ -377,7 +501,7 @@ module jw_cdr_freq
       gear_q         <= '0;
       capture_run_q  <= '0;
       capture_q      <= 1'b0;
-    end else if (!run) begin
+    end else if (restart) begin
       prev_p_q       <= '0;
       prev_q_q       <= '0;
       have_prev_q    <= 1'b0;
@@ -411,6 +535,9 @@ module jw_cdr_freq
         sign_p_q <= sign_p_next;
         sign_q_q <= sign_q_next;
       end
+      if (chain_break) begin
+        have_prev_q <= 1'b0;
+      end
       if (window_end) begin
         net_q <= '0;
         double_q <= 1'b0;
@@ -442,9 +569,14 @@ module jw_cdr_freq
   drive_sum_t shifted;
   logic signed [FREQ_W-1:0] drive;
 
-  assign round_term = (gain_i == '0) ? '0 : (drive_sum_t'(1) <<< (gain_i - 1'b1)) - 1'b1;
+  always_comb begin
+    for (int bit_index = 0; bit_index < DRIVE_SUM_W; bit_index++) begin
+      round_term[bit_index] = bit_index + 1 < int'(gain_i);
+    end
+  end
+
   assign negated = drive_sum_t'(products_f4.b) - drive_sum_t'(products_f4.a) + round_term;
-  assign shifted = negated >>> gain_i;
+  assign shifted = shift_drive_right(negated, gain_i);
   assign drive = (shifted > DRIVE_MAX) ? FREQ_W'(DRIVE_MAX) :
       (shifted < -DRIVE_MAX) ? FREQ_W'(-DRIVE_MAX) : FREQ_W'(shifted);
 
@@ -452,7 +584,7 @@ module jw_cdr_freq
     if (!rst_n) begin
       drive_valid_o <= 1'b0;
       drive_o       <= '0;
-    end else if (!run) begin
+    end else if (restart) begin
       drive_valid_o <= 1'b0;
       drive_o       <= '0;
     end else begin
