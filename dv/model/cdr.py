@@ -18,7 +18,6 @@ CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
-FD_PD_MAX = (1 << (PKG["PD_W"] - 1)) - 1
 FD_CRUN_MAX = 15
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
@@ -38,11 +37,6 @@ def rsh(value, shift):
 
 def clamp(value, limit):
     return min(max(value, -limit), limit)
-
-
-def sat_pd(value):
-    """Clamp to the PD_W range of P."""
-    return min(max(value, -FD_PD_MAX - 1), FD_PD_MAX)
 
 
 def normalize(s_sum, ntr):
@@ -227,7 +221,7 @@ class FreqDetector:
         if self.end is not None:
             end_p, end_q, end_n, gs = self.end
             if 2 * end_n >= 1 << gs:
-                self.f2_means(sat_pd(end_p >> gs), sat_pd(end_q >> gs), cfg["fd_mean_shift"])
+                self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
             else:
                 self.have_prev = False
                 self.dropped += 1
@@ -261,8 +255,8 @@ class FreqDetector:
             self.acc_q = qa << ms
             self.init = True
             return
-        mp = sat_pd(self.acc_p >> ms)
-        mq = sat_pd(self.acc_q >> ms)
+        mp = self.acc_p >> ms
+        mq = self.acc_q >> ms
         pc = pa - mp
         qc = qa - mq
         self.acc_p += pc
@@ -379,14 +373,9 @@ class CdrLoop:
         return self.phase >> PH_FRAC
 
     @property
-    def slew_request(self):
-        """The slew pulse of the lock detector or the side pulse of the frequency detector."""
-        return self.slew or self.fd.side
-
-    @property
     def slewing(self):
         """The slew request or its counter, which keep the frequency detector stopped."""
-        return self.slew_request or self.slew_count > 0
+        return self.slew or self.slew_count > 0
 
     @property
     def slew_stepping(self):
@@ -449,7 +438,7 @@ class CdrLoop:
         before, lock_lost, restore, slew and first_capture.
         """
         events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore,
-                  "slew": self.slew_request, "first_capture": self.first_capture}
+                  "slew": self.slew, "first_capture": self.first_capture}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
         run = self.fd_run(cfg)
         self.lock_lost = False
@@ -469,12 +458,14 @@ class CdrLoop:
             return events
 
         # frequency detector on this cycle's word, with captured and slewing as registered
-        capture = self.fd.capture
+        capture, side = self.fd.capture, self.fd.side
         self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg, mark)
 
         # lock detector on the terms registered last cycle, with the flags before this update; a
-        # restore request wins over a capture
+        # restore request wins over a capture, and a side pulse requests a slew alone
+        side = side and bool(cfg["cdr_acq_enable"]) and not self.captured
         self.detect(cfg, capture and not events["restore"])
+        self.slew = self.slew or side
         if not cfg["cdr_acq_enable"] and not self.tracking:
             self.tracking = True
             self.capture_run = 0
