@@ -53,10 +53,10 @@ REDUCED_AMPLITUDE = 7.0
 
 # A 16-lane cold eye decides too few outer symbols for the frequency detector, so the acquisition
 # cases at 16 lanes start on designed taps with the adaptation off, because the main-cursor anchor
-# would pull the designed taps off their eye. The detector's averages are shifted 2 bits less and the
-# acquisition gains raised by 4 for the smaller sums of a 16-lane word.
+# would pull the designed taps off their eye. The detector's averages are shifted 2 bits less, the
+# acquisition gains raised by 4 and the Q floor set to an eighth, for the smaller sums of a 16-lane word.
 ACQUIRE_16 = dict(fd_shift=cdr_defaults()["fd_shift"] - 2, acq_kp_gain=2,
-                  acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2)
+                  acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3)
 DESIGN_16_SNR = 26.0
 
 
@@ -792,7 +792,7 @@ async def run_watched(env, cycles, label, every=16):
 async def exact_acquisition(dut):
     """Frequency acquisition, capture, form change, lock, loss, the relock restore, and forced captures
     dropped with their slews, bit-exact against the model."""
-    env = await cold_start(dut, 180, model=True, taps=designed_taps(), adapt=False, phase0_ui=0.6, ppm=-100.0,
+    env = await cold_start(dut, 180, model=True, taps=designed_taps(), adapt=False, phase0_ui=0.3, ppm=-150.0,
                            amplitude=TESTBENCH_CTLE_AMPLITUDE, snr_db=DESIGN_16_SNR,
                            cdr=dict(ACQUIRE_16, lock_window=5, lock_count=2, loss_count=2, form_count=4,
                                     capture_timeout=24, relock_timeout=8, lock_min_words=16,
@@ -800,7 +800,7 @@ async def exact_acquisition(dut):
     await env.write(IRQ_ENABLE, 0x3)
 
     # acquisition as it comes, then thresholds that fail every window, then forced captures
-    await run_watched(env, 4000, "exact acquisition")
+    await run_watched(env, 5000, "exact acquisition")
     await env.write(0x424, 0)
     await env.write(0x42C, 0)
     await run_watched(env, 3000, "exact, closed thresholds")
