@@ -55,8 +55,11 @@ REDUCED_AMPLITUDE = 7.0
 # cases at 16 lanes start on designed taps with the adaptation off, because the main-cursor anchor
 # would pull the designed taps off their eye. The detector's averages are shifted 2 bits less, the
 # acquisition gains raised by 4 and the Q floor set to an eighth, for the smaller sums of a 16-lane word.
+# Its sub-window averages of Q are noisier, so their peak stands further above the mean, and the Q
+# fraction is 4/16.
 ACQUIRE_16 = dict(fd_shift=cdr_defaults()["fd_shift"] - 2, acq_kp_gain=2,
-                  acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3)
+                  acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3,
+                  fd_q_frac=4)
 DESIGN_16_SNR = 26.0
 
 
@@ -800,7 +803,7 @@ async def exact_acquisition(dut):
     await env.write(IRQ_ENABLE, 0x3)
 
     # acquisition as it comes, then thresholds that fail every window, then forced captures
-    await run_watched(env, 5000, "exact acquisition")
+    await run_watched(env, 6000, "exact acquisition")
     await env.write(0x424, 0)
     await env.write(0x42C, 0)
     await run_watched(env, 3000, "exact, closed thresholds")

@@ -37,9 +37,11 @@ FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 # acquisition form has about a quarter of its 144-lane gain. The lock cases raise both acquisition
 # gains by 4 and shift the frequency detector's averages 2 bits less, so that its scaled pair, its
 # hysteresis and its drive are those of the full build, and set its Q floor to an eighth, the ratio of
-# the cursor sums of the two builds.
+# the cursor sums of the two builds. The 16-lane sub-window averages of Q are noisier, so their peak
+# stands further above the mean, and the Q fraction is 4/16.
 ACQUIRE_16 = dict(acq_kp_gain=2, acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2,
-                  fd_shift=cdr_defaults()["fd_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3)
+                  fd_shift=cdr_defaults()["fd_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3,
+                  fd_q_frac=4)
 
 
 def channel_config(seed, **extra):
