@@ -56,10 +56,11 @@ REDUCED_AMPLITUDE = 7.0
 # would pull the designed taps off their eye. The detector's averages are shifted 2 bits less, the
 # acquisition gains raised by 4 and the Q floor set to an eighth, for the smaller sums of a 16-lane word.
 # Its sub-window averages of Q are noisier, so their peak stands further above the mean, and the Q
-# fraction is 4/16.
+# fraction is 4/16. A beat turns 9 times slower per cycle than at 144 lanes, so the detector stops at
+# gear 3 with windows of 8 vectors and captures after 2 of them.
 ACQUIRE_16 = dict(fd_shift=cdr_defaults()["fd_shift"] - 2, acq_kp_gain=2,
                   acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3,
-                  fd_q_frac=4)
+                  fd_q_frac=4, fd_last_gear=3, fd_window=3, fd_capture_count=2)
 DESIGN_16_SNR = 26.0
 
 
@@ -803,7 +804,7 @@ async def exact_acquisition(dut):
     await env.write(IRQ_ENABLE, 0x3)
 
     # acquisition as it comes, then thresholds that fail every window, then forced captures
-    await run_watched(env, 6000, "exact acquisition")
+    await run_watched(env, 3000, "exact acquisition")
     await env.write(0x424, 0)
     await env.write(0x42C, 0)
     await run_watched(env, 3000, "exact, closed thresholds")

@@ -38,10 +38,11 @@ FREQ_PER_PPM = (1 << 16) * 128 * N_LANES * 1e-6
 # gains by 4 and shift the frequency detector's averages 2 bits less, so that its scaled pair, its
 # hysteresis and its drive are those of the full build, and set its Q floor to an eighth, the ratio of
 # the cursor sums of the two builds. The 16-lane sub-window averages of Q are noisier, so their peak
-# stands further above the mean, and the Q fraction is 4/16.
+# stands further above the mean, and the Q fraction is 4/16. A beat turns 9 times slower per cycle than
+# at 144 lanes, so the detector stops at gear 3 with windows of 8 vectors and captures after 2 of them.
 ACQUIRE_16 = dict(acq_kp_gain=2, acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2,
                   fd_shift=cdr_defaults()["fd_shift"] - 2, fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3,
-                  fd_q_frac=4)
+                  fd_q_frac=4, fd_last_gear=3, fd_window=3, fd_capture_count=2)
 
 
 def channel_config(seed, **extra):
