@@ -9,66 +9,63 @@ from dataclasses import dataclass
 import numpy as np
 
 from model import cdr_sweep
-from model.cdr import rsh
-from model.cdr_sweep import (ADC_MEAN, GUARD, N_LANES, PROFILES, STEPS_PER_UI, Stimulus, adapted_receiver,
-                             cold_receiver, decide, equalize, profile_named, register_receiver)
+from model.cdr import FD_CROSS_W, CdrLoop, FreqDetector, wrap
+from model.cdr_sweep import (ADC_MEAN, GUARD, N_LANES, PROFILES, STATES, STEPS_PER_UI, Stimulus,
+                             adapted_receiver, cold_receiver, decide, equalize, profile_named,
+                             register_receiver, wrap_step)
 from model.channel import ADC_MAX, ADC_MIN
-from model.fixed import CDR_NORM_MSB_MIN, FREQ_W
+from model.fixed import CDR_NORM_MSB_MIN
+from model.regs import RegisterFile
 
-# Rotation of the sampling phase per cycle at 1 ppm, in steps
+# Rotation of the sampling phase per cycle at 1 ppm, in steps, and freq units per ppm
 STEPS_PER_PPM = N_LANES * STEPS_PER_UI * 1e-6
 FREQ_ONE = 1 << 16
 FREQ_PER_PPM = FREQ_ONE * STEPS_PER_PPM
-DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
-STEP_MAX = 6 * FREQ_ONE
 TABLE_SYMBOLS = 1 << 18
 STEPS = np.arange(-STEPS_PER_UI // 2, STEPS_PER_UI // 2)
 
-# Loop delay from a sample to the first sample it moves (16 in the block, 2 in the testbench)
+# Loop delay from a sample to the first sample that its update moves (16 in the block, 2 in the testbench)
 LOOP_DELAY = 18
-# Cycles from the P of a word reaching the loop to its sub-window's drive in the integrator
-FD_LAT = 6
 
-# Half-UI slew after a dropped capture
-SLEW_CYCLES = 16
-SLEW_STEP = 4
-
-# Register fields of the frequency detector and the acquisition loop
-FD_FIELDS = {
+# Reset values that this analysis sets
+FD_RESET = {
     "fd_m_shift": 1,
     "fd_last_gear": 4,
     "fd_window": 4,
     "fd_mean_shift": 3,
     "fd_shift": 4,
-    "fd_gain": 12,
-    "fd_hyst": 256,
+    "fd_gain": 9,
+    "fd_hyst": 384,
     "fd_gear_turns": 4,
     "fd_capture_count": 3,
-    "fd_q_frac": 12,
+    "fd_q_frac": 6,
 }
-LOOP_FIELDS = {
-    "cdr_acq_kp_gain": 0,
-    "cdr_acq_kp_shift": 0,
-    "cdr_acq_ki_shift": 7,
-    "cdr_freq_limit": 0x042000,
-}
+GAIN_RESET = {"cdr_acq_kp_gain": 0, "cdr_acq_kp_shift": 0, "cdr_acq_ki_shift": 7}
+CAPTURE_TIMEOUT = 32
+
+# Frequency errors of the detector curves, to the largest one after a step between the limits
+CURVE_PPM = tuple(sorted(set(range(-450, 451, 25)) | {-10, -5, 5, 10}))
+GEARS = range(FD_RESET["fd_last_gear"] + 1)
+
+# A captured loop holds when its phase moves by less than this over the second half of the settling
+HELD_UI = 0.25
 
 
-STUDY_KNOBS = ("hyst_by_gear", "q_extra", "qpeak_gear", "q_floor", "side_slew")
+def analysis_cfg(**changes):
+    """Return the configuration of an acquisition from cold at the reset values of this analysis.
 
-
-def settings(**changes):
-    """Return the frequency detector and loop fields with some of them changed."""
-    cfg = dict(FD_FIELDS, **LOOP_FIELDS)
+    The detector runs on the acquisition form only, so the error count never passes and the
+    capture timeout is off unless a change sets it.
+    """
+    cfg = RegisterFile().cfg()
+    cfg.update(FD_RESET)
+    cfg.update(GAIN_RESET)
+    cfg.update({"cdr_enable": 1, "cdr_acq_enable": 1, "capture_timeout": 0, "relock_timeout": 0})
     for name, value in changes.items():
-        if name not in cfg and name not in STUDY_KNOBS:
+        if name not in cfg:
             raise KeyError(name)
         cfg[name] = value
     return cfg
-
-
-def sat16(value):
-    return min(max(value, -32767), 32767)
 
 
 def normalize_words(total, count):
@@ -81,8 +78,8 @@ class WordTable:
     """Per-word P, Q and outer count of the acquisition form at every step, for one profile and state.
 
     Every step samples the same symbol and noise records with one analog gain, the one that holds
-    the mean |x| at the AGC target over the whole UI, because the AGC settles long before the loop
-    rotates. The adapted state is the receiver fitted at the cold zero on the register grids and held
+    the mean |x| at the AGC target over the whole UI, because the AGC settles before the loop
+    rotates. A pair next to a full-scale sample does not count, as in the detector. The adapted state is the receiver fitted at the cold zero on the register grids and held
     over the phase, as the taps, levels and alpha hold while capture is clear.
     """
 
@@ -105,10 +102,14 @@ class WordTable:
         self.fill(receiver)
         if state == "adapted":
             # fit at the cold zero with the per-phase gain of the sweeps, then hold it
-            stimulus.last = (None, None)
             receiver = register_receiver(adapted_receiver(stimulus, int(round(self.zero))))
             self.fill(receiver)
         self.receiver = receiver
+        self.x = None
+
+    @property
+    def name(self):
+        return f"{self.profile.name}, {self.state}"
 
     def fill(self, receiver):
         levels = np.asarray(receiver.levels, dtype=float)
@@ -123,7 +124,12 @@ class WordTable:
         y = equalize(x.astype(float), receiver.taps)
         d = decide(y, levels, receiver.alpha)
         level = np.round(levels[d]).astype(np.int64)
-        outer = ((d[1:] == 3) & (d[:-1] == 0)) | ((d[1:] == 0) & (d[:-1] == 3))
+
+        # leave out the pairs next to a full-scale sample, as the saturation marks do
+        full = (x <= 2 * ADC_MIN) | (x >= 2 * ADC_MAX)
+        marked = full | np.concatenate([[False], full[:-1]]) | np.concatenate([full[1:], [False]])
+        kept = ~marked[1:] & ~marked[:-1]
+        outer = kept & (((d[1:] == 3) & (d[:-1] == 0)) | ((d[1:] == 0) & (d[:-1] == 3)))
         term = np.where(outer, x[1:] * level[:-1] - x[:-1] * level[1:], 0)
         cursor = np.where(outer, x[1:] * level[1:], 0)
         words = (len(x) - 1 - 2 * GUARD) // N_LANES
@@ -141,7 +147,7 @@ class WordTable:
         return min(found, key=abs)
 
     def stable_zeros(self):
-        """Return every stable zero of the mean P over the UI, with the mean Q there."""
+        """Return every stable zero of the mean P over the UI, in steps from the main zero, with the mean Q there."""
         mean_p = self.p.mean(axis=1)
         mean_q = self.q.mean(axis=1)
         found = []
@@ -149,12 +155,18 @@ class WordTable:
             following = (k + 1) % len(STEPS)
             if mean_p[k] > 0 >= mean_p[following]:
                 frac = mean_p[k] / (mean_p[k] - mean_p[following])
-                found.append((float(cdr_sweep.wrap_step(STEPS[k] + frac)),
+                step = STEPS[k] + frac
+                found.append((float(wrap_step(step - self.zero)),
                               float(mean_q[k] + frac * (mean_q[following] - mean_q[k]))))
-        return found
+        return sorted(found, key=lambda zero: abs(zero[0]))
 
-    def sample(self, phase, rng, count=None):
-        """Return P, Q and the informative flag of words at phases in steps from the pulse peak.
+    def curve(self):
+        """Return the mean P and Q over the UI and their mean standard deviation per word."""
+        return {"p": self.p.mean(axis=1), "q": self.q.mean(axis=1), "p_std": float(self.p.std(axis=1).mean()),
+                "q_std": float(self.q.std(axis=1).mean()), "q_mean": float(self.q.mean())}
+
+    def sample(self, phase, rng):
+        """Return P, Q and the outer count of words at phases in steps from the pulse peak.
 
         A phase between two steps takes either step at random with the weight of its distance, and
         every word is drawn at random from the record, so each carries the data and noise of one word.
@@ -162,315 +174,335 @@ class WordTable:
         phase = np.atleast_1d(np.asarray(phase, dtype=float))
         index = (np.floor(phase + rng.random(len(phase))).astype(np.int64) + STEPS_PER_UI // 2) % STEPS_PER_UI
         pick = rng.integers(0, self.p.shape[1], len(phase))
-        return self.p[index, pick], self.q[index, pick], self.count[index, pick] > 0
+        return self.p[index, pick], self.q[index, pick], self.count[index, pick]
 
 
-class FreqDetector:
-    """Integer frequency detector with its pipeline, one call per cycle.
+def rotate(table, ppm, vectors, cfg, gear, rng, phase=None):
+    """Run the detector at one gear on a phase that turns at a fixed frequency error.
 
-    cycle() takes the loop's word of this cycle (the P and Q in the detector output register, and the
-    informative flag) with run, and returns the drive register (None when its valid bit is clear) and
-    the capture pulse as they are registered at the end of the cycle. Every register is 0 after a
-    cycle with run clear.
+    A positive error moves the sampling point later, as a code ahead of the channel does. The gear
+    is held by making it the last one. Returns the cross product F of every vector and the windows
+    as the detector's trace records them.
     """
-
-    def __init__(self, cfg, fixed_gear=None):
-        self.cfg = cfg
-        self.fixed_gear = fixed_gear
-        self.restart()
-        self.trace = None
-
-    def restart(self):
-        self.gear = 0 if self.fixed_gear is None else self.fixed_gear
-        self.in_run = self.in_ok = False
-        self.in_p = self.in_q = 0
-        self.cyc = self.sum_p = self.sum_q = self.n_ok = 0
-        self.end = None
-        self.init = False
-        self.acc_p = self.acc_q = 0
-        self.vector = None
-        self.scaled = None
-        self.have_prev = False
-        self.pp = self.pq = 0
-        self.have_quad = False
-        self.sp = self.sq = 0
-        self.net = 0
-        self.double = False
-        self.wcount = 0
-        self.crun = 0
-        self.srun = 0
-        self.slew = False
-        self.q_peak = self.cfg.get("q_floor", 0)
-        self.prod = None
-        self.drive = None
-        self.capture = False
-
-    def shift_of(self, gear):
-        return min(self.cfg["fd_m_shift"] + gear, 7)
-
-    def cycle(self, run, ok, p, q):
-        if not run:
-            self.restart()
-            return None, False, False
-        cfg = self.cfg
-        gear = self.gear
-
-        # F5 drive from the products
-        drive = None
-        if self.prod is not None:
-            f = self.prod[0] - self.prod[1]
-            drive = min(max(-rsh(f, cfg["fd_gain"]), -DRIVE_MAX), DRIVE_MAX)
-            if self.trace is not None:
-                self.trace.append(("f", f, gear))
-
-        # F4 products, quadrant and window
-        prod = None
-        capture = False
-        self.slew = False
-        if self.scaled is not None:
-            ps, qs, qa, mq = self.scaled
-            if self.have_prev:
-                prod = (self.pp * qs, self.pq * ps)
-            counted = self.have_prev
-            self.pp, self.pq, self.have_prev = ps, qs, True
-            if not self.have_quad:
-                self.sp, self.sq, self.have_quad = int(ps < 0), int(qs < 0), True
-            else:
-                h = cfg["fd_hyst"]
-                if cfg.get("hyst_by_gear"):
-                    h <<= (cfg["fd_last_gear"] - gear + 1) >> 1
-                sp = 0 if ps > h else 1 if ps < -h else self.sp
-                sq = 0 if qs > h else 1 if qs < -h else self.sq
-                delta = (quadrant(sp, sq) - quadrant(self.sp, self.sq)) % 4
-                if delta == 1:
-                    self.net += 1
-                elif delta == 3:
-                    self.net -= 1
-                elif delta == 2:
-                    self.double = True
-                self.sp, self.sq = sp, sq
-            if gear >= cfg.get("qpeak_gear", 1):
-                self.q_peak = max(self.q_peak, qa)
-            if counted:
-                self.wcount += 1
-                if self.wcount >= 1 << cfg["fd_window"]:
-                    capture = self.decide(gear, mq)
-
-        # F3 scale
-        scaled = None
-        if self.vector is not None:
-            pc, qc, qa, mq = self.vector
-            scaled = (sat16(pc >> cfg["fd_shift"]), sat16(qc >> (cfg["fd_shift"] + cfg.get("q_extra", 0))), qa, mq)
-
-        # F2 average and remove the means
-        vector = None
-        if self.end is not None:
-            sp_, sq_, n, gs = self.end
-            if n >= 1 << (gs - 1):
-                pa, qa = sp_ >> gs, sq_ >> gs
-                ms = cfg["fd_mean_shift"]
-                if not self.init:
-                    self.acc_p, self.acc_q, self.init = pa << ms, qa << ms, True
-                else:
-                    mp, mq = self.acc_p >> ms, self.acc_q >> ms
-                    pc, qc = pa - mp, qa - mq
-                    self.acc_p += pc
-                    self.acc_q += qc
-                    vector = (pc, qc, qa, mq)
-
-        # F1 sub-window accumulation with the gear of this cycle
-        end = None
-        if self.in_run:
-            gs = self.shift_of(gear)
-            sp_ = self.sum_p + (self.in_p if self.in_ok else 0)
-            sq_ = self.sum_q + (self.in_q if self.in_ok else 0)
-            n = self.n_ok + int(self.in_ok)
-            if self.cyc >= (1 << gs) - 1:
-                end = (sp_, sq_, n, gs)
-                self.cyc = self.sum_p = self.sum_q = self.n_ok = 0
-            else:
-                self.cyc += 1
-                self.sum_p, self.sum_q, self.n_ok = sp_, sq_, n
-
-        # F0 input register
-        self.in_run, self.in_ok, self.in_p, self.in_q = True, bool(ok), int(p), int(q)
-        self.end, self.vector, self.scaled, self.prod = end, vector, scaled, prod
-        self.drive = drive
-        self.capture = capture
-        return drive, capture, self.slew
-
-    def decide(self, gear, mq):
-        """Judge a finished window: gear change, capture run and the capture pulse."""
-        cfg = self.cfg
-        last = cfg["fd_last_gear"]
-        fast = self.double
-        slow = abs(self.net) <= cfg["fd_gear_turns"] and not self.double
-        passed = gear == last and abs(self.net) < 4 and not self.double and \
-            16 * mq >= cfg["fd_q_frac"] * self.q_peak
-        new_gear = gear
-        if self.fixed_gear is None:
-            if fast and gear > 0:
-                new_gear = gear - 1
-            elif slow and gear < last:
-                new_gear = gear + 1
-        self.crun = self.crun + 1 if passed else 0
-        capture = passed and self.crun >= max(cfg["fd_capture_count"], 1)
-        side = gear == last and abs(self.net) < 4 and not self.double and not passed
-        self.srun = self.srun + 1 if side else 0
-        self.slew = bool(cfg.get("side_slew")) and self.srun >= max(cfg["fd_capture_count"], 1)
-        if self.trace is not None:
-            self.trace.append(("window", self.net, self.double, gear, new_gear, passed, mq, self.q_peak))
-        if new_gear != gear:
-            self.crun = 0
-            self.srun = 0
-        self.gear = new_gear
-        self.net = 0
-        self.double = False
-        self.wcount = 0
-        return capture
-
-
-def quadrant(sp, sq):
-    return (0, 3, 1, 2)[2 * sp + sq]
-
-
-def rotate(table, ppm, cycles, cfg, rng, gear=None, phase=None):
-    """Run the detector on a phase that rotates at a fixed frequency error; return its trace.
-
-    A positive error moves the sampling point later, as a code ahead of the channel does.
-    """
+    fixed = dict(cfg, fd_m_shift=cfg["fd_m_shift"] + gear, fd_last_gear=0)
+    cycles = (vectors + 4) << fixed["fd_m_shift"]
     start = rng.uniform(0, STEPS_PER_UI) if phase is None else phase
-    p, q, ok = table.sample(start + ppm * STEPS_PER_PPM * np.arange(cycles), rng)
-    detector = FreqDetector(cfg, fixed_gear=gear)
+    p, q, count = table.sample(start + ppm * STEPS_PER_PPM * np.arange(cycles), rng)
+    detector = FreqDetector()
     detector.trace = []
+    products = []
+    minimum = max(1, cfg["cdr_tr_min"] >> 4)
     for c in range(cycles):
-        detector.cycle(True, ok[c], p[c], q[c])
-    return detector.trace
+        ok = count[c] >= minimum
+        detector.step(True, ok, p[c] if ok else 0, q[c] if ok else 0, fixed)
+        if detector.prod is not None:
+            products.append(wrap(detector.prod[0] - detector.prod[1], FD_CROSS_W))
+    return np.asarray(products, dtype=float), detector.trace
+
+
+def curve_point(table, ppm, gear, cfg, vectors, seed):
+    """Return the mean and spread of F and the window shares at one gear and frequency error."""
+    rng = np.random.default_rng(seed)
+    products, windows = rotate(table, ppm, vectors, cfg, gear, rng)
+    windows = windows[1:]
+    turns = cfg["fd_gear_turns"]
+    return {"ppm": ppm, "gear": gear, "mean": float(products.mean()), "std": float(products.std()),
+            "vectors": len(products),
+            "slow": float(np.mean([abs(w["net"]) <= turns and not w["double"] for w in windows])),
+            "double": float(np.mean([w["double"] for w in windows])),
+            "no turn": float(np.mean([abs(w["net"]) < 4 and not w["double"] for w in windows]))}
+
+
+def gear_band(gear, cfg):
+    """Return the frequency errors in ppm that a gear is meant for.
+
+    A gear serves errors that turn the pair by a third of a radian to a quarter turn per sub-window.
+    It is entered from the gear below when that one sees fewer than fd_gear_turns quarter turns in a
+    window. The first gear takes every error from the start up to twice the frequency limit.
+    """
+    cycles = 1 << (cfg["fd_m_shift"] + gear)
+    low = STEPS_PER_UI / (6 * np.pi) / cycles / STEPS_PER_PPM
+    high = STEPS_PER_UI / 4 / cycles / STEPS_PER_PPM
+    if gear == 0:
+        high = max(high, 2 * cfg["cdr_freq_limit"] / FREQ_PER_PPM)
+    return low, high
 
 
 @dataclass
 class Start:
-    """One acquisition run of the integer loop: channel offset, starting phase and integrator."""
+    """One acquisition: channel offset, starting phase in steps from the main zero, and its record."""
 
     ppm: float
     phase: float
-    cycles: int = 6000
-    freq: int = 0
+    cycles: int = 9000
     settle: int = 2048
     seed: int = 1
 
 
 def acquire(table, start, cfg, trace=False):
-    """Run the acquisition loop with the frequency detector until a capture and settle after it.
+    """Run the model's loop, frequency detector and lock detector on the table until a capture settles.
 
-    The word of a cycle is drawn at the phase of the code against the channel, the loop update of that
-    cycle moves the sampling phase LOOP_DELAY cycles later, and the detector's drive enters the
-    integrator and its capture pulse sets captured with the pipeline delays of the block. After the
-    capture the integral term of P drives the integrator. Returns the capture cycle, the true frequency
-    error there in ppm, and the slip of the sampling phase over the last half of the settling time.
+    The word of a cycle is drawn at the phase of the code against the channel, and the increment that
+    the loop registers in a cycle moves the sampling phase LOOP_DELAY cycles later. The error count
+    of every word is above the lock limit, as on a cold eye, so the detector stays in the acquisition
+    form. Returns the first capture (cycle, true frequency error in ppm, phase from the main zero),
+    the slews and the drops, and for a capture that has settled the phase slip over the second half of
+    the settling time and the phase where it settled.
     """
     rng = np.random.default_rng(start.seed)
-    limit = cfg["cdr_freq_limit"]
-    drift = start.ppm * STEPS_PER_PPM
-    detector = FreqDetector(cfg)
+    loop = CdrLoop()
     if trace:
-        detector.trace = []
-    freq = start.freq
+        loop.fd.trace = []
+    drift = start.ppm * STEPS_PER_PPM
+    ne_word = cfg["lock_e_max"] + 1
+    minimum = max(1, cfg["cdr_tr_min"] >> 4)
     accumulator = 0.0
     pending = [0] * (LOOP_DELAY - 1)
-    drive = None
-    pulse = False
-    slew_pulse = False
-    slewing = 0
-    slews = []
-    captured = None
-    phases = []
-    freqs = []
+    phase0 = table.zero + start.phase
     dither = rng.random(start.cycles)
     pick = rng.integers(0, table.p.shape[1], start.cycles)
     half = STEPS_PER_UI // 2
+    captures, drops, slews = [], [], []
+    phases = np.empty(start.cycles)
+    freqs = np.empty(start.cycles)
+    captured = False
+    stop = start.cycles
     for cycle in range(start.cycles):
-        phase = accumulator / FREQ_ONE + start.phase + drift * cycle
+        phase = accumulator / FREQ_ONE + phase0 + drift * cycle
         index = (int(np.floor(phase + dither[cycle])) + half) % STEPS_PER_UI
         p = int(table.p[index, pick[cycle]])
         q = int(table.q[index, pick[cycle]])
-        ok = table.count[index, pick[cycle]] > 0
-        phases.append(phase)
-        freqs.append(freq)
+        count = int(table.count[index, pick[cycle]])
+        phases[cycle] = phase
+        freqs[cycle] = loop.freq
 
-        # loop update of the acquisition form
-        pd = p if ok else 0
-        if slewing:
-            prop = (-1 if freq >= 0 else 1) * SLEW_STEP * FREQ_ONE
-        else:
-            prop = rsh(pd << cfg["cdr_acq_kp_gain"], cfg["cdr_acq_kp_shift"])
-        inc = min(max(prop + freq, -STEP_MAX), STEP_MAX)
-        iterm = rsh(pd, cfg["cdr_acq_ki_shift"]) if ok and captured is not None and not slewing else 0
-        fterm = drive if drive is not None and not slewing else 0
-        freq = min(max(freq + iterm + fterm, -limit), limit)
-        pending.append(inc)
+        events = loop.filter(p, count, ne_word if count >= minimum else 0, True, cfg, False, q)
+        pending.append(loop.inc)
         accumulator += pending.pop(0)
+        if events["slew"]:
+            slews.append(cycle)
 
-        # frequency detector, then the capture and slew pulses seen in this cycle
-        drive, next_pulse, next_slew = detector.cycle(captured is None and not slewing, ok, p, q)
-        if slewing:
-            slewing -= 1
-        if slew_pulse:
-            slewing = SLEW_CYCLES
-            slews.append(cycle + 1)
-        slew_pulse = next_slew
-        if pulse and captured is None:
-            captured = {"cycle": cycle + 1, "error": start.ppm + freq / FREQ_PER_PPM,
-                        "phase": float(cdr_sweep.wrap_step(phase - table.zero)), "gear": detector.gear}
-        pulse = next_pulse
-        if captured is not None and cycle >= captured["cycle"] + start.settle:
+        # note the capture flag as it changes
+        if loop.captured != captured:
+            captured = loop.captured
+            error = start.ppm + loop.freq / FREQ_PER_PPM
+            (captures if captured else drops).append(
+                {"cycle": cycle + 1, "error": error, "phase": float(wrap_step(phase - table.zero)),
+                 "gear": loop.fd.gear})
+            if captured and len(captures) == 1:
+                stop = min(start.cycles, cycle + 1 + start.settle)
+        if cycle + 1 >= stop:
             break
-    result = {"captured": captured, "final_error": start.ppm + freq / FREQ_PER_PPM, "slews": slews}
-    if captured is not None and cycle >= captured["cycle"] + start.settle:
-        half_settle = start.settle // 2
-        result["slip"] = (phases[-1] - phases[-1 - half_settle]) / STEPS_PER_UI
-        result["held"] = abs(result["slip"]) < 0.25
-        result["settled_phase"] = float(cdr_sweep.wrap_step(np.mean(phases[-half_settle:]) - table.zero))
+    used = cycle + 1
+    result = {"ppm": start.ppm, "start": start.phase, "captures": captures, "drops": drops, "slews": slews,
+              "final_error": start.ppm + loop.freq / FREQ_PER_PPM, "cycles": used}
+    if captures and used >= captures[0]["cycle"] + start.settle:
+        window = start.settle // 2
+        result["slip"] = float((phases[used - 1] - phases[used - 1 - window]) / STEPS_PER_UI)
+        result["held"] = abs(result["slip"]) < HELD_UI
+        result["settled"] = float(wrap_step(np.mean(phases[used - window:used]) - table.zero))
     if trace:
-        result["trace"] = detector.trace
-        result["phases"] = np.asarray(phases)
-        result["freqs"] = np.asarray(freqs)
+        result["trace"] = loop.fd.trace
+        result["phases"] = phases[:used]
+        result["freqs"] = freqs[:used]
     return result
 
 
-def lock_in(table, ppm, phase, cfg, cycles=3000, seed=1, held=0):
-    """Run the captured loop (integral term of P on, no frequency detector) from a phase with the
-    integrator at 0 against a channel offset; return the phase slip in UI and whether it settled.
+def lock_in(table, ppm, phase, cfg, cycles=4000, held=0, seed=1):
+    """Run the captured loop of the acquisition form from a phase with the integrator at 0.
 
-    With held, the integral term stays off for that many cycles first, so the proportional term alone
-    holds the phase where it can, as it does when the frequency detector captures.
+    With held, the integral term is off for that many cycles first, so the proportional term alone
+    holds the phase where it can, as it does when the frequency detector captures. Returns the phase
+    slip in UI from the end of the held part, and that of the held part.
     """
     rng = np.random.default_rng(seed)
-    limit = cfg["cdr_freq_limit"]
+    loop = CdrLoop()
+    loop.captured = True
+    loop.fresh = False
+    holding = dict(cfg, cdr_acq_ki_shift=31)
     drift = ppm * STEPS_PER_PPM
-    freq = 0
+    ne_word = cfg["lock_e_max"] + 1
     accumulator = 0.0
     pending = [0] * (LOOP_DELAY - 1)
     dither = rng.random(cycles)
     pick = rng.integers(0, table.p.shape[1], cycles)
     half = STEPS_PER_UI // 2
-    phases = np.empty(cycles)
-    before = None
+    phase0 = table.zero + phase
+    first = phase0
     for cycle in range(cycles):
+        now = accumulator / FREQ_ONE + phase0 + drift * cycle
         if cycle == held:
-            before = accumulator / FREQ_ONE + phase + drift * cycle
-        phase_now = accumulator / FREQ_ONE + phase + drift * cycle
-        phases[cycle] = phase_now
-        index = (int(np.floor(phase_now + dither[cycle])) + half) % STEPS_PER_UI
+            first = now
+        index = (int(np.floor(now + dither[cycle])) + half) % STEPS_PER_UI
         p = int(table.p[index, pick[cycle]])
-        ok = table.count[index, pick[cycle]] > 0
-        pd = p if ok else 0
-        inc = min(max(rsh(pd << cfg["cdr_acq_kp_gain"], cfg["cdr_acq_kp_shift"]) + freq, -STEP_MAX), STEP_MAX)
-        if cycle >= held:
-            freq = min(max(freq + (rsh(pd, cfg["cdr_acq_ki_shift"]) if ok else 0), -limit), limit)
-        pending.append(inc)
+        count = int(table.count[index, pick[cycle]])
+        loop.filter(p, count, ne_word, True, holding if cycle < held else cfg, False, 0)
+        pending.append(loop.inc)
         accumulator += pending.pop(0)
-    quarter = cycles // 4
-    return {"slip": (phases[-1] - (phases[0] if before is None else before)) / STEPS_PER_UI,
-            "held_slip": None if before is None else (before - phases[0]) / STEPS_PER_UI,
-            "settled": abs(phases[-1] - phases[-1 - quarter]) / STEPS_PER_UI < 0.25}
+    return {"slip": float((now - first) / STEPS_PER_UI), "held_slip": float((first - phase0) / STEPS_PER_UI)}
+
+
+# --- studies over the states
+
+def build_table(arguments):
+    name, state, symbols = arguments
+    return WordTable(profile_named(name), state, symbols)
+
+
+def curves_study(arguments):
+    """Return the F curve of one table at every gear, with the gear range."""
+    table, gears, ppms, vectors, cfg = arguments
+    points = []
+    for gear in gears:
+        for ppm in ppms:
+            seed = 1000 * gear + ppm + 500
+            low, high = gear_band(gear, cfg)
+            points.append(dict(curve_point(table, ppm, gear, cfg, vectors, seed), low=low, range=high))
+    return {"table": table.name, "points": points}
+
+
+def starts_study(arguments):
+    """Return the acquisitions of one table from every phase at every offset."""
+    table, offsets, phases, cfg, cycles = arguments
+    runs = []
+    for ppm in offsets:
+        for k in range(phases):
+            start = Start(ppm, STEPS_PER_UI * k / phases, cycles=cycles, seed=7000 + 37 * k + int(ppm))
+            runs.append(acquire(table, start, cfg))
+    return {"table": table.name, "runs": runs}
+
+
+def lock_in_study(arguments):
+    """Return the lock-in edge of one table from every phase and from a phase held by the proportional term."""
+    table, cfg, phases = arguments
+    edges = {}
+    for label, held in (("any phase", 0), ("held phase", 1000)):
+        edge = {}
+        for sign in (1, -1):
+            good = 0
+            for ppm in range(5, 61, 5):
+                slips = [lock_in(table, sign * ppm, STEPS_PER_UI * k / phases, cfg, held=held, seed=k)["slip"]
+                         for k in range(phases)]
+                if max(abs(s) for s in slips) >= 1.0:
+                    break
+                good = ppm
+            edge["+" if sign > 0 else "-"] = good
+        edges[label] = edge
+    return {"table": table.name, "edges": edges}
+
+
+def loop_slope(points, gear):
+    """Return the slope of mean F per ppm at small errors of one gear, through the origin, from the
+    points within half the gear's range."""
+    near = [p for p in points if p["gear"] == gear and p["ppm"] != 0 and abs(p["ppm"]) <= p["range"] / 2]
+    if not near:
+        return 0.0
+    ppm = np.array([p["ppm"] for p in near], dtype=float)
+    mean = np.array([p["mean"] for p in near])
+    return float(np.dot(ppm, mean) / np.dot(ppm, ppm))
+
+
+def sign_failures(points, sigmas=3.0):
+    """Return the curve points whose mean F has the wrong sign.
+
+    Inside its gear's band a point fails unless its mean has the sign of the error by more than sigmas
+    standard errors. Below the band, where the pair turns too little per sub-window to resolve, it
+    fails only on a wrong sign by more than sigmas standard errors. Beyond the band the gear is not
+    used.
+    """
+    failed = []
+    for point in points:
+        if point["ppm"] == 0 or abs(point["ppm"]) > point["range"]:
+            continue
+        error = point["std"] / np.sqrt(max(point["vectors"], 1))
+        signed = np.sign(point["ppm"]) * point["mean"]
+        if abs(point["ppm"]) >= point["low"]:
+            if signed <= sigmas * error:
+                failed.append(point)
+        elif signed < -sigmas * error:
+            failed.append(point)
+    return failed
+
+
+def curve_report(result):
+    lines = [f"{result['table']}: mean F / spread in units of 1e6 per vector, and the share of windows without a "
+             f"full turn"]
+    by_gear = {}
+    for point in result["points"]:
+        by_gear.setdefault(point["gear"], []).append(point)
+    for gear, points in by_gear.items():
+        cells = " ".join(f"{p['ppm']:+d}:{p['mean'] / 1e6:+.2f}/{p['std'] / 1e6:.2f}/{p['no turn']:.2f}"
+                         for p in points)
+        lines.append(f"  gear {gear} ({points[0]['low']:.0f} to {points[0]['range']:.0f} ppm) {cells}")
+    failed = sign_failures(result["points"])
+    lines.append(f"  sign of mean F inside the gear ranges: {'right' if not failed else 'WRONG at ' + str(len(failed))}")
+    return lines
+
+
+def start_report(result):
+    runs = result["runs"]
+    lines = [f"{result['table']}:"]
+    for ppm in sorted({r["ppm"] for r in runs}):
+        group = [r for r in runs if r["ppm"] == ppm]
+        first = [r["captures"][0] for r in group if r["captures"]]
+        held = [r for r in group if r.get("held")]
+        side = [r for r in group if "settled" in r and abs(r["settled"]) > 16]
+        errors = [c["error"] for c in first]
+        cycles = [c["cycle"] for c in first]
+        lines.append(f"  {ppm:+5.0f} ppm: {len(first)} of {len(group)} captured, {len(held)} held, "
+                     f"{len(side)} at a side zero, {sum(len(r['slews']) for r in group)} slews; capture at "
+                     f"{min(cycles, default=0)} to {max(cycles, default=0)} cycles, error "
+                     f"{min(errors, default=0):+.1f} to {max(errors, default=0):+.1f} ppm")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--symbols", type=int, default=TABLE_SYMBOLS, help="symbols per step of every table")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--profiles", nargs="*", default=[p.name for p in PROFILES])
+    parser.add_argument("--states", nargs="*", default=list(STATES))
+    parser.add_argument("--vectors", type=int, default=800, help="vectors per point of the F curves")
+    parser.add_argument("--phases", type=int, default=16, help="starting phases per offset")
+    parser.add_argument("--offsets", type=float, nargs="*", default=[-200.0, -100.0, 0.0, 100.0, 200.0])
+    parser.add_argument("--cycles", type=int, default=9000, help="cycles of every acquisition")
+    parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE", help="fields in place of the reset values")
+    parser.add_argument("--studies", nargs="*", default=["curves", "lockin", "starts"])
+    parser.add_argument("--json", help="file for the results")
+    args = parser.parse_args()
+    cfg = analysis_cfg(**{name: int(value, 0) for name, value in (item.split("=") for item in args.set)})
+    started = time.time()
+    print("fields: " + ", ".join(f"{k} {cfg[k]}" for k in list(FD_RESET) + list(GAIN_RESET)), flush=True)
+
+    with multiprocessing.Pool(args.jobs) as pool:
+        cases = [(name, state, args.symbols) for state in args.states for name in args.profiles]
+        tables = pool.map(build_table, cases)
+        print(f"built {len(tables)} word tables of {args.symbols} symbols per step ({time.time() - started:.0f} s)",
+              flush=True)
+        for table in tables:
+            zeros = ", ".join(f"{z:+.1f} (Q {q:.0f})" for z, q in table.stable_zeros())
+            print(f"{table.name}: main zero at step {table.zero:+.1f}, stable zeros from it {zeros}", flush=True)
+        results = {}
+        if "curves" in args.studies:
+            results["curves"] = []
+            for result in pool.imap(curves_study, [(t, GEARS, CURVE_PPM, args.vectors, cfg) for t in tables]):
+                results["curves"].append(result)
+                print("\n".join(curve_report(result)) + f"\n  ({time.time() - started:.0f} s)", flush=True)
+        if "lockin" in args.studies:
+            results["lockin"] = []
+            for result in pool.imap(lock_in_study, [(t, cfg, 8) for t in tables]):
+                results["lockin"].append(result)
+                print(f"{result['table']}: lock-in edge {result['edges']} ({time.time() - started:.0f} s)", flush=True)
+        if "starts" in args.studies:
+            results["starts"] = []
+            work = [(t, args.offsets, args.phases, cfg, args.cycles) for t in tables]
+            for result in pool.imap(starts_study, work):
+                results["starts"].append(result)
+                print("\n".join(start_report(result)) + f"\n  ({time.time() - started:.0f} s)", flush=True)
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump(results, handle)
+
+
+if __name__ == "__main__":
+    main()

@@ -16,6 +16,7 @@ FREQ_ONE = 1 << 16
 STEP_MAX = 6 * FREQ_ONE
 PHASE_MOD = 1 << 23
 MARGIN_MIN_DEG = 45.0
+PPM_STEPS = 144 * 128 * 1e-6
 JITTER_HZ = (0.25e6, 0.5e6, 1.0e6, 2.0e6, 4.0e6)
 
 
@@ -196,6 +197,70 @@ class LinearLoop:
         poly[delay] += self.kp
         poly[delay + 1] += self.ki - self.kp
         return bool(np.all(np.abs(np.roots(poly)) < 1.0))
+
+
+@dataclass
+class FrequencyLoop:
+    """Small-signal loop of the frequency detector at one gear, with the whole loop delay.
+
+    kf is the slope of the mean cross product F in units per ppm of frequency error, per vector, at
+    small errors. A vector ends every m = 2**shift cycles, and its drive, -F / 2**fd_gain in freq
+    units, enters the integrator fd_delay cycles after the P of the last word of its sub-window. An
+    integrator change moves the sampling phase after the whole phase-loop delay. The measurement of
+    a vector is the phase moved between the centres of two sub-windows, a triangle of 2m - 1 cycles,
+    and the drive once per vector counts as a hold of m cycles.
+    """
+
+    kf: float
+    shift: int
+    fd_gain: int
+    loop_delay: int = BLOCK_DELAY + CODE_DELAY
+    fd_delay: int = 6
+
+    @property
+    def cycles(self):
+        return 1 << self.shift
+
+    @property
+    def gain(self):
+        """Return the share of the frequency error that the drive removes per cycle."""
+        return self.kf / (FREQ_ONE * PPM_STEPS) / 2.0 ** self.fd_gain / self.cycles
+
+    def open_loop(self, freq_hz, clock_hz=CLOCK_HZ):
+        z = np.exp(2j * np.pi * np.asarray(freq_hz, dtype=float) / clock_hz)
+        box = sum(z ** -k for k in range(self.cycles)) / self.cycles
+        return self.gain * box ** 3 * z ** -(self.loop_delay + self.fd_delay) / (1 - 1 / z)
+
+    def margins(self, clock_hz=CLOCK_HZ):
+        """Return the crossover frequency in Hz and the phase margin in degrees."""
+        freqs = np.logspace(2, np.log10(clock_hz / 2.2), 8000)
+        loop = self.open_loop(freqs, clock_hz)
+        index = np.nonzero(np.abs(loop) < 1.0)[0][0]
+        phase = np.unwrap(np.angle(loop))
+        return freqs[index], float(180.0 + np.degrees(phase[index]))
+
+    def step(self, cycles=4000):
+        """Return the frequency error per cycle after a unit step, from the same model in the time domain."""
+        delay = self.loop_delay + self.fd_delay
+        error = np.ones(cycles)
+        freq = 0.0
+        rate = np.ones(cycles)
+        for t in range(cycles):
+            rate[t] = 1.0 + freq
+            if t % self.cycles == self.cycles - 1 and t >= delay + 2 * self.cycles:
+                # phase moved between the centres of the two sub-windows that end delay cycles ago
+                end = t - delay
+                moved = np.convolve(rate[end - 2 * self.cycles + 1: end + 1],
+                                    np.ones(self.cycles) / self.cycles, mode="valid")
+                freq -= self.gain * self.cycles * float(np.mean(moved))
+            error[t] = 1.0 + freq
+        return error
+
+    def settling(self, fraction=0.1, cycles=8000):
+        """Return the cycles after which the error of a step stays within a fraction of it, and the overshoot."""
+        error = self.step(cycles)
+        outside = np.nonzero(np.abs(error) > fraction)[0]
+        return (int(outside[-1]) + 1 if len(outside) else 0), float(max(0.0, -error.min()))
 
 
 def tracking_loop(kd, cfg=None, **delays):

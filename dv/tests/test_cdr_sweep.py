@@ -1,4 +1,4 @@
-"""Checks of the channel CTLE and the CDR detector sweeps"""
+"""Checks of the channel CTLE, the CDR detector sweeps and the frequency detector"""
 
 import functools
 import sys
@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import simrun  # noqa: E402
-from model import cdr_linear, cdr_sweep, floatrx  # noqa: E402
+from model import cdr_fd, cdr_linear, cdr_sweep, floatrx, regs  # noqa: E402
 from model.cdr_sweep import FORM_STEP_LIMIT  # noqa: E402
 from model.channel import (LONG_REACH_AMPLITUDE, LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE,  # noqa: E402
                            LONG_REACH_SHAPE, OPTICAL_CTLE_SHAPE, TESTBENCH_AMPLITUDE, TESTBENCH_CTLE_AMPLITUDE,
@@ -39,8 +39,6 @@ KNOWN_ZEROS = {
     ("tracking", "cold", "optical"): COLD_TRACKING,
 }
 KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
-KNOWN_SIDE_LOBES = {("cold", "testbench"): "the upward side lobe of the testbench cold state reaches -9,250 per "
-                                           "informative word, 1.51 times the drive of 6,144"}
 ACQUISITION_MARGIN = ("the acquisition form keeps 40.5 to 47.1 degrees at acq_kp_shift 0 and acq_ki_shift 7, "
                       "and 45 degrees is asked of the tracking loop only")
 KNOWN_MARGIN = {("acquisition", "cold", "testbench"): ACQUISITION_MARGIN,
@@ -162,92 +160,6 @@ def test_zero_kept_by_adaptation(name):
     check(abs(cdr_sweep.wrap_step(end - start)) <= FORM_STEP_LIMIT, f"zero moved {end - start:+.1f} steps")
 
 
-@functools.lru_cache(maxsize=None)
-def capture_table(state, name):
-    """Return the per-word acquisition table of one profile and state, built once per test session."""
-    start = time.time()
-    table = cdr_sweep.CaptureTable(cdr_sweep.profile_named(name), state)
-    print(f"built the {state} capture table of {name} in {time.time() - start:.1f} s, zero at step {table.zero:+.1f}")
-    return table
-
-
-def describe_shares(values):
-    return f"{len(values)} runs, mean {values.mean():.3f}, std {values.std():.3f}, worst {values.max():.3f}"
-
-
-@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
-def test_slip_mean(state, name):
-    """A loop that slips on a downward pass stays below the capture share of the rule."""
-    share = cdr_sweep.CAPTURE_RULE["capture_frac"] / 16
-
-    # run the adapted state for one window before the restore, as relock_timeout 1 does
-    if state == "cold":
-        tables, switch = (capture_table("cold", name),), None
-    else:
-        tables, switch = (capture_table("adapted", name), capture_table("cold", name)), cdr_sweep.RESTORE_CYCLE
-    runs, windows = cdr_sweep.slip_shares(tables, switch)
-    bound = runs.mean() + cdr_sweep.SLIP_SIGMAS * runs.std()
-    print(f"{name}, {state} state, downward slip: {describe_shares(runs)}; one window: {describe_shares(windows)}")
-    print(f"mean + {cdr_sweep.SLIP_SIGMAS} std {bound:.3f} against the capture share {share:.4f}, "
-          f"margin {share - bound:.3f}")
-    check(len(runs) >= 500, f"only {len(runs)} slipping runs")
-    check(bound < share, f"slip share {bound:.3f} at {cdr_sweep.SLIP_SIGMAS} std against {share:.4f}")
-
-
-@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
-def test_capture_share_tracking(state, name):
-    """A loop that holds the sweep, also with 1 MHz jitter and at the frequency limit, clears the capture share."""
-    share = cdr_sweep.CAPTURE_RULE["capture_frac"] / 16
-    runs = cdr_sweep.tracking_shares(capture_table(state, name))
-    missed = float(np.mean(runs <= share))
-    print(f"{name}, {state} state, tracking: {len(runs)} runs, mean {runs.mean():.3f}, std {runs.std():.3f}, "
-          f"lowest {runs.min():.3f}, {100 * missed:.1f} % of the runs at or below the capture share {share:.4f}")
-    check(len(runs) >= 500, f"only {len(runs)} tracking runs")
-    check(runs.mean() - runs.std() > share, f"mean {runs.mean():.3f} less one std against {share:.4f}")
-    check(missed < 0.25, f"{100 * missed:.1f} % of the runs miss the capture share")
-
-
-@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
-def test_acquisition_reach(state, name):
-    cfg = cdr_linear.register_defaults()
-    drive = cfg["cdr_sweep_step"] << cfg["cdr_acq_ki_shift"]
-    summary = sweep_summary(state, name)
-
-    # judge the adapted state on the receiver held at its zero
-    if state == "cold":
-        values = [point["acquisition"] for _, point in summary["table"]]
-    else:
-        values = [point["acquisition"] for _, point in summary["held table"]]
-    low, high = min(values), max(values)
-    print(f"{name}, {state} state: acquisition P from {low:.0f} to {high:.0f} against the drive {drive}")
-    check(high >= drive and low <= -drive, f"P from {low:.0f} to {high:.0f} against {drive}")
-
-
-@pytest.mark.parametrize("field", sorted(cdr_sweep.CAPTURE_RULE))
-def test_capture_rule_resets(field):
-    expected = cdr_sweep.CAPTURE_RULE[field]
-    value = cdr_linear.register_defaults()[field]
-    print(f"{field}: reset {value}, capture rule {expected}")
-    check(value == expected, f"{field} resets to {value}, the capture rule needs {expected}")
-
-
-@pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_SIDE_LOBES), ids=[case_id(c) for c in PAIR_CASES])
-def test_side_lobes(state, name):
-    drive = cdr_sweep.sweep_drive(cdr_linear.register_defaults())
-    found = sweep_summary(state, name).get("lobes")
-    check(found is not None, "no acquisition zero to find the main lobes from")
-
-    # compare the largest P outside each main lobe with half the drive
-    failed = []
-    for direction, lobe in found.items():
-        sign = np.sign(lobe["main"])
-        print(f"{name}, {state} state, {direction} sweep: main lobe {lobe['main']:+.0f}, largest outside "
-              f"{cdr_sweep.describe_side(lobe)}, drive {drive}")
-        if sign * lobe["side"] >= cdr_sweep.SIDE_LOBE_LIMIT * drive:
-            failed.append(f"{direction} side lobe {lobe['side']:+.0f} against half of {drive}")
-    check(not failed, "; ".join(failed))
-
-
 @pytest.mark.parametrize("name", [pytest.param(p.name, marks=simrun.known_failure(KNOWN_MSE[p.name]))
                                   if p.name in KNOWN_MSE else p.name for p in cdr_sweep.PROFILES],
                          ids=[p.name for p in cdr_sweep.PROFILES])
@@ -270,3 +182,147 @@ def test_loop_margin(form, state, name):
           f"phase margin {margin:.1f} degrees, peaking {peaking:.2f} dB")
     check(loop.stable(), "unstable loop")
     check(margin >= cdr_linear.MARGIN_MIN_DEG, f"phase margin {margin:.1f} degrees")
+
+
+# --- frequency detector on word tables
+
+# Tables of 2^16 symbols per step; python3 -m model.cdr_fd runs 2^18 with more vectors and phases
+FD_SYMBOLS = 1 << 16
+FD_VECTORS = 200
+FD_CURVE_PPM = (-450, -300, -200, -100, -50, -25, -10, 10, 25, 50, 100, 200, 300, 450)
+FD_START_PPM = (-200.0, 0.0, 200.0)
+FD_PHASES = 8
+FD_WINDOWS = 100
+
+# A capture must come early enough for adaptation and lock in the budget (see the start-up budget)
+FD_CAPTURE_CYCLES = 6000
+
+# The turn test at the last gear passes at rest and fails at the lock-in edge of a slipping start
+TURN_REST_SHARE = 0.95
+TURN_EDGE_PPM = 30
+TURN_EDGE_SHARE = 0.05
+KNOWN_RESETS = ("the register reset values of the frequency detector and CDR_ACQ are not yet those of the "
+                "analysis")
+
+
+@functools.lru_cache(maxsize=None)
+def word_table(state, name):
+    """Return the word table of one profile and state, built once per test session."""
+    start = time.time()
+    table = cdr_fd.WordTable(cdr_sweep.profile_named(name), state, FD_SYMBOLS)
+    zeros = ", ".join(f"{z:+.1f} (Q {q:.0f})" for z, q in table.stable_zeros())
+    print(f"built the {state} word table of {name} in {time.time() - start:.1f} s, main zero at step "
+          f"{table.zero:+.1f}, stable zeros from it {zeros}")
+    return table
+
+
+@functools.lru_cache(maxsize=None)
+def fd_curves(state, name):
+    """Return the F curve points of every gear on one table."""
+    start = time.time()
+    result = cdr_fd.curves_study((word_table(state, name), cdr_fd.GEARS, FD_CURVE_PPM, FD_VECTORS,
+                                  cdr_fd.analysis_cfg()))
+    for line in cdr_fd.curve_report(result):
+        print(line)
+    print(f"curves in {time.time() - start:.1f} s")
+    return result["points"]
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_fd_sign(state, name):
+    """Mean F has the sign of the frequency error at every gear over the gear's range."""
+    failed = cdr_fd.sign_failures(fd_curves(state, name))
+    for point in failed:
+        print(f"gear {point['gear']} at {point['ppm']:+d} ppm: mean F {point['mean']:+.3g}, spread {point['std']:.3g}")
+    check(not failed, f"{len(failed)} points inside their gear's range with mean F of the wrong sign or unresolved")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_fd_turn_test(state, name):
+    """At the last gear the turn test passes at rest and fails at the lock-in edge."""
+    table = word_table(state, name)
+    cfg = cdr_fd.analysis_cfg()
+    gear = cfg["fd_last_gear"]
+    vectors = FD_WINDOWS << cfg["fd_window"]
+    rng = np.random.default_rng(17)
+    shares = {}
+    for label, ppm, phase in (("rest", 0.0, table.zero), ("+edge", TURN_EDGE_PPM, None),
+                              ("-edge", -TURN_EDGE_PPM, None)):
+        _, windows = cdr_fd.rotate(table, ppm, vectors, cfg, gear, rng, phase)
+        shares[label] = float(np.mean([abs(w["net"]) < 4 and not w["double"] for w in windows[1:]]))
+    print(f"{name}, {state}: share of windows without a full turn at the last gear: {shares}")
+    check(shares["rest"] >= TURN_REST_SHARE, f"only {shares['rest']:.2f} of the windows at rest pass")
+    check(max(shares["+edge"], shares["-edge"]) <= TURN_EDGE_SHARE,
+          f"{max(shares['+edge'], shares['-edge']):.2f} of the windows at {TURN_EDGE_PPM} ppm pass")
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_fd_loop_margin(state, name):
+    """The linearized frequency loop of every gear is stable with 45 degrees of margin at the whole loop delay."""
+    points = fd_curves(state, name)
+    cfg = cdr_fd.analysis_cfg()
+    failed = []
+    for gear in cdr_fd.GEARS:
+        slope = cdr_fd.loop_slope(points, gear)
+        loop = cdr_linear.FrequencyLoop(slope, cfg["fd_m_shift"] + gear, cfg["fd_gain"])
+        crossover, margin = loop.margins()
+        settle, overshoot = loop.settling()
+        print(f"gear {gear}: F slope {slope:.0f} per ppm per vector, {loop.gain:.5f} of the error per cycle, "
+              f"crossover {crossover / 1e6:.2f} MHz, phase margin {margin:.1f} degrees, 10 % in {settle} cycles, "
+              f"overshoot {overshoot:.2f}")
+        if slope <= 0 or margin < cdr_linear.MARGIN_MIN_DEG:
+            failed.append(gear)
+    check(not failed, f"gears {failed} without the margin")
+
+
+@functools.lru_cache(maxsize=None)
+def lock_in_edges(state, name):
+    result = cdr_fd.lock_in_study((word_table(state, name), cdr_fd.analysis_cfg(), 4))
+    print(f"{name}, {state}: lock-in edges in ppm {result['edges']}")
+    return result["edges"]
+
+
+@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+def test_fd_captures(state, name):
+    """Starts from every phase capture in time, only on a held phase, and never beyond the lock-in edge."""
+    table = word_table(state, name)
+    cfg = cdr_fd.analysis_cfg()
+    runs = cdr_fd.starts_study((table, FD_START_PPM, FD_PHASES, cfg, FD_CAPTURE_CYCLES + 2048))["runs"]
+    for line in cdr_fd.start_report({"table": table.name, "runs": runs}):
+        print(line)
+    edge = lock_in_edges(state, name)["held phase"]
+    missed = [r for r in runs if not r["captures"] or r["captures"][0]["cycle"] > FD_CAPTURE_CYCLES]
+    slipped = [r for r in runs if r["captures"] and not r.get("held")]
+    beyond = [r for r in runs if r["captures"] and not -edge["-"] <= r["captures"][0]["error"] <= edge["+"]]
+    for r in missed + slipped + beyond:
+        print(f"  {r['ppm']:+.0f} ppm from step {r['start']:+.0f}: captures {r['captures']}, slip {r.get('slip')}")
+    check(not missed, f"{len(missed)} starts without a capture in {FD_CAPTURE_CYCLES} cycles")
+    check(not slipped, f"{len(slipped)} captures followed by a slip")
+    check(not beyond, f"{len(beyond)} captures beyond the lock-in edge of a held phase ({edge})")
+
+
+def test_fd_side_zero():
+    """On the cold testbench every capture settles at a stable zero, and the report gives which."""
+    table = word_table("cold", "testbench")
+    zeros = table.stable_zeros()
+    cfg = cdr_fd.analysis_cfg()
+    runs = cdr_fd.starts_study((table, (0.0,), 2 * FD_PHASES, cfg, FD_CAPTURE_CYCLES + 2048))["runs"]
+    settled = {}
+    stray = []
+    for run in runs:
+        nearest = min(zeros, key=lambda zero: abs(cdr_sweep.wrap_step(run["settled"] - zero[0])))
+        if abs(cdr_sweep.wrap_step(run["settled"] - nearest[0])) > 4:
+            stray.append(run)
+        settled.setdefault(round(nearest[0], 1), []).append(round(run["start"]))
+    print(f"starts at 0 ppm by the zero where their capture settled, steps from the main zero: {settled}")
+    check(len(zeros) == 2, f"expected the main and the side zero, found {zeros}")
+    check(not stray, f"{len(stray)} captures settled away from every stable zero")
+
+
+@pytest.mark.parametrize("field", sorted(cdr_fd.FD_RESET) + sorted(cdr_fd.GAIN_RESET) + ["capture_timeout"])
+@simrun.known_failure(KNOWN_RESETS)
+def test_fd_reset_values(field):
+    expected = dict(cdr_fd.FD_RESET, **cdr_fd.GAIN_RESET, capture_timeout=cdr_fd.CAPTURE_TIMEOUT)[field]
+    value = regs.RegisterFile().cfg()[field]
+    print(f"{field}: reset {value}, analysis {expected}")
+    check(value == expected, f"{field} resets to {value}, the analysis sets {expected}")
