@@ -12,7 +12,7 @@ from model import cdr_sweep
 from model.cdr import FD_CROSS_W, CdrLoop, FreqDetector, wrap
 from model.cdr_sweep import (ADC_MEAN, GUARD, N_LANES, PROFILES, STATES, STEPS_PER_UI, Stimulus,
                              adapted_receiver, cold_receiver, decide, equalize, profile_named,
-                             register_receiver, wrap_step)
+                             register_receiver, saturation_marks, wrap_step)
 from model.channel import ADC_MAX, ADC_MIN
 from model.fixed import CDR_NORM_MSB_MIN
 from model.regs import RegisterFile
@@ -35,10 +35,10 @@ FD_RESET = {
     "fd_mean_shift": 3,
     "fd_shift": 4,
     "fd_gain": 9,
-    "fd_hyst": 384,
+    "fd_hyst": 320,
     "fd_gear_turns": 4,
     "fd_capture_count": 3,
-    "fd_q_frac": 6,
+    "fd_q_frac": 7,
 }
 GAIN_RESET = {"cdr_acq_kp_gain": 0, "cdr_acq_kp_shift": 0, "cdr_acq_ki_shift": 7}
 CAPTURE_TIMEOUT = 32
@@ -46,6 +46,13 @@ CAPTURE_TIMEOUT = 32
 # Frequency errors of the detector curves, to the largest one after a step between the limits
 CURVE_PPM = tuple(sorted(set(range(-450, 451, 25)) | {-10, -5, 5, 10}))
 GEARS = range(FD_RESET["fd_last_gear"] + 1)
+TURN_PPM = (0.0, 10.0, -10.0, 15.0, -15.0, 20.0, -20.0, 30.0, -30.0)
+
+# Lock-in edges on a grid of 2.5 ppm, from a phase held for 1,000 cycles by the proportional term
+LOCK_IN_STEP = 2.5
+LOCK_IN_MAX = 60.0
+LOCK_IN_HELD = 1000
+LOCK_IN_FORMS = ("any phase", "held phase")
 
 # A captured loop holds when its phase moves by less than this over the second half of the settling
 HELD_UI = 0.25
@@ -125,9 +132,8 @@ class WordTable:
         d = decide(y, levels, receiver.alpha)
         level = np.round(levels[d]).astype(np.int64)
 
-        # leave out the pairs next to a full-scale sample, as the saturation marks do
-        full = (x <= 2 * ADC_MIN) | (x >= 2 * ADC_MAX)
-        marked = full | np.concatenate([[False], full[:-1]]) | np.concatenate([full[1:], [False]])
+        # leave out the pairs next to a full-scale sample
+        marked = saturation_marks(x)
         kept = ~marked[1:] & ~marked[:-1]
         outer = kept & (((d[1:] == 3) & (d[:-1] == 0)) | ((d[1:] == 0) & (d[:-1] == 3)))
         term = np.where(outer, x[1:] * level[:-1] - x[:-1] * level[1:], 0)
@@ -206,11 +212,15 @@ def curve_point(table, ppm, gear, cfg, vectors, seed):
     products, windows = rotate(table, ppm, vectors, cfg, gear, rng)
     windows = windows[1:]
     turns = cfg["fd_gear_turns"]
-    return {"ppm": ppm, "gear": gear, "mean": float(products.mean()), "std": float(products.std()),
-            "vectors": len(products),
-            "slow": float(np.mean([abs(w["net"]) <= turns and not w["double"] for w in windows])),
-            "double": float(np.mean([w["double"] for w in windows])),
-            "no turn": float(np.mean([abs(w["net"]) < 4 and not w["double"] for w in windows]))}
+
+    def share(flags):
+        return float(np.mean(flags)) if flags else 0.0
+
+    return {"ppm": ppm, "gear": gear, "mean": float(products.mean()) if len(products) else 0.0,
+            "std": float(products.std()) if len(products) else 0.0, "vectors": len(products),
+            "slow": share([abs(w["net"]) <= turns and not w["double"] for w in windows]),
+            "double": share([w["double"] for w in windows]),
+            "no turn": share([abs(w["net"]) < 4 and not w["double"] for w in windows])}
 
 
 def gear_band(gear, cfg):
@@ -372,21 +382,47 @@ def starts_study(arguments):
     return {"table": table.name, "runs": runs}
 
 
+def turns_study(arguments):
+    """Return the shares of windows without a full turn at the last gear, at rest and near the lock-in
+    edge, and the shares of windows with a double step at rest at every gear."""
+    table, cfg, windows, ppms = arguments
+    vectors = windows << cfg["fd_window"]
+    last = cfg["fd_last_gear"]
+    rng = np.random.default_rng(29)
+    result = {"table": table.name, "no turn": {}, "rest double": {}}
+    for ppm in ppms:
+        _, found = rotate(table, ppm, vectors, cfg, last, rng, table.zero if ppm == 0 else None)
+        result["no turn"][ppm] = float(np.mean([abs(w["net"]) < 4 and not w["double"] for w in found[1:]]))
+    for gear in range(last):
+        _, found = rotate(table, 0.0, vectors, cfg, gear, rng, table.zero)
+        result["rest double"][gear] = float(np.mean([w["double"] for w in found[1:]]))
+    return result
+
+
 def lock_in_study(arguments):
-    """Return the lock-in edge of one table from every phase and from a phase held by the proportional term."""
-    table, cfg, phases = arguments
+    """Return the lock-in edge of one table from every phase and from a phase held by the proportional term.
+
+    For each sign the edge is the largest error, on a grid of LOCK_IN_STEP ppm, from which the captured
+    loop settles with less than a UI of slip from every starting phase, and the bound is the next
+    point of the grid, the first error from which some start slips.
+    """
+    table, cfg, phases, forms = arguments
     edges = {}
-    for label, held in (("any phase", 0), ("held phase", 1000)):
+    for label in forms:
+        held = LOCK_IN_HELD if label == "held phase" else 0
         edge = {}
-        for sign in (1, -1):
-            good = 0
-            for ppm in range(5, 61, 5):
+        for sign, name in ((1, "+"), (-1, "-")):
+            good = 0.0
+            ppm = LOCK_IN_STEP
+            while ppm <= LOCK_IN_MAX:
                 slips = [lock_in(table, sign * ppm, STEPS_PER_UI * k / phases, cfg, held=held, seed=k)["slip"]
                          for k in range(phases)]
                 if max(abs(s) for s in slips) >= 1.0:
                     break
                 good = ppm
-            edge["+" if sign > 0 else "-"] = good
+                ppm += LOCK_IN_STEP
+            edge[name] = good
+            edge[name + " bound"] = ppm
         edges[label] = edge
     return {"table": table.name, "edges": edges}
 
@@ -467,7 +503,7 @@ def main():
     parser.add_argument("--offsets", type=float, nargs="*", default=[-200.0, -100.0, 0.0, 100.0, 200.0])
     parser.add_argument("--cycles", type=int, default=9000, help="cycles of every acquisition")
     parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE", help="fields in place of the reset values")
-    parser.add_argument("--studies", nargs="*", default=["curves", "lockin", "starts"])
+    parser.add_argument("--studies", nargs="*", default=["curves", "turns", "lockin", "starts"])
     parser.add_argument("--json", help="file for the results")
     args = parser.parse_args()
     cfg = analysis_cfg(**{name: int(value, 0) for name, value in (item.split("=") for item in args.set)})
@@ -479,18 +515,36 @@ def main():
         tables = pool.map(build_table, cases)
         print(f"built {len(tables)} word tables of {args.symbols} symbols per step ({time.time() - started:.0f} s)",
               flush=True)
+        results = {"tables": []}
         for table in tables:
-            zeros = ", ".join(f"{z:+.1f} (Q {q:.0f})" for z, q in table.stable_zeros())
-            print(f"{table.name}: main zero at step {table.zero:+.1f}, stable zeros from it {zeros}", flush=True)
-        results = {}
+            zeros = table.stable_zeros()
+            curve = table.curve()
+            summary = {"table": table.name, "zero": float(table.zero), "zeros": zeros,
+                       "p": [float(curve["p"].min()), float(curve["p"].max())],
+                       "q": [float(curve["q"].min()), float(curve["q"].max())], "q_mean": curve["q_mean"],
+                       "p_std": curve["p_std"], "q_std": curve["q_std"]}
+            results["tables"].append(summary)
+            print(f"{table.name}: main zero at step {table.zero:+.1f}, stable zeros from it "
+                  + ", ".join(f"{z:+.1f} (Q {q:.0f})" for z, q in zeros)
+                  + f"; mean P from {summary['p'][0]:.0f} to {summary['p'][1]:.0f}, mean Q from {summary['q'][0]:.0f} "
+                  f"to {summary['q'][1]:.0f} (over the UI {summary['q_mean']:.0f}), spread per word P {summary['p_std']:.0f}"
+                  f", Q {summary['q_std']:.0f}", flush=True)
         if "curves" in args.studies:
             results["curves"] = []
             for result in pool.imap(curves_study, [(t, GEARS, CURVE_PPM, args.vectors, cfg) for t in tables]):
                 results["curves"].append(result)
                 print("\n".join(curve_report(result)) + f"\n  ({time.time() - started:.0f} s)", flush=True)
+        if "turns" in args.studies:
+            results["turns"] = []
+            for result in pool.imap(turns_study, [(t, cfg, 200, TURN_PPM) for t in tables]):
+                results["turns"].append(result)
+                print(f"{result['table']}: windows without a full turn at the last gear "
+                      + ", ".join(f"{p:+.0f} ppm {v:.2f}" for p, v in result["no turn"].items())
+                      + "; doubles at rest " + ", ".join(f"gear {g} {v:.2f}" for g, v in result["rest double"].items())
+                      + f" ({time.time() - started:.0f} s)", flush=True)
         if "lockin" in args.studies:
             results["lockin"] = []
-            for result in pool.imap(lock_in_study, [(t, cfg, 8) for t in tables]):
+            for result in pool.imap(lock_in_study, [(t, cfg, 8, LOCK_IN_FORMS) for t in tables]):
                 results["lockin"].append(result)
                 print(f"{result['table']}: lock-in edge {result['edges']} ({time.time() - started:.0f} s)", flush=True)
         if "starts" in args.studies:

@@ -141,8 +141,17 @@ def normalize(total, count, minimum):
     return np.where(count >= minimum, total * scale, 0.0)
 
 
+def saturation_marks(x):
+    """Mark sample n when sample n-1, n or n+1 of x (half-LSB) was at full scale, as the FFE does."""
+    full = (x <= 2 * ADC_MIN) | (x >= 2 * ADC_MAX)
+    return full | np.concatenate([[False], full[:-1]]) | np.concatenate([full[1:], [False]])
+
+
 def detector(x, receiver, symbols):
-    """Return the per-word means of both forms and the receiver figures at one phase."""
+    """Return the per-word means of both forms and the receiver figures at one phase.
+
+    A pair with a marked sample contributes to neither form, and a marked lane to no error count.
+    """
     levels = receiver.levels
     y = equalize(x, receiver.taps)
     d = decide(y, levels, receiver.alpha)
@@ -154,8 +163,10 @@ def detector(x, receiver, symbols):
     x_now, x_then = x[1:], x[:-1]
     d_now, d_then = d[1:], d[:-1]
     a_now, a_then = level[1:], level[:-1]
-    transition = d_now != d_then
-    outer = ((d_now == 3) & (d_then == 0)) | ((d_now == 0) & (d_then == 3))
+    marked = saturation_marks(x)
+    kept = ~marked[1:] & ~marked[:-1]
+    transition = kept & (d_now != d_then)
+    outer = kept & (((d_now == 3) & (d_then == 0)) | ((d_now == 0) & (d_then == 3)))
     term = x_now * a_then - x_then * a_now
     per_tau = x_now * a_now / 64.0
 
@@ -180,7 +191,7 @@ def detector(x, receiver, symbols):
         "symbol errors": float(np.mean(d[span] != symbols[span])),
     }
     for threshold in E_THRESHOLDS:
-        point[f"ne {threshold}"] = float(np.mean(word_sums(np.abs(e[1:]) > threshold)))
+        point[f"ne {threshold}"] = float(np.mean(word_sums((np.abs(e[1:]) > threshold) & ~marked[1:])))
 
     # measure the MSE against the transmitted symbols over the level power
     goal = levels[symbols] + receiver.alpha * np.concatenate([[levels[symbols[0]]], levels[symbols[:-1]]])

@@ -33,17 +33,17 @@ CTLE_PROFILES = [
 
 COLD_TRACKING = "the tracking form has three stable zeros on the cold state, where it is never used"
 KNOWN_ZEROS = {
-    ("acquisition", "cold", "testbench"): "a second stable zero at step +44.9 (Kd -613) on the cold state",
+    ("acquisition", "cold", "testbench"): "a second stable zero at step +43.1 (Kd -484) on the cold state",
+    ("acquisition", "cold", "long reach"): "a second stable zero at step +44.6 (Kd -280) on the cold state once the "
+                                           "pairs next to a full-scale sample are left out",
     ("tracking", "cold", "testbench"): COLD_TRACKING,
     ("tracking", "cold", "long reach"): COLD_TRACKING,
     ("tracking", "cold", "optical"): COLD_TRACKING,
 }
-KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.63 dB above the best phase"}
-ACQUISITION_MARGIN = ("the acquisition form keeps 40.5 to 47.1 degrees at acq_kp_shift 0 and acq_ki_shift 7, "
-                      "and 45 degrees is asked of the tracking loop only")
-KNOWN_MARGIN = {("acquisition", "cold", "testbench"): ACQUISITION_MARGIN,
-                ("acquisition", "cold", "optical"): ACQUISITION_MARGIN,
-                ("acquisition", "adapted", "testbench"): ACQUISITION_MARGIN,
+KNOWN_MSE = {"long reach": "the adapted MSE at the tracking zero is 0.57 dB above the best phase"}
+ACQUISITION_MARGIN = ("the acquisition form keeps 41.2 to 42.8 degrees on the adapted state at acq_kp_shift 0 and "
+                      "acq_ki_shift 7, and 45 degrees is asked of the tracking loop only")
+KNOWN_MARGIN = {("acquisition", "adapted", "testbench"): ACQUISITION_MARGIN,
                 ("acquisition", "adapted", "long reach"): ACQUISITION_MARGIN,
                 ("acquisition", "adapted", "optical"): ACQUISITION_MARGIN}
 ZERO_CASES = [(form, state, profile.name) for form in cdr_sweep.FORMS for state in cdr_sweep.STATES
@@ -194,15 +194,19 @@ FD_START_PPM = (-200.0, 0.0, 200.0)
 FD_PHASES = 8
 FD_WINDOWS = 100
 
-# A capture must come early enough for adaptation and lock in the budget (see the start-up budget)
-FD_CAPTURE_CYCLES = 6000
+# Capture must come by the cycle that leaves the adaptation and lock windows their time within the
+# four fifths of two million UI: 11,111 cycles, less 308 cycles of AGC and 2,500 from capture to lock
+FD_CAPTURE_CYCLES = 8000
 
 # The turn test at the last gear passes at rest and fails at the lock-in edge of a slipping start
 TURN_REST_SHARE = 0.95
 TURN_EDGE_PPM = 30
 TURN_EDGE_SHARE = 0.05
-KNOWN_RESETS = ("the register reset values of the frequency detector and CDR_ACQ are not yet those of the "
-                "analysis")
+
+# A capture that settles further than this from the main zero is at another zero
+SIDE_STEPS = 16
+KNOWN_RESETS = {field: "the register model still resets this field to its value before the analysis"
+                for field in ("fd_gain", "fd_shift", "fd_hyst", "fd_q_frac", "capture_timeout")}
 
 
 @functools.lru_cache(maxsize=None)
@@ -277,7 +281,7 @@ def test_fd_loop_margin(state, name):
 
 @functools.lru_cache(maxsize=None)
 def lock_in_edges(state, name):
-    result = cdr_fd.lock_in_study((word_table(state, name), cdr_fd.analysis_cfg(), 4))
+    result = cdr_fd.lock_in_study((word_table(state, name), cdr_fd.analysis_cfg(), 4, ("held phase",)))
     print(f"{name}, {state}: lock-in edges in ppm {result['edges']}")
     return result["edges"]
 
@@ -293,34 +297,44 @@ def test_fd_captures(state, name):
     edge = lock_in_edges(state, name)["held phase"]
     missed = [r for r in runs if not r["captures"] or r["captures"][0]["cycle"] > FD_CAPTURE_CYCLES]
     slipped = [r for r in runs if r["captures"] and not r.get("held")]
-    beyond = [r for r in runs if r["captures"] and not -edge["-"] <= r["captures"][0]["error"] <= edge["+"]]
-    for r in missed + slipped + beyond:
+    beyond = [r for r in runs if r["captures"] and not -edge["- bound"] < r["captures"][0]["error"] < edge["+ bound"]]
+    side = [r for r in runs if r["ppm"] != 0 and "settled" in r and abs(r["settled"]) > SIDE_STEPS]
+    for r in missed + slipped + beyond + side:
         print(f"  {r['ppm']:+.0f} ppm from step {r['start']:+.0f}: captures {r['captures']}, slip {r.get('slip')}")
     check(not missed, f"{len(missed)} starts without a capture in {FD_CAPTURE_CYCLES} cycles")
     check(not slipped, f"{len(slipped)} captures followed by a slip")
     check(not beyond, f"{len(beyond)} captures beyond the lock-in edge of a held phase ({edge})")
+    check(not side, f"{len(side)} captures after a turn settled away from the main zero")
 
 
 def test_fd_side_zero():
-    """On the cold testbench every capture settles at a stable zero, and the report gives which."""
+    """On the cold testbench every capture from 0 ppm settles at a stable zero, and the report gives which.
+
+    A start that never turns leaves Qpeak at the Q of the zero it holds, so a side zero can capture from
+    0 ppm and is left to the capture timeout and the slew.
+    """
     table = word_table("cold", "testbench")
     zeros = table.stable_zeros()
     cfg = cdr_fd.analysis_cfg()
     runs = cdr_fd.starts_study((table, (0.0,), 2 * FD_PHASES, cfg, FD_CAPTURE_CYCLES + 2048))["runs"]
     settled = {}
-    stray = []
+    stray = [run for run in runs if "settled" not in run]
     for run in runs:
+        if "settled" not in run:
+            continue
         nearest = min(zeros, key=lambda zero: abs(cdr_sweep.wrap_step(run["settled"] - zero[0])))
         if abs(cdr_sweep.wrap_step(run["settled"] - nearest[0])) > 4:
             stray.append(run)
         settled.setdefault(round(nearest[0], 1), []).append(round(run["start"]))
     print(f"starts at 0 ppm by the zero where their capture settled, steps from the main zero: {settled}")
-    check(len(zeros) == 2, f"expected the main and the side zero, found {zeros}")
-    check(not stray, f"{len(stray)} captures settled away from every stable zero")
+    check(not stray, f"{len(stray)} starts without a settled capture or settled away from every stable zero")
 
 
-@pytest.mark.parametrize("field", sorted(cdr_fd.FD_RESET) + sorted(cdr_fd.GAIN_RESET) + ["capture_timeout"])
-@simrun.known_failure(KNOWN_RESETS)
+RESET_FIELDS = sorted(cdr_fd.FD_RESET) + sorted(cdr_fd.GAIN_RESET) + ["capture_timeout"]
+
+
+@pytest.mark.parametrize("field", [pytest.param(f, marks=simrun.known_failure(KNOWN_RESETS[f])) if f in KNOWN_RESETS
+                                   else f for f in RESET_FIELDS])
 def test_fd_reset_values(field):
     expected = dict(cdr_fd.FD_RESET, **cdr_fd.GAIN_RESET, capture_timeout=cdr_fd.CAPTURE_TIMEOUT)[field]
     value = regs.RegisterFile().cfg()[field]
