@@ -111,15 +111,29 @@ Targets not met or not measured
        companion at 0.02 UI passes. On ``MLSE_EN`` = 1 (``make test-full``)
        the RMS is 2.83 steps and the companion passes
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
-     - on the cold testbench state the acquisition form has a second stable
-       zero at step +44.9 (slope -613); the tracking form has three stable
-       zeros on every cold state, where it is never used; the adapted MSE at
-       the tracking zero of the long-reach profile is 0.63 dB above the best
-       phase, against 0.5 (a ``TAU`` of -4 gives 0.43 dB, see :doc:`cdr`);
-       the upward side lobe of the cold testbench state reaches 1.51 times the
-       drive of 6,144, against half; and the acquisition form keeps 40.5 to 47.1 degrees of phase margin at
-       ``acq_kp_shift`` 0 and ``acq_ki_shift`` 7, below the 45 degrees that
-       the architecture asks of the tracking loop, which has 56.0 to 57.2
+     - on the cold testbench and long-reach states the acquisition form has a
+       second stable zero at step +43.1 and +44.6 (slope -484 and -280); the
+       tracking form has three stable zeros on every cold state, where it is
+       never used; the adapted MSE at the tracking zero of the long-reach
+       profile is 0.57 dB above the best phase, against 0.5 (a ``TAU`` of -4
+       gives 0.39 dB, see :doc:`cdr`); and the acquisition form keeps 41.2 to
+       42.8 degrees of phase margin on the adapted state at ``acq_kp_shift`` 0
+       and ``acq_ki_shift`` 7, below the 45 degrees that the architecture asks
+       of the tracking loop, which has 57.9 to 59.2
+   * - Reset values of the frequency detector (``test_cdr_sweep.py``
+       ``test_fd_reset_values``, expected failures)
+     - the register model resets ``fd_gain``, ``fd_shift``, ``fd_hyst``,
+       ``fd_q_frac`` and ``capture_timeout`` to values from before the
+       analysis of :doc:`cdr`, which sets them to 9, 4, 320, 7 and 32
+   * - Start that rests away from the main zero (cycle-accurate model)
+     - when the frequency detector brings the error below the hold range of
+       a side zero, or of a point where the mean ``P`` is small, faster than
+       the loop slips, the proportional term holds the phase there, the Q
+       test fails and no capture follows, so no timeout runs; 4 of the 240
+       cold starts of :doc:`cdr` never capture and one captures too late
+       (testbench, 1,758,672 UI); a rule that slews after
+       ``fd_capture_count`` such windows has been tried on the word tables
+       only
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
        and ``skew_trim_long_window``)
