@@ -1006,7 +1006,8 @@ vector removes ``kf / 2**fd_gain`` freq units per ppm of error every ``m``
 cycles. The measurement of a vector is the phase moved between the centres
 of two sub-windows, a triangle of ``2m - 1`` cycles, the drive counts as a
 hold of ``m`` cycles, and the loop takes the whole delay of 18 cycles plus
-the 6 of the detector pipeline.
+the 6 of the detector pipeline. ``python3 -m model.cdr_fd`` prints the
+figures of every gear after its ``F`` curves.
 
 .. list-table::
    :header-rows: 1
@@ -1045,9 +1046,9 @@ sub-window, so the loop gain per cycle is about the same at every gear.
 ``kf`` follows the area of the curve and differs by a factor of 6 between
 the long-reach cold eye and the adapted optical eye. ``fd_gain`` 9 keeps the
 adapted loops above 59 degrees and settles the weakest cold loop in about
-1,800 cycles. At 8 the adapted loops would keep only 26 to 28 degrees at
-gear 4, with 40 % overshoot, and at 10 the long-reach cold loop would take
-about 3,500 cycles.
+1,800 cycles. At 8 the adapted loops would keep only 29 to 32 degrees at
+gear 4, with 33 % to 38 % overshoot, and at 10 the long-reach cold loop
+would take about 3,600 cycles.
 
 Capture decisions
 ~~~~~~~~~~~~~~~~~

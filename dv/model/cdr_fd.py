@@ -8,7 +8,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from model import cdr_sweep
+from model import cdr_linear
 from model.cdr import FD_CROSS_W, CdrLoop, FreqDetector, wrap
 from model.cdr_sweep import (ADC_MEAN, GUARD, N_LANES, PROFILES, STATES, STEPS_PER_UI, Stimulus,
                              adapted_receiver, cold_receiver, decide, equalize, profile_named,
@@ -368,7 +368,7 @@ def curves_study(arguments):
             seed = 1000 * gear + ppm + 500
             low, high = gear_band(gear, cfg)
             points.append(dict(curve_point(table, ppm, gear, cfg, vectors, seed), low=low, range=high))
-    return {"table": table.name, "points": points}
+    return {"table": table.name, "points": points, "cfg": cfg}
 
 
 def starts_study(arguments):
@@ -472,6 +472,17 @@ def curve_report(result):
         lines.append(f"  gear {gear} ({points[0]['low']:.0f} to {points[0]['range']:.0f} ppm) {cells}")
     failed = sign_failures(result["points"])
     lines.append(f"  sign of mean F inside the gear ranges: {'right' if not failed else 'WRONG at ' + str(len(failed))}")
+
+    # linearize the frequency loop of every gear from the slope of its curve
+    cfg = result["cfg"]
+    for gear in by_gear:
+        slope = loop_slope(result["points"], gear)
+        loop = cdr_linear.FrequencyLoop(slope, cfg["fd_m_shift"] + gear, cfg["fd_gain"])
+        crossover, margin = loop.margins()
+        settle, overshoot = loop.settling()
+        lines.append(f"  gear {gear} frequency loop: slope {slope:.0f} per ppm per vector, crossover "
+                     f"{crossover / 1e6:.2f} MHz, phase margin {margin:.1f} degrees, 10 % settling in {settle} "
+                     f"cycles, overshoot {overshoot:.2f}")
     return lines
 
 

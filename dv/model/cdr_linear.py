@@ -298,8 +298,8 @@ class LoopFilter:
     def __init__(self, n_lanes=144, **fields):
         self.n_lanes = n_lanes
         self.cfg = register_defaults()
-        self.cfg.update({"cdr_enable": 1, "cdr_acq_enable": 0, "cdr_sweep_step": 0, "capture_frac": 0,
-                         "form_count": 1, "capture_timeout": 0, "relock_timeout": 0})
+        self.cfg.update({"cdr_enable": 1, "cdr_acq_enable": 0, "form_count": 1, "capture_timeout": 0,
+                         "relock_timeout": 0})
         self.cfg.update({name if name in self.cfg else f"cdr_{name}": value for name, value in fields.items()})
         self.tr_min = self.cfg["cdr_tr_min"]
         self.lock_e_thr = self.cfg["lock_e_thr"]
