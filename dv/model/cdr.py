@@ -9,16 +9,15 @@ CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all
-CDR_SLEW_CYCLES = PKG.get("CDR_SLEW_CYCLES", 16)
+# Slew after a dropped capture or a side run: fd_slew_cycles steps of CDR_SLEW_STEP, then
+# CDR_SLEW_WAIT cycles that let the words of the slew leave the detector
 CDR_SLEW_STEP = PKG.get("CDR_SLEW_STEP", 4)
+CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 
 # Frequency detector widths
 FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
-FD_MEAN_W = PKG["PD_W"] + 7
-FD_CROSS_W = 32
 FD_CRUN_MAX = 15
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
@@ -38,11 +37,6 @@ def rsh(value, shift):
 
 def clamp(value, limit):
     return min(max(value, -limit), limit)
-
-
-def wrap(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 def normalize(s_sum, ntr):
@@ -102,18 +96,28 @@ def quadrant(negative_p, negative_q):
     return {(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}[(int(negative_p), int(negative_q))]
 
 
+FD_FIELDS = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_mean_shift", "fd_gain", "fd_shift", "fd_hyst",
+             "fd_gear_turns", "fd_capture_count", "fd_q_frac", "fd_slew_cycles", "fd_q_floor")
+FD_Q_FLOOR_UNIT = 1024
+
+
 class FreqDetector:
     """Rotational frequency detector, one call of step() per cycle.
 
-    step() takes run, the loop's ok flag, and P and Q of the word whose P is in the detector
-    output register in that cycle, with the fd_* fields of that cycle. It returns the drive,
-    drive_valid, capture and gear registers as they are during that cycle and then advances
-    every register to the end of it, so a word's drive comes out of step() six calls later.
-    With run clear every register is written 0.
+    step() takes run, the loop's ok flag, P and Q of the word whose P is in the detector output
+    register in that cycle, the swap marks of that word, and the fd_* fields of that cycle. It
+    returns the drive, drive_valid, capture, side and gear registers as they are during that cycle
+    and then advances every register to the end of it, so a word's drive comes out of step() six
+    calls later. A cycle with run clear, with a marked word or with a field that differs from the
+    copy registered in the cycle before restarts the detector: every register but that copy is
+    written 0, and Qpeak the floor of that cycle.
     """
 
     def __init__(self):
         self.trace = None
+        self.dropped = 0
+        self.restarts = 0
+        self.fields = (0,) * len(FD_FIELDS)
         self.clear()
 
     def clear(self):
@@ -123,8 +127,9 @@ class FreqDetector:
         self.in_p = 0
         self.in_q = 0
 
-        # F1 sub-window and its end register
+        # F1 sub-window with its latched length, and the end register
         self.cyc = 0
+        self.sub_gs = 0
         self.sum_p = 0
         self.sum_q = 0
         self.n_ok = 0
@@ -152,7 +157,9 @@ class FreqDetector:
         self.qpeak = 0
         self.gear = 0
         self.crun = 0
+        self.srun = 0
         self.capture = False
+        self.side = False
 
         # F5 drive
         self.drive = 0
@@ -160,23 +167,30 @@ class FreqDetector:
 
     def outputs(self):
         return {"drive": self.drive, "drive_valid": self.drive_valid, "capture": self.capture,
-                "gear": self.gear, "running": self.in_run}
+                "side": self.side, "gear": self.gear, "running": self.in_run}
+
+    def restart(self, cfg):
+        self.clear()
+        self.qpeak = cfg["fd_q_floor"] * FD_Q_FLOOR_UNIT
 
     def sub_shift(self, cfg, gear=None):
         """log2 of the sub-window length at a gear, the present one by default."""
         return min(cfg["fd_m_shift"] + (self.gear if gear is None else gear), FD_GS_MAX)
 
-    def step(self, run, ok, p, q, cfg):
+    def step(self, run, ok, p, q, cfg, mark=False):
         out = self.outputs()
-        if not run:
-            self.clear()
+        fields = tuple(cfg[name] for name in FD_FIELDS)
+        changed = fields != self.fields
+        self.fields = fields
+        if not run or mark or changed:
+            self.restarts += int(run and self.in_run)
+            self.restart(cfg)
             return out
         gear = self.gear
 
         # F5: drive from the cross products
         if self.prod is not None:
-            cross = wrap(self.prod[0] - self.prod[1], FD_CROSS_W)
-            drive = clamp(-rsh(cross, cfg["fd_gain"]), FD_DRIVE_MAX)
+            drive = clamp(-rsh(self.prod[0] - self.prod[1], cfg["fd_gain"]), FD_DRIVE_MAX)
             next_drive = (drive, True)
         else:
             next_drive = (0, False)
@@ -184,12 +198,14 @@ class FreqDetector:
         # F4: products, quadrant turns, window decision and gear
         next_prod = None
         next_capture = False
+        next_side = False
         if self.scaled is not None:
             ps, qs, qa, mq = self.scaled
             if self.have_prev:
                 next_prod = (self.prev_p * qs, self.prev_q * ps)
             self.f4_vector(ps, qs, qa, mq, cfg)
             next_capture = self.capture_next
+            next_side = self.side_next
         self.prod = next_prod
 
         # F3: scale the mean-removed pair
@@ -200,17 +216,21 @@ class FreqDetector:
         else:
             self.scaled = None
 
-        # F2: sub-window means and the running means
+        # F2: sub-window means and the running means; an unusable sub-window breaks the chain
         self.vector = None
         if self.end is not None:
             end_p, end_q, end_n, gs = self.end
             if 2 * end_n >= 1 << gs:
                 self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
+            else:
+                self.have_prev = False
+                self.dropped += 1
 
-        # F1: sub-window accumulation at the gear of this cycle
+        # F1: sub-window accumulation, its length latched when it starts
         self.end = None
         if self.in_run:
-            gs = self.sub_shift(cfg, gear)
+            gs = self.sub_shift(cfg, gear) if self.cyc == 0 else self.sub_gs
+            self.sub_gs = gs
             sum_p = self.sum_p + (self.in_p if self.in_ok else 0)
             sum_q = self.sum_q + (self.in_q if self.in_ok else 0)
             n_ok = self.n_ok + int(self.in_ok)
@@ -225,27 +245,33 @@ class FreqDetector:
         self.in_run, self.in_ok, self.in_p, self.in_q = True, bool(ok), int(p), int(q)
 
         self.capture = next_capture
+        self.side = next_side
         self.drive, self.drive_valid = next_drive
         return out
 
     def f2_means(self, pa, qa, ms):
         if not self.init:
-            self.acc_p = wrap(pa << ms, FD_MEAN_W)
-            self.acc_q = wrap(qa << ms, FD_MEAN_W)
+            self.acc_p = pa << ms
+            self.acc_q = qa << ms
             self.init = True
             return
         mp = self.acc_p >> ms
         mq = self.acc_q >> ms
         pc = pa - mp
         qc = qa - mq
-        self.acc_p = wrap(self.acc_p + pc, FD_MEAN_W)
-        self.acc_q = wrap(self.acc_q + qc, FD_MEAN_W)
+        self.acc_p += pc
+        self.acc_q += qc
         self.vector = (pc, qc, qa, mq)
 
     def f4_vector(self, ps, qs, qa, mq, cfg):
         self.capture_next = False
+        self.side_next = False
         counted = self.have_prev
+        gear = self.gear
+        qpeak = self.qpeak
         self.prev_p, self.prev_q, self.have_prev = ps, qs, True
+        if gear >= 1:
+            self.qpeak = max(self.qpeak, qa)
         if not counted:
             self.sign_p, self.sign_q = int(ps < 0), int(qs < 0)
             return
@@ -263,13 +289,7 @@ class FreqDetector:
             self.double = True
         self.sign_p, self.sign_q = sign_p, sign_q
 
-        # largest cursor mean, from the second gear on
-        gear = self.gear
-        qpeak = self.qpeak
-        if gear >= 1:
-            self.qpeak = max(self.qpeak, qa)
-
-        # window end: gear change and the capture run
+        # window end: gear change, the capture run and the side run, against Qpeak before this vector
         self.wcount += 1
         if self.wcount < (1 << cfg["fd_window"]):
             return
@@ -277,17 +297,23 @@ class FreqDetector:
         net, double = self.net, self.double
         fast = double
         slow = abs(net) <= cfg["fd_gear_turns"] and not double
-        passed = gear == last and abs(net) < 4 and not double and 16 * mq >= cfg["fd_q_frac"] * qpeak
+        still = gear == last and abs(net) < 4 and not double
+        high = 16 * mq >= cfg["fd_q_frac"] * qpeak
+        passed = still and high
+        side = still and not high
         if fast and gear > 0:
             self.gear = gear - 1
         elif slow and gear < last:
             self.gear = gear + 1
-        if passed and self.crun + 1 >= max(cfg["fd_capture_count"], 1):
-            self.capture_next = True
+        count = max(cfg["fd_capture_count"], 1)
+        self.capture_next = passed and self.crun + 1 >= count
+        self.side_next = side and self.srun + 1 >= count
         self.crun = min(self.crun + 1, FD_CRUN_MAX) if passed else 0
+        self.srun = min(self.srun + 1, FD_CRUN_MAX) if side else 0
         if self.trace is not None:
-            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "mq": mq,
-                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next})
+            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "side": side, "mq": mq,
+                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next,
+                               "side_pulse": self.side_next})
         self.net, self.double, self.wcount = 0, False, 0
 
 
@@ -303,6 +329,7 @@ class CdrLoop:
 
     def __init__(self):
         self.fd = FreqDetector()
+        self.captures = 0
         self.reset_loop()
         self.phase = 0
 
@@ -347,6 +374,15 @@ class CdrLoop:
 
     @property
     def slewing(self):
+        """The slew request or its counter, which keep the frequency detector stopped."""
+        return self.slew or self.slew_count > 0
+
+    @property
+    def slew_stepping(self):
+        return self.slew_count > CDR_SLEW_WAIT
+
+    @property
+    def slew_holding(self):
         return self.slew_count > 0
 
     def fd_run(self, cfg):
@@ -367,14 +403,16 @@ class CdrLoop:
         acq = bool(cfg["cdr_acq_enable"])
         limit = cfg["cdr_freq_limit"]
         freq = self.freq if self.enabled else 0
-        slewing = self.slewing
+        holding = self.slew_holding
 
-        # proportional path, or the slew against the learned frequency
+        # proportional path, or the slew against the learned frequency and its wait
         ok = bool(valid) and ntr >= self.minimum(cfg, tracking)
         pd = p_sum if ok else 0
         step_max = PI_STEP_MAX << PH_FRAC
-        if slewing:
+        if self.slew_stepping:
             prop = (-1 if freq >= 0 else 1) * (CDR_SLEW_STEP << PH_FRAC)
+        elif holding:
+            prop = 0
         elif tracking:
             prop = rsh(pd << cfg.get("cdr_kp_gain", 0), cfg["cdr_kp_shift"])
         else:
@@ -383,24 +421,26 @@ class CdrLoop:
 
         # integrator: P after capture, the frequency detector before
         iterm = 0
-        if ok and not slewing and (self.captured or not acq):
+        if ok and not holding and (self.captured or not acq):
             iterm = rsh(pd, cfg["cdr_ki_shift"] if tracking else cfg["cdr_acq_ki_shift"])
-        fterm = self.fd.drive if self.fd.drive_valid else 0
+        fterm = self.fd.drive if self.fd.drive_valid and not holding else 0
         f1 = freq + iterm + fterm
         new_freq = min(max(f1, -limit), limit)
         at_limit = f1 >= limit or f1 <= -limit
         terms = {"ok": ok, "ne": 0, "freq": new_freq, "clip": f1 - new_freq}
         return {"ok": ok, "inc": inc, "f1": f1, "freq": new_freq, "at_limit": at_limit, "terms": terms}
 
-    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True, q_sum=0):
+    def filter(self, p_sum, ntr, ne_word, valid, cfg, tracking=True, q_sum=0, mark=False):
         """Loop update of the word's P (end of t_m + 14), the frequency detector and the lock detector.
 
-        Returns the events of this cycle as their registers hold them during this cycle:
-        at_limit of the update of the cycle before, lock_lost, restore, slew and first_capture.
+        mark tells that the word carries a tap or threshold swap mark. Returns the events of this
+        cycle as their registers hold them during this cycle: at_limit of the update of the cycle
+        before, lock_lost, restore, slew and first_capture.
         """
         events = {"at_limit": self.at_limit, "lock_lost": self.lock_lost, "restore": self.restore,
                   "slew": self.slew, "first_capture": self.first_capture}
         update = self.loop_step(p_sum, ntr, valid, cfg, tracking)
+        run = self.fd_run(cfg)
         self.lock_lost = False
         self.restore = False
         self.slew = False
@@ -412,18 +452,20 @@ class CdrLoop:
             self.enabled = False
             self.slew_count = 0
             self.fresh = True
-            self.fd.clear()
+            self.fd.step(False, False, 0, 0, cfg)
             self.clear_lock()
             self.tracking = not cfg["cdr_acq_enable"]
             return events
 
         # frequency detector on this cycle's word, with captured and slewing as registered
-        run = self.fd_run(cfg)
-        capture = self.fd.capture
-        self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg)
+        capture, side = self.fd.capture, self.fd.side
+        self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg, mark)
 
-        # lock detector on the terms registered last cycle, with the flags before this update
-        self.detect(cfg, capture)
+        # lock detector on the terms registered last cycle, with the flags before this update; a
+        # restore request wins over a capture, and a side pulse requests a slew alone
+        side = side and bool(cfg["cdr_acq_enable"]) and not self.captured
+        self.detect(cfg, capture and not events["restore"])
+        self.slew = self.slew or side
         if not cfg["cdr_acq_enable"] and not self.tracking:
             self.tracking = True
             self.capture_run = 0
@@ -431,7 +473,7 @@ class CdrLoop:
 
         # slew counter
         if events["slew"]:
-            self.slew_count = CDR_SLEW_CYCLES
+            self.slew_count = max(cfg["fd_slew_cycles"], 1) + CDR_SLEW_WAIT
         elif self.slew_count:
             self.slew_count -= 1
 
@@ -470,6 +512,7 @@ class CdrLoop:
     def set_captured(self):
         """Capture: the capture timer restarts, the relock timer stops, a fresh capture is the first."""
         self.captured = True
+        self.captures += 1
         self.capture_timer = 0
         self.relock_active = False
         if self.fresh:
