@@ -687,7 +687,10 @@ term of ``P`` stays on, and it holds the phase once the detector has brought
 the beat inside its hold range. That held phase is what the capture test
 sees.
 
-The analysis on this page sets these reset values:
+The figures of this section were measured on the model before it took the
+side run, the ``Qpeak`` floor and the slew length of the specification
+(``fd_q_floor``, ``fd_slew_cycles``), which end a rest at a side zero (see
+Side zeros). The analysis on this page sets these reset values:
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +720,7 @@ The analysis on this page sets these reset values:
      - 59 to 88 degrees of phase margin of the frequency loop on every gear
        and state (see Frequency loop)
    * - ``fd_hyst``
-     - 320
+     - 320 (the register model resets it to 384)
      - rest and 30 ppm stay apart at the last gear on the weakest eye, while
        noise at rest lowers the gear on few enough windows for it to climb
    * - ``fd_gear_turns``
@@ -1224,8 +1227,9 @@ starts, the testbench cold start from +200 ppm rested at the side zero
 (+44 to +47 steps with its residual error of 2.7 ppm) for about 6,000
 cycles, and the long-reach cold start from 0 ppm rested 47 steps before the
 main zero with a residual error of -2.4 ppm to the end of its run. On the
-cycle-accurate model some cold starts did the same (see below). This case is
-listed in :doc:`known_issues`.
+cycle-accurate model some cold starts did the same (see below). The side run
+of the specification requests the slew after ``fd_capture_count`` such
+windows at the last gear. This case is listed in :doc:`known_issues`.
 
 Cold starts on the cycle-accurate model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,20 +120,28 @@ Targets not met or not measured
        42.8 degrees of phase margin on the adapted state at ``acq_kp_shift`` 0
        and ``acq_ki_shift`` 7, below the 45 degrees that the architecture asks
        of the tracking loop, which has 57.9 to 59.2
-   * - Reset values of the frequency detector (``test_cdr_sweep.py``
-       ``test_fd_reset_values``, expected failures)
-     - the register model resets ``fd_gain``, ``fd_shift``, ``fd_hyst``,
-       ``fd_q_frac`` and ``capture_timeout`` to values from before the
-       analysis of :doc:`cdr`, which sets them to 9, 4, 320, 7 and 32
+   * - Reset value of ``fd_hyst`` (``test_cdr_sweep.py``
+       ``test_fd_reset_values``, expected failure)
+     - the register model resets ``fd_hyst`` to 384, and the analysis of
+       :doc:`cdr` sets 320, because at 384 the long-reach cold eye passes the
+       turn test at 30 ppm on 9 % to 15 % of the windows
+   * - Acquisitions on the word tables (``test_cdr_sweep.py``
+       ``test_fd_captures``, cold testbench and adapted long reach, expected
+       failures)
+     - with the side run and the ``Qpeak`` floor in the model, one start at
+       0 ppm of each (from half a UI on the cold testbench, from the main zero
+       on the adapted long reach) has no capture within 8,000 cycles; the
+       figures of :doc:`cdr` were measured before the side run
    * - Start that rests away from the main zero (cycle-accurate model)
      - when the frequency detector brings the error below the hold range of
        a side zero, or of a point where the mean ``P`` is small, faster than
        the loop slips, the proportional term holds the phase there, the Q
        test fails and no capture follows, so no timeout runs; 4 of the 240
        cold starts of :doc:`cdr` never capture and one captures too late
-       (testbench, 1,758,672 UI); a rule that slews after
-       ``fd_capture_count`` such windows has been tried on the word tables
-       only
+       (testbench, 1,758,672 UI), measured before the model took the side
+       run of the specification, which slews after ``fd_capture_count`` such
+       windows; the 240 starts have not been run again with it at the
+       ``fd_hyst`` of the analysis
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
        and ``skew_trim_long_window``)

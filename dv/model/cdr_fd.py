@@ -9,7 +9,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from model import cdr_linear
-from model.cdr import FD_CROSS_W, CdrLoop, FreqDetector, wrap
+from model.cdr import CdrLoop, FreqDetector
 from model.cdr_sweep import (ADC_MEAN, GUARD, N_LANES, PROFILES, STATES, STEPS_PER_UI, Stimulus,
                              adapted_receiver, cold_receiver, decide, equalize, profile_named,
                              register_receiver, saturation_marks, wrap_step)
@@ -202,7 +202,7 @@ def rotate(table, ppm, vectors, cfg, gear, rng, phase=None):
         ok = count[c] >= minimum
         detector.step(True, ok, p[c] if ok else 0, q[c] if ok else 0, fixed)
         if detector.prod is not None:
-            products.append(wrap(detector.prod[0] - detector.prod[1], FD_CROSS_W))
+            products.append(detector.prod[0] - detector.prod[1])
     return np.asarray(products, dtype=float), detector.trace
 
 

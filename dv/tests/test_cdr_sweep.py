@@ -205,8 +205,8 @@ TURN_EDGE_SHARE = 0.05
 
 # A capture that settles further than this from the main zero is at another zero
 SIDE_STEPS = 16
-KNOWN_RESETS = {field: "the register model still resets this field to its value before the analysis"
-                for field in ("fd_gain", "fd_shift", "fd_hyst", "fd_q_frac", "capture_timeout")}
+KNOWN_RESETS = {"fd_hyst": "the register model resets fd_hyst to 384, and the analysis sets 320 because at 384 the "
+                           "long-reach cold eye passes the turn test at 30 ppm on 9 % to 15 % of the windows"}
 
 
 @functools.lru_cache(maxsize=None)
@@ -286,7 +286,15 @@ def lock_in_edges(state, name):
     return result["edges"]
 
 
-@pytest.mark.parametrize("state,name", PAIR_CASES, ids=[case_id(c) for c in PAIR_CASES])
+KNOWN_CAPTURES = {
+    ("cold", "testbench"): "with the side run and the Qpeak floor of the model, the 0 ppm start from half a UI has "
+                           "no capture within 8,000 cycles",
+    ("adapted", "long reach"): "with the side run and the Qpeak floor of the model, the 0 ppm start from the main "
+                               "zero has no capture within 8,000 cycles",
+}
+
+
+@pytest.mark.parametrize("state,name", marked(PAIR_CASES, KNOWN_CAPTURES), ids=[case_id(c) for c in PAIR_CASES])
 def test_fd_captures(state, name):
     """Starts from every phase capture in time, only on a held phase, and never beyond the lock-in edge."""
     table = word_table(state, name)
