@@ -1493,8 +1493,8 @@ a turning start settles at a side zero. 8,000 cycles leave 2,500 cycles from
 capture to lock and the 308 cycles of the AGC inside four fifths of the
 budget. It also reports where the 0 ppm captures of the cold testbench
 settle, and it checks that the register model resets the fields to the
-values of this analysis. It took 167 seconds on one core, with 65 cases
-passing and 14 expected failures:
+values of this analysis. It took 141 seconds with ``-n 2``, with 67 cases
+passing and 12 expected failures:
 
 * the second acquisition zero of the testbench and long-reach cold states,
 * the three tracking zeros of the cold state on each profile,
@@ -1502,8 +1502,11 @@ passing and 14 expected failures:
   degrees),
 * the long-reach adapted MSE at the tracking zero (0.57 dB above the best
   phase at ``tau`` 0),
-* the reset values of ``fd_gain``, ``fd_shift``, ``fd_hyst``, ``fd_q_frac``
-  and ``capture_timeout``, which the register model does not have yet.
+* the reset value of ``fd_hyst``, 384 in the register model against the 320
+  of this analysis,
+* the acquisitions of the cold testbench and the adapted long-reach tables,
+  where one 0 ppm start each has no capture within 8,000 cycles since the
+  model took the side run and the ``Qpeak`` floor.
 
 Phase wander over a long run
 ----------------------------
