@@ -718,10 +718,12 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
 cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``,
 ``freeze``, ``alpha_on`` and ``L`` are used as they are in
-cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
-``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
-postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
-off or frozen ``c[5]`` adapts like any other tap. The step is subtracted
+cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts by its
+sign-sign rule, that is when ``ADAPT_CTRL`` bit 2 is set, ``alpha_freeze`` is
+clear and the alpha search is in PRE (see Alpha search), all as in cycle
+``t_m + 14``. The first postcursor then belongs to ``alpha`` and ``c[5]``
+holds. In RUN and HELD, and with ``alpha`` off or frozen, ``c[5]`` adapts
+like any other tap. The step is subtracted
 because ``e = y - ref``, so a positive correlation of ``e`` with
 ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
@@ -848,18 +850,16 @@ before it is marked, because ``e[i]`` depends on ``d[i-1]``. The word is
 considered for the levels when, in cycle ``t_m + 10``, it is valid and no
 threshold swap or update is in flight (``SWAP`` bit 1 reads 0), and ``NSAT``
 does not exceed the saturation lane limit (as in cycle ``t_m + 11``). It is
-considered for ``alpha`` when it is considered for the levels and not both
-``cdr_enable`` is set and ``captured`` is clear (both as in cycle
+considered for ``alpha`` when it is considered for the levels. Neither
+holds while ``cdr_enable`` is set and ``captured`` is clear (both as in cycle
 ``t_m + 10``). ``captured`` is the capture state of the CDR (``STATUS``
 bit 1).
 
-The levels adapt while the CDR sweeps, because the phase detector weighs its
-precursor estimate with the table levels. Default levels on an eye of another
-size give ``P`` a bias of one sign over every beat, and the capture test takes
-that bias for tracking. On the testbench channel with ``c[4]`` = 128 and the
-default levels, the integer loop model declares capture within 500 cycles at
-0 and -200 ppm, and its frequency then drifts away from the offset. ``alpha``
-waits for capture like the FFE taps.
+The levels and ``alpha`` wait for capture like the FFE taps, and they hold
+again whenever capture is cleared. A hold changes no accumulator, partial sum
+or count, so a loop that slips after a burst, or a frequency acquisition
+before the first capture, leaves the levels where they were, and a recapture
+resumes from the adapted eye.
 
 Words at S10 while a threshold swap or update is in flight are left out,
 because the DFE decided some of them with the tables before the change and the
@@ -933,7 +933,19 @@ cycle:
        AL[a] = clamp(AL[a] + inc[a], -128 * 2**18, 127 * 2**18)
      if (alpha applies word m and alpha steps)
        AA = clamp(AA + incA, 0, alpha_max * 2**18)
+     else if (!(word m carries thr_mark) and search in RUN or HELD)
+       AA = sv * 2**18
    }
+
+``alpha`` steps only while the alpha search (see Alpha search) is in its
+state PRE, with the state as in cycle ``t_m + 13`` like the other step
+conditions. In RUN and HELD the search owns ``alpha``. At the end of every
+cycle in which the search is in RUN or HELD, ``AA`` is loaded with the search
+value ``sv`` of that cycle, unless a marked word reloads it in that cycle
+(the state, ``sv`` and the mark as in that cycle). The candidate rule below
+then gives ``sv`` exactly, so ``alpha`` of the candidate is ``sv`` two cycles
+after the search presents it, and the sign-sign accumulator never steps
+while the search runs or holds.
 
 The reload from ``TB`` comes before the step. The marked word itself never
 steps the reloaded values, because its own mark is in flight when it reaches
@@ -1026,6 +1038,209 @@ as a threshold mark does, so the adaptation starts from the committed bank.
 Nothing is issued before the release load has reached them, because the epochs
 differ until then.
 
+Alpha search
+^^^^^^^^^^^^
+
+Before lock ``alpha`` adapts by the sign-sign rule above while ``c[5]``
+holds, which brings it to the natural first postcursor of the sampling phase.
+After lock ``c[5]`` is released and a search (``jw_alpha_search``) chooses
+``alpha`` by a figure of merit measured at two trial values around a centre
+``a``. The search has three states, which ``ALPHA_SEARCH_STATUS`` reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``alpha``
+     - ``c[5]``
+   * - PRE (0)
+     - the sign-sign rule
+     - holds while ``alpha_enable`` is set and ``alpha_freeze`` is clear
+   * - RUN (1)
+     - the search value ``sv`` of the block in progress
+     - adapts
+   * - HELD (2)
+     - ``min(a, alpha_max)``
+     - adapts
+
+The fields of ``ALPHA_SEARCH`` and ``ALPHA_SEARCH_TIME`` are given in
+:doc:`interface`. Each field is used as it is in the cycle of the rule that
+reads it.
+
+Blocks and groups
+"""""""""""""""""
+
+A group is four blocks at the trial values ``vL``, ``vH``, ``vH``, ``vL``, in
+that order, so that a drift of the figure while the eye still converges
+cancels over the group:
+
+.. code-block:: text
+
+   vL = clamp(a - delta, 0, alpha_max)
+   vH = clamp(a + delta, 0, alpha_max)
+   v(0) = v(3) = vL,  v(1) = v(2) = vH
+
+In RUN, ``sv = v(b)`` for the block ``b`` in progress, except while
+``alpha_freeze`` is set, when ``sv = min(a, alpha_max)``. In HELD,
+``sv = min(a, alpha_max)``. ``sv`` uses ``a``, ``b``, ``delta``,
+``alpha_max`` and ``alpha_freeze`` as they are in the cycle in which it is
+presented.
+
+Every word carries a figure term, the sum of ``e**2`` over the lanes of the
+level lane set, with the lane rule of the level adaptation:
+
+.. code-block:: text
+
+   W = sum over lanes with ok(i) of e[i]**2
+
+It is formed over three cycles for the S10 word ``m``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t_m + 10``
+     - ``e[i]**2`` of every lane with ``ok(i)``, summed over each group of 16
+       lanes, and ``TB.alpha`` of that cycle, which is the ``alpha`` that
+       decided the word, are registered
+   * - ``t_m + 11``
+     - the group sums are added into ``W``
+   * - ``t_m + 12``
+     - the search cycle of word ``m``: the word counts, settles, adds ``W``
+       or ends a block as below
+
+In the search cycle ``c = t_m + 12`` of word ``m``, with the search in RUN,
+no restart in cycle ``c`` (see Restarts), no compare in flight (see Compare
+and step), ``cdr_lock`` set and ``alpha_freeze`` clear in cycle ``c``, word
+``m`` counts when it is considered for ``alpha`` (see above) and the
+``TB.alpha`` registered with it equals ``v(b)`` in cycle ``c``. A block
+counts ``settle_words`` words that only settle the taps and then
+``max(block_words, 1)`` words whose terms it adds. With ``n`` the count of
+the block so far, ``SL`` the sum of blocks 0 and 3 and ``SH`` the sum of
+blocks 1 and 2, at the end of cycle ``c``:
+
+.. code-block:: text
+
+   if (word m counts) {
+     if (n >= settle_words) { if (b == 0 || b == 3) SL += W else SH += W }
+     if (n + 1 >= settle_words + max(block_words, 1)) {
+       n = 0
+       if (b == 3) { group end: the compare register takes SL and SH with
+                     this word's W; SL = 0; SH = 0; b = 0 }
+       else b = b + 1
+     } else n = n + 1
+   }
+
+The last word of a block is always a measured word. A smaller
+``settle_words`` or ``block_words`` written in mid-block acts from the next
+counted word, so the block may end on that word. The sums are exact.
+
+Compare and step
+""""""""""""""""
+
+Let ``g`` be the search cycle of the word that ends block 3. The compare
+takes four more cycles, and no word counts while it is in flight (cycles
+``g + 1`` to ``g + 4``). ``b`` is 0 from ``g + 1``, so ``sv`` is ``vL`` of
+the old centre, the value of block 3, and the tables do not change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End of cycle
+     - Step
+   * - ``g``
+     - the compare register takes ``SL``, ``SH``, ``wL = w(vL)`` and
+       ``wH = w(vH)``, with ``vL`` and ``vH`` as in cycle ``g``
+   * - ``g + 1``
+     - partial products of ``SL * wH`` and ``SH * wL``
+   * - ``g + 2``
+     - ``PL = SL * wH`` and ``PH = SH * wL``
+   * - ``g + 3``
+     - ``PL < PH`` and ``PL > PH``
+   * - ``g + 4``
+     - the step, the reversal count, the group count and the state
+
+The weight is ``w(v) = 4096 + v**2`` on the ``MLSE_EN`` = 1 build and
+``w(v) = 1`` on the ``MLSE_EN`` = 0 build. Comparing ``PL`` with ``PH``
+compares the figures ``SL / w(vL)`` and ``SH / w(vH)`` without a divider.
+On the MLSE build the figure is the error power over ``1 + (v/64)**2``,
+which is proportional to the distance of the Viterbi's dominant error event
+on the ``1 + alpha*D`` target, and on the DFE build it is the error power
+alone.
+
+At the end of cycle ``g + 4``, with ``a``, ``alpha_max``, ``reversals`` and
+the last direction ``dir`` (reset 0) as in that cycle:
+
+.. code-block:: text
+
+   step = (PL < PH) ? -1 : (PL > PH) ? +1 : 0
+   if (step != 0) {
+     blocked  = (step < 0 && a == 0) || (step > 0 && a + 1 > alpha_max)
+     reversal = blocked || (dir != 0 && step != dir)
+     a        = clamp(a + step, 0, alpha_max)
+     dir      = step
+     rev      = min(rev + reversal, 15)
+   }
+   groups = min(groups + 1, 65535)
+   if (rev >= max(reversals, 1)) state = HELD
+
+A low side with the smaller figure therefore moves ``a`` down by one grid
+step (1/64), and a high side with the smaller figure moves it up. A tie
+moves nothing and is no reversal. A step that a bound blocks counts as a
+reversal, so a figure that keeps pushing ``alpha`` past 0 or ``alpha_max``
+holds the search there after ``reversals`` groups. From cycle ``g + 5`` the
+next group starts at block 0 with the new ``a``, or the search holds.
+
+Restarts
+""""""""
+
+A restart in cycle ``c`` returns the search to PRE at the end of that cycle
+and sets ``b``, ``n``, ``SL``, ``SH``, the compare pipeline, ``dir``,
+``rev`` and ``groups`` to 0. ``a`` keeps its value. A cycle restarts the
+search when any of the following holds in it:
+
+* ``search_enable`` or ``ADAPT_CTRL`` bit 2 (``alpha_enable``) is clear,
+* the CDR requests a bank restore (the restore pulse of Capture and lock),
+* the CDR reports a first capture (``first_capture``),
+* a word that carries ``thr_mark`` reaches the level accumulators, that is
+  cycle ``t_m + 14`` of a marked word ``m``, in which ``AL`` and ``AA`` are
+  reloaded.
+
+A threshold swap from software, a restore and the release load after
+``rst_n`` all mark a word, so each of them restarts the search when its
+mark reloads the accumulators. While the search is in PRE these registers
+stay 0.
+
+The search enters RUN at the end of a cycle in PRE with no restart,
+``cdr_lock`` set and ``alpha_freeze`` clear. It then loads
+``a = min(TB.alpha, alpha_max)`` with ``TB`` as in that cycle, so after a
+swap the search runs from the swapped ``alpha`` once the loop is locked.
+Block 0 then waits until the update with ``vL`` has reached the tables.
+
+In RUN, a cycle with ``cdr_lock`` clear or ``alpha_freeze`` set restarts the
+group at the end of that cycle: ``b``, ``n``, ``SL``, ``SH`` and the compare
+pipeline are set to 0, and ``a``, ``dir``, ``rev`` and ``groups`` keep their
+values. A compare in flight is dropped and takes no step. While
+``alpha_freeze`` is set the search presents ``min(a, alpha_max)`` and counts
+nothing, and clearing it starts a new group at block 0. In HELD, loss of
+lock and ``alpha_freeze`` change nothing.
+
+``rst_n`` puts the search in PRE with every register 0, ``a`` included.
+
+Table updates
+"""""""""""""
+
+Every value that the search presents reaches the tables by the update path of
+the levels (see Updates): ``AA`` takes ``sv`` at the end of the cycle, the
+candidate takes it a cycle later, and the update is issued when the
+threshold bank is idle. The DFE, the CDR detector and the MLSE therefore
+take each trial value on one word, with the levels of the same candidate.
+Words at S10 while the update is in flight are not considered, and a word
+decided before the update carries the old ``TB.alpha``, so no word decided
+at another value counts in a block. In HELD the candidate keeps
+``min(a, alpha_max)``, so a steady eye issues no update for ``alpha``.
+
 Starting the adaptation from cold
 ---------------------------------
 
@@ -1053,8 +1268,10 @@ and ``alpha`` have moved. Start the block as follows:
    eye reaches the detector at about three quarters of the default levels
    and the acquisition lobes stay below the sweep drive. The wait is part of
    the start-up budget (see CDR (jw_cdr)).
-#. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
-   ``alpha`` start when the CDR reports capture.
+#. Set ``ADAPT_CTRL`` bits 0 to 2. The taps, the levels and ``alpha`` start
+   when the CDR reports capture, and the alpha search starts when it reports
+   lock. ``ALPHA_SEARCH_STATUS`` reads HELD once the search has chosen
+   ``alpha``.
 
 The CDR detector works on the FFE input, so its zero is the same on the
 closed eye of the cold start and on the adapted eye, and no tap is held at a
@@ -1073,15 +1290,19 @@ error instead of the channel. On the 16-lane model at 26 dB with
 9,000 words, while ``level_shift`` = 6 reaches 5.3 dB after 3,000 words and
 ``s`` = ``level_shift`` = 8 reaches 6.6 dB after 7,000 words.
 
-``c[5]`` holds whenever ``alpha`` adapts (see Accumulators), so you need not
-freeze it. The first postcursor can be cancelled by ``c[5]`` or kept by
-``alpha``, and with both free the faster tap takes it and ``alpha`` stays
-small. On the 144-lane model at 23 dB and a fixed sampling phase, ``alpha``
-settles after 5,000 words at 18/64 with ``c[5]`` free and at 28/64 with
-``c[5]`` held on the testbench channel, at the same MSE within 0.1 dB, and
-at 22/64 and 34/64 on the long-reach profile. With the tap adaptation alone,
-or with ``alpha_freeze`` set, ``c[5]`` adapts and cancels the first
-postcursor, which suits a slicer-only link or a fixed ``alpha``.
+``c[5]`` holds while ``alpha`` adapts by its sign-sign rule before lock (see
+Accumulators), so you need not freeze it. The first postcursor can be
+cancelled by ``c[5]`` or kept by ``alpha``, and the MSE is nearly flat along
+the line on which the two trade it, so no sign-sign rule of both finds the
+``alpha`` that the detector needs. Before lock, ``alpha`` therefore adapts
+with ``c[5]`` held and reaches the natural first postcursor of the sampling
+phase. At lock the alpha search takes over with ``c[5]`` free and moves
+``alpha`` along that line by the figure of merit of the detector (see Alpha
+search), and ``c[5]`` follows every value that the search holds. Keep
+``search_enable`` set for a cold start. With it clear, ``alpha`` stays on the
+sign-sign rule with ``c[5]`` held. With the tap adaptation alone, or with
+``alpha_freeze`` set, ``c[5]`` adapts and cancels the first postcursor, which
+suits a slicer-only link or a fixed ``alpha``.
 
 Speculative DFE (jw_dfe)
 ------------------------
@@ -1163,7 +1384,7 @@ the ADC saturation counter.
    * - FFE adaptation
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``sat_over``
-   * - Levels and ``alpha``
+   * - Levels, ``alpha`` and the alpha search figure
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``sat_over``
    * - Offset and gain estimators
@@ -1570,9 +1791,9 @@ limit flag blocks capture or lock once the loop tracks. A loop held beyond
 its limit fails ``c_ok``, and a loop that slips at its limit fails the
 error count.
 
-The FFE adaptation and ``alpha`` are held while ``captured`` is clear, so
-that the taps never adapt on slipping data. The levels keep adapting (see
-Level adaptation and table updates).
+The FFE adaptation, the levels and ``alpha`` are held while ``captured`` is
+clear, so that they never adapt on slipping data (see Level adaptation and
+table updates).
 
 A bank restore returns the taps, the levels and ``alpha`` to their committed
 banks, because they adapted on a slipping phase. The register block takes it
