@@ -100,6 +100,7 @@ module jw_reg_access
       ADDR_PRBS_ERR_CNT:  addr_sel = SEL_PRBS_ERR_CNT;
       ADDR_PRBS_LOS_CNT:  addr_sel = SEL_PRBS_LOS_CNT;
       ADDR_LEVEL_UPD_CNT: addr_sel = SEL_LEVEL_UPD_CNT;
+      ADDR_SEARCH_STATUS: addr_sel = SEL_SEARCH_STATUS;
       default:            ;
     endcase
 
@@ -125,6 +126,7 @@ module jw_reg_access
           SEL_TAP_ACTIVE, SEL_THR_ACTIVE:
       addr_read_only = 1'b1;
       SEL_MON: addr_read_only = addr_mon_kind[0];
+      SEL_SEARCH_STATUS: addr_read_only = 1'b1;
       default: addr_read_only = 1'b0;
     endcase
   end
@@ -214,6 +216,7 @@ module jw_reg_access
       read_value = shadow_rdata_i;
       SEL_LANE: read_value = lane_rdata_i;
       SEL_MON: read_value = mon_rdata_i;
+      SEL_SEARCH_STATUS: read_value = status_rdata_i;
       default: ;
     endcase
   end

@@ -115,6 +115,20 @@ module jw_reg_config
   } level_ctrl_t;
 
   typedef struct packed {
+    logic [19:0]               unused_31_12;
+    logic [SEARCH_REV_W-1:0]   reversals;
+    logic                      unused_7;
+    logic [SEARCH_DELTA_W-1:0] delta;
+    logic [2:0]                unused_3_1;
+    logic                      enable;
+  } search_ctrl_t;
+
+  typedef struct packed {
+    logic [SEARCH_WORDS_W-1:0] settle_words;
+    logic [SEARCH_WORDS_W-1:0] block_words;
+  } search_time_t;
+
+  typedef struct packed {
     logic [28:0] unused_31_3;
     logic        prbs_chk_enable;
     logic        prbs_gen_enable;
@@ -140,6 +154,8 @@ module jw_reg_config
   out_ctrl_t                out_ctrl;
   adapt_ctrl_t              adapt_ctrl;
   level_ctrl_t              level_ctrl;
+  search_ctrl_t             search_ctrl;
+  search_time_t             search_time;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Plain read-write registers
@@ -177,6 +193,8 @@ module jw_reg_config
   assign out_ctrl = out_ctrl_t'(rw_q[RW_OUT_CTRL]);
   assign adapt_ctrl = adapt_ctrl_t'(rw_q[RW_ADAPT_CTRL]);
   assign level_ctrl = level_ctrl_t'(rw_q[RW_LEVEL_CTRL]);
+  assign search_ctrl = search_ctrl_t'(rw_q[RW_ALPHA_SEARCH]);
+  assign search_time = search_time_t'(rw_q[RW_SEARCH_TIME]);
 
   always_comb begin
     cfg = '0;
@@ -268,6 +286,11 @@ module jw_reg_config
     level_cfg_o.alpha_max = level_ctrl.alpha_max;
     level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
     level_cfg_o.lanes = jw_lane_set_t'(rw_q[RW_LEVEL_LANES][0+:$bits(jw_lane_set_t)]);
+    level_cfg_o.search_enable = search_ctrl.enable;
+    level_cfg_o.delta = search_ctrl.delta;
+    level_cfg_o.reversals = search_ctrl.reversals;
+    level_cfg_o.block_words = search_time.block_words;
+    level_cfg_o.settle_words = search_time.settle_words;
   end
 
   assign rdata_o = rw_read;

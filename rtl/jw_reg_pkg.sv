@@ -25,6 +25,7 @@ package jw_reg_pkg;
   localparam addr_t ADDR_PRBS_ERR_CNT = 'h504;
   localparam addr_t ADDR_PRBS_LOS_CNT = 'h508;
   localparam addr_t ADDR_LEVEL_UPD_CNT = 'h31C;
+  localparam addr_t ADDR_SEARCH_STATUS = 'h328;
 
   localparam word_t ID_VALUE = 32'h4A57_0001;
 
@@ -89,6 +90,8 @@ package jw_reg_pkg;
     RW_LEVEL_MEAN,
     RW_LEVEL_CTRL,
     RW_LEVEL_LANES,
+    RW_ALPHA_SEARCH,
+    RW_SEARCH_TIME,
     RW_CDR_CTRL,
     RW_CDR_GAIN,
     RW_CDR_TR_MIN,
@@ -135,6 +138,8 @@ package jw_reg_pkg;
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
       RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00A8};
       RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_FFFF, reset: 'h0000_0000};
+      RW_ALPHA_SEARCH:    return '{offset: 'h320, mask: 'h0000_0F71, reset: 'h0000_0421};
+      RW_SEARCH_TIME:     return '{offset: 'h324, mask: 'hFFFF_FFFF, reset: 'h0080_0100};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h77FF_1F1F, reset: 'h0007_0800};
       RW_CDR_TR_MIN:      return '{offset: 'h408, mask: 'h0000_00FF, reset: 'h0000_0010};
@@ -174,6 +179,7 @@ package jw_reg_pkg;
     SEL_PRBS_ERR_CNT,
     SEL_PRBS_LOS_CNT,
     SEL_LEVEL_UPD_CNT,
+    SEL_SEARCH_STATUS,
     SEL_TAP_SHADOW,
     SEL_TAP_ACTIVE,
     SEL_THR_SHADOW,

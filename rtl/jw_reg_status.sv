@@ -77,6 +77,12 @@ module jw_reg_status
       SEL_PRBS_ERR_CNT:  read_value = status_i.prbs_err_count;
       SEL_PRBS_LOS_CNT:  read_value = status_i.prbs_los_count;
       SEL_LEVEL_UPD_CNT: read_value = status_i.level_upd_count;
+      SEL_SEARCH_STATUS: begin
+        read_value[5:0]   = status_i.alpha_search.centre;
+        read_value[9:8]   = status_i.alpha_search.state;
+        read_value[15:12] = status_i.alpha_search.reversals;
+        read_value[31:16] = status_i.alpha_search.groups;
+      end
       default:           ;
     endcase
   end

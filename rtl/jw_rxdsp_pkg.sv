@@ -106,6 +106,13 @@ package jw_rxdsp_pkg;
   localparam int LVL_SHIFT_W = 4;
   localparam int LVL_DEC_W = 3;
 
+  // Alpha search widths
+  localparam int SEARCH_DELTA_W = 3;
+  localparam int SEARCH_REV_W = 4;
+  localparam int SEARCH_WORDS_W = 16;
+  localparam int SEARCH_GROUPS_W = 16;
+  localparam int SEARCH_WEIGHT_BASE = 4096;
+
   // Register interface
   localparam int APB_ADDR_W = 14;
   localparam int APB_DATA_W = 32;
@@ -244,11 +251,32 @@ package jw_rxdsp_pkg;
     logic [ALPHA_W-1:0] alpha_max;
     logic signed [LEVEL_W-1:0] level_mean;
     jw_lane_set_t lanes;
+    logic search_enable;
+    logic [SEARCH_DELTA_W-1:0] delta;
+    logic [SEARCH_REV_W-1:0] reversals;
+    logic [SEARCH_WORDS_W-1:0] block_words;
+    logic [SEARCH_WORDS_W-1:0] settle_words;
   } jw_level_cfg_t;
+
+  // Alpha search states, numbered as ALPHA_SEARCH_STATUS reads them
+  typedef enum logic [1:0] {
+    SEARCH_PRE  = 2'd0,
+    SEARCH_RUN  = 2'd1,
+    SEARCH_HELD = 2'd2
+  } jw_search_state_e;
+
+  // Alpha search status
+  typedef struct packed {
+    logic [SEARCH_GROUPS_W-1:0] groups;
+    logic [SEARCH_REV_W-1:0] reversals;
+    jw_search_state_e state;
+    logic [ALPHA_W-1:0] centre;
+  } jw_search_status_t;
 
   // Live status from the data path to the register block
   typedef struct packed {
     logic [CNT_W-1:0] level_upd_count;
+    jw_search_status_t alpha_search;
     logic cdr_lock;
     logic cdr_captured;
     logic cdr_tracking;
