@@ -7,6 +7,7 @@ jw_front_skew.sv
 jw_adc_front.sv
 jw_agc_baseline.sv
 jw_level_adapt.sv
+jw_alpha_search.sv
 jw_level_est.sv
 sva/jw_front_checker.sv
 sva/jw_front_acc_checker.sv

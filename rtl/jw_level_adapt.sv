@@ -7,7 +7,10 @@ module jw_level_adapt
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    // The search fields of the configuration are read by jw_alpha_search
+    /* verilator lint_off UNUSEDSIGNAL */
     input  jw_level_cfg_t                   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            cdr_enable_i,
     input  logic                            captured_i,
     input  logic                            thr_busy_i,
@@ -24,6 +27,11 @@ module jw_level_adapt
     /* verilator lint_off UNUSEDSIGNAL */
     input  jw_thr_bank_t                    table_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            search_on_i,
+    input  logic          [    ALPHA_W-1:0] search_value_i,
+    output logic          [    N_LANES-1:0] lane_ok_o,
+    output logic                            alpha_considered_o,
+    output logic                            reload_o,
     output jw_level_t     [   N_LEVELS-1:0] cand_level_o,
     output logic          [    ALPHA_W-1:0] cand_alpha_o,
     output logic                            cand_epoch_o
@@ -142,20 +150,25 @@ module jw_level_adapt
   end
 
   // Select the lane terms of every sum
-  term_t [N_SUMS-1:0][N_LANES-1:0] lane_term;
+  logic  [N_LANES-1:0]              lane_ok;
+  term_t [ N_SUMS-1:0][N_LANES-1:0] lane_term;
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane_ok
+    assign lane_ok[lane] = lane_in_set[lane] && !sat_before[lane+1] && !sat_before[lane];
+  end
+
+  assign lane_ok_o = lane_ok;
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
-      logic lane_ok;
-      lane_ok = lane_in_set[lane] && !sat_before[lane+1] && !sat_before[lane];
       for (int a = 0; a < N_LEVELS; a++) begin
-        if (!lane_ok || d_i[lane] != D_W'(a)) begin
+        if (!lane_ok[lane] || d_i[lane] != D_W'(a)) begin
           lane_term[a][lane] = '0;
         end else begin
           lane_term[a][lane] = lane_zero[lane] ? zero_vote_q[a] : lane_sign[lane];
         end
       end
-      if (!lane_ok) begin
+      if (!lane_ok[lane]) begin
         lane_term[ALPHA_SUM][lane] = '0;
       end else if (lane_zero[lane]) begin
         lane_term[ALPHA_SUM][lane] = zero_vote_q[ALPHA_SUM];
@@ -197,8 +210,7 @@ module jw_level_adapt
 
   group_t       [N_GROUPS-1:0][N_SUMS-1:0] group_sum_s11;
   group_count_t [N_GROUPS-1:0]             group_sat_s11;
-  logic                                    level_ok_s11;
-  logic                                    alpha_ok_s11;
+  logic                                    word_ok_s11;
   logic                                    mark_s11;
 
   always_ff @(posedge clk) begin
@@ -206,21 +218,17 @@ module jw_level_adapt
     group_sat_s11 <= group_sat;
   end
 
-  // Hold on invalid words and while the threshold bank is in flight, and alpha also while the CDR
-  // is closed but not captured
-  // The levels run during the sweep, because the phase detector weighs its precursor estimate
-  // with them and default levels on another eye size bias it into a false capture. Words in
-  // flight are left out, because the accumulators would otherwise run on past tables that cannot
-  // change until the mark leaves the output unit.
+  // Hold on invalid words, while the threshold bank is in flight and while the CDR is closed but
+  // not captured
+  // Words in flight are left out, because the accumulators would otherwise run on past tables that
+  // cannot change until the mark leaves the output unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_ok_s11 <= 1'b0;
-      alpha_ok_s11 <= 1'b0;
-      mark_s11     <= 1'b0;
+      word_ok_s11 <= 1'b0;
+      mark_s11    <= 1'b0;
     end else begin
-      level_ok_s11 <= flags_i.valid && !thr_busy_i;
-      alpha_ok_s11 <= flags_i.valid && !thr_busy_i && !(cdr_enable_i && !captured_i);
-      mark_s11     <= flags_i.thr_mark;
+      word_ok_s11 <= flags_i.valid && !thr_busy_i && !(cdr_enable_i && !captured_i);
+      mark_s11    <= flags_i.thr_mark;
     end
   end
 
@@ -263,7 +271,6 @@ module jw_level_adapt
   assign block_end = DEC_COUNT_W'((1 << cfg_i.dec_shift) - 1);
 
   for (genvar s = 0; s < N_SUMS; s++) begin : g_block
-    localparam bit IsAlpha = s == ALPHA_SUM;
     logic mark_q;
     logic considered_q;
     logic [DEC_COUNT_W-1:0] count_q;
@@ -279,7 +286,7 @@ module jw_level_adapt
         considered_q <= 1'b0;
       end else begin
         mark_q       <= mark_s11;
-        considered_q <= (IsAlpha ? alpha_ok_s11 : level_ok_s11) && sat_ok;
+        considered_q <= word_ok_s11 && sat_ok;
       end
     end
 
@@ -398,14 +405,20 @@ module jw_level_adapt
     end
   end
 
+  assign alpha_considered_o = g_block[ALPHA_SUM].considered_q;
+  assign reload_o = mark_s14;
+
   // Step the accumulators, S14
   // A reload from the table bank comes first, so the marked word itself may step the new values.
   // Each accumulator keeps its own copy of the mark and step flops, because one copy would drive
-  // every select of all five accumulators.
+  // every select of all five accumulators. Alpha steps only before the search starts, and the
+  // search value replaces it afterwards.
   wide_t alpha_high;
+  acc_t  search_load;
   logic  acc_epoch_q;
 
-  assign alpha_high = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
+  assign alpha_high  = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
+  assign search_load = acc_t'({1'b0, search_value_i}) <<< LVL_FRAC;
 
   always_comb begin
     for (int a = 0; a < N_LEVELS; a++) begin
@@ -434,7 +447,7 @@ module jw_level_adapt
       end else begin
         mark_q <= mark_s13;
         step_q <= apply_s13[s] && (IsAlpha ? cfg_i.alpha_enable && !cfg_i.alpha_freeze
-            : cfg_i.level_enable && !cfg_i.level_freeze);
+            && !search_on_i : cfg_i.level_enable && !cfg_i.level_freeze);
       end
     end
 
@@ -454,6 +467,8 @@ module jw_level_adapt
         acc_q[s] <= stepped;
       end else if (mark_q) begin
         acc_q[s] <= acc_reload[s];
+      end else if (IsAlpha && search_on_i) begin
+        acc_q[s] <= search_load;
       end
     end
   end

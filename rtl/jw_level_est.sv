@@ -3,30 +3,36 @@
 module jw_level_est
   import jw_rxdsp_pkg::*;
 #(
-    parameter int N_LANES = N_LANES_DEFAULT
+    parameter int N_LANES = N_LANES_DEFAULT,
+    parameter bit MLSE_EN = 1'b1
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  jw_thr_bank_t                     thr_stage_i,
-    input  logic                             thr_swap_i,
-    input  logic                             thr_busy_i,
-    input  logic                             thr_pending_i,
-    input  jw_level_cfg_t                    cfg_i,
-    input  logic                             cdr_enable_i,
-    input  logic                             captured_i,
-    input  jw_flags_t                        y_flags_i,
-    output jw_flags_t                        y_flags_o,
-    input  jw_d_t          [    N_LANES-1:0] d_i,
-    input  jw_e_t          [    N_LANES-1:0] e_i,
-    input  jw_d_t                            d_prev_i,
-    input  jw_flags_t                        flags_i,
-    input  logic           [    N_LANES-1:0] sat_lane_i,
-    input  logic           [SAT_LIMIT_W-1:0] sat_limit_i,
-    output jw_thr_tables_t                   tables_o,
-    output jw_thr_bank_t                     bank_active_o,
-    output logic                             update_o,
-    input  logic                             clear_count_i,
-    output logic           [      CNT_W-1:0] update_count_o
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  jw_thr_bank_t                        thr_stage_i,
+    input  logic                                thr_swap_i,
+    input  logic                                thr_busy_i,
+    input  logic                                thr_pending_i,
+    input  jw_level_cfg_t                       cfg_i,
+    input  logic                                cdr_enable_i,
+    input  logic                                captured_i,
+    input  logic                                cdr_lock_i,
+    input  logic                                restore_i,
+    input  logic                                first_capture_i,
+    input  jw_flags_t                           y_flags_i,
+    output jw_flags_t                           y_flags_o,
+    input  jw_d_t             [    N_LANES-1:0] d_i,
+    input  jw_e_t             [    N_LANES-1:0] e_i,
+    input  jw_d_t                               d_prev_i,
+    input  jw_flags_t                           flags_i,
+    input  logic              [    N_LANES-1:0] sat_lane_i,
+    input  logic              [SAT_LIMIT_W-1:0] sat_limit_i,
+    output jw_thr_tables_t                      tables_o,
+    output jw_thr_bank_t                        bank_active_o,
+    output logic                                update_o,
+    input  logic                                clear_count_i,
+    output logic              [      CNT_W-1:0] update_count_o,
+    output logic                                search_on_o,
+    output jw_search_status_t                   search_status_o
 );
 
   localparam int ALPHA_PRODUCT_W = LEVEL_W + ALPHA_W + 2;
@@ -103,27 +109,60 @@ module jw_level_est
   jw_level_t [N_LEVELS-1:0] cand_level;
   logic [ALPHA_W-1:0] cand_alpha;
   logic cand_epoch;
+  logic [N_LANES-1:0] adapt_search_lane_ok;
+  logic adapt_search_considered;
+  logic adapt_search_reload;
+  logic search_adapt_on;
+  logic [ALPHA_W-1:0] search_adapt_value;
 
   jw_level_adapt #(
       .N_LANES(N_LANES)
   ) u_adapt (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_i       (cfg_i),
-      .cdr_enable_i(cdr_enable_i),
-      .captured_i  (captured_i),
-      .thr_busy_i  (thr_busy_i),
-      .d_i         (d_i),
-      .e_i         (e_i),
-      .d_prev_i    (d_prev_i),
-      .flags_i     (flags_i),
-      .sat_lane_i  (sat_lane_i),
-      .sat_limit_i (sat_limit_i),
-      .table_i     (table_bank),
-      .cand_level_o(cand_level),
-      .cand_alpha_o(cand_alpha),
-      .cand_epoch_o(cand_epoch)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_i             (cfg_i),
+      .cdr_enable_i      (cdr_enable_i),
+      .captured_i        (captured_i),
+      .thr_busy_i        (thr_busy_i),
+      .d_i               (d_i),
+      .e_i               (e_i),
+      .d_prev_i          (d_prev_i),
+      .flags_i           (flags_i),
+      .sat_lane_i        (sat_lane_i),
+      .sat_limit_i       (sat_limit_i),
+      .table_i           (table_bank),
+      .search_on_i       (search_adapt_on),
+      .search_value_i    (search_adapt_value),
+      .lane_ok_o         (adapt_search_lane_ok),
+      .alpha_considered_o(adapt_search_considered),
+      .reload_o          (adapt_search_reload),
+      .cand_level_o      (cand_level),
+      .cand_alpha_o      (cand_alpha),
+      .cand_epoch_o      (cand_epoch)
   );
+
+  // Search alpha after lock
+  jw_alpha_search #(
+      .N_LANES(N_LANES),
+      .MLSE_EN(MLSE_EN)
+  ) u_search (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_i          (cfg_i),
+      .cdr_lock_i     (cdr_lock_i),
+      .restore_i      (restore_i),
+      .first_capture_i(first_capture_i),
+      .reload_i       (adapt_search_reload),
+      .lane_ok_i      (adapt_search_lane_ok),
+      .e_i            (e_i),
+      .table_alpha_i  (table_bank.alpha),
+      .considered_i   (adapt_search_considered),
+      .search_on_o    (search_adapt_on),
+      .value_o        (search_adapt_value),
+      .status_o       (search_status_o)
+  );
+
+  assign search_on_o = search_adapt_on;
 
   // Issue an update when the candidate changes and the threshold bank is idle
   // The candidate of the epoch before a swap is never issued, and no update starts while a swap

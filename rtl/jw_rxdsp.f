@@ -24,6 +24,7 @@ jw_lane_set.sv
 jw_ffe_adapt_tap.sv
 jw_ffe_adapt.sv
 jw_level_adapt.sv
+jw_alpha_search.sv
 jw_level_est.sv
 jw_dfe_prefix.sv
 jw_dfe.sv

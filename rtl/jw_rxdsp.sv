@@ -102,10 +102,7 @@ module jw_rxdsp
   /* verilator lint_on UNUSEDSIGNAL */
   jw_apb_word_t        mon_regs_rdata;
   logic                cdr_regs_restore;
-  // Not read until the level estimator restarts its alpha search on the first capture
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                cdr_level_first_capture;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Only the swap marks of the output flags are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   jw_flags_t           out_regs_flags;
@@ -267,38 +264,47 @@ module jw_rxdsp
   );
 
   // Level tables and adaptation
-  jw_thr_tables_t               level_dp_tables;
-  jw_flags_t                    level_dfe_flags_s7;
-  jw_d_t          [N_LANES-1:0] dfe_dp_d_s10;
-  jw_d_t                        dfe_cdr_d_prev_s10;
-  logic                         cdr_regs_captured;
-  logic           [  CNT_W-1:0] level_regs_upd_count;
+  jw_thr_tables_t                  level_dp_tables;
+  jw_flags_t                       level_dfe_flags_s7;
+  jw_d_t             [N_LANES-1:0] dfe_dp_d_s10;
+  jw_d_t                           dfe_cdr_d_prev_s10;
+  logic                            cdr_regs_captured;
+  logic              [  CNT_W-1:0] level_regs_upd_count;
+
+  logic                            level_adapt_search_on;
+  jw_search_status_t               level_regs_search_status;
 
   jw_level_est #(
-      .N_LANES(N_LANES)
+      .N_LANES(N_LANES),
+      .MLSE_EN(MLSE_EN)
   ) u_level_est (
-      .clk           (clk),
-      .rst_n         (rst_dp_n),
-      .thr_stage_i   (regs_level_thr_stage),
-      .thr_swap_i    (regs_front_thr_swap),
-      .thr_busy_i    (regs_level_thr_busy),
-      .thr_pending_i (regs_level_thr_pending),
-      .cfg_i         (regs_level_cfg),
-      .cdr_enable_i  (regs_dp_cfg.cdr_enable),
-      .captured_i    (cdr_regs_captured),
-      .y_flags_i     (ffe_dfe_flags_s7),
-      .y_flags_o     (level_dfe_flags_s7),
-      .d_i           (dfe_dp_d_s10),
-      .e_i           (dfe_dp_e_s10),
-      .d_prev_i      (dfe_cdr_d_prev_s10),
-      .flags_i       (dfe_dp_flags_s10),
-      .sat_lane_i    (dfe_dp_sat_lane_s10),
-      .sat_limit_i   (regs_dp_cfg.sat_lane_limit),
-      .tables_o      (level_dp_tables),
-      .bank_active_o (level_regs_bank),
-      .update_o      (level_regs_update),
-      .clear_count_i (regs_dp_cmd.clear_level_upd),
-      .update_count_o(level_regs_upd_count)
+      .clk            (clk),
+      .rst_n          (rst_dp_n),
+      .thr_stage_i    (regs_level_thr_stage),
+      .thr_swap_i     (regs_front_thr_swap),
+      .thr_busy_i     (regs_level_thr_busy),
+      .thr_pending_i  (regs_level_thr_pending),
+      .cfg_i          (regs_level_cfg),
+      .cdr_enable_i   (regs_dp_cfg.cdr_enable),
+      .captured_i     (cdr_regs_captured),
+      .cdr_lock_i     (cdr_lock),
+      .restore_i      (cdr_regs_restore),
+      .first_capture_i(cdr_level_first_capture),
+      .y_flags_i      (ffe_dfe_flags_s7),
+      .y_flags_o      (level_dfe_flags_s7),
+      .d_i            (dfe_dp_d_s10),
+      .e_i            (dfe_dp_e_s10),
+      .d_prev_i       (dfe_cdr_d_prev_s10),
+      .flags_i        (dfe_dp_flags_s10),
+      .sat_lane_i     (dfe_dp_sat_lane_s10),
+      .sat_limit_i    (regs_dp_cfg.sat_lane_limit),
+      .tables_o       (level_dp_tables),
+      .bank_active_o  (level_regs_bank),
+      .update_o       (level_regs_update),
+      .clear_count_i  (regs_dp_cmd.clear_level_upd),
+      .update_count_o (level_regs_upd_count),
+      .search_on_o    (level_adapt_search_on),
+      .search_status_o(level_regs_search_status)
   );
 
   // Speculative DFE, S10
@@ -381,7 +387,9 @@ module jw_rxdsp
 
   logic regs_adapt_alpha_on;
 
-  assign regs_adapt_alpha_on = regs_level_cfg.alpha_enable && !regs_level_cfg.alpha_freeze;
+  // Hold c[5] while alpha adapts by sign-sign, before the search starts
+  assign regs_adapt_alpha_on = regs_level_cfg.alpha_enable && !regs_level_cfg.alpha_freeze
+      && !level_adapt_search_on;
 
   jw_ffe_adapt #(
       .N_LANES(N_LANES)
@@ -516,6 +524,7 @@ module jw_rxdsp
     dp_regs_status.prbs_err_count    = out_regs_prbs_err_count;
     dp_regs_status.prbs_los_count    = out_regs_prbs_los_count;
     dp_regs_status.level_upd_count   = level_regs_upd_count;
+    dp_regs_status.alpha_search      = level_regs_search_status;
   end
 
 endmodule

@@ -23,6 +23,7 @@ jw_lane_set.sv
 jw_add_tree.sv
 jw_lane_sum.sv
 jw_level_adapt.sv
+jw_alpha_search.sv
 jw_level_est.sv
 jw_mlse.sv
 jw_mlse_acs.sv
