@@ -106,11 +106,23 @@ the 32-lane one has four Kogge-Stone levels.
        edge, or at once when both pins are low.
      - 16 (14) and 64 (60)
      - 13 and 24
+   * - ``alpha_search_prove``
+     - ``jw_alpha_search``, 16 lanes
+     - The search value never exceeds ``alpha_max``. The state moves only
+       from PRE to RUN to HELD or back to PRE. The centre changes only when
+       the search starts and at a step, lies within ``alpha_max`` of the
+       cycle before after every change, and moves by at most one grid step
+       at a step. At most one group is in the compare, and no word counts
+       while it runs. In HELD the value holds while ``alpha_max`` does.
+     - 6 (2)
+     - 1
 
 The times are the wall times of the tasks in one run of
 ``time taskset -c 0,1 make formal``, which took 75 seconds on two cores for
 all thirteen tasks, cover tasks included, on a shared machine with a load
-average of about 12 on its 8 cores. The depth column gives the depth of
+average of about 12 on its 8 cores. The two ``alpha_search`` tasks were added
+after that run, and their times come from running each task alone with
+``sby -f dv/formal/alpha_search.sby prove`` and ``cover``. The depth column gives the depth of
 each proof and, in parentheses, the number of steps after which its induction
 closed in that run. The depth covers the longest pipeline that a property
 crosses with a margin: the increment and phase registers of the CDR, the three
@@ -156,6 +168,11 @@ every cover statement within their depth.
      - an output word, a tap swap done and an update done
      - 24
      - 13
+   * - ``alpha_search_cover``
+     - a step down, a step that a bound blocks, and the change from RUN to
+       HELD
+     - 24
+     - 2
 
 How each proof is built
 -----------------------
@@ -258,9 +275,21 @@ from reset and checks every cycle.
      - ``ast_out_valid_as_stated``, ``ast_tap_done_as_stated``,
        ``ast_thr_done_as_stated`` and ``ast_dp_reset_as_stated`` of
        ``jw_rxdsp_checker``.
+   * - ``alpha_search``
+     - ``a_value_bound``, ``a_state_legal``, ``a_pre_to_held``,
+       ``a_held_to_run``, ``a_centre_change``, ``a_centre_bound``,
+       ``a_step_one``, ``a_one_group`` and ``a_held_steady`` of
+       ``jw_alpha_search_checker``. ``a_held_no_alpha_update`` of
+       ``jw_front_level_checker`` adds that a held search whose value is in
+       the tables asks for no ``alpha`` update.
 
 Limits
 ------
+
+The alpha search proof leaves every input free, the sums of ``e**2`` and
+the configuration included, so it shows nothing about the direction of a
+step. The direction, the block order and the timing are left to the
+comparison with the cycle-accurate model.
 
 The proofs cover the sizes in the table. The prefix proof did not finish within
 15 minutes at 48 lanes or at 144 lanes (``dfe_prefix.sby`` with ``N_LANES``

@@ -933,7 +933,8 @@ cycle:
        AL[a] = clamp(AL[a] + inc[a], -128 * 2**18, 127 * 2**18)
      if (alpha applies word m and alpha steps)
        AA = clamp(AA + incA, 0, alpha_max * 2**18)
-     else if (!(word m carries thr_mark) and search in RUN or HELD)
+     else if (!(word m carries thr_mark) and search in RUN or HELD and
+              !(cdr_enable and !captured))
        AA = sv * 2**18
    }
 
@@ -941,8 +942,10 @@ cycle:
 state PRE, with the state as in cycle ``t_m + 13`` like the other step
 conditions. In RUN and HELD the search owns ``alpha``. At the end of every
 cycle in which the search is in RUN or HELD, ``AA`` is loaded with the search
-value ``sv`` of that cycle, unless a marked word reloads it in that cycle
-(the state, ``sv`` and the mark as in that cycle). The candidate rule below
+value ``sv`` of that cycle, unless a marked word reloads it in that cycle or
+``cdr_enable`` is set and ``captured`` is clear (the state, ``sv``, the mark,
+``cdr_enable`` and ``captured`` as in that cycle). ``alpha`` therefore holds
+while capture is clear, even where the search restarts its group. The candidate rule below
 then gives ``sv`` exactly, so ``alpha`` of the candidate is ``sv`` two cycles
 after the search presents it, and the sign-sign accumulator never steps
 while the search runs or holds.

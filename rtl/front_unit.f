@@ -14,5 +14,6 @@ sva/jw_front_acc_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_level_adapt_checker.sv
+sva/jw_alpha_search_checker.sv
 sva/jw_front_sat_checker.sv
 sva/jw_agc_sat_checker.sv

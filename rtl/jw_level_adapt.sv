@@ -412,13 +412,15 @@ module jw_level_adapt
   // A reload from the table bank comes first, so the marked word itself may step the new values.
   // Each accumulator keeps its own copy of the mark and step flops, because one copy would drive
   // every select of all five accumulators. Alpha steps only before the search starts, and the
-  // search value replaces it afterwards.
+  // search value replaces it afterwards, except while the CDR is closed without capture.
   wide_t alpha_high;
   acc_t  search_load;
+  logic  search_loads;
   logic  acc_epoch_q;
 
   assign alpha_high  = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
   assign search_load = acc_t'({1'b0, search_value_i}) <<< LVL_FRAC;
+  assign search_loads = search_on_i && !(cdr_enable_i && !captured_i);
 
   always_comb begin
     for (int a = 0; a < N_LEVELS; a++) begin
@@ -467,7 +469,7 @@ module jw_level_adapt
         acc_q[s] <= stepped;
       end else if (mark_q) begin
         acc_q[s] <= acc_reload[s];
-      end else if (IsAlpha && search_on_i) begin
+      end else if (IsAlpha && search_loads) begin
         acc_q[s] <= search_load;
       end
     end

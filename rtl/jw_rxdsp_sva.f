@@ -8,6 +8,7 @@ sva/jw_front_est_checker.sv
 sva/jw_front_agc_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_level_adapt_checker.sv
+sva/jw_alpha_search_checker.sv
 sva/jw_ffe_checker.sv
 sva/jw_ffe_adapt_checker.sv
 sva/jw_dfe_checker.sv

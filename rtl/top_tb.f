@@ -60,6 +60,7 @@ sva/jw_front_acc_checker.sv
 sva/jw_front_est_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_level_adapt_checker.sv
+sva/jw_alpha_search_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_mlse_window_checker.sv
 sva/jw_monitor_checker.sv

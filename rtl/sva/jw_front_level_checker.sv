@@ -3,21 +3,27 @@
 module jw_front_level_checker
   import jw_rxdsp_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input jw_thr_bank_t   thr_stage_i,
-    input logic           thr_swap_i,
-    input logic           thr_busy_i,
-    input logic           thr_pending_i,
-    input jw_thr_bank_t   table_bank,
-    input logic           issue,
-    input logic           upd_valid_q,
-    input logic           table_epoch_q,
-    input logic           cand_epoch,
-    input logic           thr_mark_s7,
-    input logic           upd_mark_s7,
-    input jw_thr_tables_t tables_o,
-    input jw_thr_bank_t   bank_active_o
+    input logic                            clk,
+    input logic                            rst_n,
+    input jw_thr_bank_t                    thr_stage_i,
+    input logic                            thr_swap_i,
+    input logic                            thr_busy_i,
+    input logic                            thr_pending_i,
+    input jw_thr_bank_t                    table_bank,
+    input logic                            issue,
+    input logic                            upd_valid_q,
+    input logic                            table_epoch_q,
+    input logic                            cand_epoch,
+    input logic                            thr_mark_s7,
+    input logic                            upd_mark_s7,
+    input jw_thr_tables_t                  tables_o,
+    input jw_thr_bank_t                    bank_active_o,
+    input logic                            cdr_enable_i,
+    input logic                            captured_i,
+    input jw_search_status_t               search_status_o,
+    input logic              [ALPHA_W-1:0] search_adapt_value,
+    input logic                            adapt_search_reload,
+    input logic              [ALPHA_W-1:0] cand_alpha
 );
 
   localparam int SETTLE_CYCLES = 2;
@@ -46,6 +52,27 @@ module jw_front_level_checker
   end
 
   assign tables_expected = jw_thr_tables(table_bank);
+
+  // Count the cycles in which the held search value has reached the alpha accumulator
+  localparam int HELD_CYCLES = 3;
+  localparam int HELD_W = $clog2(HELD_CYCLES + 1);
+  logic [ HELD_W-1:0] held_run;
+  logic [ALPHA_W-1:0] search_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_run <= '0;
+    end else if (search_status_o.state != SEARCH_HELD || adapt_search_reload
+        || (cdr_enable_i && !captured_i) || search_adapt_value != search_prev) begin
+      held_run <= '0;
+    end else if (held_run != HELD_W'(HELD_CYCLES)) begin
+      held_run <= held_run + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    search_prev <= search_adapt_value;
+  end
 
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -94,6 +121,13 @@ module jw_front_level_checker
   assert property (@(posedge clk) disable iff (!rst_n) thr_swap_i |=> !upd_valid_q)
   else $error("a swap did not drop the last update");
 
+  // A held search whose value is in the tables asks for no alpha update
+  a_held_no_alpha_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_run == HELD_W'(HELD_CYCLES) && table_bank.alpha == search_adapt_value
+      |-> cand_alpha == table_bank.alpha)
+  else $error("held alpha search asked for an alpha update");
+
   a_stage_follow :
   assert property (@(posedge clk) disable iff (!rst_n) !upd_valid_q |-> table_bank == thr_stage_i)
   else $error("table bank differs from the staging bank without an update");
@@ -102,19 +136,25 @@ module jw_front_level_checker
 endmodule
 
 bind jw_level_est jw_front_level_checker u_level_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .thr_stage_i  (thr_stage_i),
-    .thr_swap_i   (thr_swap_i),
-    .thr_busy_i   (thr_busy_i),
-    .thr_pending_i(thr_pending_i),
-    .table_bank   (table_bank),
-    .issue        (issue),
-    .upd_valid_q  (upd_valid_q),
-    .table_epoch_q(table_epoch_q),
-    .cand_epoch   (cand_epoch),
-    .thr_mark_s7  (y_flags_o.thr_mark),
-    .upd_mark_s7  (y_flags_o.upd_mark),
-    .tables_o     (tables_o),
-    .bank_active_o(bank_active_o)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .thr_stage_i        (thr_stage_i),
+    .thr_swap_i         (thr_swap_i),
+    .thr_busy_i         (thr_busy_i),
+    .thr_pending_i      (thr_pending_i),
+    .table_bank         (table_bank),
+    .issue              (issue),
+    .upd_valid_q        (upd_valid_q),
+    .table_epoch_q      (table_epoch_q),
+    .cand_epoch         (cand_epoch),
+    .thr_mark_s7        (y_flags_o.thr_mark),
+    .upd_mark_s7        (y_flags_o.upd_mark),
+    .tables_o           (tables_o),
+    .bank_active_o      (bank_active_o),
+    .cdr_enable_i       (cdr_enable_i),
+    .captured_i         (captured_i),
+    .search_status_o    (search_status_o),
+    .search_adapt_value (search_adapt_value),
+    .adapt_search_reload(adapt_search_reload),
+    .cand_alpha         (cand_alpha)
 );

@@ -8,8 +8,7 @@ module jw_level_adapt_checker
     input logic                                    cdr_enable_i,
     input logic                                    captured_i,
     input logic                                    thr_busy_i,
-    input logic                                    level_ok_s11,
-    input logic                                    alpha_ok_s11,
+    input logic                                    word_ok_s11,
     input logic                                    unit_on,
     input logic                                    mark_s13,
     input logic signed [N_LEVELS:0][LVL_ACC_W-1:0] acc_q
@@ -40,25 +39,23 @@ module jw_level_adapt_checker
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
 
-  // Alpha holds while the CDR sweeps, except for a reload
+  // The levels and alpha hold while the CDR is closed without capture, except for a reload
   a_alpha_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sweep_run == RUN_W'(GATE_CYCLES)) && (cdr_enable_i && !captured_i) && unit_on && !reload
-      |=> acc_q[N_LEVELS] == $past(
-      acc_q[N_LEVELS]
+      |=> acc_q == $past(
+      acc_q
   ))
-  else $error("alpha stepped while the CDR was not captured");
+  else $error("a level or alpha stepped while the CDR was not captured");
 
   // Words at S10 while the threshold bank is in flight are left out
   a_hold_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      thr_busy_i
-  ) |-> !level_ok_s11 && !alpha_ok_s11);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(thr_busy_i) |-> !word_ok_s11);
 
-  // The levels keep adapting during the sweep
-  c_level_sweep :
+  // The levels adapt once the CDR has captured
+  c_level_captured :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (sweep_run == RUN_W'(GATE_CYCLES)) && !reload ##1 acc_q[0] != $past(
+      cdr_enable_i && captured_i && !reload ##1 acc_q[0] != $past(
       acc_q[0]
   ));
   /* verilator lint_on SYNCASYNCNET */
@@ -71,8 +68,7 @@ bind jw_level_adapt jw_level_adapt_checker u_level_adapt_checker (
     .cdr_enable_i(cdr_enable_i),
     .captured_i  (captured_i),
     .thr_busy_i  (thr_busy_i),
-    .level_ok_s11(level_ok_s11),
-    .alpha_ok_s11(alpha_ok_s11),
+    .word_ok_s11 (word_ok_s11),
     .unit_on     (unit_on),
     .mark_s13    (mark_s13),
     .acc_q       (acc_q)
