@@ -214,8 +214,14 @@ module jw_alpha_search
   assign last = count_q + 1'b1 >= block_length;
   assign group_end = counts && last && block_q == 2'd3;
 
-  assign low_sum_next = low_sum_q + ((counts && measured && !high_side) ? side_t'(word_sum_s12) : '0);
-  assign high_sum_next = high_sum_q + ((counts && measured && high_side) ? side_t'(word_sum_s12) : '0);
+  // Add the word before the decision to take it, so the count logic reaches only the select
+  side_t low_sum_added;
+  side_t high_sum_added;
+
+  assign low_sum_added  = low_sum_q + side_t'(word_sum_s12);
+  assign high_sum_added = high_sum_q + side_t'(word_sum_s12);
+  assign low_sum_next   = (counts && measured && !high_side) ? low_sum_added : low_sum_q;
+  assign high_sum_next  = (counts && measured && high_side) ? high_sum_added : high_sum_q;
 
   // Step the centre after the compare, four cycles after the group end
   compare_result_t compare_result_q;
