@@ -170,12 +170,20 @@ are in picoseconds at the slow corner.
      - +2,030
    * - ``jw_level_est``
      - N_LANES = 144
-     - 25,601
-     - 1,644
-     - 3,245
-     - +995
-     - +894
-     - +1,410
+     - 84,258
+     - 2,335
+     - 10,220
+     - +815
+     - +210
+     - +1,443
+   * - ``jw_level_est``
+     - N_LANES = 16
+     - 25,648
+     - 1,724
+     - 3,334
+     - +794
+     - +269
+     - +1,378
    * - ``jw_front_est``
      - N_LANES = 144
      - 19,637
@@ -263,6 +271,19 @@ path into the lock detector keeps at least +394 ps, from ``cdr_ki_shift``
 through the residue test (a ``report_checks`` on the buffered netlist of
 the same run).
 
+The two ``jw_level_est`` rows were measured with ``syn/synth.sh
+jw_level_est rtl/jw_rxdsp.f N_LANES=144`` and ``N_LANES=16`` on the revision
+that adds the alpha search (``jw_alpha_search``). The search alone has
+12,818 cells at 16 lanes and 23,138 at 48 lanes (``syn/synth.sh
+jw_alpha_search rtl/jw_rxdsp.f N_LANES=16`` and ``N_LANES=48``), so the
+square of ``e`` with its share of the group adder tree costs about 320 cells
+per lane, and the compare pipeline and the control about 7,700 cells. The worst
+register-to-register path of the 144-lane run is the first stage of the
+compare, from the block sums to their partial products (+815 ps), and the
+worst input path runs from ``e`` through the squares to the group sums
+(+210 ps), which meets the 540 ps port budget. At 16 lanes the worst
+register path is the alpha accumulator reload (+794 ps).
+
 The units below changed after the run of their row.
 
 .. list-table::
@@ -277,10 +298,6 @@ The units below changed after the run of their row.
    * - ``jw_ffe_adapt``
      - the neighbour rule, the c[5] hold, the packed lane set, the shared
        adder trees and the per-tap update in ``jw_ffe_adapt_tap``
-   * - ``jw_level_est``
-     - the neighbour rule and update band, the registered threshold swap
-       request, the packed lane set, the shared adder trees and the rewritten
-       clamp and decode functions
    * - ``jw_front_est``
      - the windowed skew export, the estimator candidate function, the
        neighbour rule and lane minimum, and the rewritten clamp and decode
