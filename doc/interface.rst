@@ -267,22 +267,30 @@ Where requests meet
        again from the swapped ``alpha`` (limited to ``alpha_max``) in the
        first cycle with ``cdr_lock`` set after that
    * - ``alpha_freeze`` set while the alpha search runs
-     - the search presents its centre ``a`` and counts nothing, a compare in
-       flight is dropped, and clearing the bit starts a new group at its
-       first block; in HELD the bit changes nothing
+     - the search keeps ``alpha`` and counts nothing, a compare in flight is
+       dropped, and clearing the bit starts the block in progress again; in
+       HELD the bit changes nothing
+   * - Tap swap while the alpha search runs
+     - the marked word restarts the start count and the block in progress,
+       so ``start_words`` words pass before the next block; ``alpha``, the
+       reversal count and a compare in flight are kept; in HELD nothing
+       changes
    * - ``search_enable`` or ``alpha_enable`` cleared while the search runs
        or holds
      - the search returns to PRE at the end of the cycle after the write;
        with ``alpha_enable`` still set, the sign-sign rule starts from the
        last value of the search and ``c[5]`` holds again
    * - ``ALPHA_SEARCH`` or ``ALPHA_SEARCH_TIME`` write while the search runs
-     - each field applies from the next cycle; a shorter block ends on the
-       next counted word, a new ``delta`` or ``alpha_max`` changes the trial
-       value at once, and the block waits for it to reach the tables
+     - each field applies from the next cycle; a shorter start, settle or
+       block ends on the next counted word, and a ``lag_bias`` written during
+       a compare is used if the compare has not yet formed ``g``
+   * - ``alpha_max`` lowered below the search value
+     - the search value is ``alpha_max`` from the next cycle, and the block
+       waits for it to reach the tables
    * - Loss of lock while the alpha search runs or holds
-     - in RUN the group in progress restarts at its first block and the
-       centre is kept; in HELD nothing changes; the levels and ``alpha``
-       hold while ``captured`` is clear
+     - in RUN the block in progress restarts and a compare in flight is
+       dropped, ``alpha`` and the reversal count are kept; in HELD nothing
+       changes; the levels and ``alpha`` hold while ``captured`` is clear
    * - Bank restore or first capture of the CDR
      - the alpha search returns to PRE at the end of the cycle of the
        request, and the restored bank reloads ``alpha`` when its mark
@@ -551,7 +559,8 @@ writes.
      - ``ADAPT_FREEZE``
      - RW
      - 23:0 per-tap freeze of c[k] at bit k (0); c[5] also holds while
-       alpha adapts by its sign-sign rule, with the alpha search in PRE
+       alpha adapts by its sign-sign rule, with the alpha search in PRE, and
+       an unfrozen c[5] follows every step of the search
    * - 0x308
      - ``ADAPT_LANES``
      - RW
@@ -595,31 +604,33 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
    * - 0x320
      - ``ALPHA_SEARCH``
      - RW
-     - 0 search_enable (1), 6:4 delta, the trial offset in 1/64 (2), 11:8
-       reversals, the reversals before the search holds, 0 acting as 1 (4)
+     - 0 search_enable (1), 7:4 lag_bias, the bias of the figure in 1/64
+       (0 with ``MLSE_EN`` = 1, 6 with ``MLSE_EN`` = 0), 11:8 reversals, the
+       reversals before the search holds, 0 acting as 1 (4), 31:16
+       start_words, the words that pass before the first block (1024)
    * - 0x324
      - ``ALPHA_SEARCH_TIME``
      - RW
      - 15:0 block_words, the measured words of a block, 0 acting as 1
-       (256), 31:16 settle_words, the words that open a block unmeasured
-       (128)
+       (139), 31:16 settle_words, the words that open a block unmeasured
+       (32)
    * - 0x328
      - ``ALPHA_SEARCH_STATUS``
      - RO
-     - 5:0 centre ``a``, 9:8 state (0 PRE, 1 RUN, 2 HELD), 15:12 reversal
-       count, 31:16 groups compared, saturating; 0 while ``rst_n`` is
-       asserted
+     - 5:0 ``a``, 9:8 state (0 PRE, 1 RUN, 2 HELD), 15:12 reversal count,
+       31:16 blocks compared, saturating; 0 while ``rst_n`` is asserted
 
 Before lock ``alpha`` adapts by sign-sign with ``c[5]`` held. At lock the
-alpha search takes over, releases ``c[5]`` and steps ``alpha`` by one 1/64
-after every group of four blocks, toward the trial value ``a - delta`` or
-``a + delta`` with the better figure of merit, until the steps have reversed
-``reversals`` times. It then holds ``alpha`` until a restart. Its cycle rules
-are in :doc:`spec`, Alpha search. A block counts only words that are valid,
-decided with its trial value, not in flight behind a table change and not
-over the saturation lane limit, so it lasts at least ``settle_words +
-block_words`` words, and the update that brings each trial value to the
-tables adds about ``OUT_LAT`` cycles to it.
+alpha search takes over and releases ``c[5]``. After ``start_words`` words it
+measures the lag-1 correlation of the error in blocks, steps ``alpha`` by
+1/64 after every block against the sign of the correlation plus
+``lag_bias``/64, moves ``c[5]`` with each step, and holds ``alpha`` once the
+steps have reversed ``reversals`` times. Its cycle rules are in :doc:`spec`,
+Alpha search. A block counts only words that are valid, decided with the
+present ``alpha``, not in flight behind a table change and not over the
+saturation lane limit, so it lasts at least ``settle_words + block_words``
+words, and the update that brings each new ``alpha`` to the tables adds about
+``OUT_LAT`` cycles to it.
 
 The CDR phase detector works on the samples before the FFE. Its word sum is
 shifted left by 6 and right by the position of the leading one of the word's

@@ -713,6 +713,8 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
      leak  = (L == 0) ? 0 : floor(base / 2**L)
      A[k]  = sat_25(base - delta - leak)
    }
+   if (k == 5 && step pulse && !tap_mark && !freeze[5])
+     A[5] = sat_25(A[5] + s * anchor * 2**10)          (A[5] as set above)
    if (tap_mark) epoch = !epoch
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
@@ -723,7 +725,13 @@ sign-sign rule, that is when ``ADAPT_CTRL`` bit 2 is set, ``alpha_freeze`` is
 clear and the alpha search is in PRE (see Alpha search), all as in cycle
 ``t_m + 14``. The first postcursor then belongs to ``alpha`` and ``c[5]``
 holds. In RUN and HELD, and with ``alpha`` off or frozen, ``c[5]`` adapts
-like any other tap. The step is subtracted
+like any other tap. The step pulse and its sign ``s`` come from the alpha
+search in the same cycle (see Alpha search), so ``c[5]`` moves with every
+step of ``alpha`` by the first postcursor that one step of 1/64 takes from
+the main cursor, two tap LSBs with the anchor at 128. A reload from a tap
+mark wins over the pulse, and a frozen ``c[5]`` ignores it. The pulse
+changes ``A[5]`` in a cycle without ``done`` as well, and the next update
+carries the new ``c[5]``. The step is subtracted
 because ``e = y - ref``, so a positive correlation of ``e`` with
 ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
@@ -1046,9 +1054,13 @@ Alpha search
 
 Before lock ``alpha`` adapts by the sign-sign rule above while ``c[5]``
 holds, which brings it to the natural first postcursor of the sampling phase.
-After lock ``c[5]`` is released and a search (``jw_alpha_search``) chooses
-``alpha`` by a figure of merit measured at two trial values around a centre
-``a``. The search has three states, which ``ALPHA_SEARCH_STATUS`` reports:
+After lock ``c[5]`` is released, and a search (``jw_alpha_search``) steps
+``alpha`` by the lag-1 correlation of the error. The Viterbi's metric is
+matched when the noise at its input is white, and with ``c[5]`` free the
+error is whitest at the ``alpha`` where the MLSE build has its lowest error
+rate. The DFE build has its optimum where the correlation is slightly
+negative, which a bias term sets. The search has three states, which
+``ALPHA_SEARCH_STATUS`` reports:
 
 .. list-table::
    :header-rows: 1
@@ -1060,43 +1072,35 @@ After lock ``c[5]`` is released and a search (``jw_alpha_search``) chooses
      - the sign-sign rule
      - holds while ``alpha_enable`` is set and ``alpha_freeze`` is clear
    * - RUN (1)
-     - the search value ``sv`` of the block in progress
-     - adapts
+     - the search value ``sv = min(a, alpha_max)``, stepped after each block
+     - adapts, and follows every step of ``a``
    * - HELD (2)
-     - ``min(a, alpha_max)``
+     - ``sv = min(a, alpha_max)``
      - adapts
 
 The fields of ``ALPHA_SEARCH`` and ``ALPHA_SEARCH_TIME`` are given in
 :doc:`interface`. Each field is used as it is in the cycle of the rule that
-reads it.
+reads it, and ``sv`` is formed from ``a`` and ``alpha_max`` in the cycle in
+which it is used.
 
-Blocks and groups
-"""""""""""""""""
+Figure terms
+""""""""""""
 
-A group is four blocks at the trial values ``vL``, ``vH``, ``vH``, ``vL``, in
-that order, so that a drift of the figure while the eye still converges
-cancels over the group:
-
-.. code-block:: text
-
-   vL = clamp(a - delta, 0, alpha_max)
-   vH = clamp(a + delta, 0, alpha_max)
-   v(0) = v(3) = vL,  v(1) = v(2) = vH
-
-In RUN, ``sv = v(b)`` for the block ``b`` in progress, except while
-``alpha_freeze`` is set, when ``sv = min(a, alpha_max)``. In HELD,
-``sv = min(a, alpha_max)``. ``sv`` uses ``a``, ``b``, ``delta``,
-``alpha_max`` and ``alpha_freeze`` as they are in the cycle in which it is
-presented.
-
-Every word carries a figure term, the sum of ``e**2`` over the lanes of the
-level lane set, with the lane rule of the level adaptation:
+Every S10 word carries two terms over the lanes ``i`` of the level lane set
+whose error and previous error are both usable:
 
 .. code-block:: text
 
-   W = sum over lanes with ok(i) of e[i]**2
+   ok2(i) = in_set(i) and not sat[i] and not sat[i-1] and not sat[i-2]
+   C_w    = sum over lanes with ok2(i) of e[i] * e[i-1]
+   S_w    = sum over lanes with ok2(i) of e[i]**2
 
-It is formed over three cycles for the S10 word ``m``:
+``in_set`` is the lane set of ``LEVEL_LANES`` as in the level adaptation.
+For lanes 0 and 1, lanes ``i-1`` and ``i-2`` are lanes ``N_LANES-1`` and
+``N_LANES-2`` of the previous S10 word: ``e[-1]`` is the error of the last
+lane of that word, and ``sat[-1]`` and ``sat[-2]`` are the marks of its last
+two lanes. The unit keeps them in every cycle, whatever the validity of the
+word, and ``rst_n`` sets them to 0. The terms are formed over three cycles:
 
 .. list-table::
    :header-rows: 1
@@ -1104,104 +1108,111 @@ It is formed over three cycles for the S10 word ``m``:
    * - Cycle
      - Step
    * - ``t_m + 10``
-     - ``e[i]**2`` of every lane with ``ok(i)``, summed over each group of 16
-       lanes, and ``TB.alpha`` of that cycle, which is the ``alpha`` that
-       decided the word, are registered
+     - ``e[i] * e[i-1]`` and ``e[i]**2`` of every lane with ``ok2(i)``,
+       summed over each group of 16 lanes, are registered with
+       ``TB.alpha`` of that cycle, which is the ``alpha`` that decided the
+       word, and with the word's ``tap_mark``
    * - ``t_m + 11``
-     - the group sums are added into ``W``
+     - the group sums are added into ``C_w`` and ``S_w``
    * - ``t_m + 12``
-     - the search cycle of word ``m``: the word counts, settles, adds ``W``
-       or ends a block as below
+     - the search cycle of word ``m``: the rules below
 
-In the search cycle ``c = t_m + 12`` of word ``m``, with the search in RUN,
-no restart in cycle ``c`` (see Restarts), no compare in flight (see Compare
-and step), ``cdr_lock`` set and ``alpha_freeze`` clear in cycle ``c``, word
-``m`` counts when it is considered for ``alpha`` (see above) and the
-``TB.alpha`` registered with it equals ``v(b)`` in cycle ``c``. A block
-counts ``settle_words`` words that only settle the taps and then
-``max(block_words, 1)`` words whose terms it adds. With ``n`` the count of
-the block so far, ``SL`` the sum of blocks 0 and 3 and ``SH`` the sum of
-blocks 1 and 2, at the end of cycle ``c``:
+Counting
+""""""""
+
+In RUN the search counts ``start_words`` words once after it starts, and
+then runs blocks of ``settle_words`` words that only settle the taps
+followed by ``max(block_words, 1)`` words whose terms it adds into the block
+sums ``C`` and ``S``. With ``k`` the start count, ``n`` the count of the
+block so far, and every rule below taken in the search cycle ``c`` of word
+``m`` with the search in RUN and no restart (see Restarts), at the end of
+cycle ``c``:
 
 .. code-block:: text
 
-   if (word m counts) {
-     if (n >= settle_words) { if (b == 0 || b == 3) SL += W else SH += W }
-     if (n + 1 >= settle_words + max(block_words, 1)) {
-       n = 0
-       if (b == 3) { group end: the compare register takes SL and SH with
-                     this word's W; SL = 0; SH = 0; b = 0 }
-       else b = b + 1
-     } else n = n + 1
+   if (word m carries tap_mark) { k = 0; n = 0; C = 0; S = 0 }
+   if (!cdr_lock || alpha_freeze) { n = 0; C = 0; S = 0; the compare in flight is dropped }
+   counts = !(word m carries tap_mark) && cdr_lock && !alpha_freeze
+            && no compare in flight && (word m is considered for alpha)
+            && (TB.alpha registered with word m) == sv
+   if (counts) {
+     if (k < start_words) k = k + 1
+     else {
+       if (n >= settle_words) { C = C + C_w; S = S + S_w }
+       if (n + 1 >= settle_words + max(block_words, 1)) {
+         block end: the compare register takes C and S with this word's terms
+         n = 0; C = 0; S = 0
+       } else n = n + 1
+     }
    }
 
-The last word of a block is always a measured word. A smaller
-``settle_words`` or ``block_words`` written in mid-block acts from the next
-counted word, so the block may end on that word. The sums are exact.
+The marked word itself does not count, and the start count begins again
+after it, so a swapped tap bank has ``start_words`` words to settle before the
+next block. A tap mark keeps ``a``, the direction, the reversal count and a
+compare in flight. A smaller ``start_words``, ``settle_words`` or
+``block_words`` written during a count acts from the next counted word. The
+last word of a block is always a measured word. ``C`` is exact in 39 bits
+signed and ``S`` in 38 bits unsigned at 144 lanes.
 
 Compare and step
 """"""""""""""""
 
-Let ``g`` be the search cycle of the word that ends block 3. The compare
-takes four more cycles, and no word counts while it is in flight (cycles
-``g + 1`` to ``g + 4``). ``b`` is 0 from ``g + 1``, so ``sv`` is ``vL`` of
-the old centre, the value of block 3, and the tables do not change.
+Let ``b`` be the search cycle of the word that ends a block. The compare
+takes three more cycles, and no word counts while it is in flight (cycles
+``b + 1`` to ``b + 3``):
 
 .. list-table::
    :header-rows: 1
 
    * - End of cycle
      - Step
-   * - ``g``
-     - the compare register takes ``SL``, ``SH``, ``wL = w(vL)`` and
-       ``wH = w(vH)``, with ``vL`` and ``vH`` as in cycle ``g``
-   * - ``g + 1``
-     - partial products of ``SL * wH`` and ``SH * wL``
-   * - ``g + 2``
-     - ``PL = SL * wH`` and ``PH = SH * wL``
-   * - ``g + 3``
-     - ``PL < PH`` and ``PL > PH``
-   * - ``g + 4``
-     - the step, the reversal count, the group count and the state
+   * - ``b``
+     - the compare register takes ``C`` and ``S``
+   * - ``b + 1``
+     - ``64 * C`` and ``lag_bias * S``, with ``lag_bias`` as in cycle ``b + 1``
+   * - ``b + 2``
+     - ``g = 64 * C + lag_bias * S``, registered as ``g > 0`` and ``g < 0``
+   * - ``b + 3``
+     - the step, the reversal count, the block count and the state
 
-The weight is ``w(v) = 4096 + v**2`` on the ``MLSE_EN`` = 1 build and
-``w(v) = 1`` on the ``MLSE_EN`` = 0 build. Comparing ``PL`` with ``PH``
-compares the figures ``SL / w(vL)`` and ``SH / w(vH)`` without a divider.
-On the MLSE build the figure is the error power over ``1 + (v/64)**2``,
-which is proportional to the distance of the Viterbi's dominant error event
-on the ``1 + alpha*D`` target, and on the DFE build it is the error power
-alone.
-
-At the end of cycle ``g + 4``, with ``a``, ``alpha_max``, ``reversals`` and
-the last direction ``dir`` (reset 0) as in that cycle:
+At the end of cycle ``b + 3``, with ``a``, ``alpha_max``, ``reversals`` and
+the last direction ``dir`` (0 after a restart) as in that cycle:
 
 .. code-block:: text
 
-   step = (PL < PH) ? -1 : (PL > PH) ? +1 : 0
-   if (step != 0) {
-     blocked  = (step < 0 && a == 0) || (step > 0 && a + 1 > alpha_max)
-     reversal = blocked || (dir != 0 && step != dir)
-     a        = clamp(a + step, 0, alpha_max)
-     dir      = step
-     rev      = min(rev + reversal, 15)
+   s = (g > 0) ? -1 : (g < 0) ? +1 : 0
+   if (s != 0) {
+     blocked  = (s < 0 && a == 0) || (s > 0 && a >= alpha_max)
+     reversal = blocked || (dir != 0 && s != dir)
+     if (!blocked) { a = a + s; step pulse with s, high during cycle b + 4 }
+     dir = s
+     rev = min(rev + reversal, 15)
    }
-   groups = min(groups + 1, 65535)
+   blocks = min(blocks + 1, 65535)
    if (rev >= max(reversals, 1)) state = HELD
 
-A low side with the smaller figure therefore moves ``a`` down by one grid
-step (1/64), and a high side with the smaller figure moves it up. A tie
-moves nothing and is no reversal. A step that a bound blocks counts as a
-reversal, so a figure that keeps pushing ``alpha`` past 0 or ``alpha_max``
-holds the search there after ``reversals`` groups. From cycle ``g + 5`` the
-next group starts at block 0 with the new ``a``, or the search holds.
+A positive correlation (plus the bias) means that the error still carries
+part of the first postcursor that the target should keep, so ``a`` steps
+down, and a negative one steps it up. ``g = 0`` steps nothing and is no
+reversal. A step that a bound blocks counts as a reversal, so a figure that
+keeps pushing ``alpha`` past 0 or ``alpha_max`` holds the search there after
+``reversals`` blocks. ``a`` changes by one at most, and ``sv`` stays within
+``alpha_max`` when software lowers it below ``a``. From cycle ``b + 4`` the
+next block starts with its settle, or the search holds. A cycle in ``b + 1``
+to ``b + 3`` with ``cdr_lock`` clear or ``alpha_freeze`` set drops the
+compare, and no step follows.
+
+The step pulse also moves ``c[5]`` by the step, so that the next block
+measures the new ``alpha`` with a first postcursor tap that has already
+followed it (see Accumulators in FFE adaptation).
 
 Restarts
 """"""""
 
 A restart in cycle ``c`` returns the search to PRE at the end of that cycle
-and sets ``b``, ``n``, ``SL``, ``SH``, the compare pipeline, ``dir``,
-``rev`` and ``groups`` to 0. ``a`` keeps its value. A cycle restarts the
-search when any of the following holds in it:
+and sets ``k``, ``n``, ``C``, ``S``, the compare pipeline, ``dir``, ``rev``
+and ``blocks`` to 0. ``a`` keeps its value. A cycle restarts the search when
+any of the following holds in it:
 
 * ``search_enable`` or ``ADAPT_CTRL`` bit 2 (``alpha_enable``) is clear,
 * the CDR requests a bank restore (the restore pulse of Capture and lock),
@@ -1218,18 +1229,9 @@ stay 0.
 The search enters RUN at the end of a cycle in PRE with no restart,
 ``cdr_lock`` set and ``alpha_freeze`` clear. It then loads
 ``a = min(TB.alpha, alpha_max)`` with ``TB`` as in that cycle, so after a
-swap the search runs from the swapped ``alpha`` once the loop is locked.
-Block 0 then waits until the update with ``vL`` has reached the tables.
-
-In RUN, a cycle with ``cdr_lock`` clear or ``alpha_freeze`` set restarts the
-group at the end of that cycle: ``b``, ``n``, ``SL``, ``SH`` and the compare
-pipeline are set to 0, and ``a``, ``dir``, ``rev`` and ``groups`` keep their
-values. A compare in flight is dropped and takes no step. While
-``alpha_freeze`` is set the search presents ``min(a, alpha_max)`` and counts
-nothing, and clearing it starts a new group at block 0. In HELD, loss of
-lock and ``alpha_freeze`` change nothing.
-
-``rst_n`` puts the search in PRE with every register 0, ``a`` included.
+swap it runs from the swapped ``alpha`` once the loop is locked. In HELD,
+loss of lock, ``alpha_freeze`` and tap marks change nothing. ``rst_n`` puts
+the search in PRE with every register 0, ``a`` included.
 
 Table updates
 """""""""""""
@@ -1238,11 +1240,69 @@ Every value that the search presents reaches the tables by the update path of
 the levels (see Updates): ``AA`` takes ``sv`` at the end of the cycle, the
 candidate takes it a cycle later, and the update is issued when the
 threshold bank is idle. The DFE, the CDR detector and the MLSE therefore
-take each trial value on one word, with the levels of the same candidate.
-Words at S10 while the update is in flight are not considered, and a word
-decided before the update carries the old ``TB.alpha``, so no word decided
-at another value counts in a block. In HELD the candidate keeps
-``min(a, alpha_max)``, so a steady eye issues no update for ``alpha``.
+take each value on one word, with the levels of the same candidate. Words at
+S10 while the update is in flight are not considered, and a word decided
+before the update carries the old ``TB.alpha``, so no word decided at another
+value counts in a block. In HELD the candidate keeps ``sv``, so a steady eye
+issues no update for ``alpha``.
+
+Ports of jw_alpha_search
+""""""""""""""""""""""""
+
+The unit sits inside ``jw_level_est``. The cycles below are those of the
+rules above, for the S10 word ``m``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Cycle
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - every cycle
+     - level configuration, each field used in the cycle of its rule
+   * - ``cdr_lock_i``, ``restore_i``, ``first_capture_i``
+     - in
+     - cycle ``c`` of the rule
+     - lock state, restore pulse and first-capture pulse of the CDR
+   * - ``reload_i``
+     - in
+     - ``t_m + 14``
+     - the marked word ``m`` reloads the level accumulators
+   * - ``lane_set_i``
+     - in
+     - ``t_m + 10``
+     - ``in_set`` of the level lane set
+   * - ``e_i``, ``sat_lane_i``, ``tap_mark_i``
+     - in
+     - ``t_m + 10``
+     - error, saturation marks and tap mark of the S10 word
+   * - ``table_alpha_i``
+     - in
+     - every cycle
+     - ``TB.alpha`` of the cycle
+   * - ``considered_i``
+     - in
+     - ``t_m + 12``
+     - word ``m`` is considered for ``alpha``
+   * - ``search_on_o``
+     - out
+     - registered
+     - the state is RUN or HELD
+   * - ``value_o``
+     - out
+     - every cycle
+     - ``sv``, from the registered ``a`` and ``alpha_max`` of the cycle
+   * - ``step_o``
+     - out
+     - registered
+     - the step pulse and its sign, high in cycle ``b + 4``
+   * - ``status_o``
+     - out
+     - registered
+     - ``a``, the state, ``rev`` and ``blocks``
 
 Starting the adaptation from cold
 ---------------------------------

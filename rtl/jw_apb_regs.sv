@@ -116,7 +116,9 @@ module jw_apb_regs
   );
 
   // Configuration registers
-  jw_reg_config u_config (
+  jw_reg_config #(
+      .MLSE_EN(MLSE_EN)
+  ) u_config (
       .clk         (clk),
       .rst_apb_n   (rst_apb_n),
       .write_done  (write_done),

@@ -3,7 +3,9 @@
 module jw_reg_config
   import jw_rxdsp_pkg::*;
   import jw_reg_pkg::*;
-(
+#(
+    parameter bit MLSE_EN = 1'b1
+) (
     input  logic                      clk,
     input  logic                      rst_apb_n,
     input  logic                      write_done,
@@ -137,10 +139,10 @@ module jw_reg_config
   } level_ctrl_t;
 
   typedef struct packed {
-    logic [19:0]               unused_31_12;
+    logic [SEARCH_WORDS_W-1:0] start_words;
+    logic [3:0]                unused_15_12;
     logic [SEARCH_REV_W-1:0]   reversals;
-    logic                      unused_7;
-    logic [SEARCH_DELTA_W-1:0] delta;
+    logic [SEARCH_BIAS_W-1:0]  lag_bias;
     logic [2:0]                unused_3_1;
     logic                      enable;
   } search_ctrl_t;
@@ -185,6 +187,8 @@ module jw_reg_config
   // Plain read-write registers
   for (genvar r = 0; r < N_RW; r++) begin : g_rw
     localparam rw_reg_t Reg = rw_reg(r);
+    localparam word_t ResetValue = (r == RW_ALPHA_SEARCH && !MLSE_EN) ?
+        Reg.reset | ALPHA_SEARCH_DFE_RESET : Reg.reset;
 
     assign rw_d[r] = (write_done && rw_hit_q[r]) ? strobe_merge(
         rw_q[r], pwdata, pstrb
@@ -192,7 +196,7 @@ module jw_reg_config
 
     always_ff @(posedge clk or negedge rst_apb_n) begin
       if (!rst_apb_n) begin
-        rw_q[r] <= Reg.reset;
+        rw_q[r] <= ResetValue;
       end else if (write_done && rw_hit_q[r]) begin
         rw_q[r] <= rw_d[r];
       end
@@ -320,8 +324,9 @@ module jw_reg_config
     level_cfg_o.level_mean = rw_q[RW_LEVEL_MEAN][LEVEL_W-1:0];
     level_cfg_o.lanes = jw_lane_set_t'(rw_q[RW_LEVEL_LANES][0+:$bits(jw_lane_set_t)]);
     level_cfg_o.search_enable = search_ctrl.enable;
-    level_cfg_o.delta = search_ctrl.delta;
+    level_cfg_o.lag_bias = search_ctrl.lag_bias;
     level_cfg_o.reversals = search_ctrl.reversals;
+    level_cfg_o.start_words = search_ctrl.start_words;
     level_cfg_o.block_words = search_time.block_words;
     level_cfg_o.settle_words = search_time.settle_words;
   end

@@ -86,7 +86,7 @@ module jw_reg_status
         read_value[5:0]   = status_i.alpha_search.centre;
         read_value[9:8]   = status_i.alpha_search.state;
         read_value[15:12] = status_i.alpha_search.reversals;
-        read_value[31:16] = status_i.alpha_search.groups;
+        read_value[31:16] = status_i.alpha_search.blocks;
       end
       default:           ;
     endcase

@@ -111,11 +111,10 @@ package jw_rxdsp_pkg;
   localparam int LVL_DEC_W = 3;
 
   // Alpha search widths
-  localparam int SEARCH_DELTA_W = 3;
+  localparam int SEARCH_BIAS_W = 4;
   localparam int SEARCH_REV_W = 4;
   localparam int SEARCH_WORDS_W = 16;
-  localparam int SEARCH_GROUPS_W = 16;
-  localparam int SEARCH_WEIGHT_BASE = 4096;
+  localparam int SEARCH_BLOCKS_W = 16;
 
   // Register interface
   localparam int APB_ADDR_W = 14;
@@ -263,8 +262,9 @@ package jw_rxdsp_pkg;
     logic signed [LEVEL_W-1:0] level_mean;
     jw_lane_set_t lanes;
     logic search_enable;
-    logic [SEARCH_DELTA_W-1:0] delta;
+    logic [SEARCH_BIAS_W-1:0] lag_bias;
     logic [SEARCH_REV_W-1:0] reversals;
+    logic [SEARCH_WORDS_W-1:0] start_words;
     logic [SEARCH_WORDS_W-1:0] block_words;
     logic [SEARCH_WORDS_W-1:0] settle_words;
   } jw_level_cfg_t;
@@ -276,9 +276,15 @@ package jw_rxdsp_pkg;
     SEARCH_HELD = 2'd2
   } jw_search_state_e;
 
+  // Step of the alpha search, which c[5] follows
+  typedef struct packed {
+    logic valid;
+    logic up;
+  } jw_search_step_t;
+
   // Alpha search status
   typedef struct packed {
-    logic [SEARCH_GROUPS_W-1:0] groups;
+    logic [SEARCH_BLOCKS_W-1:0] blocks;
     logic [SEARCH_REV_W-1:0] reversals;
     jw_search_state_e state;
     logic [ALPHA_W-1:0] centre;
