@@ -109,11 +109,12 @@ the 32-lane one has four Kogge-Stone levels.
    * - ``alpha_search_prove``
      - ``jw_alpha_search``, 16 lanes
      - The search value never exceeds ``alpha_max``. The state moves only
-       from PRE to RUN to HELD or back to PRE. The centre changes only when
-       the search starts and at a step, lies within ``alpha_max`` of the
-       cycle before after every change, and moves by at most one grid step
-       at a step. At most one group is in the compare, and no word counts
-       while it runs. In HELD the value holds while ``alpha_max`` does.
+       from PRE to RUN to HELD or back to PRE. ``a`` changes only when the
+       search starts, to a value within ``alpha_max`` of the cycle before,
+       and at an unblocked step, by exactly one grid step with a ``c[5]``
+       pulse of the same sign in the next cycle, and no pulse comes without
+       a step. At most one block is in the compare, and no word counts while
+       it runs. In HELD the value holds while ``alpha_max`` does.
      - 6 (2)
      - 1
 
@@ -278,7 +279,7 @@ from reset and checks every cycle.
    * - ``alpha_search``
      - ``a_value_bound``, ``a_state_legal``, ``a_pre_to_held``,
        ``a_held_to_run``, ``a_centre_change``, ``a_centre_bound``,
-       ``a_step_one``, ``a_one_group`` and ``a_held_steady`` of
+       ``a_step_one``, ``a_pulse_step``, ``a_one_block`` and ``a_held_steady`` of
        ``jw_alpha_search_checker``. ``a_held_no_alpha_update`` of
        ``jw_front_level_checker`` adds that a held search whose value is in
        the tables asks for no ``alpha`` update.
@@ -286,8 +287,8 @@ from reset and checks every cycle.
 Limits
 ------
 
-The alpha search proof leaves every input free, the sums of ``e**2`` and
-the configuration included, so it shows nothing about the direction of a
+The alpha search proof leaves every input free, the errors and the
+configuration included, so it shows nothing about the direction of a
 step. The direction, the block order and the timing are left to the
 comparison with the cycle-accurate model.
 

@@ -3,8 +3,7 @@
 module jw_alpha_search
   import jw_rxdsp_pkg::*;
 #(
-    parameter int N_LANES = N_LANES_DEFAULT,
-    parameter bit MLSE_EN = 1'b1
+    parameter int N_LANES = N_LANES_DEFAULT
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -16,38 +15,37 @@ module jw_alpha_search
     input  logic                            restore_i,
     input  logic                            first_capture_i,
     input  logic                            reload_i,
-    input  logic              [N_LANES-1:0] lane_ok_i,
+    input  logic              [N_LANES-1:0] lane_set_i,
     input  jw_e_t             [N_LANES-1:0] e_i,
+    input  logic              [N_LANES-1:0] sat_lane_i,
+    input  logic                            tap_mark_i,
     input  logic              [ALPHA_W-1:0] table_alpha_i,
     input  logic                            considered_i,
     output logic                            search_on_o,
     output logic              [ALPHA_W-1:0] value_o,
+    output jw_search_step_t                 step_o,
     output jw_search_status_t               status_o
 );
 
   localparam int N_GROUPS = N_LANES / LANE_GROUP;
-  localparam int SQUARE_W = 2 * E_W - 1;
-  localparam int GROUP_W = SQUARE_W + $clog2(LANE_GROUP);
-  localparam int WORD_W = SQUARE_W + $clog2(N_LANES);
-  localparam int SIDE_W = WORD_W + SEARCH_WORDS_W + 1;
+  localparam int TERM_W = 2 * E_W;
+  localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
+  localparam int WORD_W = TERM_W + $clog2(N_LANES);
+  localparam int CORR_W = WORD_W + SEARCH_WORDS_W;
+  localparam int POWER_W = WORD_W + SEARCH_WORDS_W - 1;
+  localparam int FIGURE_W = CORR_W + 7;
+  localparam int BIASED_W = POWER_W + SEARCH_BIAS_W;
   localparam int COUNT_W = SEARCH_WORDS_W + 1;
-  localparam int WEIGHT_W = $clog2(SEARCH_WEIGHT_BASE + 2 ** (2 * ALPHA_W));
-  localparam int PART_LOW_W = SIDE_W / 2;
-  localparam int PART_HIGH_W = SIDE_W - PART_LOW_W;
-  localparam int PRODUCT_W = SIDE_W + WEIGHT_W;
   localparam int REV_MAX = 2 ** SEARCH_REV_W - 1;
-  localparam int GROUPS_MAX = 2 ** SEARCH_GROUPS_W - 1;
-  localparam int TRIAL_W = ALPHA_W + 2;
+  localparam int BLOCKS_MAX = 2 ** SEARCH_BLOCKS_W - 1;
 
-  typedef logic [GROUP_W-1:0] group_t;
-  typedef logic [WORD_W-1:0] word_t;
-  typedef logic [SIDE_W-1:0] side_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [WORD_W-1:0] word_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic signed [FIGURE_W-1:0] figure_t;
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [WEIGHT_W-1:0] weight_t;
-  typedef logic [PART_LOW_W+WEIGHT_W-1:0] part_low_t;
-  typedef logic [PART_HIGH_W+WEIGHT_W-1:0] part_high_t;
-  typedef logic [PRODUCT_W-1:0] product_t;
-  typedef logic signed [TRIAL_W-1:0] trial_t;
 
   typedef enum logic [1:0] {
     DIR_NONE = 2'd0,
@@ -55,196 +53,222 @@ module jw_alpha_search
     DIR_UP   = 2'd2
   } dir_e;
 
-  // Sums and weights of a finished group
+  // Sums of a finished block
   typedef struct packed {
-    side_t   low_sum;
-    side_t   high_sum;
-    weight_t low_weight;
-    weight_t high_weight;
-  } compare_in_t;
+    corr_t  corr;
+    power_t power;
+  } block_sums_t;
 
-  // Partial products, each sum split in two halves
+  // Scaled terms of the figure
   typedef struct packed {
-    part_low_t  low_by_high_lo;
-    part_high_t low_by_high_hi;
-    part_low_t  high_by_low_lo;
-    part_high_t high_by_low_hi;
-  } compare_part_t;
+    figure_t corr_scaled;
+    figure_t power_scaled;
+  } figure_parts_t;
 
   typedef struct packed {
-    product_t low_product;
-    product_t high_product;
-  } compare_product_t;
-
-  typedef struct packed {
-    logic low_better;
-    logic high_better;
-  } compare_result_t;
+    logic positive;
+    logic negative;
+  } figure_sign_t;
 
   // Build check
   if (N_LANES % LANE_GROUP != 0) begin : g_lanes_check
     $error("N_LANES must be a multiple of %0d", LANE_GROUP);
   end
 
-  // Weight of a trial value, 4096 + v**2 on the MLSE build and 1 on the DFE build
-  function automatic weight_t weight_of(input logic [ALPHA_W-1:0] value);
-    if (MLSE_EN) begin
-      return weight_t'(SEARCH_WEIGHT_BASE) + weight_t'(value) * weight_t'(value);
-    end
-    return weight_t'(1);
-  endfunction
+  // Keep the error and the marks of the last lanes for lanes 0 and 1 of the next word
+  jw_e_t       error_last_q;
+  logic  [1:0] sat_last_q;
 
-  // Square the errors of the lane set and add groups of 16 lanes, S10
-  logic [N_LANES-1:0][SQUARE_W-1:0] square;
-
-  // The square of -128 is 2**14, so SQUARE_W bits hold every square as a signed product
-  always_comb begin
-    logic signed [SQUARE_W-1:0] error;
-    for (int lane = 0; lane < N_LANES; lane++) begin
-      error = SQUARE_W'(e_i[lane]);
-      square[lane] = lane_ok_i[lane] ? error * error : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_last_q <= '0;
+      sat_last_q   <= '0;
+    end else begin
+      error_last_q <= e_i[N_LANES-1];
+      sat_last_q   <= sat_lane_i[N_LANES-1-:2];
     end
   end
 
-  group_t [N_GROUPS-1:0] group_sum;
+  // Form the lag-1 products and the squares of the lane set, S10
+  jw_e_t [  N_LANES:0] error_before;
+  logic  [N_LANES+1:0] sat_before;
+  term_t [N_LANES-1:0] corr_term;
+  term_t [N_LANES-1:0] power_term;
+
+  assign error_before = {e_i, error_last_q};
+  assign sat_before   = {sat_lane_i, sat_last_q};
+
+  always_comb begin
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      logic usable;
+      usable = lane_set_i[lane] && !sat_before[lane+2] && !sat_before[lane+1] && !sat_before[lane];
+      corr_term[lane] = usable ? term_t'(e_i[lane]) * term_t'(error_before[lane]) : '0;
+      power_term[lane] = usable ? term_t'(e_i[lane]) * term_t'(e_i[lane]) : '0;
+    end
+  end
+
+  // Add groups of 16 lanes
+  group_t [N_GROUPS-1:0] corr_group;
+  group_t [N_GROUPS-1:0] power_group;
 
   for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
     jw_add_tree #(
         .N_INPUTS(LANE_GROUP),
-        .VALUE_W (SQUARE_W),
+        .VALUE_W (TERM_W),
         .SUM_W   (GROUP_W),
-        .SIGNED  (1'b0)
-    ) u_square_tree (
-        .values_i(square[group*LANE_GROUP+:LANE_GROUP]),
-        .sum_o   (group_sum[group])
+        .SIGNED  (1'b1)
+    ) u_corr_tree (
+        .values_i(corr_term[group*LANE_GROUP+:LANE_GROUP]),
+        .sum_o   (corr_group[group])
+    );
+
+    jw_add_tree #(
+        .N_INPUTS(LANE_GROUP),
+        .VALUE_W (TERM_W),
+        .SUM_W   (GROUP_W),
+        .SIGNED  (1'b1)
+    ) u_power_tree (
+        .values_i(power_term[group*LANE_GROUP+:LANE_GROUP]),
+        .sum_o   (power_group[group])
     );
   end
 
-  group_t [N_GROUPS-1:0] group_sum_s11;
-  logic   [ ALPHA_W-1:0] alpha_s11;
+  group_t [N_GROUPS-1:0] corr_group_s11;
+  group_t [N_GROUPS-1:0] power_group_s11;
+  logic [ALPHA_W-1:0] alpha_s11;
+  logic tap_mark_s11;
 
   always_ff @(posedge clk) begin
-    group_sum_s11 <= group_sum;
-    alpha_s11     <= table_alpha_i;
+    corr_group_s11  <= corr_group;
+    power_group_s11 <= power_group;
+    alpha_s11       <= table_alpha_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_mark_s11 <= 1'b0;
+    end else begin
+      tap_mark_s11 <= tap_mark_i;
+    end
   end
 
   // Add the groups, S11
-  word_t word_sum;
+  word_t corr_word;
+  word_t power_word;
 
   jw_add_tree #(
       .N_INPUTS(N_GROUPS),
       .VALUE_W (GROUP_W),
       .SUM_W   (WORD_W),
-      .SIGNED  (1'b0)
-  ) u_word_tree (
-      .values_i(group_sum_s11),
-      .sum_o   (word_sum)
+      .SIGNED  (1'b1)
+  ) u_corr_word_tree (
+      .values_i(corr_group_s11),
+      .sum_o   (corr_word)
   );
 
-  word_t word_sum_s12;
+  jw_add_tree #(
+      .N_INPUTS(N_GROUPS),
+      .VALUE_W (GROUP_W),
+      .SUM_W   (WORD_W),
+      .SIGNED  (1'b1)
+  ) u_power_word_tree (
+      .values_i(power_group_s11),
+      .sum_o   (power_word)
+  );
+
+  word_t corr_word_s12;
+  word_t power_word_s12;
   logic [ALPHA_W-1:0] alpha_s12;
+  logic tap_mark_s12;
 
   always_ff @(posedge clk) begin
-    word_sum_s12 <= word_sum;
-    alpha_s12    <= alpha_s11;
+    corr_word_s12  <= corr_word;
+    power_word_s12 <= power_word;
+    alpha_s12      <= alpha_s11;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_mark_s12 <= 1'b0;
+    end else begin
+      tap_mark_s12 <= tap_mark_s11;
+    end
   end
 
   // Search registers
   jw_search_state_e state_q;
   logic [ALPHA_W-1:0] centre_q;
-  logic [1:0] block_q;
+  logic [SEARCH_WORDS_W-1:0] start_count_q;
   count_t count_q;
-  side_t low_sum_q;
-  side_t high_sum_q;
+  corr_t corr_q;
+  power_t power_q;
   dir_e dir_q;
   logic [SEARCH_REV_W-1:0] rev_q;
-  logic [SEARCH_GROUPS_W-1:0] groups_q;
-  logic [3:0] compare_valid_q;
+  logic [SEARCH_BLOCKS_W-1:0] blocks_q;
+  logic [2:0] compare_valid_q;
 
   // Decode the restarts
   logic restart;
   logic running;
-  logic group_restart;
+  logic block_restart;
   logic in_flight;
+  logic entering;
 
   assign restart = !cfg_i.search_enable || !cfg_i.alpha_enable || restore_i || first_capture_i
       || reload_i;
   assign running = state_q == SEARCH_RUN;
-  assign group_restart = running && (!cdr_lock_i || cfg_i.alpha_freeze);
+  assign block_restart = running && (!cdr_lock_i || cfg_i.alpha_freeze);
   assign in_flight = |compare_valid_q;
+  assign entering = state_q == SEARCH_PRE && !restart && cdr_lock_i && !cfg_i.alpha_freeze;
 
-  // Form the trial values and the search value
-  trial_t trial_low_wide;
-  trial_t trial_high_wide;
-  logic [ALPHA_W-1:0] trial_low;
-  logic [ALPHA_W-1:0] trial_high;
-  logic [ALPHA_W-1:0] trial;
-  logic [ALPHA_W-1:0] hold_value;
-  logic high_side;
-
-  assign trial_low_wide = trial_t'(centre_q) - trial_t'(cfg_i.delta);
-  assign trial_high_wide = trial_t'(centre_q) + trial_t'(cfg_i.delta);
-  assign trial_low = ALPHA_W'(jw_clamp(
-      CLAMP_W'(trial_low_wide), CLAMP_W'(0), CLAMP_W'(cfg_i.alpha_max)
-  ));
-  assign trial_high = ALPHA_W'(jw_clamp(
-      CLAMP_W'(trial_high_wide), CLAMP_W'(0), CLAMP_W'(cfg_i.alpha_max)
-  ));
-  assign high_side = block_q[0] ^ block_q[1];
-  assign trial = high_side ? trial_high : trial_low;
-  assign hold_value = (centre_q > cfg_i.alpha_max) ? cfg_i.alpha_max : centre_q;
-
-  assign value_o = (running && !cfg_i.alpha_freeze) ? trial : hold_value;
+  // Present the centre within alpha_max
+  assign value_o = (centre_q > cfg_i.alpha_max) ? cfg_i.alpha_max : centre_q;
   assign search_on_o = state_q != SEARCH_PRE;
 
-  // Count the words of a block, S12
+  // Count the words of the start and of a block, S12
   logic   counts;
+  logic   starting;
   logic   measured;
   logic   last;
-  logic   group_end;
+  logic   block_end;
   count_t block_length;
   count_t block_measured;
-  side_t  low_sum_next;
-  side_t  high_sum_next;
 
   assign block_measured = (cfg_i.block_words == '0) ? count_t'(1) : count_t'(cfg_i.block_words);
   assign block_length = count_t'(cfg_i.settle_words) + block_measured;
-  assign counts = running && !group_restart && !in_flight && considered_i && alpha_s12 == trial;
+  assign counts = running && !tap_mark_s12 && !block_restart && !in_flight && considered_i
+      && alpha_s12 == value_o;
+  assign starting = start_count_q < cfg_i.start_words;
   assign measured = count_q >= count_t'(cfg_i.settle_words);
   assign last = count_q + 1'b1 >= block_length;
-  assign group_end = counts && last && block_q == 2'd3;
+  assign block_end = counts && !starting && last;
 
   // Add the word before the decision to take it, so the count logic reaches only the select
-  side_t low_sum_added;
-  side_t high_sum_added;
+  corr_t  corr_added;
+  power_t power_added;
+  corr_t  corr_next;
+  power_t power_next;
 
-  assign low_sum_added  = low_sum_q + side_t'(word_sum_s12);
-  assign high_sum_added = high_sum_q + side_t'(word_sum_s12);
-  assign low_sum_next   = (counts && measured && !high_side) ? low_sum_added : low_sum_q;
-  assign high_sum_next  = (counts && measured && high_side) ? high_sum_added : high_sum_q;
+  assign corr_added  = corr_q + corr_t'(corr_word_s12);
+  assign power_added = power_q + power_t'(power_word_s12);
+  assign corr_next   = (counts && !starting && measured) ? corr_added : corr_q;
+  assign power_next  = (counts && !starting && measured) ? power_added : power_q;
 
-  // Step the centre after the compare, four cycles after the group end
-  compare_result_t compare_result_q;
+  // Step the centre three cycles after the block end
+  figure_sign_t figure_sign_q;
   logic step;
   logic step_down;
   logic step_up;
   logic blocked;
   logic reversal;
-  trial_t centre_wide;
-  logic [ALPHA_W-1:0] centre_stepped;
   logic [SEARCH_REV_W-1:0] rev_next;
   logic [SEARCH_REV_W-1:0] rev_needed;
 
-  assign step = running && !group_restart && compare_valid_q[3];
-  assign step_down = compare_result_q.low_better;
-  assign step_up = compare_result_q.high_better;
-  assign blocked = (step_down && centre_q == '0)
-      || (step_up && trial_t'(centre_q) + trial_t'(1) > trial_t'(cfg_i.alpha_max));
+  assign step = running && !block_restart && compare_valid_q[2];
+  assign step_down = figure_sign_q.positive;
+  assign step_up = figure_sign_q.negative;
+  assign blocked = (step_down && centre_q == '0) || (step_up && centre_q >= cfg_i.alpha_max);
   assign reversal = blocked || (dir_q == DIR_DOWN && step_up) || (dir_q == DIR_UP && step_down);
-  assign centre_wide = trial_t'(centre_q) + (step_up ? trial_t'(1) : '0) - (step_down ? trial_t'(1) : '0);
-  assign centre_stepped = ALPHA_W'(jw_clamp(
-      CLAMP_W'(centre_wide), CLAMP_W'(0), CLAMP_W'(cfg_i.alpha_max)
-  ));
   assign rev_next = (reversal && rev_q != SEARCH_REV_W'(REV_MAX)) ? rev_q + 1'b1 : rev_q;
   assign rev_needed = (cfg_i.reversals == '0) ? SEARCH_REV_W'(1) : cfg_i.reversals;
 
@@ -254,63 +278,79 @@ module jw_alpha_search
       state_q <= SEARCH_PRE;
     end else if (restart) begin
       state_q <= SEARCH_PRE;
-    end else if (state_q == SEARCH_PRE && cdr_lock_i && !cfg_i.alpha_freeze) begin
+    end else if (entering) begin
       state_q <= SEARCH_RUN;
     end else if (step && rev_next >= rev_needed) begin
       state_q <= SEARCH_HELD;
     end
   end
 
-  // Load the centre at the start and step it after each group
+  // Load the centre at the start and step it after each block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       centre_q <= '0;
-    end else if (!restart && state_q == SEARCH_PRE && cdr_lock_i && !cfg_i.alpha_freeze) begin
+    end else if (entering) begin
       centre_q <= (table_alpha_i > cfg_i.alpha_max) ? cfg_i.alpha_max : table_alpha_i;
-    end else if (!restart && step && (step_down || step_up)) begin
-      centre_q <= centre_stepped;
+    end else if (!restart && step && step_down && !blocked) begin
+      centre_q <= centre_q - 1'b1;
+    end else if (!restart && step && step_up && !blocked) begin
+      centre_q <= centre_q + 1'b1;
     end
   end
 
-  // Keep the direction, the reversals and the groups of the search
+  // Pulse the step to the c[5] accumulator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_o <= '0;
+    end else begin
+      step_o.valid <= !restart && step && (step_down || step_up) && !blocked;
+      step_o.up    <= step_up;
+    end
+  end
+
+  // Keep the direction, the reversals and the blocks of the search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dir_q    <= DIR_NONE;
       rev_q    <= '0;
-      groups_q <= '0;
+      blocks_q <= '0;
     end else if (restart || state_q == SEARCH_PRE) begin
       dir_q    <= DIR_NONE;
       rev_q    <= '0;
-      groups_q <= '0;
+      blocks_q <= '0;
     end else if (step) begin
       if (step_down) dir_q <= DIR_DOWN;
       if (step_up) dir_q <= DIR_UP;
       rev_q <= rev_next;
-      if (groups_q != SEARCH_GROUPS_W'(GROUPS_MAX)) groups_q <= groups_q + 1'b1;
+      if (blocks_q != SEARCH_BLOCKS_W'(BLOCKS_MAX)) blocks_q <= blocks_q + 1'b1;
+    end
+  end
+
+  // Count the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_count_q <= '0;
+    end else if (restart || !running || tap_mark_s12) begin
+      start_count_q <= '0;
+    end else if (counts && starting) begin
+      start_count_q <= start_count_q + 1'b1;
     end
   end
 
   // Count the block and add the measured words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_q    <= '0;
-      count_q    <= '0;
-      low_sum_q  <= '0;
-      high_sum_q <= '0;
-    end else if (restart || !running || group_restart || group_end) begin
-      block_q    <= '0;
-      count_q    <= '0;
-      low_sum_q  <= '0;
-      high_sum_q <= '0;
-    end else if (counts) begin
-      low_sum_q  <= low_sum_next;
-      high_sum_q <= high_sum_next;
-      if (last) begin
-        block_q <= block_q + 1'b1;
-        count_q <= '0;
-      end else begin
-        count_q <= count_q + 1'b1;
-      end
+      count_q <= '0;
+      corr_q  <= '0;
+      power_q <= '0;
+    end else if (restart || !running || tap_mark_s12 || block_restart || block_end) begin
+      count_q <= '0;
+      corr_q  <= '0;
+      power_q <= '0;
+    end else if (counts && !starting) begin
+      count_q <= count_q + 1'b1;
+      corr_q  <= corr_next;
+      power_q <= power_next;
     end
   end
 
@@ -318,58 +358,43 @@ module jw_alpha_search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_valid_q <= '0;
-    end else if (restart || !running || group_restart) begin
+    end else if (restart || !running || block_restart) begin
       compare_valid_q <= '0;
     end else begin
-      compare_valid_q <= {compare_valid_q[2:0], group_end};
+      compare_valid_q <= {compare_valid_q[1:0], block_end};
     end
   end
 
-  // Take the sums and weights at the group end
-  compare_in_t compare_in_q;
+  // Take the sums at the block end
+  block_sums_t block_sums_q;
 
   always_ff @(posedge clk) begin
-    if (group_end) begin
-      compare_in_q.low_sum     <= low_sum_next;
-      compare_in_q.high_sum    <= high_sum_next;
-      compare_in_q.low_weight  <= weight_of(trial_low);
-      compare_in_q.high_weight <= weight_of(trial_high);
+    if (block_end) begin
+      block_sums_q.corr  <= corr_next;
+      block_sums_q.power <= power_next;
     end
   end
 
-  // Multiply the halves of each sum by the weight of the other side
-  compare_part_t compare_part_q;
+  // Scale the correlation and the power
+  figure_parts_t figure_parts_q;
 
   always_ff @(posedge clk) begin
     if (compare_valid_q[0]) begin
-      compare_part_q.low_by_high_lo <= part_low_t'(compare_in_q.low_sum[PART_LOW_W-1:0])
-          * part_low_t'(compare_in_q.high_weight);
-      compare_part_q.low_by_high_hi <= part_high_t'(compare_in_q.low_sum[SIDE_W-1:PART_LOW_W])
-          * part_high_t'(compare_in_q.high_weight);
-      compare_part_q.high_by_low_lo <= part_low_t'(compare_in_q.high_sum[PART_LOW_W-1:0])
-          * part_low_t'(compare_in_q.low_weight);
-      compare_part_q.high_by_low_hi <= part_high_t'(compare_in_q.high_sum[SIDE_W-1:PART_LOW_W])
-          * part_high_t'(compare_in_q.low_weight);
+      figure_parts_q.corr_scaled <= figure_t'(block_sums_q.corr) <<< 6;
+      figure_parts_q.power_scaled <= figure_t'(BIASED_W'(block_sums_q.power)
+          * BIASED_W'(cfg_i.lag_bias));
     end
   end
 
-  // Join the halves
-  compare_product_t compare_product_q;
+  // Take the sign of the figure
+  figure_t figure;
+
+  assign figure = figure_parts_q.corr_scaled + figure_parts_q.power_scaled;
 
   always_ff @(posedge clk) begin
     if (compare_valid_q[1]) begin
-      compare_product_q.low_product <= (product_t'(compare_part_q.low_by_high_hi) << PART_LOW_W)
-          + product_t'(compare_part_q.low_by_high_lo);
-      compare_product_q.high_product <= (product_t'(compare_part_q.high_by_low_hi) << PART_LOW_W)
-          + product_t'(compare_part_q.high_by_low_lo);
-    end
-  end
-
-  // Compare the weighted figures
-  always_ff @(posedge clk) begin
-    if (compare_valid_q[2]) begin
-      compare_result_q.low_better <= compare_product_q.low_product < compare_product_q.high_product;
-      compare_result_q.high_better <= compare_product_q.low_product > compare_product_q.high_product;
+      figure_sign_q.positive <= figure > 0;
+      figure_sign_q.negative <= figure < 0;
     end
   end
 
@@ -379,7 +404,7 @@ module jw_alpha_search
     status_o.centre    = centre_q;
     status_o.state     = state_q;
     status_o.reversals = rev_q;
-    status_o.groups    = groups_q;
+    status_o.blocks    = blocks_q;
   end
 
 endmodule

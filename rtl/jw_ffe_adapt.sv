@@ -6,27 +6,28 @@ module jw_ffe_adapt
     parameter int N_LANES = N_LANES_DEFAULT,
     parameter int COUNT_W = $clog2(N_LANES + 1)
 ) (
-    input  logic                    clk,
+    input  logic                          clk,
     // The bound checker reads rst_n in disable iff, which is not a second reset domain
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                    rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  jw_adapt_t               cfg_i,
-    input  logic                    cdr_enable_i,
-    input  logic                    cdr_captured_i,
-    input  logic                    alpha_on_i,
-    input  jw_x_t     [N_LANES-1:0] x_i,
-    input  jw_e_t     [N_LANES-1:0] e_i,
+    input  jw_adapt_t                     cfg_i,
+    input  logic                          cdr_enable_i,
+    input  logic                          cdr_captured_i,
+    input  logic                          alpha_on_i,
+    input  jw_search_step_t               c5_step_i,
+    input  jw_x_t           [N_LANES-1:0] x_i,
+    input  jw_e_t           [N_LANES-1:0] e_i,
     // Only the valid flag and the tap mark of the S10 word are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  jw_flags_t               flags_i,
+    input  jw_flags_t                     flags_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [N_LANES-1:0] sat_lane_i,
-    input  logic      [COUNT_W-1:0] sat_limit_i,
-    input  jw_taps_t                tap_stage_i,
-    output logic                    upd_valid_o,
-    output jw_taps_t                upd_taps_o,
-    output logic                    upd_epoch_o
+    input  logic            [N_LANES-1:0] sat_lane_i,
+    input  logic            [COUNT_W-1:0] sat_limit_i,
+    input  jw_taps_t                      tap_stage_i,
+    output logic                          upd_valid_o,
+    output jw_taps_t                      upd_taps_o,
+    output logic                          upd_epoch_o
 );
 
   localparam int TAIL = N_TAPS - 1 - N_PRE;
@@ -324,6 +325,8 @@ module jw_ffe_adapt
         .anchor_i     (cfg_i.anchor),
         .freeze_i     (cfg_i.freeze[k]),
         .hold_i       (k == MAIN_TAP + 1 && alpha_on_i),
+        .follow_i     (k == MAIN_TAP + 1 && c5_step_i.valid),
+        .follow_up_i  (c5_step_i.up),
         .tap_o        (upd_taps_o[k])
     );
   end

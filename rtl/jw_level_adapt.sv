@@ -29,7 +29,7 @@ module jw_level_adapt
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            search_on_i,
     input  logic          [    ALPHA_W-1:0] search_value_i,
-    output logic          [    N_LANES-1:0] lane_ok_o,
+    output logic          [    N_LANES-1:0] lane_set_o,
     output logic                            alpha_considered_o,
     output logic                            reload_o,
     output jw_level_t     [   N_LEVELS-1:0] cand_level_o,
@@ -157,7 +157,7 @@ module jw_level_adapt
     assign lane_ok[lane] = lane_in_set[lane] && !sat_before[lane+1] && !sat_before[lane];
   end
 
-  assign lane_ok_o = lane_ok;
+  assign lane_set_o = lane_in_set;
 
   always_comb begin
     for (int lane = 0; lane < N_LANES; lane++) begin
@@ -418,8 +418,8 @@ module jw_level_adapt
   logic  search_loads;
   logic  acc_epoch_q;
 
-  assign alpha_high  = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
-  assign search_load = acc_t'({1'b0, search_value_i}) <<< LVL_FRAC;
+  assign alpha_high   = wide_t'({1'b0, cfg_i.alpha_max}) <<< LVL_FRAC;
+  assign search_load  = acc_t'({1'b0, search_value_i}) <<< LVL_FRAC;
   assign search_loads = search_on_i && !(cdr_enable_i && !captured_i);
 
   always_comb begin

@@ -3,8 +3,7 @@
 module jw_level_est
   import jw_rxdsp_pkg::*;
 #(
-    parameter int N_LANES = N_LANES_DEFAULT,
-    parameter bit MLSE_EN = 1'b1
+    parameter int N_LANES = N_LANES_DEFAULT
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -32,6 +31,7 @@ module jw_level_est
     input  logic                                clear_count_i,
     output logic              [      CNT_W-1:0] update_count_o,
     output logic                                search_on_o,
+    output jw_search_step_t                     search_step_o,
     output jw_search_status_t                   search_status_o
 );
 
@@ -109,7 +109,7 @@ module jw_level_est
   jw_level_t [N_LEVELS-1:0] cand_level;
   logic [ALPHA_W-1:0] cand_alpha;
   logic cand_epoch;
-  logic [N_LANES-1:0] adapt_search_lane_ok;
+  logic [N_LANES-1:0] adapt_search_lane_set;
   logic adapt_search_considered;
   logic adapt_search_reload;
   logic search_adapt_on;
@@ -133,7 +133,7 @@ module jw_level_est
       .table_i           (table_bank),
       .search_on_i       (search_adapt_on),
       .search_value_i    (search_adapt_value),
-      .lane_ok_o         (adapt_search_lane_ok),
+      .lane_set_o        (adapt_search_lane_set),
       .alpha_considered_o(adapt_search_considered),
       .reload_o          (adapt_search_reload),
       .cand_level_o      (cand_level),
@@ -143,8 +143,7 @@ module jw_level_est
 
   // Search alpha after lock
   jw_alpha_search #(
-      .N_LANES(N_LANES),
-      .MLSE_EN(MLSE_EN)
+      .N_LANES(N_LANES)
   ) u_search (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -153,12 +152,15 @@ module jw_level_est
       .restore_i      (restore_i),
       .first_capture_i(first_capture_i),
       .reload_i       (adapt_search_reload),
-      .lane_ok_i      (adapt_search_lane_ok),
+      .lane_set_i     (adapt_search_lane_set),
       .e_i            (e_i),
+      .sat_lane_i     (sat_lane_i),
+      .tap_mark_i     (flags_i.tap_mark),
       .table_alpha_i  (table_bank.alpha),
       .considered_i   (adapt_search_considered),
       .search_on_o    (search_adapt_on),
       .value_o        (search_adapt_value),
+      .step_o         (search_step_o),
       .status_o       (search_status_o)
   );
 

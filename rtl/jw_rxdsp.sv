@@ -272,11 +272,11 @@ module jw_rxdsp
   logic              [  CNT_W-1:0] level_regs_upd_count;
 
   logic                            level_adapt_search_on;
+  jw_search_step_t                 level_adapt_search_step;
   jw_search_status_t               level_regs_search_status;
 
   jw_level_est #(
-      .N_LANES(N_LANES),
-      .MLSE_EN(MLSE_EN)
+      .N_LANES(N_LANES)
   ) u_level_est (
       .clk            (clk),
       .rst_n          (rst_dp_n),
@@ -304,6 +304,7 @@ module jw_rxdsp
       .clear_count_i  (regs_dp_cmd.clear_level_upd),
       .update_count_o (level_regs_upd_count),
       .search_on_o    (level_adapt_search_on),
+      .search_step_o  (level_adapt_search_step),
       .search_status_o(level_regs_search_status)
   );
 
@@ -400,6 +401,7 @@ module jw_rxdsp
       .cdr_enable_i  (regs_dp_cfg.cdr_enable),
       .cdr_captured_i(cdr_regs_captured),
       .alpha_on_i    (regs_adapt_alpha_on),
+      .c5_step_i     (level_adapt_search_step),
       .x_i           (agc_ffe_x_s3),
       .e_i           (dfe_dp_e_s10),
       .flags_i       (dfe_dp_flags_s10),

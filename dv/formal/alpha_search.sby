@@ -1,10 +1,10 @@
 # Alpha search bounds and states, N_LANES = 16
 #
 # Every input of the search is free, the configuration included, so the proof covers writes in
-# any cycle. The compare pipeline is four stages deep, and the properties close by induction
+# any cycle. The compare pipeline is three stages deep, and the properties close by induction
 # within it; depth 6 leaves a margin. The sums and products take any value, so the proof says
-# nothing about which way the search steps, only that it steps by one grid step at most, once per
-# group, and within 0 to alpha_max.
+# nothing about which way the search steps, only that it steps by one grid step with its c[5]
+# pulse, once per block, and keeps its value within 0 to alpha_max.
 
 [tasks]
 prove

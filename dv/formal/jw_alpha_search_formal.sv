@@ -12,19 +12,21 @@ module jw_alpha_search_formal
     input logic                        restore_i,
     input logic                        first_capture_i,
     input logic                        reload_i,
-    input logic          [N_LANES-1:0] lane_ok_i,
+    input logic          [N_LANES-1:0] lane_set_i,
     input jw_e_t         [N_LANES-1:0] e_i,
+    input logic          [N_LANES-1:0] sat_lane_i,
+    input logic                        tap_mark_i,
     input logic          [ALPHA_W-1:0] table_alpha_i,
     input logic                        considered_i
 );
 
   logic search_formal_on;
   logic [ALPHA_W-1:0] search_formal_value;
+  jw_search_step_t search_formal_step;
   jw_search_status_t search_formal_status;
 
   jw_alpha_search #(
-      .N_LANES(N_LANES),
-      .MLSE_EN(1'b1)
+      .N_LANES(N_LANES)
   ) u_search (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -33,12 +35,15 @@ module jw_alpha_search_formal
       .restore_i      (restore_i),
       .first_capture_i(first_capture_i),
       .reload_i       (reload_i),
-      .lane_ok_i      (lane_ok_i),
+      .lane_set_i     (lane_set_i),
       .e_i            (e_i),
+      .sat_lane_i     (sat_lane_i),
+      .tap_mark_i     (tap_mark_i),
       .table_alpha_i  (table_alpha_i),
       .considered_i   (considered_i),
       .search_on_o    (search_formal_on),
       .value_o        (search_formal_value),
+      .step_o         (search_formal_step),
       .status_o       (search_formal_status)
   );
 
@@ -60,8 +65,10 @@ module jw_alpha_search_formal
   logic [ALPHA_W-1:0] centre_prev;
   logic [ALPHA_W-1:0] value_prev;
   logic [ALPHA_W-1:0] alpha_max_prev;
-  logic step_prev;
-  logic enter_prev;
+  logic moving_prev;
+  logic up_prev;
+  logic blocked_prev;
+  logic entering_prev;
   logic rst_prev;
 
   always_ff @(posedge clk) begin
@@ -69,9 +76,11 @@ module jw_alpha_search_formal
     centre_prev <= search_formal_status.centre;
     value_prev <= search_formal_value;
     alpha_max_prev <= cfg_i.alpha_max;
-    step_prev <= u_search.step && !u_search.restart;
-    enter_prev     <= search_formal_status.state == SEARCH_PRE && !u_search.restart
-        && cdr_lock_i && !cfg_i.alpha_freeze;
+    moving_prev    <= u_search.step && !u_search.restart && !u_search.blocked
+        && (u_search.step_down || u_search.step_up);
+    up_prev <= u_search.step_up;
+    blocked_prev <= u_search.step && !u_search.restart && u_search.blocked;
+    entering_prev <= u_search.entering;
     rst_prev <= rst_n;
   end
 
@@ -80,11 +89,11 @@ module jw_alpha_search_formal
     assert (search_formal_value <= cfg_i.alpha_max);
     assert (search_formal_on == (search_formal_status.state != SEARCH_PRE));
 
-    // Keep at most one group in the compare, and count nothing while it runs
+    // Keep at most one block in the compare, and count nothing while it runs
     assert ((u_search.compare_valid_q & (u_search.compare_valid_q - 1'b1)) == '0);
     if (u_search.in_flight) begin
       assert (!u_search.counts);
-      assert (u_search.block_q == '0 && u_search.count_q == '0);
+      assert (u_search.count_q == '0);
     end
 
     if (started_q && rst_n && rst_prev) begin
@@ -97,16 +106,24 @@ module jw_alpha_search_formal
         assert (search_formal_status.state != SEARCH_RUN);
       end
 
-      // Change the centre only at the start and at a step, within alpha_max
-      if (search_formal_status.centre != centre_prev) begin
-        assert (enter_prev || step_prev);
+      // Change the centre only at the start, within alpha_max, and at a step
+      if (!entering_prev && !moving_prev) begin
+        assert (search_formal_status.centre == centre_prev);
+      end
+      if (entering_prev) begin
         assert (search_formal_status.centre <= alpha_max_prev);
       end
 
-      // Step by one grid step at most
-      if (step_prev && centre_prev <= alpha_max_prev) begin
-        assert ((ALPHA_W + 1)'(search_formal_status.centre) <= (ALPHA_W + 1)'(centre_prev) + 1'b1);
-        assert ((ALPHA_W + 1)'(search_formal_status.centre) + 1'b1 >= (ALPHA_W + 1)'(centre_prev));
+      // Step by one grid step and pulse c[5] with it
+      if (moving_prev) begin
+        assert (search_formal_step.valid && search_formal_step.up == up_prev);
+        if (up_prev) begin
+          assert ((ALPHA_W + 1)'(search_formal_status.centre) == (ALPHA_W + 1)'(centre_prev) + 1'b1);
+        end else begin
+          assert ((ALPHA_W + 1)'(search_formal_status.centre) + 1'b1 == (ALPHA_W + 1)'(centre_prev));
+        end
+      end else begin
+        assert (!search_formal_step.valid);
       end
 
       // Hold the value steady in HELD
@@ -120,9 +137,8 @@ module jw_alpha_search_formal
   // Reach a step down, a step at the bound and the hold
   always_comb begin
     if (started_q && rst_n && rst_prev) begin
-      cover (step_prev && (ALPHA_W + 1)'(search_formal_status.centre) + 1'b1
-          == (ALPHA_W + 1)'(centre_prev));
-      cover (step_prev && u_search.blocked);
+      cover (moving_prev && !up_prev);
+      cover (blocked_prev);
       cover (state_prev == SEARCH_RUN && search_formal_status.state == SEARCH_HELD);
     end
   end

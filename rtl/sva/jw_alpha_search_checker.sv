@@ -6,12 +6,13 @@ module jw_alpha_search_checker
     input logic                           clk,
     input logic                           rst_n,
     input jw_level_cfg_t                  cfg_i,
-    input logic                           cdr_lock_i,
     input logic             [ALPHA_W-1:0] value_o,
+    input jw_search_step_t                step_o,
     input jw_search_state_e               state_q,
     input logic             [ALPHA_W-1:0] centre_q,
-    input logic             [        3:0] compare_valid_q,
+    input logic             [        2:0] compare_valid_q,
     input logic                           restart,
+    input logic                           entering,
     input logic                           counts,
     input logic                           in_flight,
     input logic                           step,
@@ -20,11 +21,11 @@ module jw_alpha_search_checker
     input logic                           blocked
 );
 
-  logic entering;
   logic stepping;
+  logic moving;
 
-  assign entering = state_q == SEARCH_PRE && !restart && cdr_lock_i && !cfg_i.alpha_freeze;
   assign stepping = step && !restart;
+  assign moving   = stepping && (step_down || step_up) && !blocked;
 
   // The assertions sample the asynchronous reset, which is intended
   /* verilator lint_off SYNCASYNCNET */
@@ -39,41 +40,46 @@ module jw_alpha_search_checker
   assert property (@(posedge clk) disable iff (!rst_n) state_q != jw_search_state_e'(2'd3));
 
   a_pre_to_held :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == SEARCH_PRE |=> state_q != SEARCH_HELD)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEARCH_PRE |=> state_q != SEARCH_HELD)
   else $error("alpha search held without running");
 
   a_held_to_run :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == SEARCH_HELD |=> state_q != SEARCH_RUN)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == SEARCH_HELD |=> state_q != SEARCH_RUN)
   else $error("alpha search ran again without a restart");
 
-  // Change the centre only at the start and at a step, within alpha_max of that cycle
+  // Change the centre only at the start, within alpha_max, and at a step
   a_centre_change :
-  assert property (@(posedge clk) disable iff (!rst_n) !entering && !stepping |=> $stable(centre_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !entering && !moving |=> $stable(centre_q))
   else $error("alpha search centre moved outside a step");
 
   a_centre_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) entering || stepping |=> centre_q <= $past(
+  assert property (@(posedge clk) disable iff (!rst_n) entering |=> centre_q <= $past(
       cfg_i.alpha_max
   ))
-  else $error("alpha search centre above alpha_max");
+  else $error("alpha search started above alpha_max");
 
-  // Step by one grid step at most
+  // Step by one grid step, and pulse c[5] with it
   a_step_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stepping && centre_q <= cfg_i.alpha_max
-      |=> (ALPHA_W + 1)'(centre_q) <= (ALPHA_W + 1)'($past(
+      moving |=> step_o.valid && (step_o.up ? centre_q == $past(
       centre_q
-  )) + 1'b1 && (ALPHA_W + 1)'(centre_q) + 1'b1 >= (ALPHA_W + 1)'($past(
+  ) + 1'b1 : centre_q + 1'b1 == $past(
       centre_q
   )))
-  else $error("alpha search stepped by more than one grid step");
+  else $error("alpha search stepped by other than one grid step");
 
-  // Compare one group at a time and count no word meanwhile
-  a_one_group :
+  a_pulse_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step_o.valid |-> $past(moving))
+  else $error("c[5] pulse without an alpha search step");
+
+  // Compare one block at a time and count no word meanwhile
+  a_one_block :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       compare_valid_q
   ) && (in_flight -> !counts))
-  else $error("alpha search counted a word or a second group during a compare");
+  else $error("alpha search counted a word or a second block during a compare");
 
   // Hold the value steady in HELD
   a_held_steady :
@@ -87,10 +93,10 @@ module jw_alpha_search_checker
 
   // Step down, step up, meet a bound and hold
   c_step_down :
-  cover property (@(posedge clk) disable iff (!rst_n) stepping && step_down && !blocked);
+  cover property (@(posedge clk) disable iff (!rst_n) moving && step_down);
 
   c_step_up :
-  cover property (@(posedge clk) disable iff (!rst_n) stepping && step_up && !blocked);
+  cover property (@(posedge clk) disable iff (!rst_n) moving && step_up);
 
   c_blocked :
   cover property (@(posedge clk) disable iff (!rst_n) stepping && blocked);
@@ -106,12 +112,13 @@ bind jw_alpha_search jw_alpha_search_checker u_alpha_search_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .cfg_i          (cfg_i),
-    .cdr_lock_i     (cdr_lock_i),
     .value_o        (value_o),
+    .step_o         (step_o),
     .state_q        (state_q),
     .centre_q       (centre_q),
     .compare_valid_q(compare_valid_q),
     .restart        (restart),
+    .entering       (entering),
     .counts         (counts),
     .in_flight      (in_flight),
     .step           (step),

@@ -6,27 +6,28 @@ module jw_ffe_adapt_checker
     parameter int N_LANES = N_LANES_DEFAULT,
     parameter int SUM_W   = 2 + $clog2(N_LANES)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input jw_adapt_t                 cfg_i,
-    input logic                      cdr_enable_i,
-    input logic                      cdr_captured_i,
-    input logic                      alpha_on_i,
-    input jw_flags_t                 flags_i,
-    input jw_taps_t                  tap_stage_i,
-    input logic                      upd_valid_o,
-    input jw_taps_t                  upd_taps_o,
-    input logic                      upd_epoch_o,
-    input logic        [N_LANES-1:0] lane_mask,
-    input logic        [N_LANES-1:0] lane_on,
-    input logic        [N_LANES-1:0] sat_lane_i,
-    input logic        [N_LANES-1:0] sat_before,
-    input logic                      counted_s12,
-    input logic                      period_end,
-    input logic                      mark_s14,
-    input logic                      done_s14,
-    input logic signed [  SUM_W-1:0] nsat_s12,
-    input logic        [  SUM_W-1:0] limit_wide_s12
+    input logic                          clk,
+    input logic                          rst_n,
+    input jw_adapt_t                     cfg_i,
+    input logic                          cdr_enable_i,
+    input logic                          cdr_captured_i,
+    input logic                          alpha_on_i,
+    input jw_search_step_t               c5_step_i,
+    input jw_flags_t                     flags_i,
+    input jw_taps_t                      tap_stage_i,
+    input logic                          upd_valid_o,
+    input jw_taps_t                      upd_taps_o,
+    input logic                          upd_epoch_o,
+    input logic            [N_LANES-1:0] lane_mask,
+    input logic            [N_LANES-1:0] lane_on,
+    input logic            [N_LANES-1:0] sat_lane_i,
+    input logic            [N_LANES-1:0] sat_before,
+    input logic                          counted_s12,
+    input logic                          period_end,
+    input logic                          mark_s14,
+    input logic                          done_s14,
+    input logic signed     [  SUM_W-1:0] nsat_s12,
+    input logic            [  SUM_W-1:0] limit_wide_s12
 );
 
   // Cycles from the S10 word to the registers it changes
@@ -95,10 +96,34 @@ module jw_ffe_adapt_checker
       tap_stage_i
   ));
 
-  // Taps change only on an update or a reload
+  // Taps change only on an update or a reload, and c[5] also when it follows an alpha step
   a_taps_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !mark_reached && !upd_valid_o |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_reached && !upd_valid_o && !$past(
+      c5_step_i.valid
+  ) |-> $stable(
       upd_taps_o
+  ));
+
+  a_taps_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_reached && !upd_valid_o |-> $stable(
+      upd_taps_o[MAIN_TAP:0]
+  ) && $stable(
+      upd_taps_o[N_TAPS-1:MAIN_TAP+2]
+  ));
+
+  // A frozen c[5] ignores the alpha step
+  a_follow_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !mark_reached && !upd_valid_o && $past(
+      cfg_i.freeze[MAIN_TAP+1]
+  ) |-> $stable(
+      upd_taps_o[MAIN_TAP+1]
+  ));
+
+  c_follow :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      c5_step_i.valid
+  ) && !$stable(
+      upd_taps_o[MAIN_TAP+1]
   ));
 
   // Frozen taps keep their value through an update
@@ -164,6 +189,7 @@ bind jw_ffe_adapt jw_ffe_adapt_checker #(
     .cdr_enable_i  (cdr_enable_i),
     .cdr_captured_i(cdr_captured_i),
     .alpha_on_i    (alpha_on_i),
+    .c5_step_i     (c5_step_i),
     .flags_i       (flags_i),
     .tap_stage_i   (tap_stage_i),
     .upd_valid_o   (upd_valid_o),
