@@ -953,10 +953,11 @@ cycle in which the search is in RUN or HELD, ``AA`` is loaded with the search
 value ``sv`` of that cycle, unless a marked word reloads it in that cycle or
 ``cdr_enable`` is set and ``captured`` is clear (the state, ``sv``, the mark,
 ``cdr_enable`` and ``captured`` as in that cycle). ``alpha`` therefore holds
-while capture is clear, even where the search restarts its group. The candidate rule below
-then gives ``sv`` exactly, so ``alpha`` of the candidate is ``sv`` two cycles
-after the search presents it, and the sign-sign accumulator never steps
-while the search runs or holds.
+while capture is clear, and a value that changed meanwhile reaches ``AA``
+when the hold ends. The candidate rule below then gives ``sv`` exactly, so
+``alpha`` of the candidate is ``sv`` two cycles after the search presents
+it, and the sign-sign accumulator never steps while the search runs or
+holds.
 
 The reload from ``TB`` comes before the step. The marked word itself never
 steps the reloaded values, because its own mark is in flight when it reaches
@@ -1056,10 +1057,10 @@ Before lock ``alpha`` adapts by the sign-sign rule above while ``c[5]``
 holds, which brings it to the natural first postcursor of the sampling phase.
 After lock ``c[5]`` is released, and a search (``jw_alpha_search``) steps
 ``alpha`` by the lag-1 correlation of the error. The Viterbi's metric is
-matched when the noise at its input is white, and with ``c[5]`` free the
-error is whitest at the ``alpha`` where the MLSE build has its lowest error
-rate. The DFE build has its optimum where the correlation is slightly
-negative, which a bias term sets. The search has three states, which
+matched when the noise at its input is white, so on the MLSE build the
+search looks for the ``alpha`` at which the correlation is zero. The DFE
+build aims at a slightly negative correlation, which a bias term sets. The
+search has three states, which
 ``ALPHA_SEARCH_STATUS`` reports:
 
 .. list-table::
@@ -1109,7 +1110,7 @@ word, and ``rst_n`` sets them to 0. The terms are formed over three cycles:
      - Step
    * - ``t_m + 10``
      - ``e[i] * e[i-1]`` and ``e[i]**2`` of every lane with ``ok2(i)``,
-       summed over each group of 16 lanes, are registered with
+       summed over each group of 8 lanes, are registered with
        ``TB.alpha`` of that cycle, which is the ``alpha`` that decided the
        word, and with the word's ``tap_mark``
    * - ``t_m + 11``

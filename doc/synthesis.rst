@@ -170,20 +170,20 @@ are in picoseconds at the slow corner.
      - +2,030
    * - ``jw_level_est``
      - N_LANES = 144
-     - 84,258
-     - 2,335
-     - 10,220
-     - +815
-     - +210
-     - +1,443
+     - 142,821
+     - 2,718
+     - 17,193
+     - +616
+     - +166
+     - +1,374
    * - ``jw_level_est``
      - N_LANES = 16
-     - 25,648
-     - 1,724
-     - 3,334
-     - +794
-     - +269
-     - +1,378
+     - 28,237
+     - 1,655
+     - 3,616
+     - +808
+     - +329
+     - +1,400
    * - ``jw_front_est``
      - N_LANES = 144
      - 19,637
@@ -290,16 +290,20 @@ cells, 1,880 flops, 3,508 um² and +445 ps, +100 ps and +1,989 ps.
 
 The two ``jw_level_est`` rows were measured with ``syn/synth.sh
 jw_level_est rtl/jw_rxdsp.f N_LANES=144`` and ``N_LANES=16`` on the revision
-that adds the alpha search (``jw_alpha_search``). The search alone has
-12,818 cells at 16 lanes and 23,138 at 48 lanes (``syn/synth.sh
-jw_alpha_search rtl/jw_rxdsp.f N_LANES=16`` and ``N_LANES=48``), so the
-square of ``e`` with its share of the group adder tree costs about 320 cells
-per lane, and the compare pipeline and the control about 7,700 cells. The worst
-register-to-register path of the 144-lane run is the first stage of the
-compare, from the block sums to their partial products (+815 ps), and the
-worst input path runs from ``e`` through the squares to the group sums
-(+210 ps), which meets the 540 ps port budget. At 16 lanes the worst
-register path is the alpha accumulator reload (+794 ps).
+with the lag-1 alpha search (``jw_alpha_search``). The search forms two
+products of errors in every lane, ``e[i] * e[i-1]`` and ``e[i]**2``, and
+these with their adder trees are most of the 142,821 cells at 144 lanes.
+The products and sums of 8 lanes share one stage, and the word sum of the
+groups takes the next, because with sums of 16 lanes the path from the
+``e`` input through the products to the group sums missed the 540 ps port
+budget by 35 ps at 144 lanes. The worst register-to-register path now runs
+from the block sums to the scaled figure terms (+616 ps), and the worst
+input path from ``e`` to the group sums (+166 ps). The ``c[5]`` step of the
+search adds one term to the sum of the ``c[5]`` accumulator, and
+``syn/synth.sh jw_ffe_adapt rtl/jw_rxdsp.f N_LANES=16`` gives 33,536 cells
+and +693 ps, +149 ps and +2,020 ps with it, against 33,084 cells and +667
+ps, +190 ps and +2,030 ps on the revision before the search. The worst
+input path of both runs ends in another tap.
 
 The units below changed after the run of their row.
 

@@ -27,9 +27,10 @@ module jw_alpha_search
     output jw_search_status_t               status_o
 );
 
-  localparam int N_GROUPS = N_LANES / LANE_GROUP;
+  localparam int PART_LANES = LANE_GROUP / 2;
+  localparam int N_GROUPS = N_LANES / PART_LANES;
   localparam int TERM_W = 2 * E_W;
-  localparam int GROUP_W = TERM_W + $clog2(LANE_GROUP);
+  localparam int GROUP_W = TERM_W + $clog2(PART_LANES);
   localparam int WORD_W = TERM_W + $clog2(N_LANES);
   localparam int CORR_W = WORD_W + SEARCH_WORDS_W;
   localparam int POWER_W = WORD_W + SEARCH_WORDS_W - 1;
@@ -107,28 +108,30 @@ module jw_alpha_search
     end
   end
 
-  // Add groups of 16 lanes
+  // Add groups of 8 lanes
+  // The products leave too little of the cycle for a tree of 16 lanes behind the port budget of
+  // the error input, so the groups are half the usual size and the word sum takes the rest.
   group_t [N_GROUPS-1:0] corr_group;
   group_t [N_GROUPS-1:0] power_group;
 
   for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
     jw_add_tree #(
-        .N_INPUTS(LANE_GROUP),
+        .N_INPUTS(PART_LANES),
         .VALUE_W (TERM_W),
         .SUM_W   (GROUP_W),
         .SIGNED  (1'b1)
     ) u_corr_tree (
-        .values_i(corr_term[group*LANE_GROUP+:LANE_GROUP]),
+        .values_i(corr_term[group*PART_LANES+:PART_LANES]),
         .sum_o   (corr_group[group])
     );
 
     jw_add_tree #(
-        .N_INPUTS(LANE_GROUP),
+        .N_INPUTS(PART_LANES),
         .VALUE_W (TERM_W),
         .SUM_W   (GROUP_W),
         .SIGNED  (1'b1)
     ) u_power_tree (
-        .values_i(power_term[group*LANE_GROUP+:LANE_GROUP]),
+        .values_i(power_term[group*PART_LANES+:PART_LANES]),
         .sum_o   (power_group[group])
     );
   end
