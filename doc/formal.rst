@@ -116,14 +116,14 @@ the 32-lane one has four Kogge-Stone levels.
        a step. At most one block is in the compare, and no word counts while
        it runs. In HELD the value holds while ``alpha_max`` does.
      - 6 (2)
-     - 1
+     - 2
 
 The times are the wall times of the tasks in one run of
 ``time taskset -c 0,1 make formal``, which took 75 seconds on two cores for
 all thirteen tasks, cover tasks included, on a shared machine with a load
 average of about 12 on its 8 cores. The two ``alpha_search`` tasks were added
-after that run, and their times come from running each task alone with
-``sby -f dv/formal/alpha_search.sby prove`` and ``cover``. The depth column gives the depth of
+after that run, and their times come from a later ``make formal`` with
+``FORMAL_JOBS=2``, which passed all fifteen tasks in 123 seconds. The depth column gives the depth of
 each proof and, in parentheses, the number of steps after which its induction
 closed in that run. The depth covers the longest pipeline that a property
 crosses with a margin: the increment and phase registers of the CDR, the three
@@ -173,7 +173,7 @@ every cover statement within their depth.
      - a step down, a step that a bound blocks, and the change from RUN to
        HELD
      - 24
-     - 2
+     - 3
 
 How each proof is built
 -----------------------
