@@ -713,15 +713,25 @@ and ``c[k] = A[k] >>> 16`` is its top 9 bits. At the end of cycle
      leak  = (L == 0) ? 0 : floor(base / 2**L)
      A[k]  = sat_25(base - delta - leak)
    }
+   if (k == 5 && step pulse && !tap_mark && !freeze[5])
+     A[5] = sat_25(A[5] + s * anchor * 2**10)          (A[5] as set above)
    if (tap_mark) epoch = !epoch
 
 ``tap_mark`` and ``done`` are those of word ``m``. ``s`` is used as it is in
 cycle ``t_m + 13``. ``stage`` (the staging tap bank), ``anchor``,
 ``freeze``, ``alpha_on`` and ``L`` are used as they are in
-cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts, that is when
-``ADAPT_CTRL`` bit 2 is set and ``alpha_freeze`` is clear. The first
-postcursor then belongs to ``alpha`` and ``c[5]`` holds, and with ``alpha``
-off or frozen ``c[5]`` adapts like any other tap. The step is subtracted
+cycle ``t_m + 14``. ``alpha_on`` is set when ``alpha`` adapts by its
+sign-sign rule, that is when ``ADAPT_CTRL`` bit 2 is set, ``alpha_freeze`` is
+clear and the alpha search is in PRE (see Alpha search), all as in cycle
+``t_m + 14``. The first postcursor then belongs to ``alpha`` and ``c[5]``
+holds. In RUN and HELD, and with ``alpha`` off or frozen, ``c[5]`` adapts
+like any other tap. The step pulse and its sign ``s`` come from the alpha
+search in the same cycle (see Alpha search), so ``c[5]`` moves with every
+step of ``alpha`` by the first postcursor that one step of 1/64 takes from
+the main cursor, two tap LSBs with the anchor at 128. A reload from a tap
+mark wins over the pulse, and a frozen ``c[5]`` ignores it. The pulse
+changes ``A[5]`` in a cycle without ``done`` as well, and the next update
+carries the new ``c[5]``. The step is subtracted
 because ``e = y - ref``, so a positive correlation of ``e`` with
 ``x[n + 4 - k]`` must lower ``c[k]``. The leakage
 pulls every adapted tap toward zero, because ``base - leak`` lies between
@@ -848,18 +858,16 @@ before it is marked, because ``e[i]`` depends on ``d[i-1]``. The word is
 considered for the levels when, in cycle ``t_m + 10``, it is valid and no
 threshold swap or update is in flight (``SWAP`` bit 1 reads 0), and ``NSAT``
 does not exceed the saturation lane limit (as in cycle ``t_m + 11``). It is
-considered for ``alpha`` when it is considered for the levels and not both
-``cdr_enable`` is set and ``captured`` is clear (both as in cycle
+considered for ``alpha`` when it is considered for the levels. Neither
+holds while ``cdr_enable`` is set and ``captured`` is clear (both as in cycle
 ``t_m + 10``). ``captured`` is the capture state of the CDR (``STATUS``
 bit 1).
 
-The levels adapt while the CDR sweeps, because the phase detector weighs its
-precursor estimate with the table levels. Default levels on an eye of another
-size give ``P`` a bias of one sign over every beat, and the capture test takes
-that bias for tracking. On the testbench channel with ``c[4]`` = 128 and the
-default levels, the integer loop model declares capture within 500 cycles at
-0 and -200 ppm, and its frequency then drifts away from the offset. ``alpha``
-waits for capture like the FFE taps.
+The levels and ``alpha`` wait for capture like the FFE taps, and they hold
+again whenever capture is cleared. A hold changes no accumulator, partial sum
+or count, so a loop that slips after a burst, or a frequency acquisition
+before the first capture, leaves the levels where they were, and a recapture
+resumes from the adapted eye.
 
 Words at S10 while a threshold swap or update is in flight are left out,
 because the DFE decided some of them with the tables before the change and the
@@ -933,7 +941,23 @@ cycle:
        AL[a] = clamp(AL[a] + inc[a], -128 * 2**18, 127 * 2**18)
      if (alpha applies word m and alpha steps)
        AA = clamp(AA + incA, 0, alpha_max * 2**18)
+     else if (!(word m carries thr_mark) and search in RUN or HELD and
+              !(cdr_enable and !captured))
+       AA = sv * 2**18
    }
+
+``alpha`` steps only while the alpha search (see Alpha search) is in its
+state PRE, with the state as in cycle ``t_m + 13`` like the other step
+conditions. In RUN and HELD the search owns ``alpha``. At the end of every
+cycle in which the search is in RUN or HELD, ``AA`` is loaded with the search
+value ``sv`` of that cycle, unless a marked word reloads it in that cycle or
+``cdr_enable`` is set and ``captured`` is clear (the state, ``sv``, the mark,
+``cdr_enable`` and ``captured`` as in that cycle). ``alpha`` therefore holds
+while capture is clear, and a value that changed meanwhile reaches ``AA``
+when the hold ends. The candidate rule below then gives ``sv`` exactly, so
+``alpha`` of the candidate is ``sv`` two cycles after the search presents
+it, and the sign-sign accumulator never steps while the search runs or
+holds.
 
 The reload from ``TB`` comes before the step. The marked word itself never
 steps the reloaded values, because its own mark is in flight when it reaches
@@ -1026,6 +1050,261 @@ as a threshold mark does, so the adaptation starts from the committed bank.
 Nothing is issued before the release load has reached them, because the epochs
 differ until then.
 
+Alpha search
+^^^^^^^^^^^^
+
+Before lock ``alpha`` adapts by the sign-sign rule above while ``c[5]``
+holds, which brings it to the natural first postcursor of the sampling phase.
+After lock ``c[5]`` is released, and a search (``jw_alpha_search``) steps
+``alpha`` by the lag-1 correlation of the error. The Viterbi's metric is
+matched when the noise at its input is white, so on the MLSE build the
+search looks for the ``alpha`` at which the correlation is zero. The DFE
+build aims at a slightly negative correlation, which a bias term sets. The
+search has three states, which
+``ALPHA_SEARCH_STATUS`` reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``alpha``
+     - ``c[5]``
+   * - PRE (0)
+     - the sign-sign rule
+     - holds while ``alpha_enable`` is set and ``alpha_freeze`` is clear
+   * - RUN (1)
+     - the search value ``sv = min(a, alpha_max)``, stepped after each block
+     - adapts, and follows every step of ``a``
+   * - HELD (2)
+     - ``sv = min(a, alpha_max)``
+     - adapts
+
+The fields of ``ALPHA_SEARCH`` and ``ALPHA_SEARCH_TIME`` are given in
+:doc:`interface`. Each field is used as it is in the cycle of the rule that
+reads it, and ``sv`` is formed from ``a`` and ``alpha_max`` in the cycle in
+which it is used.
+
+Figure terms
+""""""""""""
+
+Every S10 word carries two terms over the lanes ``i`` of the level lane set
+whose error and previous error are both usable:
+
+.. code-block:: text
+
+   ok2(i) = in_set(i) and not sat[i] and not sat[i-1] and not sat[i-2]
+   C_w    = sum over lanes with ok2(i) of e[i] * e[i-1]
+   S_w    = sum over lanes with ok2(i) of e[i]**2
+
+``in_set`` is the lane set of ``LEVEL_LANES`` as in the level adaptation.
+For lanes 0 and 1, lanes ``i-1`` and ``i-2`` are lanes ``N_LANES-1`` and
+``N_LANES-2`` of the previous S10 word: ``e[-1]`` is the error of the last
+lane of that word, and ``sat[-1]`` and ``sat[-2]`` are the marks of its last
+two lanes. The unit keeps them in every cycle, whatever the validity of the
+word, and ``rst_n`` sets them to 0. The terms are formed over three cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t_m + 10``
+     - ``e[i] * e[i-1]`` and ``e[i]**2`` of every lane with ``ok2(i)``,
+       summed over each group of 8 lanes, are registered with
+       ``TB.alpha`` of that cycle, which is the ``alpha`` that decided the
+       word, and with the word's ``tap_mark``
+   * - ``t_m + 11``
+     - the group sums are added into ``C_w`` and ``S_w``
+   * - ``t_m + 12``
+     - the search cycle of word ``m``: the rules below
+
+Counting
+""""""""
+
+In RUN the search counts ``start_words`` words once after it starts, and
+then runs blocks of ``settle_words`` words that only settle the taps
+followed by ``max(block_words, 1)`` words whose terms it adds into the block
+sums ``C`` and ``S``. With ``k`` the start count, ``n`` the count of the
+block so far, and every rule below taken in the search cycle ``c`` of word
+``m`` with the search in RUN and no restart (see Restarts), at the end of
+cycle ``c``:
+
+.. code-block:: text
+
+   if (word m carries tap_mark) { k = 0; n = 0; C = 0; S = 0 }
+   if (!cdr_lock || alpha_freeze) { n = 0; C = 0; S = 0; the compare in flight is dropped }
+   counts = !(word m carries tap_mark) && cdr_lock && !alpha_freeze
+            && no compare in flight && (word m is considered for alpha)
+            && (TB.alpha registered with word m) == sv
+   if (counts) {
+     if (k < start_words) k = k + 1
+     else {
+       if (n >= settle_words) { C = C + C_w; S = S + S_w }
+       if (n + 1 >= settle_words + max(block_words, 1)) {
+         block end: the compare register takes C and S with this word's terms
+         n = 0; C = 0; S = 0
+       } else n = n + 1
+     }
+   }
+
+The marked word itself does not count, and the start count begins again
+after it, so a swapped tap bank has ``start_words`` words to settle before the
+next block. A tap mark keeps ``a``, the direction, the reversal count and a
+compare in flight. A smaller ``start_words``, ``settle_words`` or
+``block_words`` written during a count acts from the next counted word. The
+last word of a block is always a measured word. ``C`` is exact in 39 bits
+signed and ``S`` in 38 bits unsigned at 144 lanes.
+
+Compare and step
+""""""""""""""""
+
+Let ``b`` be the search cycle of the word that ends a block. The compare
+takes three more cycles, and no word counts while it is in flight (cycles
+``b + 1`` to ``b + 3``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - End of cycle
+     - Step
+   * - ``b``
+     - the compare register takes ``C`` and ``S``
+   * - ``b + 1``
+     - ``64 * C`` and ``lag_bias * S``, with ``lag_bias`` as in cycle ``b + 1``
+   * - ``b + 2``
+     - ``g = 64 * C + lag_bias * S``, registered as ``g > 0`` and ``g < 0``
+   * - ``b + 3``
+     - the step, the reversal count, the block count and the state
+
+At the end of cycle ``b + 3``, with ``a``, ``alpha_max``, ``reversals`` and
+the last direction ``dir`` (0 after a restart) as in that cycle:
+
+.. code-block:: text
+
+   s = (g > 0) ? -1 : (g < 0) ? +1 : 0
+   if (s != 0) {
+     blocked  = (s < 0 && a == 0) || (s > 0 && a >= alpha_max)
+     reversal = blocked || (dir != 0 && s != dir)
+     if (!blocked) { a = a + s; step pulse with s, high during cycle b + 4 }
+     dir = s
+     rev = min(rev + reversal, 15)
+   }
+   blocks = min(blocks + 1, 65535)
+   if (rev >= max(reversals, 1)) state = HELD
+
+A positive correlation (plus the bias) means that the error still carries
+part of the first postcursor that the target should keep, so ``a`` steps
+down, and a negative one steps it up. ``g = 0`` steps nothing and is no
+reversal. A step that a bound blocks counts as a reversal, so a figure that
+keeps pushing ``alpha`` past 0 or ``alpha_max`` holds the search there after
+``reversals`` blocks. ``a`` changes by one at most, and ``sv`` stays within
+``alpha_max`` when software lowers it below ``a``. From cycle ``b + 4`` the
+next block starts with its settle, or the search holds. A cycle in ``b + 1``
+to ``b + 3`` with ``cdr_lock`` clear or ``alpha_freeze`` set drops the
+compare, and no step follows.
+
+The step pulse also moves ``c[5]`` by the step, so that the next block
+measures the new ``alpha`` with a first postcursor tap that has already
+followed it (see Accumulators in FFE adaptation).
+
+Restarts
+""""""""
+
+A restart in cycle ``c`` returns the search to PRE at the end of that cycle
+and sets ``k``, ``n``, ``C``, ``S``, the compare pipeline, ``dir``, ``rev``
+and ``blocks`` to 0. ``a`` keeps its value. A cycle restarts the search when
+any of the following holds in it:
+
+* ``search_enable`` or ``ADAPT_CTRL`` bit 2 (``alpha_enable``) is clear,
+* the CDR requests a bank restore (the restore pulse of Capture and lock),
+* the CDR reports a first capture (``first_capture``),
+* a word that carries ``thr_mark`` reaches the level accumulators, that is
+  cycle ``t_m + 14`` of a marked word ``m``, in which ``AL`` and ``AA`` are
+  reloaded.
+
+A threshold swap from software, a restore and the release load after
+``rst_n`` all mark a word, so each of them restarts the search when its
+mark reloads the accumulators. While the search is in PRE these registers
+stay 0.
+
+The search enters RUN at the end of a cycle in PRE with no restart,
+``cdr_lock`` set and ``alpha_freeze`` clear. It then loads
+``a = min(TB.alpha, alpha_max)`` with ``TB`` as in that cycle, so after a
+swap it runs from the swapped ``alpha`` once the loop is locked. In HELD,
+loss of lock, ``alpha_freeze`` and tap marks change nothing. ``rst_n`` puts
+the search in PRE with every register 0, ``a`` included.
+
+Table updates
+"""""""""""""
+
+Every value that the search presents reaches the tables by the update path of
+the levels (see Updates): ``AA`` takes ``sv`` at the end of the cycle, the
+candidate takes it a cycle later, and the update is issued when the
+threshold bank is idle. The DFE, the CDR detector and the MLSE therefore
+take each value on one word, with the levels of the same candidate. Words at
+S10 while the update is in flight are not considered, and a word decided
+before the update carries the old ``TB.alpha``, so no word decided at another
+value counts in a block. In HELD the candidate keeps ``sv``, so a steady eye
+issues no update for ``alpha``.
+
+Ports of jw_alpha_search
+""""""""""""""""""""""""
+
+The unit sits inside ``jw_level_est``. The cycles below are those of the
+rules above, for the S10 word ``m``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Cycle
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - every cycle
+     - level configuration, each field used in the cycle of its rule
+   * - ``cdr_lock_i``, ``restore_i``, ``first_capture_i``
+     - in
+     - cycle ``c`` of the rule
+     - lock state, restore pulse and first-capture pulse of the CDR
+   * - ``reload_i``
+     - in
+     - ``t_m + 14``
+     - the marked word ``m`` reloads the level accumulators
+   * - ``lane_set_i``
+     - in
+     - ``t_m + 10``
+     - ``in_set`` of the level lane set
+   * - ``e_i``, ``sat_lane_i``, ``tap_mark_i``
+     - in
+     - ``t_m + 10``
+     - error, saturation marks and tap mark of the S10 word
+   * - ``table_alpha_i``
+     - in
+     - every cycle
+     - ``TB.alpha`` of the cycle
+   * - ``considered_i``
+     - in
+     - ``t_m + 12``
+     - word ``m`` is considered for ``alpha``
+   * - ``search_on_o``
+     - out
+     - registered
+     - the state is RUN or HELD
+   * - ``value_o``
+     - out
+     - every cycle
+     - ``sv``, from the registered ``a`` and ``alpha_max`` of the cycle
+   * - ``step_o``
+     - out
+     - registered
+     - the step pulse and its sign, high in cycle ``b + 4``
+   * - ``status_o``
+     - out
+     - registered
+     - ``a``, the state, ``rev`` and ``blocks``
+
 Starting the adaptation from cold
 ---------------------------------
 
@@ -1052,8 +1331,10 @@ and ``alpha`` have moved. Start the block as follows:
    The CDR must wait for the AGC, because with the gain still at its reset
    value the eye reaches the detector at about three quarters of the default
    levels. The wait is part of the start-up budget (see CDR (jw_cdr)).
-#. Set ``ADAPT_CTRL`` bits 0 to 2. The levels start at once, and the taps and
-   ``alpha`` start when the CDR reports capture.
+#. Set ``ADAPT_CTRL`` bits 0 to 2. The taps, the levels and ``alpha`` start
+   when the CDR reports capture, and the alpha search starts when it reports
+   lock. ``ALPHA_SEARCH_STATUS`` reads HELD once the search has chosen
+   ``alpha``.
 
 The CDR detector works on the FFE input, so its zero is the same on the
 closed eye of the cold start and on the adapted eye, and no tap is held at a
@@ -1072,15 +1353,19 @@ error instead of the channel. On the 16-lane model at 26 dB with
 9,000 words, while ``level_shift`` = 6 reaches 5.3 dB after 3,000 words and
 ``s`` = ``level_shift`` = 8 reaches 6.6 dB after 7,000 words.
 
-``c[5]`` holds whenever ``alpha`` adapts (see Accumulators), so you need not
-freeze it. The first postcursor can be cancelled by ``c[5]`` or kept by
-``alpha``, and with both free the faster tap takes it and ``alpha`` stays
-small. On the 144-lane model at 23 dB and a fixed sampling phase, ``alpha``
-settles after 5,000 words at 18/64 with ``c[5]`` free and at 28/64 with
-``c[5]`` held on the testbench channel, at the same MSE within 0.1 dB, and
-at 22/64 and 34/64 on the long-reach profile. With the tap adaptation alone,
-or with ``alpha_freeze`` set, ``c[5]`` adapts and cancels the first
-postcursor, which suits a slicer-only link or a fixed ``alpha``.
+``c[5]`` holds while ``alpha`` adapts by its sign-sign rule before lock (see
+Accumulators), so you need not freeze it. The first postcursor can be
+cancelled by ``c[5]`` or kept by ``alpha``, and the MSE is nearly flat along
+the line on which the two trade it, so no sign-sign rule of both finds the
+``alpha`` that the detector needs. Before lock, ``alpha`` therefore adapts
+with ``c[5]`` held and reaches the natural first postcursor of the sampling
+phase. At lock the alpha search takes over with ``c[5]`` free and moves
+``alpha`` along that line by the figure of merit of the detector (see Alpha
+search), and ``c[5]`` follows every value that the search holds. Keep
+``search_enable`` set for a cold start. With it clear, ``alpha`` stays on the
+sign-sign rule with ``c[5]`` held. With the tap adaptation alone, or with
+``alpha_freeze`` set, ``c[5]`` adapts and cancels the first postcursor, which
+suits a slicer-only link or a fixed ``alpha``.
 
 Speculative DFE (jw_dfe)
 ------------------------
@@ -1162,7 +1447,7 @@ the ADC saturation counter.
    * - FFE adaptation
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``sat_over``
-   * - Levels and ``alpha``
+   * - Levels, ``alpha`` and the alpha search figure
      - lane ``i`` when ``sat_lane[i]`` or ``sat_lane[i-1]``
      - ``sat_over``
    * - Offset and gain estimators
@@ -1828,7 +2113,7 @@ error count.
 The FFE taps, the levels and ``alpha`` are held while ``cdr_enable`` is set
 and ``captured`` is clear, so that they never adapt on slipping data and a
 loop that recaptures after a loss of lock resumes on its adapted eye. A
-hold changes no accumulator.
+hold changes no accumulator (see Level adaptation and table updates).
 
 A bank restore returns the taps, the levels and ``alpha`` to their committed
 banks, because they adapted on a slipping phase. The register block takes it

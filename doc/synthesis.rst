@@ -170,12 +170,20 @@ are in picoseconds at the slow corner.
      - +2,030
    * - ``jw_level_est``
      - N_LANES = 144
-     - 25,601
-     - 1,644
-     - 3,245
-     - +995
-     - +894
-     - +1,410
+     - 142,821
+     - 2,718
+     - 17,193
+     - +616
+     - +166
+     - +1,374
+   * - ``jw_level_est``
+     - N_LANES = 16
+     - 28,237
+     - 1,655
+     - 3,616
+     - +808
+     - +329
+     - +1,400
    * - ``jw_front_est``
      - N_LANES = 144
      - 19,637
@@ -270,6 +278,23 @@ the drive shifter with the integral shift of the loop filter, because the
 two are never active in the same cycle, and the shared shifter joined the
 cross products to the integrator in one cycle (-533 ps).
 
+The two ``jw_level_est`` rows were measured with ``syn/synth.sh
+jw_level_est rtl/jw_rxdsp.f N_LANES=144`` and ``N_LANES=16`` on the revision
+with the lag-1 alpha search (``jw_alpha_search``). The search forms two
+products of errors in every lane, ``e[i] * e[i-1]`` and ``e[i]**2``, and
+these with their adder trees are most of the 142,821 cells at 144 lanes.
+The products and sums of 8 lanes share one stage, and the word sum of the
+groups takes the next, because with sums of 16 lanes the path from the
+``e`` input through the products to the group sums missed the 540 ps port
+budget by 35 ps at 144 lanes. The worst register-to-register path now runs
+from the block sums to the scaled figure terms (+616 ps), and the worst
+input path from ``e`` to the group sums (+166 ps). The ``c[5]`` step of the
+search adds one term to the sum of the ``c[5]`` accumulator, and
+``syn/synth.sh jw_ffe_adapt rtl/jw_rxdsp.f N_LANES=16`` gives 33,536 cells
+and +693 ps, +149 ps and +2,020 ps with it, against 33,084 cells and +667
+ps, +190 ps and +2,030 ps on the revision before the search. The worst
+input path of both runs ends in another tap.
+
 The units below changed after the run of their row.
 
 .. list-table::
@@ -284,10 +309,6 @@ The units below changed after the run of their row.
    * - ``jw_ffe_adapt``
      - the neighbour rule, the c[5] hold, the packed lane set, the shared
        adder trees and the per-tap update in ``jw_ffe_adapt_tap``
-   * - ``jw_level_est``
-     - the neighbour rule and update band, the registered threshold swap
-       request, the packed lane set, the shared adder trees and the rewritten
-       clamp and decode functions
    * - ``jw_front_est``
      - the windowed skew export, the estimator candidate function, the
        neighbour rule and lane minimum, and the rewritten clamp and decode

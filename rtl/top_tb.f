@@ -24,6 +24,7 @@ jw_lane_set.sv
 jw_add_tree.sv
 jw_lane_sum.sv
 jw_level_adapt.sv
+jw_alpha_search.sv
 jw_level_est.sv
 jw_mlse.sv
 jw_mlse_acs.sv
@@ -61,6 +62,7 @@ sva/jw_front_acc_checker.sv
 sva/jw_front_est_checker.sv
 sva/jw_front_level_checker.sv
 sva/jw_level_adapt_checker.sv
+sva/jw_alpha_search_checker.sv
 sva/jw_mlse_checker.sv
 sva/jw_mlse_window_checker.sv
 sva/jw_monitor_checker.sv
