@@ -21,8 +21,8 @@ ACC_CYCLE = STAGE_DFE + 4
 LAST_STAGE = ACC_CYCLE
 
 
-def adapt_cfg(values):
-    """Decode the adaptation registers from the register file values."""
+def adapt_cfg(values, search_pre=True):
+    """Decode the adaptation registers; search_pre tells that the alpha search is in PRE, where c[5] holds."""
     ctrl = values[r.ADAPT_CTRL]
     anchor = values[r.ADAPT_ANCHOR]
     lanes = values[r.ADAPT_LANES]
@@ -32,7 +32,7 @@ def adapt_cfg(values):
         "decimation": (ctrl >> 12) & 0xF,
         "leak": (ctrl >> 16) & 0xFF,
         "freeze": values[r.ADAPT_FREEZE] & 0xFFFFFF,
-        "alpha_on": bool((ctrl >> 2) & 1 and not (values[r.LEVEL_CTRL] >> 17) & 1),
+        "alpha_on": bool((ctrl >> 2) & 1 and not (values[r.LEVEL_CTRL] >> 17) & 1 and search_pre),
         "first": lanes & 0xFF,
         "stride": (lanes >> 8) & 0xFF,
         "anchor": wrap_signed(anchor & 0x1FF, 9),
@@ -104,13 +104,13 @@ class FfeAdapt:
     def taps(self):
         return np.array([a >> ACC_FRAC for a in self.acc], dtype=np.int64)
 
-    def cycle(self, pipe, values, cdr_enable, captured, stage_taps):
+    def cycle(self, pipe, values, cdr_enable, captured, stage_taps, search_pre=True):
         """Advance one cycle; returns the update presented during it (or None).
 
         Call it before any unit of the cycle changes state, so that captured, the staging
-        bank and the register values are those of the cycle.
+        bank, the search state and the register values are those of the cycle.
         """
-        acfg = adapt_cfg(values)
+        acfg = adapt_cfg(values, search_pre)
         presented = self.update
         self.update = None
 

@@ -24,6 +24,17 @@ STEP_CYCLE = STAGE_DFE + 3
 ACC_CYCLE = STAGE_DFE + 4
 LAST_STAGE = ACC_CYCLE
 
+# Cycle after t_m in which the search takes the figure of a word
+SEARCH_CYCLE = BLOCK_CYCLE
+
+# search states and the weight of alpha = 0 in the MLSE compare
+SEARCH_PRE = 0
+SEARCH_RUN = 1
+SEARCH_HELD = 2
+WEIGHT_ONE = 4096
+REVERSALS_MAX = 15
+GROUPS_MAX = (1 << 16) - 1
+
 # An update issued in cycle u marks the y word at S7 in cycle u + 3
 MARK_DELAY = 3
 UPDATE_WORD_AGE = STAGE_Y - MARK_DELAY
@@ -48,6 +59,25 @@ def level_cfg(values):
         "first": lanes & 0xFF,
         "stride": (lanes >> 8) & 0xFF,
         "mean": wrap_signed(values[r.LEVEL_MEAN], 8),
+        "alpha_enable": bool(alpha_on),
+        "alpha_freeze": bool((level_ctrl >> 17) & 1),
+    }
+
+
+def search_cfg(values):
+    """Decode ALPHA_SEARCH and ALPHA_SEARCH_TIME with the alpha fields of ADAPT_CTRL and LEVEL_CTRL."""
+    search = values[r.ALPHA_SEARCH]
+    timing = values[r.ALPHA_SEARCH_TIME]
+    level_ctrl = values[r.LEVEL_CTRL]
+    return {
+        "enable": bool(search & 1),
+        "delta": (search >> 4) & 0x7,
+        "reversals": (search >> 8) & 0xF,
+        "block_words": timing & 0xFFFF,
+        "settle_words": (timing >> 16) & 0xFFFF,
+        "alpha_enable": bool((values[r.ADAPT_CTRL] >> 2) & 1),
+        "alpha_freeze": bool((level_ctrl >> 17) & 1),
+        "alpha_max": (level_ctrl >> 24) & 0x3F,
     }
 
 
@@ -77,6 +107,13 @@ def word_sums(d, e, d_prev, mask, sat_lane, sat_prev, zero_vote=(0, 0, 0, 0, 0))
     return level_sums, int((alpha_term * ok).sum())
 
 
+def figure_sum(e, mask, sat_lane, sat_prev):
+    """Sum of e squared over the lanes of mask whose own and previous marks are clear."""
+    e = np.asarray(e, dtype=np.int64)
+    ok = contributing(mask, sat_lane, sat_prev)
+    return int((e * e)[ok].sum())
+
+
 def vote(acc, table_value):
     """Sign of the table value less the accumulator: the vote of a lane whose error is 0."""
     return int(np.sign((int(table_value) << LEVEL_ACC_FRAC) - int(acc)))
@@ -89,11 +126,125 @@ def candidate_value(acc, table_value):
     return int(table_value)
 
 
+class AlphaSearch:
+    """Search state of jw_alpha_search: centre, block, word count, block sums and reversals."""
+
+    def __init__(self, mlse_en=True):
+        self.mlse_en = bool(mlse_en)
+        self.centre = 0
+        self.restart()
+
+    def restart(self):
+        """Return to PRE with an empty group; the centre stands until the next run loads it."""
+        self.state = SEARCH_PRE
+        self.reversals = 0
+        self.last_direction = 0
+        self.groups = 0
+        self.frozen = False
+        self.clear_group()
+
+    def clear_group(self):
+        self.block = 0
+        self.count = 0
+        self.sums = [0, 0, 0, 0]
+
+    def block_values(self, alpha_max):
+        """a - delta, a + delta, a + delta, a - delta, each clamped to 0..alpha_max."""
+        low = min(max(self.centre - self.delta, 0), alpha_max)
+        high = min(max(self.centre + self.delta, 0), alpha_max)
+        return low, high, high, low
+
+    def value(self, cfg):
+        """The alpha the search requests in this cycle, or None in PRE."""
+        if self.state == SEARCH_PRE:
+            return None
+        if self.state == SEARCH_HELD or self.frozen:
+            return self.centre
+        self.delta = cfg["delta"]
+        return self.block_values(cfg["alpha_max"])[self.block]
+
+    def status(self):
+        """ALPHA_SEARCH_STATUS: centre, state, reversal count and groups done."""
+        return ((self.centre & 0x3F) | (self.state << 8) | (min(self.reversals, REVERSALS_MAX) << 12)
+                | (min(self.groups, GROUPS_MAX) << 16))
+
+    def cycle(self, cfg, lock, restart, tb_alpha, word):
+        """Advance one cycle.
+
+        restart is true in a cycle with a restore request, a first capture or a threshold mark at the
+        accumulators. word is (counted, figure) of the word the search takes in this cycle, or None.
+        """
+        self.delta = cfg["delta"]
+        if restart or not cfg["enable"]:
+            self.restart()
+            return
+        alpha_on = cfg["alpha_enable"] and not cfg["alpha_freeze"]
+
+        # start a run from the alpha of TB
+        if self.state == SEARCH_PRE:
+            if lock and alpha_on:
+                self.state = SEARCH_RUN
+                self.centre = int(tb_alpha)
+                self.reversals = 0
+                self.last_direction = 0
+                self.groups = 0
+                self.clear_group()
+            return
+        if self.state == SEARCH_HELD:
+            return
+
+        # freeze and loss of lock restart the group
+        self.frozen = not alpha_on
+        if self.frozen or not lock:
+            self.clear_group()
+            return
+        if word is None or not word[0]:
+            return
+        if int(tb_alpha) != self.value(cfg):
+            return
+
+        # settle, then add the figure
+        if self.count >= cfg["settle_words"]:
+            self.sums[self.block] += word[1]
+        self.count += 1
+        if self.count < cfg["settle_words"] + cfg["block_words"]:
+            return
+        self.count = 0
+        if self.block < 3:
+            self.block += 1
+            return
+        self.step(cfg)
+
+    def compare(self, cfg):
+        """Direction of the step after a group: -1 toward the low side, +1 toward the high side, 0 on a tie."""
+        low_value, high_value = self.block_values(cfg["alpha_max"])[:2]
+        low_sum = self.sums[0] + self.sums[3]
+        high_sum = self.sums[1] + self.sums[2]
+        if self.mlse_en:
+            low_sum, high_sum = (low_sum * (WEIGHT_ONE + high_value ** 2),
+                                 high_sum * (WEIGHT_ONE + low_value ** 2))
+        return (low_sum > high_sum) - (low_sum < high_sum)
+
+    def step(self, cfg):
+        direction = self.compare(cfg)
+        if direction:
+            moved = min(max(self.centre + direction, 0), cfg["alpha_max"])
+            if moved == self.centre or (self.last_direction and direction != self.last_direction):
+                self.reversals += 1
+            self.last_direction = direction
+            self.centre = moved
+        self.groups += 1
+        self.clear_group()
+        if self.reversals >= max(cfg["reversals"], 1):
+            self.state = SEARCH_HELD
+
+
 class LevelAdapt:
     """Accumulators, blocks, candidate and update register of jw_level_adapt."""
 
-    def __init__(self, n_lanes):
+    def __init__(self, n_lanes, mlse_en=True):
         self.n_lanes = n_lanes
+        self.search = AlphaSearch(mlse_en)
         self.acc_level = [level << LEVEL_ACC_FRAC for level in DEFAULT_LEVELS]
         self.acc_alpha = 0
         self.partial = np.zeros(4, dtype=np.int64)
@@ -133,14 +284,18 @@ class LevelAdapt:
                 and epoch == self.tb_epoch and differs)
 
     def cycle(self, pipe, values, cdr_enable, captured, stage_thr, in_flight, swap_access=False,
-              restore_pending=False):
+              restore_pending=False, lock=False, restart=False):
         """Advance one cycle; returns (issued, mark the S7 word, TB and the staged tables).
 
         Call it before any unit of the cycle changes state. The caller counts an issued
-        update, sets the in-flight state and places upd_mark on the S7 word when told.
+        update, sets the in-flight state and places upd_mark on the S7 word when told. lock is
+        cdr_lock and restart the restore request or first capture pulse of the cycle.
         """
         cfg = level_cfg(values)
+        scfg = search_cfg(values)
         issued = self.would_issue(values, stage_thr, in_flight, swap_access, restore_pending)
+        search_value = self.search.value(scfg)
+        search_state = self.search.state
         bank = self.table_bank(stage_thr)
         if cfg["on"] and self.candidate[2] != self.tb_epoch:
             self.stale += 1
@@ -150,9 +305,10 @@ class LevelAdapt:
         # votes of the zero errors for the next cycle, from the accumulators and TB of this cycle
         zero_vote = tuple(vote(a, v) for a, v in zip(self.acc_level, bank.level)) + (vote(self.acc_alpha, bank.alpha),)
 
-        # candidate of the accumulators and TB as they are in this cycle
-        candidate = (tuple(candidate_value(a, v) for a, v in zip(self.acc_level, bank.level)),
-                     candidate_value(self.acc_alpha, bank.alpha), self.acc_epoch)
+        # candidate of the accumulators and TB as they are in this cycle, alpha from the search once it runs
+        alpha = candidate_value(self.acc_alpha, bank.alpha) if search_value is None else search_value
+        candidate = (tuple(candidate_value(a, v) for a, v in zip(self.acc_level, bank.level)), alpha,
+                     self.acc_epoch)
 
         # level sum of the accumulators as they are in this cycle, for the mean pull
         acc_total = sum(self.acc_level)
@@ -161,7 +317,18 @@ class LevelAdapt:
         word = pipe[ACC_CYCLE]
         record = self.records.pop(id(word), None)
         if record is not None:
-            self._accumulate(word, record, cfg, bank)
+            self._accumulate(word, record, cfg, bank, search_state)
+        restart = restart or bool(word is not None and word.thr_mark)
+
+        # search (t_m + 12), then load AA with a new search value
+        record = self.records.get(id(pipe[SEARCH_CYCLE]))
+        taken = None
+        if record is not None and "alpha_considered" in record:
+            taken = (record["alpha_considered"], record["figure"])
+        self.search.cycle(scfg, lock, restart, bank.alpha, taken)
+        searched = self.search.value(scfg)
+        if searched is not None and searched != search_value:
+            self.acc_alpha = searched << LEVEL_ACC_FRAC
 
         # step and common-mode removal (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
@@ -191,10 +358,9 @@ class LevelAdapt:
             sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
             sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev,
                                         self.zero_vote)
-            considered = bool(word.y_valid) and not in_flight
-            alpha_considered = considered and not (cdr_enable and not captured)
-            record.update(sums=sums, alpha_sum=alpha_sum, considered=considered,
-                          alpha_considered=alpha_considered)
+            considered = bool(word.y_valid) and not in_flight and not (cdr_enable and not captured)
+            record.update(sums=sums, alpha_sum=alpha_sum, considered=considered, alpha_considered=considered,
+                          figure=figure_sum(word.e, mask, word.sat_lane, sat_prev))
 
         # registered lane set (t_m + 9)
         self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride"])}
@@ -254,7 +420,7 @@ class LevelAdapt:
             step["inc_alpha"] = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
         return step
 
-    def _accumulate(self, word, record, cfg, bank):
+    def _accumulate(self, word, record, cfg, bank, search_state):
         if not cfg["on"] or word.thr_mark:
             self.acc_level = [int(v) << LEVEL_ACC_FRAC for v in bank.level]
             self.acc_alpha = int(bank.alpha) << LEVEL_ACC_FRAC
@@ -263,7 +429,7 @@ class LevelAdapt:
             if step["inc"] is not None:
                 self.acc_level = [min(max(a + inc, LEVEL_MIN), LEVEL_MAX)
                                   for a, inc in zip(self.acc_level, step["inc"])]
-            if step["inc_alpha"] is not None:
+            if step["inc_alpha"] is not None and search_state == SEARCH_PRE:
                 self.acc_alpha = min(max(self.acc_alpha + step["inc_alpha"], 0),
                                      cfg["alpha_max"] << LEVEL_ACC_FRAC)
         if word.thr_mark:

@@ -180,7 +180,9 @@ class TopModel:
         self.prbs_chk = PrbsChecker()
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0, r.LEVEL_UPD_CNT: 0}
         self.monitor = Monitor(n, self.mlse_en) if self.mon_en else None
-        self.level_adapt = level.LevelAdapt(n)
+        self.level_adapt = level.LevelAdapt(n, self.mlse_en)
+        self.capture_fresh = True
+        self.first_capture = False
 
     # per-lane values, the integer parts of the estimator accumulators
     @property
@@ -266,6 +268,8 @@ class TopModel:
             return self.cdr.freq & 0xFFFFFFFF
         if addr == r.CDR_PHASE:
             return self.cdr.phase
+        if addr == r.ALPHA_SEARCH_STATUS:
+            return self.level_adapt.search.status()
         if r.TAP_ACTIVE <= addr < r.TAP_ACTIVE + 4 * N_TAPS:
             return int(self.taps[(addr - r.TAP_ACTIVE) >> 2]) & 0xFFFFFFFF
         if r.THR_ACTIVE <= addr < r.THR_ACTIVE + 0x28:
@@ -429,8 +433,9 @@ class TopModel:
         offset_now, gain_now = self.offset, self.gain
 
         # FFE adaptation, with the state and fields of this cycle
+        search_pre = self.level_adapt.search.state == level.SEARCH_PRE
         tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"],
-                                          self.cdr.captured, self.stage_taps)
+                                          self.cdr.captured, self.stage_taps, search_pre)
 
         # level adaptation: TB, the staged tables of this cycle and an update
         swap_access = self.thr_swap_access and not self.in_reset()[1]
@@ -438,9 +443,10 @@ class TopModel:
             ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False, False,
                                                  self.restore_pending[1])
             self.level_trace.append((self.cycle, ready, self.in_flight[1] > 0, swap_access))
+        restart = self.cdr.restore or self.first_capture
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
-            self.in_flight[1] > 0, swap_access, self.restore_pending[1])
+            self.in_flight[1] > 0, swap_access, self.restore_pending[1], self.cdr.lock, restart)
         if issued:
             self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
 
@@ -484,6 +490,14 @@ class TopModel:
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
         restore_request = loop_events["restore"]
+
+        # first capture since the enable or a restore, a pulse in the cycle after the capture
+        rose = self.cdr.captured and not captured_now
+        self.first_capture = rose and self.capture_fresh
+        if rose:
+            self.capture_fresh = False
+        if not cfg["cdr_enable"] or restore_request:
+            self.capture_fresh = True
         if self.cdr.last_window is not None:
             if self.window_trace is not None:
                 self.window_trace.append(dict(self.cdr.last_window, cycle=self.cycle))

@@ -130,25 +130,38 @@ def test_adaptation_model_converges_and_update_timing():
         assert changes in ([], [u + 4]), f"THR_ACTIVE changed in cycles {changes} after the update of cycle {u}"
 
 
-def test_levels_adapt_before_capture():
-    """While the CDR is enabled and not captured, the levels adapt and alpha and the taps wait."""
+def hold_run(cdr_enable, cycles=3000):
+    """Run the model with every loop adapting and a CDR that never reports capture; returns the model."""
     channel = Channel(ChannelConfig(n_lanes=16, shape=SHAPE, amplitude=5.5, snr_db=26.0))
     model = TopModel(n_lanes=16, mlse_en=False)
 
     # no lock window ever counts, so the CDR never reports capture
-    writes = {20: (r.CDR_GAIN, 11 << 8, 0xF), 22: (r.LOCK_MIN_WORDS, 0xFFFF, 0xF), 24: (r.CDR_CTRL, 1, 0xF),
-              30: (r.ADAPT_CTRL, 7 | (10 << 8) | (2 << 12), 0xF)}
+    writes = {20: (r.CDR_GAIN, 11 << 8, 0xF), 22: (r.LOCK_MIN_WORDS, 0xFFFF, 0xF),
+              24: (r.CDR_CTRL, int(cdr_enable), 0xF), 30: (r.ADAPT_CTRL, 7 | (10 << 8) | (2 << 12), 0xF)}
     outputs = {"pi_code": 0}
-    for cycle in range(3000):
+    for cycle in range(cycles):
         reset = 0 if cycle < 4 else 1
         outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
-    bank = model.thr_active
-    print(f"before capture: levels {bank.level}, alpha {bank.alpha}, {model.level_adapt.issued} level updates, "
-          f"{model.ffe_adapt.sent} tap updates, captured {int(model.cdr.captured)}")
-    assert not model.cdr.captured
-    assert model.level_adapt.issued > 0 and bank.level != (-48, -16, 16, 48)
-    assert bank.alpha == 0
-    assert model.ffe_adapt.sent == 0 and model.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
+    return model
+
+
+def test_loops_hold_before_capture():
+    """While the CDR is enabled and not captured, the levels, alpha and the taps hold; with it off they adapt."""
+    held = hold_run(True)
+    bank = held.thr_active
+    accumulators = [a >> 18 for a in held.level_adapt.acc_level] + [held.level_adapt.acc_alpha >> 18]
+    print(f"CDR enabled, no capture: levels {bank.level}, alpha {bank.alpha}, accumulators {accumulators}, "
+          f"{held.level_adapt.issued} level updates, {held.ffe_adapt.sent} tap updates")
+    assert not held.cdr.captured
+    assert held.level_adapt.issued == 0 and bank.level == (-48, -16, 16, 48) and bank.alpha == 0
+    assert accumulators == [-48, -16, 16, 48, 0], "an accumulator moved during the hold"
+    assert held.ffe_adapt.sent == 0 and held.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
+
+    # the same start with the CDR off adapts, so the hold is what kept the loops still
+    free = hold_run(False)
+    print(f"CDR off: levels {free.thr_active.level}, {free.level_adapt.issued} level updates, "
+          f"{free.ffe_adapt.sent} tap updates")
+    assert free.level_adapt.issued > 0 and free.ffe_adapt.sent > 0
 
 
 # --- rules of the adaptation loops
@@ -354,3 +367,158 @@ def test_steady_eye_issues_no_update(mlse):
     print(f"144 lanes, MLSE_EN {mlse}: {updates} table updates in cycles 3,000 to 8,000; level ranges {ranges}, "
           f"alpha {alphas.min()}..{alphas.max()}")
     assert updates == 0, f"{updates} table updates on a steady eye"
+
+
+# --- alpha search rules
+
+def search_settings(**fields):
+    cfg = {"enable": True, "delta": 2, "reversals": 4, "block_words": 5, "settle_words": 3,
+           "alpha_enable": True, "alpha_freeze": False, "alpha_max": 48}
+    cfg.update(fields)
+    return cfg
+
+
+def drive_search(search, cfg, figure, words, lock=True, tb_alpha=None):
+    """Feed the search words whose table alpha follows the request; returns the requested value per word.
+
+    figure(v) gives the figure of one word decided with alpha v.
+    """
+    requested = []
+    for _ in range(words):
+        value = search.value(cfg)
+        alpha = value if tb_alpha is None else tb_alpha
+        requested.append(value)
+        search.cycle(cfg, lock, False, alpha, (True, figure(alpha)))
+    return requested
+
+
+def start_search(cfg, centre, mlse=False):
+    from model import level
+    search = level.AlphaSearch(mlse)
+    search.cycle(cfg, True, False, centre, None)
+    assert search.state == level.SEARCH_RUN and search.centre == centre
+    return search
+
+
+def test_search_blocks_settle_and_step():
+    """Blocks run low, high, high, low; settling words add nothing; a lower high side steps up by one."""
+    cfg = search_settings()
+    search = start_search(cfg, 20)
+    span = cfg["settle_words"] + cfg["block_words"]
+    seen = []
+
+    # a settling word would outweigh every measured word, so the step shows that none was added
+    def figure(value):
+        index = len(seen)
+        seen.append(value)
+        settling = index % span < cfg["settle_words"]
+        if settling:
+            return 10 ** 6 if value == 22 else 0
+        return 500 if value == 18 else 400
+
+    requested = drive_search(search, cfg, figure, 4 * span)
+    expected = [18] * span + [22] * span + [22] * span + [18] * span
+    print(f"requested {requested}, centre after the group {search.centre}, sums cleared {search.sums}")
+    assert requested == expected
+    assert search.centre == 21 and search.groups == 1 and search.reversals == 0
+    assert search.value(cfg) == 19
+
+
+def test_search_weighted_compare():
+    """The MLSE build weights each side by 1/(1 + alpha^2), the DFE build compares plain sums."""
+    cfg = search_settings()
+    outcomes = {}
+    for mlse in (False, True):
+        search = start_search(cfg, 20, mlse)
+
+        # the low side has 2 % less error energy, which the weights 4420 and 4580 turn round
+        drive_search(search, cfg, lambda value: 4900 if value == 18 else 5000,
+                     4 * (cfg["settle_words"] + cfg["block_words"]))
+        outcomes[mlse] = search.centre
+    low, high = 2 * 5 * 4900, 2 * 5 * 5000
+    print(f"sums low {low} high {high}, weighted {low * (4096 + 22 ** 2)} against {high * (4096 + 18 ** 2)}; "
+          f"centre DFE {outcomes[False]}, MLSE {outcomes[True]}")
+    assert low * (4096 + 22 ** 2) > high * (4096 + 18 ** 2)
+    assert outcomes == {False: 19, True: 21}
+
+
+def test_search_reversals_and_hold():
+    """The centre walks to the minimum of the figure, reverses there and holds after the programmed count.
+
+    A tie makes no step and no reversal, so the figure has its minimum between two grid values.
+    """
+    from model import level
+    cfg = search_settings(reversals=3, delta=1)
+    search = start_search(cfg, 10)
+    span = 4 * (cfg["settle_words"] + cfg["block_words"])
+    centres = []
+    while search.state == level.SEARCH_RUN and len(centres) < 40:
+        drive_search(search, cfg, lambda value: 1000 + (2 * value - 33) ** 2, span)
+        centres.append(search.centre)
+    held_value = search.value(cfg)
+    print(f"centres {centres}, state {search.state}, reversals {search.reversals}, groups {search.groups}")
+    # the minimum lies between 16 and 17, so every step from there reverses
+    assert centres == [11, 12, 13, 14, 15, 16, 17, 16, 17, 16]
+    assert search.state == level.SEARCH_HELD and search.reversals == 3 and held_value == 16
+    assert search.groups == len(centres)
+    status = search.status()
+    assert status & 0x3F == search.centre and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3
+    assert status >> 16 == len(centres)
+
+    # no request changes once held
+    assert set(drive_search(search, cfg, lambda value: 0 if value > 30 else 10 ** 6, span)) == {held_value}
+
+
+def test_search_stops_at_alpha_max():
+    """A figure that keeps falling with alpha carries the centre to alpha_max and no further."""
+    from model import level
+    cfg = search_settings(alpha_max=24, delta=2, reversals=2)
+    search = start_search(cfg, 21)
+    requested = []
+    for _ in range(20):
+        requested += drive_search(search, cfg, lambda value: 5000 - 50 * value,
+                                  4 * (cfg["settle_words"] + cfg["block_words"]))
+        if search.state != level.SEARCH_RUN:
+            break
+    print(f"largest request {max(requested)}, centre {search.centre}, state {search.state}, "
+          f"reversals {search.reversals}")
+    assert max(requested) == 24 and search.centre == 24
+    assert search.state == level.SEARCH_HELD and search.reversals == 2
+
+
+def test_search_freeze_lock_and_restart():
+    """Freeze requests the centre and counts nothing, a lock drop restarts the group, a restart returns to PRE."""
+    from model import level
+    cfg = search_settings()
+    span = cfg["settle_words"] + cfg["block_words"]
+    search = start_search(cfg, 30)
+    drive_search(search, cfg, lambda value: 7, span + 2)
+    assert search.block == 1 and search.count == 2
+
+    # freeze: from the cycle after the field is seen the centre is requested and nothing counts, and
+    # clearing it restarts the group
+    frozen = dict(cfg, alpha_freeze=True)
+    requested = drive_search(search, frozen, lambda value: 7, 3 * span)
+    assert requested[0] == 32 and set(requested[1:]) == {30}
+    assert search.block == 0 and search.count == 0 and search.sums == [0] * 4
+    assert drive_search(search, cfg, lambda value: 7, 2) == [30, 28]
+
+    # words decided with another alpha do not count
+    drive_search(search, cfg, lambda value: 7, 3, tb_alpha=30)
+    assert search.count == 1
+
+    # a lock drop restarts the group and keeps the centre
+    drive_search(search, cfg, lambda value: 7, span + 1)
+    assert search.block == 1
+    drive_search(search, cfg, lambda value: 7, 1, lock=False)
+    assert search.block == 0 and search.count == 0 and search.centre == 30
+
+    # a restart returns to PRE, and the next locked cycle loads the centre from TB
+    search.cycle(cfg, True, True, 30, None)
+    assert search.state == level.SEARCH_PRE and search.value(cfg) is None
+    search.cycle(cfg, False, False, 12, None)
+    assert search.state == level.SEARCH_PRE
+    search.cycle(cfg, True, False, 12, None)
+    assert search.state == level.SEARCH_RUN and search.centre == 12
+    search.cycle(dict(cfg, enable=False), True, False, 12, None)
+    assert search.state == level.SEARCH_PRE
