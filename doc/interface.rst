@@ -258,6 +258,35 @@ Where requests meet
        levels and ``alpha`` until the next threshold swap
    * - ``LEVEL_UPD_CNT`` write in a cycle where an update is issued
      - the clear wins and that update is not counted
+   * - ``ALPHA`` write while the alpha search runs or holds
+     - the write changes only the shadow; the search goes on with its own
+       value until a threshold swap
+   * - Threshold swap while the alpha search runs or holds
+     - the swapped bank reaches the tables as usual, and the search returns
+       to PRE when the marked word reloads the level accumulators; it runs
+       again from the swapped ``alpha`` (limited to ``alpha_max``) in the
+       first cycle with ``cdr_lock`` set after that
+   * - ``alpha_freeze`` set while the alpha search runs
+     - the search presents its centre ``a`` and counts nothing, a compare in
+       flight is dropped, and clearing the bit starts a new group at its
+       first block; in HELD the bit changes nothing
+   * - ``search_enable`` or ``alpha_enable`` cleared while the search runs
+       or holds
+     - the search returns to PRE at the end of the cycle after the write;
+       with ``alpha_enable`` still set, the sign-sign rule starts from the
+       last value of the search and ``c[5]`` holds again
+   * - ``ALPHA_SEARCH`` or ``ALPHA_SEARCH_TIME`` write while the search runs
+     - each field applies from the next cycle; a shorter block ends on the
+       next counted word, a new ``delta`` or ``alpha_max`` changes the trial
+       value at once, and the block waits for it to reach the tables
+   * - Loss of lock while the alpha search runs or holds
+     - in RUN the group in progress restarts at its first block and the
+       centre is kept; in HELD nothing changes; the levels and ``alpha``
+       hold while ``captured`` is clear
+   * - Bank restore or first capture of the CDR
+     - the alpha search returns to PRE at the end of the cycle of the
+       request, and the restored bank reloads ``alpha`` when its mark
+       reaches the level accumulators
    * - APB write of ``AGC_CODE`` in a cycle where the AGC steps
      - the write wins and the clip run restarts; the AGC steps once every
        ``2**agc_window`` clipped words again until its next complete window,
@@ -292,6 +321,14 @@ Where requests meet
      - each word uses ``cdr_hold_sat`` and ``lock_e_thr`` as they are in its
        cycle ``t_m + 10`` and the loop fields as they are in its cycle
        ``t_m + 14`` (:doc:`spec`, CDR)
+   * - Write of a frequency detector field while the detector runs
+     - the field takes effect in the first cycle that uses it after the
+       write completes, and the detector is not restarted; a new
+       ``fd_m_shift`` also changes the length of the sub-window in progress
+   * - Tap or threshold swap during acquisition or in a capture window
+     - the detector takes the new tables at the marked word, so ``P`` and
+       ``Q`` change scale and the running means follow; the frequency
+       detector is not restarted
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
@@ -514,7 +551,7 @@ writes.
      - ``ADAPT_FREEZE``
      - RW
      - 23:0 per-tap freeze of c[k] at bit k (0); c[5] also holds while
-       alpha adapts
+       alpha adapts by its sign-sign rule, with the alpha search in PRE
    * - 0x308
      - ``ADAPT_LANES``
      - RW
@@ -555,6 +592,34 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
      - ``LEVEL_UPD_CNT``
      - CNT
      - 31:0 table updates issued
+   * - 0x320
+     - ``ALPHA_SEARCH``
+     - RW
+     - 0 search_enable (1), 6:4 delta, the trial offset in 1/64 (2), 11:8
+       reversals, the reversals before the search holds, 0 acting as 1 (4)
+   * - 0x324
+     - ``ALPHA_SEARCH_TIME``
+     - RW
+     - 15:0 block_words, the measured words of a block, 0 acting as 1
+       (256), 31:16 settle_words, the words that open a block unmeasured
+       (128)
+   * - 0x328
+     - ``ALPHA_SEARCH_STATUS``
+     - RO
+     - 5:0 centre ``a``, 9:8 state (0 PRE, 1 RUN, 2 HELD), 15:12 reversal
+       count, 31:16 groups compared, saturating; 0 while ``rst_n`` is
+       asserted
+
+Before lock ``alpha`` adapts by sign-sign with ``c[5]`` held. At lock the
+alpha search takes over, releases ``c[5]`` and steps ``alpha`` by one 1/64
+after every group of four blocks, toward the trial value ``a - delta`` or
+``a + delta`` with the better figure of merit, until the steps have reversed
+``reversals`` times. It then holds ``alpha`` until a restart. Its cycle rules
+are in :doc:`spec`, Alpha search. A block counts only words that are valid,
+decided with its trial value, not in flight behind a table change and not
+over the saturation lane limit, so it lasts at least ``settle_words +
+block_words`` words, and the update that brings each trial value to the
+tables adds about ``OUT_LAT`` cycles to it.
 
 The CDR phase detector works on the samples before the FFE. Its word sum is
 shifted left by 6 and right by the position of the leading one of the word's
@@ -569,16 +634,26 @@ the detector to the acquisition form. To start an acquisition, write
 ``CDR_CTRL`` with ``cdr_acq_enable`` alone and then with ``cdr_enable`` as
 well. A single write that sets both leaves the detector in the tracking
 form, because the form flag reads 1 while acquisition is off and only a
-disabled cycle with acquisition on clears it. With ``cdr_acq_enable`` set,
-``sweep_step`` must not be 0, because the loop then never captures.
+disabled cycle with acquisition on clears it.
 
-The sweep starts at the bottom of its range and moves up. In the first
-cycle with ``cdr_enable`` set, ``freq`` is loaded with -min(``sweep_limit``,
-``freq_limit``) if ``cdr_acq_enable`` is set, and with 0 otherwise. The sweep
-turns down when ``freq`` reaches the top of the range and up again when it
-reaches the bottom. The load at the start does not count as a turn in the
-lock detector. A turn down at the top requests a bank restore, and a loss of
-lock with ``cdr_acq_enable`` set resumes the sweep upward.
+In acquisition the frequency integrator starts from 0 in the first cycle
+with ``cdr_enable`` set and is driven by the frequency detector, which runs
+while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
+captured and no slew is in progress. The detector starts at gear 0 with
+empty state whenever it starts to run. It steps its gear up after windows
+with few turns and down after a window with a double step, and it captures
+after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
+than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
+largest seen. A capture that is not followed by lock within
+``capture_timeout`` windows is dropped, the banks are restored and the phase
+is slewed by half a UI before the detector starts again. A loss of lock with
+``cdr_acq_enable`` set restarts the detector at gear 0 from the present
+frequency and holds the taps, levels and ``alpha``. The exact rules are in
+:doc:`spec` (CDR).
+
+Change ``fd_last_gear`` only while the detector is stopped. A value below
+the present gear written while it runs leaves the gear above it, where no
+window captures, until a window with a double step moves the gear down.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -608,13 +683,21 @@ lock with ``cdr_acq_enable`` set resumes the sweep upward.
      - RW
      - 22:0 freq_limit (0x042000, 4.125 steps per cycle)
    * - 0x410
-     - ``CDR_SWEEP_STEP``
+     - ``CDR_FD_CTRL``
      - RW
-     - 15:0 sweep_step (48)
+     - 2:0 fd_m_shift (1), the sub-window of gear 0 as a power of two in
+       cycles, 6:4 fd_last_gear (4), 11:8 fd_window (4), the window as a
+       power of two in sub-windows, 14:12 fd_mean_shift (3), the time
+       constant of the running means in sub-windows, 20:16 fd_gain (14),
+       the rounded right shift of the drive, 27:24 fd_shift (3), the right
+       shift of the mean-removed averages before the cross product
    * - 0x414
-     - ``CDR_SWEEP_LIMIT``
+     - ``CDR_FD_TURN``
      - RW
-     - 22:0 sweep_limit (0x040000)
+     - 15:0 fd_hyst (64), the quadrant hysteresis, 19:16 fd_gear_turns (4),
+       the largest net turn count of a window that steps the gear up,
+       27:24 fd_capture_count (3), the windows in a row that capture (0
+       acts as 1)
    * - 0x418
      - ``LOCK_CTRL``
      - RW
@@ -646,15 +729,20 @@ lock with ``cdr_acq_enable`` set resumes the sweep upward.
      - RO
      - 22:0 phase accumulator
    * - 0x438
-     - ``CDR_CAPTURE``
+     - ``CDR_FD_CAPTURE``
      - RW
-     - 3:0 capture_frac (15), the share of the sweep in sixteenths that the
-       integral term must cancel on average over a capture run
+     - 3:0 fd_q_frac (12), the smallest mean cursor sum that captures, in
+       sixteenths of the largest one seen since the detector started
    * - 0x43C
      - ``CDR_ACQ``
      - RW
      - 7:0 form_count (2), 15:8 capture_timeout (96), 23:16 relock_timeout
        (96); the timeouts count windows, and 0 never expires
+   * - 0x440
+     - ``CDR_FD_STATUS``
+     - RO
+     - 2:0 gear of the frequency detector, 8 the detector ran in the cycle
+       before, 9 a phase slew is in progress; 0 during the data-path reset
 
 .. list-table:: Output and PRBS
    :header-rows: 1

@@ -72,6 +72,10 @@ package jw_rxdsp_pkg;
   localparam int PD_W = CDR_TERM_W + CDR_NORM_SHIFT + 1;
   localparam int PULL_W = PD_W + 2;
 
+  // Frequency detector widths
+  localparam int FD_SHIFT_W = 3;
+  localparam int FD_GEAR_W = 3;
+
   // Integrator sum width
   // The sum f1 of the frequency integrator and its movement past the clamp share this width,
   // which must exceed the wider of FREQ_W and PD_W by 2 (checked in jw_cdr_loop).
@@ -105,6 +109,13 @@ package jw_rxdsp_pkg;
   localparam int LVL_STEP_W = LVL_SUM_W + 2;
   localparam int LVL_SHIFT_W = 4;
   localparam int LVL_DEC_W = 3;
+
+  // Alpha search widths
+  localparam int SEARCH_DELTA_W = 3;
+  localparam int SEARCH_REV_W = 4;
+  localparam int SEARCH_WORDS_W = 16;
+  localparam int SEARCH_GROUPS_W = 16;
+  localparam int SEARCH_WEIGHT_BASE = 4096;
 
   // Register interface
   localparam int APB_ADDR_W = 14;
@@ -195,9 +206,16 @@ package jw_rxdsp_pkg;
     logic [2:0] cdr_kp_gain;
     logic [7:0] cdr_tr_min;
     logic [FREQ_W-2:0] cdr_freq_limit;
-    logic [15:0] cdr_sweep_step;
-    logic [FREQ_W-2:0] cdr_sweep_limit;
-    logic [3:0] capture_frac;
+    logic [FD_SHIFT_W-1:0] fd_m_shift;
+    logic [FD_GEAR_W-1:0] fd_last_gear;
+    logic [3:0] fd_window;
+    logic [2:0] fd_mean_shift;
+    logic [4:0] fd_gain;
+    logic [3:0] fd_shift;
+    logic [15:0] fd_hyst;
+    logic [3:0] fd_gear_turns;
+    logic [3:0] fd_capture_count;
+    logic [3:0] fd_q_frac;
     logic [7:0] form_count;
     logic [7:0] capture_timeout;
     logic [7:0] relock_timeout;
@@ -244,16 +262,40 @@ package jw_rxdsp_pkg;
     logic [ALPHA_W-1:0] alpha_max;
     logic signed [LEVEL_W-1:0] level_mean;
     jw_lane_set_t lanes;
+    logic search_enable;
+    logic [SEARCH_DELTA_W-1:0] delta;
+    logic [SEARCH_REV_W-1:0] reversals;
+    logic [SEARCH_WORDS_W-1:0] block_words;
+    logic [SEARCH_WORDS_W-1:0] settle_words;
   } jw_level_cfg_t;
+
+  // Alpha search states, numbered as ALPHA_SEARCH_STATUS reads them
+  typedef enum logic [1:0] {
+    SEARCH_PRE  = 2'd0,
+    SEARCH_RUN  = 2'd1,
+    SEARCH_HELD = 2'd2
+  } jw_search_state_e;
+
+  // Alpha search status
+  typedef struct packed {
+    logic [SEARCH_GROUPS_W-1:0] groups;
+    logic [SEARCH_REV_W-1:0] reversals;
+    jw_search_state_e state;
+    logic [ALPHA_W-1:0] centre;
+  } jw_search_status_t;
 
   // Live status from the data path to the register block
   typedef struct packed {
     logic [CNT_W-1:0] level_upd_count;
+    jw_search_status_t alpha_search;
     logic cdr_lock;
     logic cdr_captured;
     logic cdr_tracking;
     logic cdr_freq_at_limit;
     logic cdr_lock_lost;
+    logic [FD_GEAR_W-1:0] cdr_fd_gear;
+    logic cdr_fd_running;
+    logic cdr_slewing;
     logic signed [FREQ_W-1:0] cdr_freq;
     logic [PH_W-1:0] cdr_phase;
     logic signed [BL_ACC_W-1:0] bl_value;
