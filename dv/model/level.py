@@ -127,114 +127,122 @@ def candidate_value(acc, table_value):
 
 
 class AlphaSearch:
-    """Search state of jw_alpha_search: centre, block, word count, block sums and reversals."""
+    """Search state of jw_alpha_search: centre, block, word count, side sums, compare and reversals."""
 
     def __init__(self, mlse_en=True):
         self.mlse_en = bool(mlse_en)
         self.centre = 0
-        self.restart()
-
-    def restart(self):
-        """Return to PRE with an empty group; the centre stands until the next run loads it."""
         self.state = SEARCH_PRE
+        self.clear()
+
+    def clear(self):
+        """Everything but the centre and the state, as a restart leaves it."""
+        self.direction = 0
         self.reversals = 0
-        self.last_direction = 0
         self.groups = 0
-        self.frozen = False
         self.clear_group()
 
     def clear_group(self):
         self.block = 0
         self.count = 0
-        self.sums = [0, 0, 0, 0]
+        self.sums = [0, 0]
+        self.compare_stage = 0
+        self.compare_inputs = None
 
-    def block_values(self, alpha_max):
-        """a - delta, a + delta, a + delta, a - delta, each clamped to 0..alpha_max."""
-        low = min(max(self.centre - self.delta, 0), alpha_max)
-        high = min(max(self.centre + self.delta, 0), alpha_max)
-        return low, high, high, low
+    def trial_values(self, cfg):
+        """vL and vH of the present centre."""
+        low = min(max(self.centre - cfg["delta"], 0), cfg["alpha_max"])
+        high = min(max(self.centre + cfg["delta"], 0), cfg["alpha_max"])
+        return low, high
+
+    def block_value(self, cfg):
+        low, high = self.trial_values(cfg)
+        return high if self.block in (1, 2) else low
 
     def value(self, cfg):
-        """The alpha the search requests in this cycle, or None in PRE."""
+        """sv, the alpha the search presents in this cycle, or None in PRE."""
         if self.state == SEARCH_PRE:
             return None
-        if self.state == SEARCH_HELD or self.frozen:
-            return self.centre
-        self.delta = cfg["delta"]
-        return self.block_values(cfg["alpha_max"])[self.block]
+        if self.state == SEARCH_HELD or cfg["alpha_freeze"]:
+            return min(self.centre, cfg["alpha_max"])
+        return self.block_value(cfg)
+
+    def weight(self, value):
+        return WEIGHT_ONE + value * value if self.mlse_en else 1
 
     def status(self):
-        """ALPHA_SEARCH_STATUS: centre, state, reversal count and groups done."""
-        return ((self.centre & 0x3F) | (self.state << 8) | (min(self.reversals, REVERSALS_MAX) << 12)
-                | (min(self.groups, GROUPS_MAX) << 16))
+        """ALPHA_SEARCH_STATUS: centre, state, reversal count and groups compared."""
+        return (self.centre & 0x3F) | (self.state << 8) | (self.reversals << 12) | (self.groups << 16)
 
     def cycle(self, cfg, lock, restart, tb_alpha, word):
         """Advance one cycle.
 
         restart is true in a cycle with a restore request, a first capture or a threshold mark at the
-        accumulators. word is (counted, figure) of the word the search takes in this cycle, or None.
+        accumulators. tb_alpha is TB.alpha of this cycle and word is (considered, W, TB.alpha that
+        decided it) of the word whose search cycle this is, or None.
         """
-        self.delta = cfg["delta"]
-        if restart or not cfg["enable"]:
-            self.restart()
+        if restart or not cfg["enable"] or not cfg["alpha_enable"]:
+            self.state = SEARCH_PRE
+            self.clear()
             return
-        alpha_on = cfg["alpha_enable"] and not cfg["alpha_freeze"]
 
         # start a run from the alpha of TB
         if self.state == SEARCH_PRE:
-            if lock and alpha_on:
+            if lock and not cfg["alpha_freeze"]:
                 self.state = SEARCH_RUN
-                self.centre = int(tb_alpha)
-                self.reversals = 0
-                self.last_direction = 0
-                self.groups = 0
-                self.clear_group()
+                self.centre = min(int(tb_alpha), cfg["alpha_max"])
             return
         if self.state == SEARCH_HELD:
             return
 
-        # freeze and loss of lock restart the group
-        self.frozen = not alpha_on
-        if self.frozen or not lock:
+        # loss of lock and the freeze restart the group, dropping a compare in flight
+        if not lock or cfg["alpha_freeze"]:
             self.clear_group()
             return
-        if word is None or not word[0]:
-            return
-        if int(tb_alpha) != self.value(cfg):
+
+        # compare in flight, no word counts
+        if self.compare_stage:
+            if self.compare_stage < 4:
+                self.compare_stage += 1
+            else:
+                self.step(cfg)
             return
 
-        # settle, then add the figure
+        # count, settle, add and end the block
+        if word is None or not word[0] or int(word[2]) != self.block_value(cfg):
+            return
+        measured = max(cfg["block_words"], 1)
         if self.count >= cfg["settle_words"]:
-            self.sums[self.block] += word[1]
-        self.count += 1
-        if self.count < cfg["settle_words"] + cfg["block_words"]:
+            self.sums[0 if self.block in (0, 3) else 1] += word[1]
+        if self.count + 1 < cfg["settle_words"] + measured:
+            self.count += 1
             return
         self.count = 0
         if self.block < 3:
             self.block += 1
             return
-        self.step(cfg)
 
-    def compare(self, cfg):
-        """Direction of the step after a group: -1 toward the low side, +1 toward the high side, 0 on a tie."""
-        low_value, high_value = self.block_values(cfg["alpha_max"])[:2]
-        low_sum = self.sums[0] + self.sums[3]
-        high_sum = self.sums[1] + self.sums[2]
-        if self.mlse_en:
-            low_sum, high_sum = (low_sum * (WEIGHT_ONE + high_value ** 2),
-                                 high_sum * (WEIGHT_ONE + low_value ** 2))
-        return (low_sum > high_sum) - (low_sum < high_sum)
+        # group end: the compare register takes the sums and the weights of this cycle
+        low, high = self.trial_values(cfg)
+        self.compare_inputs = (self.sums[0], self.sums[1], self.weight(low), self.weight(high))
+        self.compare_stage = 1
+        self.sums = [0, 0]
+        self.block = 0
 
     def step(self, cfg):
-        direction = self.compare(cfg)
-        if direction:
-            moved = min(max(self.centre + direction, 0), cfg["alpha_max"])
-            if moved == self.centre or (self.last_direction and direction != self.last_direction):
-                self.reversals += 1
-            self.last_direction = direction
-            self.centre = moved
-        self.groups += 1
-        self.clear_group()
+        low_sum, high_sum, low_weight, high_weight = self.compare_inputs
+        low_product = low_sum * high_weight
+        high_product = high_sum * low_weight
+        step = (low_product > high_product) - (low_product < high_product)
+        if step:
+            blocked = (step < 0 and self.centre == 0) or (step > 0 and self.centre + 1 > cfg["alpha_max"])
+            reversal = blocked or (self.direction != 0 and step != self.direction)
+            self.centre = min(max(self.centre + step, 0), cfg["alpha_max"])
+            self.direction = step
+            self.reversals = min(self.reversals + int(reversal), REVERSALS_MAX)
+        self.groups = min(self.groups + 1, GROUPS_MAX)
+        self.compare_stage = 0
+        self.compare_inputs = None
         if self.reversals >= max(cfg["reversals"], 1):
             self.state = SEARCH_HELD
 
@@ -295,7 +303,7 @@ class LevelAdapt:
         scfg = search_cfg(values)
         issued = self.would_issue(values, stage_thr, in_flight, swap_access, restore_pending)
         search_value = self.search.value(scfg)
-        search_state = self.search.state
+        searching = self.search.state != SEARCH_PRE
         bank = self.table_bank(stage_thr)
         if cfg["on"] and self.candidate[2] != self.tb_epoch:
             self.stale += 1
@@ -305,10 +313,9 @@ class LevelAdapt:
         # votes of the zero errors for the next cycle, from the accumulators and TB of this cycle
         zero_vote = tuple(vote(a, v) for a, v in zip(self.acc_level, bank.level)) + (vote(self.acc_alpha, bank.alpha),)
 
-        # candidate of the accumulators and TB as they are in this cycle, alpha from the search once it runs
-        alpha = candidate_value(self.acc_alpha, bank.alpha) if search_value is None else search_value
-        candidate = (tuple(candidate_value(a, v) for a, v in zip(self.acc_level, bank.level)), alpha,
-                     self.acc_epoch)
+        # candidate of the accumulators and TB as they are in this cycle
+        candidate = (tuple(candidate_value(a, v) for a, v in zip(self.acc_level, bank.level)),
+                     candidate_value(self.acc_alpha, bank.alpha), self.acc_epoch)
 
         # level sum of the accumulators as they are in this cycle, for the mean pull
         acc_total = sum(self.acc_level)
@@ -316,24 +323,26 @@ class LevelAdapt:
         # accumulators (t_m + 14)
         word = pipe[ACC_CYCLE]
         record = self.records.pop(id(word), None)
+        stepped = False
         if record is not None:
-            self._accumulate(word, record, cfg, bank, search_state)
-        restart = restart or bool(word is not None and word.thr_mark)
+            stepped = self._accumulate(word, record, cfg, bank)
+        marked = bool(word is not None and word.thr_mark)
 
-        # search (t_m + 12), then load AA with a new search value
+        # the search owns AA while it runs or holds
+        if cfg["on"] and searching and not stepped and not marked:
+            self.acc_alpha = search_value << LEVEL_ACC_FRAC
+
+        # search cycle (t_m + 12)
         record = self.records.get(id(pipe[SEARCH_CYCLE]))
         taken = None
         if record is not None and "alpha_considered" in record:
-            taken = (record["alpha_considered"], record["figure"])
-        self.search.cycle(scfg, lock, restart, bank.alpha, taken)
-        searched = self.search.value(scfg)
-        if searched is not None and searched != search_value:
-            self.acc_alpha = searched << LEVEL_ACC_FRAC
+            taken = (record["alpha_considered"], record["figure"], record["tb_alpha"])
+        self.search.cycle(scfg, lock, restart or marked, bank.alpha, taken)
 
         # step and common-mode removal (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
         if record is not None and (record.get("delta") is not None or record.get("alpha_delta") is not None):
-            record["step"] = self._step(record, cfg)
+            record["step"] = self._step(record, cfg, searching)
 
         # blocks (t_m + 12)
         word = pipe[BLOCK_CYCLE]
@@ -360,7 +369,7 @@ class LevelAdapt:
                                         self.zero_vote)
             considered = bool(word.y_valid) and not in_flight and not (cdr_enable and not captured)
             record.update(sums=sums, alpha_sum=alpha_sum, considered=considered, alpha_considered=considered,
-                          figure=figure_sum(word.e, mask, word.sat_lane, sat_prev))
+                          figure=figure_sum(word.e, mask, word.sat_lane, sat_prev), tb_alpha=bank.alpha)
 
         # registered lane set (t_m + 9)
         self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride"])}
@@ -410,17 +419,19 @@ class LevelAdapt:
                 self.partial_alpha += record["alpha_sum"]
                 self.count_alpha += 1
 
-    def _step(self, record, cfg):
+    def _step(self, record, cfg, searching):
         level_delta, alpha_delta = record["delta"], record["alpha_delta"]
         step = {"inc": None, "inc_alpha": None}
         if level_delta is not None and cfg["level_step"]:
             g = 4 * level_delta - int(level_delta.sum()) + 4 * record["q"]
             step["inc"] = [int(v) << (16 - cfg["level_shift"]) for v in g]
-        if alpha_delta is not None and cfg["alpha_step"]:
+        if alpha_delta is not None and cfg["alpha_step"] and not searching:
             step["inc_alpha"] = (4 * int(alpha_delta)) << (16 - cfg["alpha_shift"])
         return step
 
-    def _accumulate(self, word, record, cfg, bank, search_state):
+    def _accumulate(self, word, record, cfg, bank):
+        """Reload and step the accumulators; returns True when alpha stepped."""
+        stepped = False
         if not cfg["on"] or word.thr_mark:
             self.acc_level = [int(v) << LEVEL_ACC_FRAC for v in bank.level]
             self.acc_alpha = int(bank.alpha) << LEVEL_ACC_FRAC
@@ -429,11 +440,13 @@ class LevelAdapt:
             if step["inc"] is not None:
                 self.acc_level = [min(max(a + inc, LEVEL_MIN), LEVEL_MAX)
                                   for a, inc in zip(self.acc_level, step["inc"])]
-            if step["inc_alpha"] is not None and search_state == SEARCH_PRE:
+            if step["inc_alpha"] is not None:
+                stepped = True
                 self.acc_alpha = min(max(self.acc_alpha + step["inc_alpha"], 0),
                                      cfg["alpha_max"] << LEVEL_ACC_FRAC)
         if word.thr_mark:
             self.acc_epoch ^= 1
+        return stepped
 
     def thr_marked(self):
         """The register block marks a word for the threshold bank at the end of this cycle."""

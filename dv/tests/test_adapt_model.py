@@ -371,6 +371,9 @@ def test_steady_eye_issues_no_update(mlse):
 
 # --- alpha search rules
 
+COMPARE_CYCLES = 4
+
+
 def search_settings(**fields):
     cfg = {"enable": True, "delta": 2, "reversals": 4, "block_words": 5, "settle_words": 3,
            "alpha_enable": True, "alpha_freeze": False, "alpha_max": 48}
@@ -378,25 +381,29 @@ def search_settings(**fields):
     return cfg
 
 
-def drive_search(search, cfg, figure, words, lock=True, tb_alpha=None):
-    """Feed the search words whose table alpha follows the request; returns the requested value per word.
+def drive_search(search, cfg, figure, cycles, lock=True, tb_alpha=None):
+    """Feed the search one considered word per cycle, decided with the value it presents; returns the values.
 
-    figure(v) gives the figure of one word decided with alpha v.
+    figure(v) gives the figure of one word decided with alpha v, and tb_alpha overrides that alpha.
     """
-    requested = []
-    for _ in range(words):
+    presented = []
+    for _ in range(cycles):
         value = search.value(cfg)
         alpha = value if tb_alpha is None else tb_alpha
-        requested.append(value)
-        search.cycle(cfg, lock, False, alpha, (True, figure(alpha)))
-    return requested
+        presented.append(value)
+        search.cycle(cfg, lock, False, alpha, (True, figure(alpha), alpha))
+    return presented
+
+
+def group_cycles(cfg):
+    return 4 * (cfg["settle_words"] + max(cfg["block_words"], 1)) + COMPARE_CYCLES
 
 
 def start_search(cfg, centre, mlse=False):
     from model import level
     search = level.AlphaSearch(mlse)
     search.cycle(cfg, True, False, centre, None)
-    assert search.state == level.SEARCH_RUN and search.centre == centre
+    assert search.state == level.SEARCH_RUN and search.centre == min(centre, cfg["alpha_max"])
     return search
 
 
@@ -416,12 +423,16 @@ def test_search_blocks_settle_and_step():
             return 10 ** 6 if value == 22 else 0
         return 500 if value == 18 else 400
 
-    requested = drive_search(search, cfg, figure, 4 * span)
+    presented = drive_search(search, cfg, figure, 4 * span)
+    assert search.compare_inputs == (2 * 5 * 500, 2 * 5 * 400, 1, 1)
+
+    # the compare takes four cycles at vL of the old centre, and words in them do not count
+    during = drive_search(search, cfg, lambda value: 10 ** 9, COMPARE_CYCLES)
     expected = [18] * span + [22] * span + [22] * span + [18] * span
-    print(f"requested {requested}, centre after the group {search.centre}, sums cleared {search.sums}")
-    assert requested == expected
+    print(f"presented {presented}, during the compare {during}, centre after the group {search.centre}")
+    assert presented == expected and during == [18] * COMPARE_CYCLES
     assert search.centre == 21 and search.groups == 1 and search.reversals == 0
-    assert search.value(cfg) == 19
+    assert search.value(cfg) == 19 and search.sums == [0, 0] and search.count == 0
 
 
 def test_search_weighted_compare():
@@ -432,8 +443,7 @@ def test_search_weighted_compare():
         search = start_search(cfg, 20, mlse)
 
         # the low side has 2 % less error energy, which the weights 4420 and 4580 turn round
-        drive_search(search, cfg, lambda value: 4900 if value == 18 else 5000,
-                     4 * (cfg["settle_words"] + cfg["block_words"]))
+        drive_search(search, cfg, lambda value: 4900 if value == 18 else 5000, group_cycles(cfg))
         outcomes[mlse] = search.centre
     low, high = 2 * 5 * 4900, 2 * 5 * 5000
     print(f"sums low {low} high {high}, weighted {low * (4096 + 22 ** 2)} against {high * (4096 + 18 ** 2)}; "
@@ -450,23 +460,25 @@ def test_search_reversals_and_hold():
     from model import level
     cfg = search_settings(reversals=3, delta=1)
     search = start_search(cfg, 10)
-    span = 4 * (cfg["settle_words"] + cfg["block_words"])
     centres = []
     while search.state == level.SEARCH_RUN and len(centres) < 40:
-        drive_search(search, cfg, lambda value: 1000 + (2 * value - 33) ** 2, span)
+        drive_search(search, cfg, lambda value: 1000 + (2 * value - 33) ** 2, group_cycles(cfg))
         centres.append(search.centre)
     held_value = search.value(cfg)
     print(f"centres {centres}, state {search.state}, reversals {search.reversals}, groups {search.groups}")
+
     # the minimum lies between 16 and 17, so every step from there reverses
     assert centres == [11, 12, 13, 14, 15, 16, 17, 16, 17, 16]
     assert search.state == level.SEARCH_HELD and search.reversals == 3 and held_value == 16
     assert search.groups == len(centres)
     status = search.status()
-    assert status & 0x3F == search.centre and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3
+    assert status & 0x3F == 16 and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3
     assert status >> 16 == len(centres)
 
-    # no request changes once held
-    assert set(drive_search(search, cfg, lambda value: 0 if value > 30 else 10 ** 6, span)) == {held_value}
+    # nothing changes once held, loss of lock and the freeze included
+    assert set(drive_search(search, cfg, lambda value: 0 if value > 30 else 10 ** 6, group_cycles(cfg))) == {16}
+    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: 0, 3, lock=False)
+    assert search.state == level.SEARCH_HELD and search.status() == status
 
 
 def test_search_stops_at_alpha_max():
@@ -474,20 +486,23 @@ def test_search_stops_at_alpha_max():
     from model import level
     cfg = search_settings(alpha_max=24, delta=2, reversals=2)
     search = start_search(cfg, 21)
-    requested = []
+    presented = []
     for _ in range(20):
-        requested += drive_search(search, cfg, lambda value: 5000 - 50 * value,
-                                  4 * (cfg["settle_words"] + cfg["block_words"]))
+        presented += drive_search(search, cfg, lambda value: 5000 - 50 * value, group_cycles(cfg))
         if search.state != level.SEARCH_RUN:
             break
-    print(f"largest request {max(requested)}, centre {search.centre}, state {search.state}, "
-          f"reversals {search.reversals}")
-    assert max(requested) == 24 and search.centre == 24
-    assert search.state == level.SEARCH_HELD and search.reversals == 2
+    print(f"largest value {max(presented)}, centre {search.centre}, state {search.state}, "
+          f"reversals {search.reversals}, groups {search.groups}")
+    assert max(presented) == 24 and search.centre == 24
+    assert search.state == level.SEARCH_HELD and search.reversals == 2 and search.groups == 5
+
+    # a centre loaded above alpha_max presents alpha_max
+    high = start_search(search_settings(alpha_max=24), 40)
+    assert high.centre == 24 and high.value(search_settings(alpha_max=24)) == 22
 
 
 def test_search_freeze_lock_and_restart():
-    """Freeze requests the centre and counts nothing, a lock drop restarts the group, a restart returns to PRE."""
+    """Freeze presents the centre and counts nothing, a lock drop restarts the group, a restart returns to PRE."""
     from model import level
     cfg = search_settings()
     span = cfg["settle_words"] + cfg["block_words"]
@@ -495,30 +510,36 @@ def test_search_freeze_lock_and_restart():
     drive_search(search, cfg, lambda value: 7, span + 2)
     assert search.block == 1 and search.count == 2
 
-    # freeze: from the cycle after the field is seen the centre is requested and nothing counts, and
-    # clearing it restarts the group
+    # freeze: the centre is presented in the cycle of the field and nothing counts
     frozen = dict(cfg, alpha_freeze=True)
-    requested = drive_search(search, frozen, lambda value: 7, 3 * span)
-    assert requested[0] == 32 and set(requested[1:]) == {30}
-    assert search.block == 0 and search.count == 0 and search.sums == [0] * 4
-    assert drive_search(search, cfg, lambda value: 7, 2) == [30, 28]
+    assert set(drive_search(search, frozen, lambda value: 7, 3 * span)) == {30}
+    assert search.block == 0 and search.count == 0 and search.sums == [0, 0]
+    assert drive_search(search, cfg, lambda value: 7, 2) == [28, 28] and search.count == 2
 
     # words decided with another alpha do not count
     drive_search(search, cfg, lambda value: 7, 3, tb_alpha=30)
-    assert search.count == 1
+    assert search.count == 2
 
-    # a lock drop restarts the group and keeps the centre
-    drive_search(search, cfg, lambda value: 7, span + 1)
-    assert search.block == 1
+    # a lock drop restarts the group, also with a compare in flight, and keeps the centre
+    drive_search(search, cfg, lambda value: 7, 4 * span - 2)
+    assert search.compare_stage == 1
     drive_search(search, cfg, lambda value: 7, 1, lock=False)
-    assert search.block == 0 and search.count == 0 and search.centre == 30
+    assert search.block == 0 and search.count == 0 and search.compare_stage == 0
+    assert search.centre == 30 and search.groups == 0
+    drive_search(search, cfg, lambda value: 7, COMPARE_CYCLES)
+    assert search.groups == 0 and search.count == COMPARE_CYCLES
 
     # a restart returns to PRE, and the next locked cycle loads the centre from TB
     search.cycle(cfg, True, True, 30, None)
-    assert search.state == level.SEARCH_PRE and search.value(cfg) is None
+    assert search.state == level.SEARCH_PRE and search.value(cfg) is None and search.centre == 30
     search.cycle(cfg, False, False, 12, None)
+    assert search.state == level.SEARCH_PRE
+    search.cycle(frozen, True, False, 12, None)
     assert search.state == level.SEARCH_PRE
     search.cycle(cfg, True, False, 12, None)
     assert search.state == level.SEARCH_RUN and search.centre == 12
-    search.cycle(dict(cfg, enable=False), True, False, 12, None)
-    assert search.state == level.SEARCH_PRE
+    for field in ("enable", "alpha_enable"):
+        search.cycle(dict(cfg, **{field: False}), True, False, 12, None)
+        assert search.state == level.SEARCH_PRE
+        search.cycle(cfg, True, False, 12, None)
+        assert search.state == level.SEARCH_RUN
