@@ -57,7 +57,7 @@ class Word:
 
     __slots__ = ("samples", "valid", "sat", "full_scale", "tap_mark", "thr_mark", "xc", "x",
                  "x_valid", "y", "y_valid", "y_clip", "d", "e", "e_clip", "d_prev", "p_sum",
-                 "ntr", "cdr_valid", "cdr_tracking", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
+                 "q_sum", "ntr", "cdr_valid", "cdr_tracking", "ne", "mlse_ref", "det", "det_valid", "bits", "prbs_pending",
                  "out_data", "upd_mark", "fs", "sat_lane", "nsat", "sat_over", "est", "est_u",
                  "est_apply")
 
@@ -80,6 +80,7 @@ class Word:
         self.e_clip = zeros.astype(bool)
         self.d_prev = 0
         self.p_sum = 0
+        self.q_sum = 0
         self.ntr = 0
         self.cdr_valid = False
         self.cdr_tracking = True
@@ -181,8 +182,6 @@ class TopModel:
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0, r.LEVEL_UPD_CNT: 0}
         self.monitor = Monitor(n, self.mlse_en) if self.mon_en else None
         self.level_adapt = level.LevelAdapt(n, self.mlse_en)
-        self.capture_fresh = True
-        self.first_capture = False
 
     # per-lane values, the integer parts of the estimator accumulators
     @property
@@ -217,6 +216,13 @@ class TopModel:
         if self.in_reset()[0]:
             return False
         return self.cdr.at_limit
+
+    def fd_status_word(self):
+        """CDR_FD_STATUS: the gear, whether the frequency detector ran in the cycle before, and the slew."""
+        if self.in_reset()[0]:
+            return 0
+        cdr = self.cdr
+        return cdr.fd.gear | (int(cdr.fd.in_run) << 8) | (int(cdr.slewing) << 9)
 
     def status_word(self):
         cdr = self.cdr
@@ -270,6 +276,8 @@ class TopModel:
             return self.cdr.phase
         if addr == r.ALPHA_SEARCH_STATUS:
             return self.level_adapt.search.status()
+        if addr == r.CDR_FD_STATUS:
+            return self.fd_status_word()
         if r.TAP_ACTIVE <= addr < r.TAP_ACTIVE + 4 * N_TAPS:
             return int(self.taps[(addr - r.TAP_ACTIVE) >> 2]) & 0xFFFFFFFF
         if r.THR_ACTIVE <= addr < r.THR_ACTIVE + 0x28:
@@ -360,7 +368,8 @@ class TopModel:
                             swap_request[bank] = True
 
         # data path, then its reset
-        events = {"lock_lost": False, "at_limit": False, "prbs_los": False, "agc_overload": False}
+        events = {"lock_lost": False, "at_limit": False, "prbs_los": False, "agc_overload": False,
+                  "first_capture": False}
         if not dp_reset_now:
             events = self.datapath_cycle(cfg, adc_valid, adc_data, swap_request, release, write)
             if write is not None:
@@ -443,7 +452,7 @@ class TopModel:
             ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False, False,
                                                  self.restore_pending[1])
             self.level_trace.append((self.cycle, ready, self.in_flight[1] > 0, swap_access))
-        restart = self.cdr.restore or self.first_capture
+        restart = self.cdr.restore or self.cdr.first_capture
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
             self.in_flight[1] > 0, swap_access, self.restore_pending[1], self.cdr.lock, restart)
@@ -486,18 +495,11 @@ class TopModel:
         self.cdr.advance_phase(self.cdr.inc)
         word = pipe[CDR_FILTER_CYCLE]
         loop_events = self.cdr.filter(word.p_sum, word.ntr, word.ne, word.cdr_valid, cfg,
-                                      word.cdr_tracking)
+                                      word.cdr_tracking, word.q_sum)
         events["at_limit"] = loop_events["at_limit"]
         events["lock_lost"] = loop_events["lock_lost"]
+        events["first_capture"] = loop_events["first_capture"]
         restore_request = loop_events["restore"]
-
-        # first capture since the enable or a restore, a pulse in the cycle after the capture
-        rose = self.cdr.captured and not captured_now
-        self.first_capture = rose and self.capture_fresh
-        if rose:
-            self.capture_fresh = False
-        if not cfg["cdr_enable"] or restore_request:
-            self.capture_fresh = True
         if self.cdr.last_window is not None:
             if self.window_trace is not None:
                 self.window_trace.append(dict(self.cdr.last_window, cycle=self.cycle))
@@ -543,7 +545,7 @@ class TopModel:
             self.cdr_tables = staged_tables
             self.mlse_tables = staged_tables
         word.mlse_ref = self.mlse_tables.ref
-        word.p_sum, word.ntr, word.ne = phase_detector(word.d, word.e, word.x, word.d_prev,
+        word.p_sum, word.ntr, word.ne, word.q_sum = phase_detector(word.d, word.e, word.x, word.d_prev,
                                                        self.cdr_x_last, self.cdr_tables,
                                                        cfg["lock_e_thr"], word.sat_lane,
                                                        self.cdr_sat_last, tracking_now)
