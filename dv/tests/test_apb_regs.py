@@ -60,6 +60,9 @@ CONTROL_REGS = [
     ("LEVEL_CTRL", 0x314, "RW", {"LEVEL_SHIFT": 8, "ALPHA_SHIFT": 10, "ALPHA_MAX": 48}),
     ("LEVEL_LANES", 0x318, "RW", {}),
     ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
+    ("ALPHA_SEARCH", 0x320, "RW", {"ENABLE": 1, "DELTA": 2, "REVERSALS": 4}),
+    ("ALPHA_SEARCH_TIME", 0x324, "RW", {"BLOCK": 256, "SETTLE": 128}),
+    ("ALPHA_SEARCH_STATUS", 0x328, "RO", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
     ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 8, "ACQ_KI_SHIFT": 7}),
     ("CDR_TR_MIN", 0x408, "RW", {"VALUE": 16}),
@@ -135,6 +138,9 @@ FIELDS = {
                    "LEVEL_FREEZE": (16, 1), "ALPHA_FREEZE": (17, 1), "ALPHA_MAX": (24, 6)},
     "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
+    "ALPHA_SEARCH": {"ENABLE": (0, 1), "DELTA": (4, 3), "REVERSALS": (8, 4)},
+    "ALPHA_SEARCH_TIME": {"BLOCK": (0, 16), "SETTLE": (16, 16)},
+    "ALPHA_SEARCH_STATUS": {"CENTRE": (0, 6), "STATE": (8, 2), "REVERSALS": (12, 4), "GROUPS": (16, 16)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
     "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5), "ACQ_KP_SHIFT": (21, 3),
                  "ACQ_KP_GAIN": (24, 3), "KP_GAIN": (28, 3)},
@@ -203,6 +209,23 @@ CFG_MAP = {
     ("OUT_CTRL", "PRBS_GEN_EN"): "prbs_gen_enable",
     ("OUT_CTRL", "PRBS_CHK_EN"): "prbs_chk_enable",
     ("PRBS_LOS_THR", "VALUE"): "prbs_los_thr",
+}
+
+# Level configuration fields driven by each register field
+LEVEL_CFG_MAP = {
+    ("ADAPT_CTRL", "LEVEL_EN"): "level_enable",
+    ("ADAPT_CTRL", "ALPHA_EN"): "alpha_enable",
+    ("LEVEL_CTRL", "LEVEL_FREEZE"): "level_freeze",
+    ("LEVEL_CTRL", "ALPHA_FREEZE"): "alpha_freeze",
+    ("LEVEL_CTRL", "LEVEL_SHIFT"): "level_shift",
+    ("LEVEL_CTRL", "ALPHA_SHIFT"): "alpha_shift",
+    ("LEVEL_CTRL", "DEC_SHIFT"): "dec_shift",
+    ("LEVEL_CTRL", "ALPHA_MAX"): "alpha_max",
+    ("ALPHA_SEARCH", "ENABLE"): "search_enable",
+    ("ALPHA_SEARCH", "DELTA"): "delta",
+    ("ALPHA_SEARCH", "REVERSALS"): "reversals",
+    ("ALPHA_SEARCH_TIME", "BLOCK"): "block_words",
+    ("ALPHA_SEARCH_TIME", "SETTLE"): "settle_words",
 }
 
 COUNTER_COMMANDS = {
@@ -304,6 +327,8 @@ class Package:
         for match in re.finditer(r"typedef\s+([^;{]+?)\s+(\w+)\s*;", text):
             width, element, signed = self._member_width(match.group(1).strip())
             self.types[match.group(2)] = (width, element, signed)
+        for match in re.finditer(r"typedef\s+enum\s+([^{]+?)\s*\{[^}]*\}\s*(\w+)\s*;", text):
+            self.types[match.group(2)] = self._member_width(match.group(1).strip())
         for match in re.finditer(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S):
             fields = []
             for member in match.group(1).split(";"):
@@ -374,6 +399,8 @@ class Header:
 PKG = Package(PACKAGE)
 HDR = Header(HEADER)
 CFG = PKG.layouts["jw_cfg_t"]
+LEVEL_CFG = PKG.layouts["jw_level_cfg_t"]
+SEARCH_STATUS = PKG.layouts["jw_search_status_t"]
 STATUS = PKG.layouts["jw_status_t"]
 CMD = PKG.layouts["jw_cmd_t"]
 THR = PKG.layouts["jw_thr_bank_t"]
@@ -934,11 +961,11 @@ async def test_errors(dut):
     before = await snapshot(tb)
 
     unmapped = [0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x17C, 0x1E0, 0x228, 0x27C, 0x2A8,
-                0x320, 0x3FC, 0x420, 0x440, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
+                0x32C, 0x3FC, 0x420, 0x440, 0x4FC, 0x510, 0x600, 0x700, 0x780, 0x7FC, 0x800, 0x1000,
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
         unmapped += [HDR.reg(name, tb.lanes), HDR.reg(name, 511)]
-    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE"]
+    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE", "ALPHA_SEARCH_STATUS"]
     read_only_offsets = [HDR.reg(name) for name in read_only]
     read_only_offsets += [HDR.reg("TAP_ACTIVE", k) for k in (0, 11, 23)]
     read_only_offsets += [offset for offset, _, _, _ in thr_bank_offsets(THR_ACTIVE_BASE)]
@@ -1507,6 +1534,46 @@ async def test_status_reads(dut):
     await task
     assert task.result().rdata == 0x000222
     dut._log.info("status reads checked")
+    tb.check_clean()
+
+
+@register_test
+async def test_alpha_search_registers(dut):
+    """The level and search fields drive level_cfg_o, and ALPHA_SEARCH_STATUS reads the live search status."""
+    tb = await start_tb(dut, 16)
+    await tb.wait_idle()
+
+    # reset values, then random values of every register with a level or search field
+    registers = sorted({reg for reg, _ in LEVEL_CFG_MAP})
+    values = {reg: control_reset_value(reg, tb) for reg in registers}
+    for round_index in range(4):
+        for reg in registers:
+            if round_index:
+                values[reg] = tb.rng.getrandbits(32) & field_mask(reg)
+                await tb.write(HDR.reg(reg), values[reg])
+        await ReadWrite()
+        cfg = tb.dut.level_cfg_o.value.to_unsigned()
+        for (reg, field), name in LEVEL_CFG_MAP.items():
+            lsb, width = FIELDS[reg][field]
+            expected = (values[reg] >> lsb) & ((1 << width) - 1)
+            assert LEVEL_CFG.get(cfg, name) == expected, f"level_cfg_o.{name} after round {round_index}"
+        await RisingEdge(dut.clk)
+    dut._log.info("%d level configuration fields checked over 4 rounds", len(LEVEL_CFG_MAP))
+
+    # the status struct packs centre, state, reversals and groups from the least significant end
+    for _ in range(8):
+        fields = {"centre": tb.rng.getrandbits(6), "state": tb.rng.randrange(3),
+                  "reversals": tb.rng.getrandbits(4), "groups": tb.rng.getrandbits(16)}
+        word = 0
+        for name, value in fields.items():
+            word = SEARCH_STATUS.put(word, name, value)
+        tb.set_status(alpha_search=word)
+        expected = pack_fields("ALPHA_SEARCH_STATUS", {"CENTRE": fields["centre"], "STATE": fields["state"],
+                                                       "REVERSALS": fields["reversals"],
+                                                       "GROUPS": fields["groups"]})
+        assert await tb.read_value(HDR.reg("ALPHA_SEARCH_STATUS")) == expected, f"status {fields}"
+    tb.set_status(alpha_search=0)
+    dut._log.info("ALPHA_SEARCH_STATUS reads checked")
     tb.check_clean()
 
 
