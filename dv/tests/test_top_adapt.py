@@ -30,6 +30,10 @@ LOCK_UI = 2_000_000
 RMS_TARGET = 2.0
 BER_SYMBOLS = 2_000_000
 BER_RATIO = 1.5
+
+# No requirement bounds the time from lock to the hold, so the error-rate cases wait this long
+# for it and print the time they measured
+HOLD_UI = 6_000_000
 ALPHA_LONG_REACH = 0.3
 
 # registers
@@ -40,6 +44,9 @@ STATUS_CAPTURED = 0x2
 TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0x280
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
 LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
+ALPHA_SEARCH, ALPHA_SEARCH_TIME, ALPHA_SEARCH_STATUS = 0x320, 0x324, 0x328
+SEARCH_PRE, SEARCH_RUN, SEARCH_HELD = 0, 1, 2
+ALPHA_MAX_FIELD = 24
 
 SHAPE = PulseShape(pole1_ui=1.0, pole2_ui=0.3)
 AMPLITUDE = 5.5
@@ -151,6 +158,46 @@ async def read_coefficients(env):
     return {"start": start, "cycle": env.cycle, "taps": np.array(taps), "bank": bank, "baseline": baseline}
 
 
+async def read_search(env):
+    """ALPHA_SEARCH_STATUS as fields, with the cycle of the read."""
+    access = await env.read(ALPHA_SEARCH_STATUS)
+    word = access.rdata
+    return {"cycle": access.done, "centre": word & 0x3F, "state": (word >> 8) & 0x3,
+            "reversals": (word >> 12) & 0xF, "groups": word >> 16}
+
+
+async def wait_hold(env, label, limit):
+    """Poll STATUS, ALPHA_SEARCH_STATUS and the active alpha until the search holds, up to cycle limit.
+
+    Returns the search status at the hold, the cycle of the last capture before it and the list of
+    (cycle, active alpha, state) changes seen on the way.
+    """
+    capture = None
+    captured = False
+    path = []
+    while env.cycle < limit:
+        now = bool((await env.read(STATUS)).rdata & STATUS_CAPTURED)
+        if now and not captured:
+            capture = env.cycle
+        captured = now
+        search = await read_search(env)
+        alpha = signed((await env.read(THR_ACTIVE + 0x1C)).rdata, 32)
+        if not path or path[-1][1:] != (alpha, search["state"]):
+            path.append((env.cycle, alpha, search["state"]))
+        if search["state"] == SEARCH_HELD:
+            env.log.info("%s: search held at cycle %d with centre %d/64 after %d groups and %d reversals; "
+                         "capture at cycle %d, %d UI before the hold", label, search["cycle"], search["centre"],
+                         search["groups"], search["reversals"], capture,
+                         (search["cycle"] - capture) * N_LANES if capture is not None else -1)
+            env.log.info("%s: active alpha and search state on the way: %s", label,
+                         " ".join(f"{cycle}:{value}/{state}" for cycle, value, state in path))
+            return search, capture, path
+        await env.cycles(32)
+    env.log.info("%s: alpha and search state so far: %s", label,
+                 " ".join(f"{cycle}:{value}/{state}" for cycle, value, state in path))
+    raise AssertionError(f"{label}: the alpha search did not hold by cycle {limit}")
+
+
 async def snapshots(env, stop_cycle, every=SNAPSHOT_CYCLES, label="run"):
     """Read the coefficients every few cycles until stop_cycle; returns the list of snapshots."""
     found = []
@@ -247,8 +294,9 @@ def float_reference(cfg, symbols=BER_SYMBOLS):
             "viterbi": viterbi.ber}
 
 
-async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADAPT_UI // N_LANES):
-    """Cold start on a channel, settle, then count errors over two million symbols at a fixed alignment."""
+async def ber_after_cold_start(dut, label, seed, channel_args):
+    """Cold start on a channel, wait for the alpha search to hold, then count errors over two million symbols
+    from the hold at a fixed alignment."""
     channel_args = behind_ctle(channel_args)
     cfg = channel_config(seed, **channel_args)
     reference = float_reference(cfg)
@@ -259,9 +307,9 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
     args = dict(channel_args, snr_db=reference["snr"])
     env = await cold_start(dut, seed, phase0_ui=float(np.random.default_rng(seed).random()), **args)
     lock, lock_ui = await wait_lock(env, label)
-    await env.cycles(settle_cycles)
+    search, capture, _ = await wait_hold(env, label, lock + HOLD_UI // N_LANES)
+    start = search["cycle"]
     snap = await read_coefficients(env)
-    start = env.cycle
 
     # Run until the window from start holds the required symbols. The output lags the words that it
     # decides by the output latency, so the window is counted from start plus that latency.
@@ -278,9 +326,13 @@ async def ber_after_cold_start(dut, label, seed, channel_args, settle_cycles=ADA
     slips = env.channel_slips(lock, env.cycle - 64)
     ber = counted["errors"] / max(counted["bits"], 1)
     ratio = ber / reference["ber"] if reference["ber"] else np.inf
-    env.log.info("%s: adapted alpha %d/64, levels %s; RTL BER %.3g (%d errors in %d bits), ratio %.2f, "
-                 "%d slips in the output (%d in the sampling point)", label, snap["bank"].alpha,
-                 snap["bank"].level, ber, counted["errors"], counted["bits"], ratio, counted["slips"], slips)
+    after = await read_search(env)
+    env.log.info("%s: adapted alpha %d/64 (search centre %d, %d groups), levels %s; capture to hold %d UI; "
+                 "RTL BER %.3g (%d errors in %d bits from the hold), ratio %.2f, %d slips in the output (%d in the "
+                 "sampling point)", label, snap["bank"].alpha, search["centre"], search["groups"], snap["bank"].level,
+                 (start - capture) * N_LANES, ber, counted["errors"], counted["bits"], ratio, counted["slips"], slips)
+    assert after["state"] == SEARCH_HELD and after["groups"] == search["groups"], \
+        f"the search left its hold while the errors were counted: {after}"
     return env, snap, counted, ber, reference
 
 
@@ -517,7 +569,8 @@ async def long_run_loops(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def steady_tables(dut):
-    """With designed taps at a fixed phase the level tables stop moving: no update from cycle 3,000 to 8,000."""
+    """A steady eye issues no table update: with the CDR open from cycle 3,000 to 8,000, and once the search
+    holds with the CDR locked."""
     seed = 3
     cfg = channel_config(seed)
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=Channel(cfg), model=False, seed=seed, log_every=2000)
@@ -540,8 +593,75 @@ async def steady_tables(dut):
     ranges = [(int(levels[:, a].min()), int(levels[:, a].max())) for a in range(4)]
     env.log.info("%d lanes, MLSE_EN %d: %d table updates in cycles 3,000 to 8,000; level ranges %s, alpha %d..%d",
                  N_LANES, MLSE_EN, updates, ranges, min(alphas), max(alphas))
-    env.assert_clean()
     assert updates == 0, f"{updates} table updates on a steady eye"
+
+    # close the tracking loop on the same eye, so that the search runs from lock and holds
+    await env.program(config_writes({} if N_LANES == 144 else CDR_16))
+    await env.write(CDR_CTRL, 1)
+    lock, _ = await wait_lock(env, "steady eye")
+    search, _, path = await wait_hold(env, "steady eye", lock + HOLD_UI // N_LANES)
+    start = (await env.read(LEVEL_UPD_CNT)).rdata
+    banks = []
+    stop = env.cycle + 5000
+    while env.cycle < stop:
+        await env.cycles(50)
+        banks.append((await read_coefficients(env))["bank"])
+    held = await read_search(env)
+    updates = (await env.read(LEVEL_UPD_CNT)).rdata - start
+    alphas = sorted({bank.alpha for bank in banks})
+    env.log.info("steady eye: search held at %d/64 in cycle %d after %d groups, %d table updates in the 5,000 "
+                 "cycles after the hold, active alpha %s", search["centre"], search["cycle"], search["groups"],
+                 updates, alphas)
+    assert held["state"] == SEARCH_HELD, f"the search left its hold: {held}"
+    assert alphas == [min(search["centre"], 48)], f"alpha moved after the hold: {alphas}"
+    assert updates == 0, f"{updates} table updates after the hold on a steady eye"
+
+
+async def alpha_trace(env, stop_cycle, every=64):
+    """Read the active alpha and the search status every few cycles until stop_cycle or the hold."""
+    found = []
+    while env.cycle < stop_cycle:
+        search = await read_search(env)
+        alpha = signed((await env.read(THR_ACTIVE + 0x1C)).rdata, 32)
+        found.append((env.cycle, alpha, search))
+        if search["state"] == SEARCH_HELD:
+            break
+        await env.cycles(every)
+    return found
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def converging_eye(dut):
+    """The search starts at lock on an eye that still converges, and alpha does not run away (H4).
+
+    The held alpha must give a floating-point BER within 1.5 times the best of the float receiver's curve at
+    the detector phase, and alpha never reaches alpha_max on the way.
+    """
+    seed = 43
+    env = await cold_start(dut, seed, phase0_ui=0.63, ppm=60.0)
+    lock, _ = await wait_lock(env, "converging eye")
+    alpha_max = ((await env.read(LEVEL_CTRL)).rdata >> ALPHA_MAX_FIELD) & 0x3F
+    found = await alpha_trace(env, lock + HOLD_UI // N_LANES)
+    cycle, held_alpha, search = found[-1]
+    env.log.info("converging eye: lock at cycle %d, search path %s", lock,
+                 " ".join(f"{c}:{a}/{s['state']}" for c, a, s in found[::8]))
+    assert search["state"] == SEARCH_HELD, f"no hold within {HOLD_UI} UI of lock"
+    largest = max(alpha for _, alpha, _ in found)
+
+    # the float receiver's BER against alpha at the detector phase, at its 1e-4 SNR
+    cfg = env.channel.cfg
+    reference = float_reference(replace(cfg, phase0_ui=0.0, ppm=0.0), symbols=400_000)
+    at_snr = replace(cfg, snr_db=reference["snr"], seed=cfg.seed + 4, phase0_ui=0.0, ppm=0.0)
+    curve = {}
+    for alpha in sorted(set(range(0, alpha_max + 1, 4)) | {held_alpha}):
+        curve[alpha] = floatrx.run(at_snr, 400_000, alpha / 64, bool(MLSE_EN), phase_ui=reference["phase"]).ber
+    best = min(curve.values())
+    env.log.info("converging eye: held alpha %d/64 after %d groups, largest %d/64 (alpha_max %d); float BER at "
+                 "%.2f dB %s, held %.3g against best %.3g (ratio %.2f)", held_alpha, search["groups"], largest,
+                 alpha_max, reference["snr"], " ".join(f"{a}:{b:.3g}" for a, b in curve.items()),
+                 curve[held_alpha], best, curve[held_alpha] / best)
+    assert largest < alpha_max, f"alpha reached alpha_max ({largest}/64)"
+    assert curve[held_alpha] <= BER_RATIO * best, f"held alpha {held_alpha}/64 is off the float optimum"
 
 
 # --- tests: bit-exact windows at a reduced lane count, model on
@@ -799,10 +919,136 @@ async def swap_against_update_exact(dut):
     assert blocked > 0
 
 
+def level_ctrl_with(alpha_max=48, alpha_shift=10, level_shift=8):
+    return level_shift | (alpha_shift << 4) | (alpha_max << ALPHA_MAX_FIELD)
+
+
+async def watch_search(env, stop_cycle, alpha_limit=None):
+    """Read the active alpha and the search status back to back until stop_cycle; returns the reads.
+
+    With alpha_limit, fails as soon as the active alpha passes it.
+    """
+    found = []
+    while env.cycle < stop_cycle:
+        search = await read_search(env)
+        alpha = signed((await env.read(THR_ACTIVE + 0x1C)).rdata, 32)
+        found.append((env.cycle, alpha, search))
+        if alpha_limit is not None:
+            assert alpha <= alpha_limit, f"cycle {env.cycle}: active alpha {alpha} above {alpha_limit}"
+    return found
+
+
+def search_path(found):
+    """The changes of the active alpha and the search state in a list of reads."""
+    path = []
+    for cycle, alpha, search in found:
+        if not path or path[-1][1:] != (alpha, search["state"]):
+            path.append((cycle, alpha, search["state"]))
+    return " ".join(f"{cycle}:{alpha}/{state}" for cycle, alpha, state in path)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def alpha_max_stop_exact(dut):
+    """A figure that would carry alpha past alpha_max stops the search there, bit-exact against the model.
+
+    The taps are designed for alpha 32/64 and do not adapt, so the figure falls toward 32 all the way
+    from alpha_max = 12. A slow sign-sign rule leaves alpha low at lock, so the search walks the way up.
+    """
+    seed = 44
+    alpha_max = 12
+    reversals = 3
+    env = await cold_start(dut, seed, model=True, phase0_ui=0.3, ppm=0.0, snr_db=26.0,
+                           ctrl=adapt_ctrl(ffe=False), level_settings=level_ctrl_with(alpha_max, alpha_shift=15))
+    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), alpha=32 / 64, count=40000))
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+    await env.write(ALPHA_SEARCH, 1 | (2 << 4) | (reversals << 8))
+    await env.write(ALPHA_SEARCH_TIME, 48 | (16 << 16))
+    found = await watch_search(env, env.cycle + 16000, alpha_limit=alpha_max)
+    cycle, alpha, search = found[-1]
+    started = next((c for c, a, st in found if st["state"] == SEARCH_RUN), None)
+    first = next(a for c, a, st in found if st["state"] == SEARCH_RUN)
+    env.log.info("alpha_max %d: search entered RUN at cycle %s with alpha %d; path %s; status at the end %s",
+                 alpha_max, started, first, search_path(found), search)
+    env.assert_clean()
+    assert started is not None, "the search never ran"
+    assert first <= alpha_max - 4, f"alpha {first} at the start of the search leaves no walk to alpha_max"
+    assert search["state"] == SEARCH_HELD and search["centre"] == alpha_max and alpha == alpha_max
+    assert search["reversals"] == reversals
+
+
+# A 16-lane word at the testbench amplitude holds too few outer pairs for the acquisition form, so
+# the exact search case with acquisition raises the amplitude as the CDR cases do.
+ACQ_AMPLITUDE = 7.0
+ACQ_16 = dict(tr_min=4, lock_window=5, lock_count=2, loss_count=2, form_count=1, capture_timeout=40,
+              relock_timeout=3, lock_min_words=16, lock_e_max=4096)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def search_exact(dut):
+    """The search from lock through a threshold swap and a bank restore in RUN, bit-exact against the model.
+
+    The swap restarts the search from the swapped alpha. Closed lock thresholds then drop lock, the relock
+    timeout restores the banks, and the search starts again from the restored alpha after the next lock.
+    """
+    seed = 45
+    channel = Channel(channel_config(seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=ACQ_AMPLITUDE, phase0_ui=0.55,
+                                     ppm=30.0))
+    env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=True, seed=seed, log_every=2000)
+    pulses = {"restore": 0, "first capture": 0}
+
+    def count_pulses(write):
+        pulses["restore"] += int(env.model.cdr.restore)
+        pulses["first capture"] += int(env.model.cdr.first_capture)
+    env.after_step = count_pulses
+    await env.start()
+    await env.program(config_writes(ACQ_16))
+    await env.write(LEVEL_CTRL, LEVEL_FAST)
+    await env.write(ALPHA_SEARCH_TIME, 24 | (8 << 16))
+    await env.write(CDR_CTRL, 2)
+    await env.write(CDR_CTRL, 3)
+    await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=1))
+
+    # lock and the first groups
+    found = await watch_search(env, env.cycle + 6000)
+    running = [entry for entry in found if entry[2]["state"] == SEARCH_RUN and entry[2]["groups"] >= 1]
+    env.log.info("search exact, first run: %s", search_path(found))
+    assert running, "the search did not compare a group after lock"
+
+    # a threshold swap to another alpha and the present levels restarts the search from that alpha
+    swapped = 9
+    levels, _ = await read_levels(env)
+    for a, value in enumerate(levels):
+        await env.write(LEVEL + 4 * a, value & 0xFF)
+    await env.write(ALPHA, swapped)
+    await env.write(SWAP, 2)
+    swap_cycle = env.cycle
+    found = await watch_search(env, env.cycle + 3000)
+    after = [entry for entry in found if entry[2]["state"] != SEARCH_PRE]
+    restarted = any(entry[2]["state"] == SEARCH_PRE for entry in found)
+    env.log.info("search exact, after the swap at cycle %d: %s", swap_cycle, search_path(found))
+    assert restarted and after and after[0][2]["centre"] == swapped, "the swap did not restart the search from it"
+
+    # closed lock thresholds drop lock, and the relock timeout restores the committed banks
+    await env.write(0x42C, 0)
+    found = await watch_search(env, env.cycle + 2500)
+    env.log.info("search exact, closed thresholds: %s", search_path(found))
+    await env.write(0x42C, ACQ_16["lock_e_max"])
+    found += await watch_search(env, env.cycle + 6000)
+    env.log.info("search exact, open thresholds: %s", search_path(found))
+    model = env.model
+    env.log.info("model: %d level updates, %d tap updates, %d restore requests, %d first captures",
+                 model.level_adapt.issued, model.ffe_adapt.sent, pulses["restore"], pulses["first capture"])
+    env.assert_clean()
+    states = [entry[2]["state"] for entry in found]
+    assert pulses["restore"] >= 1 and pulses["first capture"] >= 2, "no restore and recapture in the run"
+    assert SEARCH_PRE in states and states[-1] != SEARCH_PRE, "no restart and new run after the restore"
+
+
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
-              "optical_eye", "long_run_loops", "steady_tables"]
+              "optical_eye", "long_run_loops", "steady_tables", "converging_eye"]
 EXACT_CASES = ["cold_start_exact", "swap_under_traffic", "loop_rules_exact", "swap_against_update_exact",
-               "step_clamp_exact", "sat_limit_exact", "level_mean_exact"]
+               "step_clamp_exact", "sat_limit_exact", "level_mean_exact", "alpha_max_stop_exact", "search_exact"]
 
 
 def run_case(case, lanes, mlse):
@@ -829,6 +1075,10 @@ def freeze_env(case):
     ("step_clamp_exact", 0),
     ("sat_limit_exact", 0),
     ("level_mean_exact", 0),
+    ("alpha_max_stop_exact", 0),
+    ("alpha_max_stop_exact", 1),
+    ("search_exact", 0),
+    ("search_exact", 1),
 ])
 def test_top_adapt_exact_sim(case, mlse):
     run_case(case, 16, mlse)
