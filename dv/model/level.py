@@ -328,8 +328,8 @@ class LevelAdapt:
             stepped = self._accumulate(word, record, cfg, bank)
         marked = bool(word is not None and word.thr_mark)
 
-        # the search owns AA while it runs or holds
-        if cfg["on"] and searching and not stepped and not marked:
+        # the search owns AA while it runs or holds, and alpha holds with capture clear
+        if cfg["on"] and searching and not stepped and not marked and not (cdr_enable and not captured):
             self.acc_alpha = search_value << LEVEL_ACC_FRAC
 
         # search cycle (t_m + 12)
