@@ -923,18 +923,22 @@ def level_ctrl_with(alpha_max=48, alpha_shift=10, level_shift=8):
     return level_shift | (alpha_shift << 4) | (alpha_max << ALPHA_MAX_FIELD)
 
 
-async def watch_search(env, stop_cycle, alpha_limit=None):
+async def watch_search(env, stop_cycle, alpha_limit=None, after_hold=None):
     """Read the active alpha and the search status back to back until stop_cycle; returns the reads.
 
-    With alpha_limit, fails as soon as the active alpha passes it.
+    With alpha_limit, fails as soon as the active alpha passes it. With after_hold, stops that many
+    cycles after the first read that finds the search held.
     """
     found = []
-    while env.cycle < stop_cycle:
+    held = None
+    while env.cycle < stop_cycle and (held is None or env.cycle < held + after_hold):
         search = await read_search(env)
         alpha = signed((await env.read(THR_ACTIVE + 0x1C)).rdata, 32)
         found.append((env.cycle, alpha, search))
         if alpha_limit is not None:
             assert alpha <= alpha_limit, f"cycle {env.cycle}: active alpha {alpha} above {alpha_limit}"
+        if after_hold is not None and held is None and search["state"] == SEARCH_HELD:
+            held = env.cycle
     return found
 
 
@@ -951,30 +955,32 @@ def search_path(found):
 async def alpha_max_stop_exact(dut):
     """A figure that would carry alpha past alpha_max stops the search there, bit-exact against the model.
 
-    The taps are designed for alpha 32/64 and do not adapt, so the figure falls toward 32 all the way
-    from alpha_max = 12. A slow sign-sign rule leaves alpha low at lock, so the search walks the way up.
+    The taps are designed for alpha 20/64 and do not adapt, so the figure falls toward 20 all the way
+    from alpha_max = 6. A slow sign-sign rule leaves alpha low at lock, so the search walks the way up.
     """
     seed = 44
-    alpha_max = 12
+    alpha_max = 6
     reversals = 3
     env = await cold_start(dut, seed, model=True, phase0_ui=0.3, ppm=0.0, snr_db=26.0,
                            ctrl=adapt_ctrl(ffe=False), level_settings=level_ctrl_with(alpha_max, alpha_shift=15))
-    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), alpha=32 / 64, count=40000))
+    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), alpha=20 / 64, count=40000))
     await env.program_taps(taps)
     await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
     await env.write(ALPHA_SEARCH, 1 | (2 << 4) | (reversals << 8))
     await env.write(ALPHA_SEARCH_TIME, 48 | (16 << 16))
-    found = await watch_search(env, env.cycle + 16000, alpha_limit=alpha_max)
+    found = await watch_search(env, env.cycle + 16000, alpha_limit=alpha_max, after_hold=1000)
     cycle, alpha, search = found[-1]
-    started = next((c for c, a, st in found if st["state"] == SEARCH_RUN), None)
-    first = next(a for c, a, st in found if st["state"] == SEARCH_RUN)
-    env.log.info("alpha_max %d: search entered RUN at cycle %s with alpha %d; path %s; status at the end %s",
-                 alpha_max, started, first, search_path(found), search)
+    running = [(c, a) for c, a, st in found if st["state"] == SEARCH_RUN]
+    env.log.info("alpha_max %d: search path %s; status at the end %s", alpha_max, search_path(found), search)
     env.assert_clean()
-    assert started is not None, "the search never ran"
-    assert first <= alpha_max - 4, f"alpha {first} at the start of the search leaves no walk to alpha_max"
+    assert running, "the search never ran"
+    assert running[0][1] <= alpha_max - 4, f"alpha {running[0][1]} at the start of the search leaves no walk"
     assert search["state"] == SEARCH_HELD and search["centre"] == alpha_max and alpha == alpha_max
     assert search["reversals"] == reversals
+
+    # the held value stands
+    held = [entry for entry in found if entry[2]["state"] == SEARCH_HELD]
+    assert {a for c, a, st in held if c >= held[0][0] + 200} == {alpha_max}
 
 
 # A 16-lane word at the testbench amplitude holds too few outer pairs for the acquisition form, so
