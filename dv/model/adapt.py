@@ -12,6 +12,9 @@ ACC_W = 25
 ACC_FRAC = 16
 POST_TAP = MAIN_TAP + 1
 
+# One step of alpha by 1/64 moves c[5] by the anchor over 64
+ALPHA_STEP_SHIFT = ACC_FRAC - 6
+
 # Cycles after t_m in which each step reads its fields or updates its state
 LANES_CYCLE = STAGE_DFE - 1
 COUNT_CYCLE = STAGE_DFE
@@ -104,11 +107,11 @@ class FfeAdapt:
     def taps(self):
         return np.array([a >> ACC_FRAC for a in self.acc], dtype=np.int64)
 
-    def cycle(self, pipe, values, cdr_enable, captured, stage_taps, search_pre=True):
+    def cycle(self, pipe, values, cdr_enable, captured, stage_taps, search_pre=True, search_step=0):
         """Advance one cycle; returns the update presented during it (or None).
 
         Call it before any unit of the cycle changes state, so that captured, the staging
-        bank, the search state and the register values are those of the cycle.
+        bank, the search state, the search step pulse and the register values are those of the cycle.
         """
         acfg = adapt_cfg(values, search_pre)
         presented = self.update
@@ -119,6 +122,11 @@ class FfeAdapt:
         record = self.records.pop(id(word), None)
         if record is not None:
             self._accumulate(word, record, acfg, stage_taps)
+
+        # c[5] follows a step of the alpha search, unless a tap mark reloads it or it is frozen
+        if search_step and not word.tap_mark and not (acfg["freeze"] >> POST_TAP) & 1:
+            move = search_step * acfg["anchor"] << ALPHA_STEP_SHIFT
+            self.acc[POST_TAP] = sat(self.acc[POST_TAP] + move, ACC_W)
 
         # step shift (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))

@@ -27,13 +27,12 @@ LAST_STAGE = ACC_CYCLE
 # Cycle after t_m in which the search takes the figure of a word
 SEARCH_CYCLE = BLOCK_CYCLE
 
-# search states and the weight of alpha = 0 in the MLSE compare
+# search states
 SEARCH_PRE = 0
 SEARCH_RUN = 1
 SEARCH_HELD = 2
-WEIGHT_ONE = 4096
 REVERSALS_MAX = 15
-GROUPS_MAX = (1 << 16) - 1
+BLOCKS_MAX = (1 << 16) - 1
 
 # An update issued in cycle u marks the y word at S7 in cycle u + 3
 MARK_DELAY = 3
@@ -71,8 +70,9 @@ def search_cfg(values):
     level_ctrl = values[r.LEVEL_CTRL]
     return {
         "enable": bool(search & 1),
-        "delta": (search >> 4) & 0x7,
+        "lag_bias": (search >> 4) & 0xF,
         "reversals": (search >> 8) & 0xF,
+        "start_words": (search >> 16) & 0xFFFF,
         "block_words": timing & 0xFFFF,
         "settle_words": (timing >> 16) & 0xFFFF,
         "alpha_enable": bool((values[r.ADAPT_CTRL] >> 2) & 1),
@@ -107,11 +107,18 @@ def word_sums(d, e, d_prev, mask, sat_lane, sat_prev, zero_vote=(0, 0, 0, 0, 0))
     return level_sums, int((alpha_term * ok).sum())
 
 
-def figure_sum(e, mask, sat_lane, sat_prev):
-    """Sum of e squared over the lanes of mask whose own and previous marks are clear."""
+def figure_terms(e, mask, sat_lane, e_prev, sat_prev):
+    """C_w and S_w of one S10 word over the lanes of mask whose own mark and the two before are clear.
+
+    e_prev is the error of the last lane of the previous S10 word and sat_prev the marks of its last
+    two lanes, last lane first.
+    """
     e = np.asarray(e, dtype=np.int64)
-    ok = contributing(mask, sat_lane, sat_prev)
-    return int((e * e)[ok].sum())
+    sat_lane = np.asarray(sat_lane, dtype=bool)
+    before = np.concatenate([[int(e_prev)], e[:-1]])
+    marks = np.concatenate([[bool(sat_prev[1]), bool(sat_prev[0])], sat_lane])
+    ok = np.asarray(mask, dtype=bool) & ~marks[2:] & ~marks[1:-1] & ~marks[:-2]
+    return int((e * before)[ok].sum()), int((e * e)[ok].sum())
 
 
 def vote(acc, table_value):
@@ -127,60 +134,46 @@ def candidate_value(acc, table_value):
 
 
 class AlphaSearch:
-    """Search state of jw_alpha_search: centre, block, word count, side sums, compare and reversals."""
+    """Search state of jw_alpha_search: centre, start and block counts, block sums, compare and reversals."""
 
-    def __init__(self, mlse_en=True):
-        self.mlse_en = bool(mlse_en)
+    def __init__(self):
         self.centre = 0
         self.state = SEARCH_PRE
+        self.step = 0
         self.clear()
 
     def clear(self):
         """Everything but the centre and the state, as a restart leaves it."""
         self.direction = 0
         self.reversals = 0
-        self.groups = 0
-        self.clear_group()
+        self.blocks = 0
+        self.start_count = 0
+        self.clear_block()
 
-    def clear_group(self):
-        self.block = 0
+    def clear_block(self):
         self.count = 0
         self.sums = [0, 0]
         self.compare_stage = 0
         self.compare_inputs = None
 
-    def trial_values(self, cfg):
-        """vL and vH of the present centre."""
-        low = min(max(self.centre - cfg["delta"], 0), cfg["alpha_max"])
-        high = min(max(self.centre + cfg["delta"], 0), cfg["alpha_max"])
-        return low, high
-
-    def block_value(self, cfg):
-        low, high = self.trial_values(cfg)
-        return high if self.block in (1, 2) else low
-
     def value(self, cfg):
         """sv, the alpha the search presents in this cycle, or None in PRE."""
         if self.state == SEARCH_PRE:
             return None
-        if self.state == SEARCH_HELD or cfg["alpha_freeze"]:
-            return min(self.centre, cfg["alpha_max"])
-        return self.block_value(cfg)
-
-    def weight(self, value):
-        return WEIGHT_ONE + value * value if self.mlse_en else 1
+        return min(self.centre, cfg["alpha_max"])
 
     def status(self):
-        """ALPHA_SEARCH_STATUS: centre, state, reversal count and groups compared."""
-        return (self.centre & 0x3F) | (self.state << 8) | (self.reversals << 12) | (self.groups << 16)
+        """ALPHA_SEARCH_STATUS: centre, state, reversal count and blocks compared."""
+        return (self.centre & 0x3F) | (self.state << 8) | (self.reversals << 12) | (self.blocks << 16)
 
     def cycle(self, cfg, lock, restart, tb_alpha, word):
         """Advance one cycle.
 
         restart is true in a cycle with a restore request, a first capture or a threshold mark at the
-        accumulators. tb_alpha is TB.alpha of this cycle and word is (considered, W, TB.alpha that
-        decided it) of the word whose search cycle this is, or None.
+        accumulators. tb_alpha is TB.alpha of this cycle and word is (considered, C_w, S_w, TB.alpha that
+        decided it, tap_mark) of the word whose search cycle this is, or None.
         """
+        self.step = 0
         if restart or not cfg["enable"] or not cfg["alpha_enable"]:
             self.state = SEARCH_PRE
             self.clear()
@@ -195,52 +188,61 @@ class AlphaSearch:
         if self.state == SEARCH_HELD:
             return
 
-        # loss of lock and the freeze restart the group, dropping a compare in flight
+        # a tap mark restarts the start count and the block, and keeps a compare in flight
+        marked = word is not None and word[4]
+        if marked:
+            self.start_count = 0
+            self.count = 0
+            self.sums = [0, 0]
+
+        # loss of lock and the freeze restart the block and drop a compare in flight
         if not lock or cfg["alpha_freeze"]:
-            self.clear_group()
+            self.clear_block()
             return
 
         # compare in flight, no word counts
         if self.compare_stage:
-            if self.compare_stage < 4:
-                self.compare_stage += 1
+            if self.compare_stage == 1:
+                low, high = self.compare_inputs
+                self.compare_inputs = (64 * low, cfg["lag_bias"] * high)
+            elif self.compare_stage == 2:
+                total = sum(self.compare_inputs)
+                self.compare_inputs = (total > 0, total < 0)
             else:
-                self.step(cfg)
+                self.step_block(cfg)
+                return
+            self.compare_stage += 1
             return
 
-        # count, settle, add and end the block
-        if word is None or not word[0] or int(word[2]) != self.block_value(cfg):
+        # start count, settle, add and end the block
+        if marked or word is None or not word[0] or int(word[3]) != self.value(cfg):
             return
-        measured = max(cfg["block_words"], 1)
+        if self.start_count < cfg["start_words"]:
+            self.start_count += 1
+            return
         if self.count >= cfg["settle_words"]:
-            self.sums[0 if self.block in (0, 3) else 1] += word[1]
-        if self.count + 1 < cfg["settle_words"] + measured:
+            self.sums[0] += word[1]
+            self.sums[1] += word[2]
+        if self.count + 1 < cfg["settle_words"] + max(cfg["block_words"], 1):
             self.count += 1
             return
-        self.count = 0
-        if self.block < 3:
-            self.block += 1
-            return
-
-        # group end: the compare register takes the sums and the weights of this cycle
-        low, high = self.trial_values(cfg)
-        self.compare_inputs = (self.sums[0], self.sums[1], self.weight(low), self.weight(high))
+        self.compare_inputs = tuple(self.sums)
         self.compare_stage = 1
+        self.count = 0
         self.sums = [0, 0]
-        self.block = 0
 
-    def step(self, cfg):
-        low_sum, high_sum, low_weight, high_weight = self.compare_inputs
-        low_product = low_sum * high_weight
-        high_product = high_sum * low_weight
-        step = (low_product > high_product) - (low_product < high_product)
+    def step_block(self, cfg):
+        positive, negative = self.compare_inputs
+        step = -1 if positive else 1 if negative else 0
         if step:
-            blocked = (step < 0 and self.centre == 0) or (step > 0 and self.centre + 1 > cfg["alpha_max"])
+            blocked = (step < 0 and self.centre == 0) or (step > 0 and self.centre >= cfg["alpha_max"])
             reversal = blocked or (self.direction != 0 and step != self.direction)
-            self.centre = min(max(self.centre + step, 0), cfg["alpha_max"])
+            if not blocked:
+                self.centre += step
+                self.step = step
             self.direction = step
             self.reversals = min(self.reversals + int(reversal), REVERSALS_MAX)
-        self.groups = min(self.groups + 1, GROUPS_MAX)
+        self.blocks = min(self.blocks + 1, BLOCKS_MAX)
         self.compare_stage = 0
         self.compare_inputs = None
         if self.reversals >= max(cfg["reversals"], 1):
@@ -250,9 +252,9 @@ class AlphaSearch:
 class LevelAdapt:
     """Accumulators, blocks, candidate and update register of jw_level_adapt."""
 
-    def __init__(self, n_lanes, mlse_en=True):
+    def __init__(self, n_lanes):
         self.n_lanes = n_lanes
-        self.search = AlphaSearch(mlse_en)
+        self.search = AlphaSearch()
         self.acc_level = [level << LEVEL_ACC_FRAC for level in DEFAULT_LEVELS]
         self.acc_alpha = 0
         self.partial = np.zeros(4, dtype=np.int64)
@@ -336,7 +338,7 @@ class LevelAdapt:
         record = self.records.get(id(pipe[SEARCH_CYCLE]))
         taken = None
         if record is not None and "alpha_considered" in record:
-            taken = (record["alpha_considered"], record["figure"], record["tb_alpha"])
+            taken = (record["alpha_considered"], *record["figure"], record["tb_alpha"], bool(pipe[SEARCH_CYCLE].tap_mark))
         self.search.cycle(scfg, lock, restart or marked, bank.alpha, taken)
 
         # step and common-mode removal (t_m + 13)
@@ -364,12 +366,14 @@ class LevelAdapt:
         record = self.records.get(id(word))
         if record is not None:
             mask = lane_set(self.n_lanes, *record["lanes"])
-            sat_prev = pipe[CONSIDER_CYCLE + 1].sat_lane[-1]
+            previous = pipe[CONSIDER_CYCLE + 1]
+            sat_prev = previous.sat_lane[-1]
             sums, alpha_sum = word_sums(word.d, word.e, word.d_prev, mask, word.sat_lane, sat_prev,
                                         self.zero_vote)
             considered = bool(word.y_valid) and not in_flight and not (cdr_enable and not captured)
             record.update(sums=sums, alpha_sum=alpha_sum, considered=considered, alpha_considered=considered,
-                          figure=figure_sum(word.e, mask, word.sat_lane, sat_prev), tb_alpha=bank.alpha)
+                          figure=figure_terms(word.e, mask, word.sat_lane, previous.e[-1], previous.sat_lane[-2:][::-1]),
+                          tb_alpha=bank.alpha)
 
         # registered lane set (t_m + 9)
         self.records[id(pipe[LANES_CYCLE])] = {"lanes": (cfg["first"], cfg["stride"])}

@@ -135,8 +135,8 @@ RW_REGS = {
     LEVEL_MEAN: (0xFF, 0),
     LEVEL_CTRL: (0x3F0307FF, 0x300000A8),
     LEVEL_LANES: (0xFFFF, 0),
-    ALPHA_SEARCH: (0xF71, 1 | (2 << 4) | (4 << 8)),
-    ALPHA_SEARCH_TIME: (0xFFFFFFFF, 256 | (128 << 16)),
+    ALPHA_SEARCH: (0xFFFF0FF1, 1 | (4 << 8) | (1024 << 16)),
+    ALPHA_SEARCH_TIME: (0xFFFFFFFF, 139 | (32 << 16)),
     CDR_CTRL: (0x7, 0x0),
     CDR_GAIN: (0x77FF1F1F, 0x00070800),
     CDR_TR_MIN: (0xFF, 16),
@@ -199,15 +199,22 @@ def lane_address(addr, n_lanes):
     return None
 
 
+# The lag bias of the alpha search resets to 0 with the MLSE built and to 6 without it
+LAG_BIAS_RESET = {True: 0, False: 6}
+LAG_BIAS_LOW = 4
+
+
 class RegisterFile:
     """Software-visible storage of the register block (reset by presetn)."""
 
-    def __init__(self, mon_en=False):
+    def __init__(self, mon_en=False, mlse_en=True):
         self.mon_en = bool(mon_en)
+        self.mlse_en = bool(mlse_en)
         self.reset()
 
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGS.items()}
+        self.values[ALPHA_SEARCH] |= LAG_BIAS_RESET[self.mlse_en] << LAG_BIAS_LOW
         if self.mon_en:
             self.values.update({addr: reset for addr, (_, reset) in MON_RW_REGS.items()})
         self.irq_status = 0

@@ -140,7 +140,7 @@ class TopModel:
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
         self.sync_por = [0, 0]
-        self.regs = r.RegisterFile(mon_en=self.mon_en)
+        self.regs = r.RegisterFile(mon_en=self.mon_en, mlse_en=self.mlse_en)
         self.cdr = CdrLoop()
         self.reset_datapath()
         self.gain_history = deque(maxlen=3)
@@ -181,7 +181,7 @@ class TopModel:
         self.prbs_chk = PrbsChecker()
         self.counters = {r.ADC_SAT_CNT: 0, r.FFE_SAT_CNT: 0, r.ERR_SAT_CNT: 0, r.LEVEL_UPD_CNT: 0}
         self.monitor = Monitor(n, self.mlse_en) if self.mon_en else None
-        self.level_adapt = level.LevelAdapt(n, self.mlse_en)
+        self.level_adapt = level.LevelAdapt(n)
 
     # per-lane values, the integer parts of the estimator accumulators
     @property
@@ -442,9 +442,9 @@ class TopModel:
         offset_now, gain_now = self.offset, self.gain
 
         # FFE adaptation, with the state and fields of this cycle
-        search_pre = self.level_adapt.search.state == level.SEARCH_PRE
-        tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"],
-                                          self.cdr.captured, self.stage_taps, search_pre)
+        search = self.level_adapt.search
+        tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured,
+                                          self.stage_taps, search.state == level.SEARCH_PRE, search.step)
 
         # level adaptation: TB, the staged tables of this cycle and an update
         swap_access = self.thr_swap_access and not self.in_reset()[1]

@@ -371,170 +371,170 @@ def test_steady_eye_issues_no_update(mlse):
 
 # --- alpha search rules
 
-COMPARE_CYCLES = 4
+COMPARE_CYCLES = 3
 
 
 def search_settings(**fields):
-    cfg = {"enable": True, "delta": 2, "reversals": 4, "block_words": 5, "settle_words": 3,
+    cfg = {"enable": True, "lag_bias": 0, "reversals": 4, "start_words": 4, "block_words": 5, "settle_words": 3,
            "alpha_enable": True, "alpha_freeze": False, "alpha_max": 48}
     cfg.update(fields)
     return cfg
 
 
-def drive_search(search, cfg, figure, cycles, lock=True, tb_alpha=None):
+def drive_search(search, cfg, figure, cycles, lock=True, tb_alpha=None, tap_mark=False):
     """Feed the search one considered word per cycle, decided with the value it presents; returns the values.
 
-    figure(v) gives the figure of one word decided with alpha v, and tb_alpha overrides that alpha.
+    figure(v) gives C_w and S_w of one word decided with alpha v, and tb_alpha overrides that alpha.
     """
     presented = []
     for _ in range(cycles):
         value = search.value(cfg)
         alpha = value if tb_alpha is None else tb_alpha
         presented.append(value)
-        search.cycle(cfg, lock, False, alpha, (True, figure(alpha), alpha))
+        search.cycle(cfg, lock, False, alpha, (True, *figure(alpha), alpha, tap_mark))
     return presented
 
 
-def group_cycles(cfg):
-    return 4 * (cfg["settle_words"] + max(cfg["block_words"], 1)) + COMPARE_CYCLES
+def block_cycles(cfg):
+    return cfg["settle_words"] + max(cfg["block_words"], 1) + COMPARE_CYCLES
 
 
-def start_search(cfg, centre, mlse=False):
+def start_search(cfg, centre):
     from model import level
-    search = level.AlphaSearch(mlse)
+    search = level.AlphaSearch()
     search.cycle(cfg, True, False, centre, None)
     assert search.state == level.SEARCH_RUN and search.centre == min(centre, cfg["alpha_max"])
     return search
 
 
-def test_search_blocks_settle_and_step():
-    """Blocks run low, high, high, low; settling words add nothing; a lower high side steps up by one."""
+def test_search_start_settle_and_step():
+    """Start words and settling words add nothing; a positive lag-1 sum steps down, a negative one up."""
     cfg = search_settings()
     search = start_search(cfg, 20)
-    span = cfg["settle_words"] + cfg["block_words"]
-    seen = []
 
-    # a settling word would outweigh every measured word, so the step shows that none was added
+    # a word outside the measured part would outweigh every measured word
     def figure(value):
-        index = len(seen)
-        seen.append(value)
-        settling = index % span < cfg["settle_words"]
-        if settling:
-            return 10 ** 6 if value == 22 else 0
-        return 500 if value == 18 else 400
+        measured = search.start_count >= cfg["start_words"] and search.count >= cfg["settle_words"]
+        return (10, 100) if measured else (-10 ** 6, 10 ** 6)
 
-    presented = drive_search(search, cfg, figure, 4 * span)
-    assert search.compare_inputs == (2 * 5 * 500, 2 * 5 * 400, 1, 1)
+    drive_search(search, cfg, figure, cfg["start_words"] + cfg["settle_words"] + cfg["block_words"])
+    assert search.compare_inputs == (5 * 10, 5 * 100) and search.centre == 20
 
-    # the compare takes four cycles at vL of the old centre, and words in them do not count
-    during = drive_search(search, cfg, lambda value: 10 ** 9, COMPARE_CYCLES)
-    expected = [18] * span + [22] * span + [22] * span + [18] * span
-    print(f"presented {presented}, during the compare {during}, centre after the group {search.centre}")
-    assert presented == expected and during == [18] * COMPARE_CYCLES
-    assert search.centre == 21 and search.groups == 1 and search.reversals == 0
-    assert search.value(cfg) == 19 and search.sums == [0, 0] and search.count == 0
+    # the compare takes three cycles, and words in them do not count
+    during = drive_search(search, cfg, lambda value: (-10 ** 6, 10 ** 6), COMPARE_CYCLES)
+    print(f"during the compare {during}, centre {search.centre}, step pulse {search.step}, "
+          f"blocks {search.blocks}")
+    assert during == [20] * COMPARE_CYCLES and search.centre == 19 and search.step == -1
+    assert search.blocks == 1 and search.reversals == 0 and search.count == 0 and search.sums == [0, 0]
+
+    # the next block has no start count and steps up on a negative sum
+    drive_search(search, cfg, lambda value: (-3, 50), block_cycles(cfg))
+    assert search.centre == 20 and search.reversals == 1 and search.blocks == 2
+    drive_search(search, cfg, lambda value: (0, 50), block_cycles(cfg))
+    assert search.centre == 20 and search.reversals == 1 and search.blocks == 3, "a zero figure stepped"
 
 
-def test_search_weighted_compare():
-    """The MLSE build weights each side by 1/(1 + alpha^2), the DFE build compares plain sums."""
-    cfg = search_settings()
+def test_search_lag_bias():
+    """The bias adds lag_bias / 64 of the power to the lag-1 sum before its sign is taken."""
     outcomes = {}
-    for mlse in (False, True):
-        search = start_search(cfg, 20, mlse)
+    for bias in (0, 6):
+        cfg = search_settings(lag_bias=bias)
+        search = start_search(cfg, 20)
 
-        # the low side has 2 % less error energy, which the weights 4420 and 4580 turn round
-        drive_search(search, cfg, lambda value: 4900 if value == 18 else 5000, group_cycles(cfg))
-        outcomes[mlse] = search.centre
-    low, high = 2 * 5 * 4900, 2 * 5 * 5000
-    print(f"sums low {low} high {high}, weighted {low * (4096 + 22 ** 2)} against {high * (4096 + 18 ** 2)}; "
-          f"centre DFE {outcomes[False]}, MLSE {outcomes[True]}")
-    assert low * (4096 + 22 ** 2) > high * (4096 + 18 ** 2)
-    assert outcomes == {False: 19, True: 21}
+        # rho1 = -5/600 lies between 0 and -6/64
+        drive_search(search, cfg, lambda value: (-5, 600), cfg["start_words"] + block_cycles(cfg))
+        outcomes[bias] = search.centre
+    print(f"centre after one block: bias 0 {outcomes[0]}, bias 6 {outcomes[6]}; g = {64 * -25} and "
+          f"{64 * -25 + 6 * 3000}")
+    assert outcomes == {0: 21, 6: 19}
 
 
 def test_search_reversals_and_hold():
-    """The centre walks to the minimum of the figure, reverses there and holds after the programmed count.
-
-    A tie makes no step and no reversal, so the figure has its minimum between two grid values.
-    """
+    """The centre walks to the crossing of the figure, reverses there and holds after the programmed count."""
     from model import level
-    cfg = search_settings(reversals=3, delta=1)
+    cfg = search_settings(reversals=3, start_words=0)
     search = start_search(cfg, 10)
     centres = []
+
+    # the lag-1 sum crosses zero between 16 and 17
     while search.state == level.SEARCH_RUN and len(centres) < 40:
-        drive_search(search, cfg, lambda value: 1000 + (2 * value - 33) ** 2, group_cycles(cfg))
+        drive_search(search, cfg, lambda value: (2 * value - 33, 100), block_cycles(cfg))
         centres.append(search.centre)
     held_value = search.value(cfg)
-    print(f"centres {centres}, state {search.state}, reversals {search.reversals}, groups {search.groups}")
-
-    # the minimum lies between 16 and 17, so every step from there reverses
+    print(f"centres {centres}, state {search.state}, reversals {search.reversals}, blocks {search.blocks}")
     assert centres == [11, 12, 13, 14, 15, 16, 17, 16, 17, 16]
     assert search.state == level.SEARCH_HELD and search.reversals == 3 and held_value == 16
-    assert search.groups == len(centres)
     status = search.status()
-    assert status & 0x3F == 16 and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3
-    assert status >> 16 == len(centres)
+    assert status & 0x3F == 16 and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3 and status >> 16 == 10
 
-    # nothing changes once held, loss of lock and the freeze included
-    assert set(drive_search(search, cfg, lambda value: 0 if value > 30 else 10 ** 6, group_cycles(cfg))) == {16}
-    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: 0, 3, lock=False)
+    # nothing changes once held: figures, loss of lock, the freeze and tap marks
+    assert set(drive_search(search, cfg, lambda value: (-10 ** 6, 1), 4 * block_cycles(cfg))) == {16}
+    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: (10 ** 6, 1), 3, lock=False, tap_mark=True)
     assert search.state == level.SEARCH_HELD and search.status() == status
 
 
-def test_search_stops_at_alpha_max():
-    """A figure that keeps falling with alpha carries the centre to alpha_max and no further."""
+def test_search_stops_at_the_bounds():
+    """A figure that keeps pushing carries the centre to alpha_max or 0 and holds it there."""
     from model import level
-    cfg = search_settings(alpha_max=24, delta=2, reversals=2)
+    cfg = search_settings(alpha_max=24, reversals=2, start_words=0)
     search = start_search(cfg, 21)
-    presented = []
-    for _ in range(20):
-        presented += drive_search(search, cfg, lambda value: 5000 - 50 * value, group_cycles(cfg))
-        if search.state != level.SEARCH_RUN:
-            break
-    print(f"largest value {max(presented)}, centre {search.centre}, state {search.state}, "
-          f"reversals {search.reversals}, groups {search.groups}")
+    presented = drive_search(search, cfg, lambda value: (-7, 100), 20 * block_cycles(cfg))
+    print(f"upward: largest value {max(presented)}, centre {search.centre}, state {search.state}, "
+          f"reversals {search.reversals}, blocks {search.blocks}")
     assert max(presented) == 24 and search.centre == 24
-    assert search.state == level.SEARCH_HELD and search.reversals == 2 and search.groups == 5
+    assert search.state == level.SEARCH_HELD and search.reversals == 2 and search.blocks == 5
 
-    # a centre loaded above alpha_max presents alpha_max
-    high = start_search(search_settings(alpha_max=24), 40)
-    assert high.centre == 24 and high.value(search_settings(alpha_max=24)) == 22
+    search = start_search(cfg, 1)
+    drive_search(search, cfg, lambda value: (7, 100), 20 * block_cycles(cfg))
+    assert search.centre == 0 and search.state == level.SEARCH_HELD and search.blocks == 3
+
+    # a centre above a lowered alpha_max presents alpha_max, and a step up from there is blocked
+    search = start_search(cfg, 20)
+    lowered = dict(cfg, alpha_max=12)
+    assert search.value(lowered) == 12
+    drive_search(search, lowered, lambda value: (-7, 100), block_cycles(cfg), tb_alpha=12)
+    assert search.centre == 20 and search.reversals == 1 and search.step == 0
 
 
-def test_search_freeze_lock_and_restart():
-    """Freeze presents the centre and counts nothing, a lock drop restarts the group, a restart returns to PRE."""
+def test_search_freeze_lock_marks_and_restart():
+    """Freeze and a lock drop restart the block, a tap mark also the start count, a restart returns to PRE."""
     from model import level
     cfg = search_settings()
-    span = cfg["settle_words"] + cfg["block_words"]
     search = start_search(cfg, 30)
-    drive_search(search, cfg, lambda value: 7, span + 2)
-    assert search.block == 1 and search.count == 2
+    drive_search(search, cfg, lambda value: (-1, 9), cfg["start_words"] + 4)
+    assert search.start_count == cfg["start_words"] and search.count == 4
 
-    # freeze: the centre is presented in the cycle of the field and nothing counts
-    frozen = dict(cfg, alpha_freeze=True)
-    assert set(drive_search(search, frozen, lambda value: 7, 3 * span)) == {30}
-    assert search.block == 0 and search.count == 0 and search.sums == [0, 0]
-    assert drive_search(search, cfg, lambda value: 7, 2) == [28, 28] and search.count == 2
+    # freeze and a lock drop keep the start count and restart the block
+    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: (-1, 9), 3)
+    assert search.count == 0 and search.sums == [0, 0] and search.start_count == cfg["start_words"]
+    drive_search(search, cfg, lambda value: (-1, 9), 4)
+    drive_search(search, cfg, lambda value: (-1, 9), 1, lock=False)
+    assert search.count == 0 and search.centre == 30
 
     # words decided with another alpha do not count
-    drive_search(search, cfg, lambda value: 7, 3, tb_alpha=30)
-    assert search.count == 2
+    drive_search(search, cfg, lambda value: (-1, 9), 3, tb_alpha=31)
+    assert search.count == 0
 
-    # a lock drop restarts the group, also with a compare in flight, and keeps the centre
-    drive_search(search, cfg, lambda value: 7, 4 * span - 2)
+    # a tap mark restarts the start count; the marked word itself does not count
+    drive_search(search, cfg, lambda value: (-1, 9), 2)
+    drive_search(search, cfg, lambda value: (-1, 9), 1, tap_mark=True)
+    assert search.start_count == 0 and search.count == 0
+    drive_search(search, cfg, lambda value: (-1, 9), cfg["start_words"] + cfg["settle_words"] + cfg["block_words"])
     assert search.compare_stage == 1
-    drive_search(search, cfg, lambda value: 7, 1, lock=False)
-    assert search.block == 0 and search.count == 0 and search.compare_stage == 0
-    assert search.centre == 30 and search.groups == 0
-    drive_search(search, cfg, lambda value: 7, COMPARE_CYCLES)
-    assert search.groups == 0 and search.count == COMPARE_CYCLES
 
-    # a restart returns to PRE, and the next locked cycle loads the centre from TB
+    # a tap mark keeps a compare in flight, a lock drop drops it
+    drive_search(search, cfg, lambda value: (-1, 9), 1, tap_mark=True)
+    assert search.compare_stage == 2
+    drive_search(search, cfg, lambda value: (-1, 9), 1, lock=False)
+    assert search.compare_stage == 0 and search.blocks == 0 and search.centre == 30
+
+    # a restart returns to PRE and keeps the centre, and the next locked cycle loads it from TB
     search.cycle(cfg, True, True, 30, None)
     assert search.state == level.SEARCH_PRE and search.value(cfg) is None and search.centre == 30
+    assert search.start_count == 0 and search.reversals == 0 and search.direction == 0
     search.cycle(cfg, False, False, 12, None)
     assert search.state == level.SEARCH_PRE
-    search.cycle(frozen, True, False, 12, None)
+    search.cycle(dict(cfg, alpha_freeze=True), True, False, 12, None)
     assert search.state == level.SEARCH_PRE
     search.cycle(cfg, True, False, 12, None)
     assert search.state == level.SEARCH_RUN and search.centre == 12
@@ -543,3 +543,48 @@ def test_search_freeze_lock_and_restart():
         assert search.state == level.SEARCH_PRE
         search.cycle(cfg, True, False, 12, None)
         assert search.state == level.SEARCH_RUN
+
+
+def test_search_figure_terms():
+    """The lag-1 and power terms leave out a lane when it or one of the two lanes before it is marked."""
+    from model import level
+    rng = np.random.default_rng(11)
+    n = 16
+    for _ in range(20):
+        e = rng.integers(-128, 128, n)
+        mask = rng.random(n) < 0.8
+        sat_lane = rng.random(n) < 0.15
+        e_prev = int(rng.integers(-128, 128))
+        sat_prev = (bool(rng.random() < 0.3), bool(rng.random() < 0.3))
+        lag, power = level.figure_terms(e, mask, sat_lane, e_prev, sat_prev)
+
+        # independent sums, lane -1 and -2 from the previous word
+        errors = [e_prev] + list(e)
+        marks = [sat_prev[1], sat_prev[0]] + list(sat_lane)
+        expected_lag = expected_power = 0
+        for i in range(n):
+            if mask[i] and not (marks[i + 2] or marks[i + 1] or marks[i]):
+                expected_lag += int(e[i]) * int(errors[i])
+                expected_power += int(e[i]) ** 2
+        assert (lag, power) == (expected_lag, expected_power)
+
+
+def test_c5_follows_the_search_step():
+    """A step pulse of the search moves c[5] by the anchor over 64 per step, unless c[5] is frozen."""
+    from model import adapt
+    from model.top import Word
+    n = 16
+    values = r.RegisterFile().values.copy()
+    values[r.ADAPT_ANCHOR] = 100
+    results = {}
+    for freeze in (0, 1 << 5):
+        values[r.ADAPT_FREEZE] = freeze
+        unit = adapt.FfeAdapt(n)
+        pipe = [Word(n) for _ in range(adapt.LAST_STAGE + 2)]
+        before = unit.acc[5]
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, 1)
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, -1)
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, -1)
+        results[freeze] = (unit.acc[5] - before) / 2 ** 16
+    print(f"c[5] moved by {results[0]} with c[5] free and {results[1 << 5]} frozen, anchor 100")
+    assert results == {0: -100 / 64, 1 << 5: 0}
