@@ -233,8 +233,8 @@ BUILDS = [
     ("front/agc_baseline_16", "jw_agc_baseline", "front_unit.f", {"N_LANES": 16}, ()),
     ("front/agc_baseline_48", "jw_agc_baseline", "front_unit.f", {"N_LANES": 48}, ()),
     ("front/level_est", "jw_level_est", "front_unit.f", {}, ()),
-    ("alpha/search_mlse", "jw_alpha_search", "front_unit.f", {"N_LANES": 16, "MLSE_EN": 1}, ()),
-    ("alpha/search_dfe", "jw_alpha_search", "front_unit.f", {"N_LANES": 16, "MLSE_EN": 0}, ()),
+    ("alpha/search_16", "jw_alpha_search", "front_unit.f", {"N_LANES": 16}, ()),
+    ("alpha/search_32", "jw_alpha_search", "front_unit.f", {"N_LANES": 32}, ()),
 ]
 
 
