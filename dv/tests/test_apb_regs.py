@@ -60,8 +60,9 @@ CONTROL_REGS = [
     ("LEVEL_CTRL", 0x314, "RW", {"LEVEL_SHIFT": 8, "ALPHA_SHIFT": 10, "ALPHA_MAX": 48}),
     ("LEVEL_LANES", 0x318, "RW", {}),
     ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
-    ("ALPHA_SEARCH", 0x320, "RW", {"ENABLE": 1, "DELTA": 2, "REVERSALS": 4}),
-    ("ALPHA_SEARCH_TIME", 0x324, "RW", {"BLOCK": 256, "SETTLE": 128}),
+    ("ALPHA_SEARCH", 0x320, "RW", {"ENABLE": 1, "LAG_BIAS": 0 if BUILD_MLSE_EN else 6, "REVERSALS": 4,
+                                   "START_WORDS": 1024}),
+    ("ALPHA_SEARCH_TIME", 0x324, "RW", {"BLOCK": 139, "SETTLE": 32}),
     ("ALPHA_SEARCH_STATUS", 0x328, "RO", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
     ("CDR_GAIN", 0x404, "RW", {"KP_SHIFT": 0, "KI_SHIFT": 8, "ACQ_KI_SHIFT": 7}),
@@ -138,9 +139,9 @@ FIELDS = {
                    "LEVEL_FREEZE": (16, 1), "ALPHA_FREEZE": (17, 1), "ALPHA_MAX": (24, 6)},
     "LEVEL_LANES": {"FIRST": (0, 8), "STRIDE": (8, 8)},
     "LEVEL_UPD_CNT": {"VALUE": (0, 32)},
-    "ALPHA_SEARCH": {"ENABLE": (0, 1), "DELTA": (4, 3), "REVERSALS": (8, 4)},
+    "ALPHA_SEARCH": {"ENABLE": (0, 1), "LAG_BIAS": (4, 4), "REVERSALS": (8, 4), "START_WORDS": (16, 16)},
     "ALPHA_SEARCH_TIME": {"BLOCK": (0, 16), "SETTLE": (16, 16)},
-    "ALPHA_SEARCH_STATUS": {"CENTRE": (0, 6), "STATE": (8, 2), "REVERSALS": (12, 4), "GROUPS": (16, 16)},
+    "ALPHA_SEARCH_STATUS": {"CENTRE": (0, 6), "STATE": (8, 2), "REVERSALS": (12, 4), "BLOCKS": (16, 16)},
     "CDR_CTRL": {"ENABLE": (0, 1), "ACQ_ENABLE": (1, 1), "HOLD_SAT": (2, 1)},
     "CDR_GAIN": {"KP_SHIFT": (0, 5), "KI_SHIFT": (8, 5), "ACQ_KI_SHIFT": (16, 5), "ACQ_KP_SHIFT": (21, 3),
                  "ACQ_KP_GAIN": (24, 3), "KP_GAIN": (28, 3)},
@@ -222,8 +223,9 @@ LEVEL_CFG_MAP = {
     ("LEVEL_CTRL", "DEC_SHIFT"): "dec_shift",
     ("LEVEL_CTRL", "ALPHA_MAX"): "alpha_max",
     ("ALPHA_SEARCH", "ENABLE"): "search_enable",
-    ("ALPHA_SEARCH", "DELTA"): "delta",
+    ("ALPHA_SEARCH", "LAG_BIAS"): "lag_bias",
     ("ALPHA_SEARCH", "REVERSALS"): "reversals",
+    ("ALPHA_SEARCH", "START_WORDS"): "start_words",
     ("ALPHA_SEARCH_TIME", "BLOCK"): "block_words",
     ("ALPHA_SEARCH_TIME", "SETTLE"): "settle_words",
 }
@@ -1560,17 +1562,17 @@ async def test_alpha_search_registers(dut):
         await RisingEdge(dut.clk)
     dut._log.info("%d level configuration fields checked over 4 rounds", len(LEVEL_CFG_MAP))
 
-    # the status struct packs centre, state, reversals and groups from the least significant end
+    # the status struct packs centre, state, reversals and blocks from the least significant end
     for _ in range(8):
         fields = {"centre": tb.rng.getrandbits(6), "state": tb.rng.randrange(3),
-                  "reversals": tb.rng.getrandbits(4), "groups": tb.rng.getrandbits(16)}
+                  "reversals": tb.rng.getrandbits(4), "blocks": tb.rng.getrandbits(16)}
         word = 0
         for name, value in fields.items():
             word = SEARCH_STATUS.put(word, name, value)
         tb.set_status(alpha_search=word)
         expected = pack_fields("ALPHA_SEARCH_STATUS", {"CENTRE": fields["centre"], "STATE": fields["state"],
                                                        "REVERSALS": fields["reversals"],
-                                                       "GROUPS": fields["groups"]})
+                                                       "BLOCKS": fields["blocks"]})
         assert await tb.read_value(HDR.reg("ALPHA_SEARCH_STATUS")) == expected, f"status {fields}"
     tb.set_status(alpha_search=0)
     dut._log.info("ALPHA_SEARCH_STATUS reads checked")
@@ -1794,3 +1796,10 @@ def test_apb_regs_small_build_sim():
 def test_reset_sync_sim():
     simrun.run("regs/sync", "jw_reset_sync", simrun.read_filelist("regs_unit.f"),
                "test_apb_regs", testcase="test_reset_sync")
+
+
+def test_apb_regs_search_dfe_sim():
+    simrun.run("regs/dfe", "jw_apb_regs", simrun.read_filelist("regs_unit.f"), "test_apb_regs",
+               parameters={"N_LANES": 32, "MLSE_EN": 0, "MON_EN": 0},
+               testcase="test_alpha_search_registers",
+               extra_env={"JW_TEST_LANES": "32", "JW_TEST_MLSE_EN": "0"})

@@ -1,6 +1,7 @@
 """Top-level register tests"""
 
 import os
+import re
 
 import numpy as np
 import pytest
@@ -8,7 +9,7 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import LANE_ARRAYS, OUT_LAT, RxEnv, parse_header
+from rxenv import LANE_ARRAYS, OUT_LAT, ROOT, RxEnv, parse_header
 
 N_LANES = 16
 MLSE_EN = int(os.environ.get("JW_REGS_MLSE", "0"))
@@ -30,8 +31,36 @@ def random_traffic(env):
     env.data_source = source
 
 
+ALPHA_SEARCH = 0x320
+
+
+def search_reset(mlse_en):
+    """The reset of ALPHA_SEARCH on a build, read field by field from its row of the interface document.
+
+    The row gives lag_bias a reset for each build, which the row parser of the environment does not read.
+    """
+    text = " ".join((ROOT / "doc" / "interface.rst").read_text().split())
+    row = re.search(r"``ALPHA_SEARCH`` - RW - (.*?) \* - ", text).group(1)
+    starts = list(re.finditer(r"(?:^|, )(\d+)(?::(\d+))? (search_enable|lag_bias|reversals|start_words)\b", row))
+    value = 0
+    for index, field in enumerate(starts):
+        end = starts[index + 1].start() if index + 1 < len(starts) else len(row)
+        body = row[field.end():end]
+        low = int(field.group(2) or field.group(1))
+        pair = re.search(r"\((\d+) with ``MLSE_EN`` = (\d), (\d+) with ``MLSE_EN`` = (\d)\)", body)
+        if pair:
+            resets = {int(pair.group(2)): int(pair.group(1)), int(pair.group(4)): int(pair.group(3))}
+            reset = resets[int(mlse_en)]
+        else:
+            reset = int(re.findall(r"\((\d+)\)", body)[-1])
+        value |= reset << low
+    return value
+
+
 async def setup(dut, seed=1, traffic=True):
     env = RxEnv(dut, N_LANES, MLSE_EN, seed=seed)
+
+    env.regs[ALPHA_SEARCH].reset = search_reset(MLSE_EN)
     if traffic:
         random_traffic(env)
     else:
