@@ -163,7 +163,7 @@ async def read_search(env):
     access = await env.read(ALPHA_SEARCH_STATUS)
     word = access.rdata
     return {"cycle": access.done, "centre": word & 0x3F, "state": (word >> 8) & 0x3,
-            "reversals": (word >> 12) & 0xF, "groups": word >> 16}
+            "reversals": (word >> 12) & 0xF, "blocks": word >> 16}
 
 
 async def wait_hold(env, label, limit):
@@ -185,9 +185,9 @@ async def wait_hold(env, label, limit):
         if not path or path[-1][1:] != (alpha, search["state"]):
             path.append((env.cycle, alpha, search["state"]))
         if search["state"] == SEARCH_HELD:
-            env.log.info("%s: search held at cycle %d with centre %d/64 after %d groups and %d reversals; "
+            env.log.info("%s: search held at cycle %d with centre %d/64 after %d blocks and %d reversals; "
                          "capture at cycle %d, %d UI before the hold", label, search["cycle"], search["centre"],
-                         search["groups"], search["reversals"], capture,
+                         search["blocks"], search["reversals"], capture,
                          (search["cycle"] - capture) * N_LANES if capture is not None else -1)
             env.log.info("%s: active alpha and search state on the way: %s", label,
                          " ".join(f"{cycle}:{value}/{state}" for cycle, value, state in path))
@@ -327,11 +327,11 @@ async def ber_after_cold_start(dut, label, seed, channel_args):
     ber = counted["errors"] / max(counted["bits"], 1)
     ratio = ber / reference["ber"] if reference["ber"] else np.inf
     after = await read_search(env)
-    env.log.info("%s: adapted alpha %d/64 (search centre %d, %d groups), levels %s; capture to hold %d UI; "
+    env.log.info("%s: adapted alpha %d/64 (search centre %d, %d blocks), levels %s; capture to hold %d UI; "
                  "RTL BER %.3g (%d errors in %d bits from the hold), ratio %.2f, %d slips in the output (%d in the "
-                 "sampling point)", label, snap["bank"].alpha, search["centre"], search["groups"], snap["bank"].level,
+                 "sampling point)", label, snap["bank"].alpha, search["centre"], search["blocks"], snap["bank"].level,
                  (start - capture) * N_LANES, ber, counted["errors"], counted["bits"], ratio, counted["slips"], slips)
-    assert after["state"] == SEARCH_HELD and after["groups"] == search["groups"], \
+    assert after["state"] == SEARCH_HELD and after["blocks"] == search["blocks"], \
         f"the search left its hold while the errors were counted: {after}"
     return env, snap, counted, ber, reference
 
@@ -609,8 +609,8 @@ async def steady_tables(dut):
     held = await read_search(env)
     updates = (await env.read(LEVEL_UPD_CNT)).rdata - start
     alphas = sorted({bank.alpha for bank in banks})
-    env.log.info("steady eye: search held at %d/64 in cycle %d after %d groups, %d table updates in the 5,000 "
-                 "cycles after the hold, active alpha %s", search["centre"], search["cycle"], search["groups"],
+    env.log.info("steady eye: search held at %d/64 in cycle %d after %d blocks, %d table updates in the 5,000 "
+                 "cycles after the hold, active alpha %s", search["centre"], search["cycle"], search["blocks"],
                  updates, alphas)
     assert held["state"] == SEARCH_HELD, f"the search left its hold: {held}"
     assert alphas == [min(search["centre"], 48)], f"alpha moved after the hold: {alphas}"
@@ -656,8 +656,8 @@ async def converging_eye(dut):
     for alpha in sorted(set(range(0, alpha_max + 1, 4)) | {held_alpha}):
         curve[alpha] = floatrx.run(at_snr, 400_000, alpha / 64, bool(MLSE_EN), phase_ui=reference["phase"]).ber
     best = min(curve.values())
-    env.log.info("converging eye: held alpha %d/64 after %d groups, largest %d/64 (alpha_max %d); float BER at "
-                 "%.2f dB %s, held %.3g against best %.3g (ratio %.2f)", held_alpha, search["groups"], largest,
+    env.log.info("converging eye: held alpha %d/64 after %d blocks, largest %d/64 (alpha_max %d); float BER at "
+                 "%.2f dB %s, held %.3g against best %.3g (ratio %.2f)", held_alpha, search["blocks"], largest,
                  alpha_max, reference["snr"], " ".join(f"{a}:{b:.3g}" for a, b in curve.items()),
                  curve[held_alpha], best, curve[held_alpha] / best)
     assert largest < alpha_max, f"alpha reached alpha_max ({largest}/64)"
@@ -955,20 +955,19 @@ def search_path(found):
 async def alpha_max_stop_exact(dut):
     """A figure that would carry alpha past alpha_max stops the search there, bit-exact against the model.
 
-    The taps are designed for alpha 20/64 and do not adapt, so the figure falls toward 20 all the way
-    from alpha_max = 6. A slow sign-sign rule leaves alpha low at lock, so the search walks the way up.
+    The eye converges from cold before the search starts, with alpha near 0 and c[5] taking the first
+    postcursor, so the lag-1 figure pushes alpha up toward its optimum, about 24/64, from far below the
+    bound of 6.
     """
     seed = 44
     alpha_max = 6
-    reversals = 3
-    env = await cold_start(dut, seed, model=True, phase0_ui=0.3, ppm=0.0, snr_db=26.0,
-                           ctrl=adapt_ctrl(ffe=False), level_settings=level_ctrl_with(alpha_max, alpha_shift=15))
-    taps = floatrx.quantize_taps(floatrx.design_taps(channel_config(seed, snr_db=26.0), alpha=20 / 64, count=40000))
-    await env.program_taps(taps)
-    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
-    await env.write(ALPHA_SEARCH, 1 | (2 << 4) | (reversals << 8))
-    await env.write(ALPHA_SEARCH_TIME, 48 | (16 << 16))
-    found = await watch_search(env, env.cycle + 16000, alpha_limit=alpha_max, after_hold=1000)
+    env = await cold_start(dut, seed, model=True, phase0_ui=0.0, ppm=0.0, ctrl=adapt_ctrl(step=6, dec=1),
+                           level_settings=level_ctrl_with(alpha_max, alpha_shift=8))
+    search = (await env.read(ALPHA_SEARCH)).rdata
+    reversals = search >> 8 & 0xF
+    await env.write(ALPHA_SEARCH, (search & 0xFFFF) | (8000 << 16))
+    await env.write(ALPHA_SEARCH_TIME, 512 | (32 << 16))
+    found = await watch_search(env, env.cycle + 24000, alpha_limit=alpha_max, after_hold=1000)
     cycle, alpha, search = found[-1]
     running = [(c, a) for c, a, st in found if st["state"] == SEARCH_RUN]
     env.log.info("alpha_max %d: search path %s; status at the end %s", alpha_max, search_path(found), search)
@@ -1015,9 +1014,9 @@ async def search_exact(dut):
     await env.write(CDR_CTRL, 3)
     await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=1))
 
-    # lock and the first groups
+    # lock and the first blocks
     found = await watch_search(env, env.cycle + 6000)
-    running = [entry for entry in found if entry[2]["state"] == SEARCH_RUN and entry[2]["groups"] >= 1]
+    running = [entry for entry in found if entry[2]["state"] == SEARCH_RUN and entry[2]["blocks"] >= 1]
     env.log.info("search exact, first run: %s", search_path(found))
     assert running, "the search did not compare a group after lock"
 
