@@ -121,12 +121,9 @@ class FfeAdapt:
         word = pipe[ACC_CYCLE]
         record = self.records.pop(id(word), None)
         if record is not None:
-            self._accumulate(word, record, acfg, stage_taps)
-
-        # c[5] follows a step of the alpha search, unless a tap mark reloads it or it is frozen
-        if search_step and not word.tap_mark and not (acfg["freeze"] >> POST_TAP) & 1:
-            move = search_step * acfg["anchor"] << ALPHA_STEP_SHIFT
-            self.acc[POST_TAP] = sat(self.acc[POST_TAP] + move, ACC_W)
+            self._accumulate(word, record, acfg, stage_taps, search_step)
+        else:
+            self._follow_step(word, acfg, search_step)
 
         # step shift (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
@@ -180,7 +177,13 @@ class FfeAdapt:
                 self.count = 0
                 self.periods += 1
 
-    def _accumulate(self, word, record, acfg, stage_taps):
+    def _follow_step(self, word, acfg, search_step):
+        """c[5] follows a step of the alpha search, unless a tap mark reloads it or it is frozen."""
+        if search_step and not word.tap_mark and not (acfg["freeze"] >> POST_TAP) & 1:
+            move = search_step * acfg["anchor"] << ALPHA_STEP_SHIFT
+            self.acc[POST_TAP] = sat(self.acc[POST_TAP] + move, ACC_W)
+
+    def _accumulate(self, word, record, acfg, stage_taps, search_step=0):
         acfg = dict(acfg, step=record.get("step", acfg["step"]))
         for k in range(N_TAPS):
             base = int(stage_taps[k]) << ACC_FRAC if word.tap_mark else self.acc[k]
@@ -188,6 +191,7 @@ class FfeAdapt:
                 self.acc[k] = tap_step(base, record["total"][k], k, acfg)
             else:
                 self.acc[k] = base
+        self._follow_step(word, acfg, search_step)
         if word.tap_mark:
             self.epoch ^= 1
         if record.get("done"):

@@ -45,6 +45,7 @@ TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
 LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
 ALPHA_SEARCH, ALPHA_SEARCH_TIME, ALPHA_SEARCH_STATUS = 0x320, 0x324, 0x328
+LOCK_E_MAX = 0x42C
 SEARCH_PRE, SEARCH_RUN, SEARCH_HELD = 0, 1, 2
 ALPHA_MAX_FIELD = 24
 
@@ -956,8 +957,8 @@ async def alpha_max_stop_exact(dut):
     """A figure that would carry alpha past alpha_max stops the search there, bit-exact against the model.
 
     The eye converges from cold before the search starts, with alpha near 0 and c[5] taking the first
-    postcursor, so the lag-1 figure pushes alpha up toward its optimum, about 24/64, from far below the
-    bound of 6.
+    postcursor, so the lag-1 figure pushes alpha up from far below the bound of 6. The bias is 0 on both
+    builds, because the eye of this reduced case is too noisy for the DFE reset bias to push.
     """
     seed = 44
     alpha_max = 6
@@ -965,7 +966,7 @@ async def alpha_max_stop_exact(dut):
                            level_settings=level_ctrl_with(alpha_max, alpha_shift=8))
     search = (await env.read(ALPHA_SEARCH)).rdata
     reversals = search >> 8 & 0xF
-    await env.write(ALPHA_SEARCH, (search & 0xFFFF) | (8000 << 16))
+    await env.write(ALPHA_SEARCH, (search & 0xFF0F) | (8000 << 16))
     await env.write(ALPHA_SEARCH_TIME, 512 | (32 << 16))
     found = await watch_search(env, env.cycle + 24000, alpha_limit=alpha_max, after_hold=1000)
     cycle, alpha, search = found[-1]
@@ -991,34 +992,46 @@ ACQ_16 = dict(tr_min=4, lock_window=5, lock_count=2, loss_count=2, form_count=1,
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
 async def search_exact(dut):
-    """The search from lock through a threshold swap and a bank restore in RUN, bit-exact against the model.
+    """The search from lock through tap and threshold swaps and a bank restore in RUN, bit-exact against the model.
 
-    The swap restarts the search from the swapped alpha. Closed lock thresholds then drop lock, the relock
-    timeout restores the banks, and the search starts again from the restored alpha after the next lock.
+    A tap swap restarts the start count, a threshold swap restarts the search from the swapped alpha, and
+    closed lock thresholds then drop lock until the relock timeout restores the banks, after which the
+    search starts again from the restored alpha at the next lock.
     """
     seed = 45
     channel = Channel(channel_config(seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=ACQ_AMPLITUDE, phase0_ui=0.55,
                                      ppm=30.0))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=True, seed=seed, log_every=2000)
-    pulses = {"restore": 0, "first capture": 0}
+    pulses = {"restore": 0, "first capture": 0, "steps": 0}
 
     def count_pulses(write):
-        pulses["restore"] += int(env.model.cdr.restore)
-        pulses["first capture"] += int(env.model.cdr.first_capture)
+        model = env.model
+        pulses["restore"] += int(model.cdr.restore)
+        pulses["first capture"] += int(model.cdr.first_capture)
+        pulses["steps"] += int(model.level_adapt.search.step != 0)
     env.after_step = count_pulses
     await env.start()
     await env.program(config_writes(ACQ_16))
     await env.write(LEVEL_CTRL, LEVEL_FAST)
-    await env.write(ALPHA_SEARCH_TIME, 24 | (8 << 16))
+    search = (await env.read(ALPHA_SEARCH)).rdata
+    await env.write(ALPHA_SEARCH, (search & 0xFFFF) | (300 << 16))
+    await env.write(ALPHA_SEARCH_TIME, 64 | (16 << 16))
     await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3)
     await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=1))
 
     # lock and the first blocks
-    found = await watch_search(env, env.cycle + 6000)
-    running = [entry for entry in found if entry[2]["state"] == SEARCH_RUN and entry[2]["blocks"] >= 1]
+    found = await watch_search(env, env.cycle + 8000)
     env.log.info("search exact, first run: %s", search_path(found))
-    assert running, "the search did not compare a group after lock"
+    assert any(entry[2]["state"] == SEARCH_RUN and entry[2]["blocks"] >= 2 for entry in found), \
+        "the search did not compare two blocks after lock"
+
+    # a tap swap of the active taps restarts the start count and keeps the centre
+    taps = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata, 32) for k in range(24)]
+    await env.program_taps(taps)
+    found = await watch_search(env, env.cycle + 1500)
+    env.log.info("search exact, after the tap swap: %s", search_path(found))
+    assert all(entry[2]["state"] != SEARCH_PRE for entry in found), "a tap swap restarted the search"
 
     # a threshold swap to another alpha and the present levels restarts the search from that alpha
     swapped = 9
@@ -1035,19 +1048,21 @@ async def search_exact(dut):
     assert restarted and after and after[0][2]["centre"] == swapped, "the swap did not restart the search from it"
 
     # closed lock thresholds drop lock, and the relock timeout restores the committed banks
-    await env.write(0x42C, 0)
+    await env.write(LOCK_E_MAX, 0)
     found = await watch_search(env, env.cycle + 2500)
     env.log.info("search exact, closed thresholds: %s", search_path(found))
-    await env.write(0x42C, ACQ_16["lock_e_max"])
-    found += await watch_search(env, env.cycle + 6000)
+    await env.write(LOCK_E_MAX, ACQ_16["lock_e_max"])
+    found += await watch_search(env, env.cycle + 8000)
     env.log.info("search exact, open thresholds: %s", search_path(found))
     model = env.model
-    env.log.info("model: %d level updates, %d tap updates, %d restore requests, %d first captures",
-                 model.level_adapt.issued, model.ffe_adapt.sent, pulses["restore"], pulses["first capture"])
+    env.log.info("model: %d level updates, %d tap updates, %d restore requests, %d first captures, %d search steps",
+                 model.level_adapt.issued, model.ffe_adapt.sent, pulses["restore"], pulses["first capture"],
+                 pulses["steps"])
     env.assert_clean()
     states = [entry[2]["state"] for entry in found]
     assert pulses["restore"] >= 1 and pulses["first capture"] >= 2, "no restore and recapture in the run"
     assert SEARCH_PRE in states and states[-1] != SEARCH_PRE, "no restart and new run after the restore"
+    assert pulses["steps"] >= 2, "the search made fewer than two steps"
 
 
 FULL_CASES = ["adaptation_target", "cold_start_lock", "error_rate_adapting", "error_rate_long_reach",
