@@ -635,11 +635,14 @@ async def alpha_trace(env, stop_cycle, every=64):
 async def converging_eye(dut):
     """The search starts at lock on an eye that still converges, and alpha does not run away (H4).
 
-    The held alpha must give a floating-point BER within 1.5 times the best of the float receiver's curve at
-    the detector phase, and alpha never reaches alpha_max on the way.
+    start_words is 0, so the first block measures the eye as it is at lock. The held alpha must give a
+    floating-point BER within 1.5 times the best of the float receiver's curve at the detector phase, and
+    alpha never reaches alpha_max on the way.
     """
     seed = 43
     env = await cold_start(dut, seed, phase0_ui=0.63, ppm=60.0)
+    search = (await env.read(ALPHA_SEARCH)).rdata
+    await env.write(ALPHA_SEARCH, search & 0xFFFF)
     lock, _ = await wait_lock(env, "converging eye")
     alpha_max = ((await env.read(LEVEL_CTRL)).rdata >> ALPHA_MAX_FIELD) & 0x3F
     found = await alpha_trace(env, lock + HOLD_UI // N_LANES)
