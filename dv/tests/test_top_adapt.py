@@ -594,11 +594,14 @@ async def steady_tables(dut):
     ranges = [(int(levels[:, a].min()), int(levels[:, a].max())) for a in range(4)]
     env.log.info("%d lanes, MLSE_EN %d: %d table updates in cycles 3,000 to 8,000; level ranges %s, alpha %d..%d",
                  N_LANES, MLSE_EN, updates, ranges, min(alphas), max(alphas))
+    env.assert_clean()
     assert updates == 0, f"{updates} table updates on a steady eye"
 
     # close the tracking loop on the same eye, so that the search runs from lock and holds
     await env.program(config_writes({} if N_LANES == 144 else CDR_16))
     await env.write(CDR_CTRL, 1)
+    env.cdr_start = env.cycle
+    alpha_max = ((await env.read(LEVEL_CTRL)).rdata >> ALPHA_MAX_FIELD) & 0x3F
     lock, _ = await wait_lock(env, "steady eye")
     search, _, path = await wait_hold(env, "steady eye", lock + HOLD_UI // N_LANES)
     start = (await env.read(LEVEL_UPD_CNT)).rdata
@@ -613,8 +616,9 @@ async def steady_tables(dut):
     env.log.info("steady eye: search held at %d/64 in cycle %d after %d blocks, %d table updates in the 5,000 "
                  "cycles after the hold, active alpha %s", search["centre"], search["cycle"], search["blocks"],
                  updates, alphas)
+    env.assert_clean()
     assert held["state"] == SEARCH_HELD, f"the search left its hold: {held}"
-    assert alphas == [min(search["centre"], 48)], f"alpha moved after the hold: {alphas}"
+    assert alphas == [min(search["centre"], alpha_max)], f"alpha moved after the hold: {alphas}"
     assert updates == 0, f"{updates} table updates after the hold on a steady eye"
 
 
