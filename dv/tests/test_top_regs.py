@@ -31,17 +31,20 @@ def random_traffic(env):
     env.data_source = source
 
 
-ALPHA_SEARCH = 0x320
+# Alpha search rows whose field text the row parser of the environment does not read: offset, name, fields
+SEARCH_ROWS = ((0x320, "ALPHA_SEARCH", ("search_enable", "lag_bias", "reversals", "start_words")),
+               (0x324, "ALPHA_SEARCH_TIME", ("block_words", "settle_words")))
 
 
-def search_reset(mlse_en):
-    """The reset of ALPHA_SEARCH on a build, read field by field from its row of the interface document.
+def row_reset(name, fields, mlse_en):
+    """The reset of a register on a build, read field by field from its row of the interface document.
 
-    The row gives lag_bias a reset for each build, which the row parser of the environment does not read.
+    A field reset given per build, as lag_bias has, is taken for the build asked for.
     """
     text = " ".join((ROOT / "doc" / "interface.rst").read_text().split())
-    row = re.search(r"``ALPHA_SEARCH`` - RW - (.*?) \* - ", text).group(1)
-    starts = list(re.finditer(r"(?:^|, )(\d+)(?::(\d+))? (search_enable|lag_bias|reversals|start_words)\b", row))
+    row = re.search(rf"``{name}`` - RW - (.*?) \* - ", text).group(1)
+    starts = list(re.finditer(rf"(?:^|, )(\d+)(?::(\d+))? ({'|'.join(fields)})\b", row))
+    assert [found.group(3) for found in starts] == list(fields), f"fields of {name} not found in its row"
     value = 0
     for index, field in enumerate(starts):
         end = starts[index + 1].start() if index + 1 < len(starts) else len(row)
@@ -60,7 +63,8 @@ def search_reset(mlse_en):
 async def setup(dut, seed=1, traffic=True):
     env = RxEnv(dut, N_LANES, MLSE_EN, seed=seed)
 
-    env.regs[ALPHA_SEARCH].reset = search_reset(MLSE_EN)
+    for offset, name, fields in SEARCH_ROWS:
+        env.regs[offset].reset = row_reset(name, fields, MLSE_EN)
     if traffic:
         random_traffic(env)
     else:
