@@ -203,8 +203,8 @@ class AlphaSearch:
         # compare in flight, no word counts
         if self.compare_stage:
             if self.compare_stage == 1:
-                low, high = self.compare_inputs
-                self.compare_inputs = (64 * low, cfg["lag_bias"] * high)
+                lag, power = self.compare_inputs
+                self.compare_inputs = (64 * lag, cfg["lag_bias"] * power)
             elif self.compare_stage == 2:
                 total = sum(self.compare_inputs)
                 self.compare_inputs = (total > 0, total < 0)
