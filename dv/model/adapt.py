@@ -12,6 +12,9 @@ ACC_W = 25
 ACC_FRAC = 16
 POST_TAP = MAIN_TAP + 1
 
+# One step of alpha by 1/64 moves c[5] by the anchor over 64
+ALPHA_STEP_SHIFT = ACC_FRAC - 6
+
 # Cycles after t_m in which each step reads its fields or updates its state
 LANES_CYCLE = STAGE_DFE - 1
 COUNT_CYCLE = STAGE_DFE
@@ -21,8 +24,8 @@ ACC_CYCLE = STAGE_DFE + 4
 LAST_STAGE = ACC_CYCLE
 
 
-def adapt_cfg(values):
-    """Decode the adaptation registers from the register file values."""
+def adapt_cfg(values, search_pre=True):
+    """Decode the adaptation registers; search_pre tells that the alpha search is in PRE, where c[5] holds."""
     ctrl = values[r.ADAPT_CTRL]
     anchor = values[r.ADAPT_ANCHOR]
     lanes = values[r.ADAPT_LANES]
@@ -32,7 +35,7 @@ def adapt_cfg(values):
         "decimation": (ctrl >> 12) & 0xF,
         "leak": (ctrl >> 16) & 0xFF,
         "freeze": values[r.ADAPT_FREEZE] & 0xFFFFFF,
-        "alpha_on": bool((ctrl >> 2) & 1 and not (values[r.LEVEL_CTRL] >> 17) & 1),
+        "alpha_on": bool((ctrl >> 2) & 1 and not (values[r.LEVEL_CTRL] >> 17) & 1 and search_pre),
         "first": lanes & 0xFF,
         "stride": (lanes >> 8) & 0xFF,
         "anchor": wrap_signed(anchor & 0x1FF, 9),
@@ -104,13 +107,13 @@ class FfeAdapt:
     def taps(self):
         return np.array([a >> ACC_FRAC for a in self.acc], dtype=np.int64)
 
-    def cycle(self, pipe, values, cdr_enable, captured, stage_taps):
+    def cycle(self, pipe, values, cdr_enable, captured, stage_taps, search_pre=True, search_step=0):
         """Advance one cycle; returns the update presented during it (or None).
 
         Call it before any unit of the cycle changes state, so that captured, the staging
-        bank and the register values are those of the cycle.
+        bank, the search state, the search step pulse and the register values are those of the cycle.
         """
-        acfg = adapt_cfg(values)
+        acfg = adapt_cfg(values, search_pre)
         presented = self.update
         self.update = None
 
@@ -118,7 +121,9 @@ class FfeAdapt:
         word = pipe[ACC_CYCLE]
         record = self.records.pop(id(word), None)
         if record is not None:
-            self._accumulate(word, record, acfg, stage_taps)
+            self._accumulate(word, record, acfg, stage_taps, search_step)
+        else:
+            self._follow_step(word, acfg, search_step)
 
         # step shift (t_m + 13)
         record = self.records.get(id(pipe[STEP_CYCLE]))
@@ -172,7 +177,13 @@ class FfeAdapt:
                 self.count = 0
                 self.periods += 1
 
-    def _accumulate(self, word, record, acfg, stage_taps):
+    def _follow_step(self, word, acfg, search_step):
+        """c[5] follows a step of the alpha search, unless a tap mark reloads it or it is frozen."""
+        if search_step and not word.tap_mark and not (acfg["freeze"] >> POST_TAP) & 1:
+            move = search_step * acfg["anchor"] << ALPHA_STEP_SHIFT
+            self.acc[POST_TAP] = sat(self.acc[POST_TAP] + move, ACC_W)
+
+    def _accumulate(self, word, record, acfg, stage_taps, search_step=0):
         acfg = dict(acfg, step=record.get("step", acfg["step"]))
         for k in range(N_TAPS):
             base = int(stage_taps[k]) << ACC_FRAC if word.tap_mark else self.acc[k]
@@ -180,6 +191,7 @@ class FfeAdapt:
                 self.acc[k] = tap_step(base, record["total"][k], k, acfg)
             else:
                 self.acc[k] = base
+        self._follow_step(word, acfg, search_step)
         if word.tap_mark:
             self.epoch ^= 1
         if record.get("done"):

@@ -50,6 +50,9 @@ LEVEL_MEAN = 0x310
 LEVEL_CTRL = 0x314
 LEVEL_LANES = 0x318
 LEVEL_UPD_CNT = 0x31C
+ALPHA_SEARCH = 0x320
+ALPHA_SEARCH_TIME = 0x324
+ALPHA_SEARCH_STATUS = 0x328
 
 # CDR
 CDR_CTRL = 0x400
@@ -132,6 +135,8 @@ RW_REGS = {
     LEVEL_MEAN: (0xFF, 0),
     LEVEL_CTRL: (0x3F0307FF, 0x300000A8),
     LEVEL_LANES: (0xFFFF, 0),
+    ALPHA_SEARCH: (0xFFFF0FF1, 1 | (4 << 8) | (1024 << 16)),
+    ALPHA_SEARCH_TIME: (0xFFFFFFFF, 139 | (32 << 16)),
     CDR_CTRL: (0x7, 0x0),
     CDR_GAIN: (0x77FF1F1F, 0x00070800),
     CDR_TR_MIN: (0xFF, 16),
@@ -168,7 +173,7 @@ MON_RO_REGS |= {MON_SLICER_CNT + 4 * j for j in range(3)}
 MON_COUNTERS = (MON_LIMIT_CNT, MON_DET_CNT)
 
 COUNTERS = (ADC_SAT_CNT, FFE_SAT_CNT, ERR_SAT_CNT, PRBS_ERR_CNT, PRBS_LOS_CNT, LEVEL_UPD_CNT)
-RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE, CDR_FD_STATUS}
+RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE, CDR_FD_STATUS, ALPHA_SEARCH_STATUS}
 RO_REGS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
 RO_REGS |= {THR_ACTIVE + offset for offset in range(0, 0x28, 4)}
 
@@ -194,15 +199,22 @@ def lane_address(addr, n_lanes):
     return None
 
 
+# The lag bias of the alpha search resets to 0 with the MLSE built and to 6 without it
+LAG_BIAS_RESET = {True: 0, False: 6}
+LAG_BIAS_LOW = 4
+
+
 class RegisterFile:
     """Software-visible storage of the register block (reset by presetn)."""
 
-    def __init__(self, mon_en=False):
+    def __init__(self, mon_en=False, mlse_en=True):
         self.mon_en = bool(mon_en)
+        self.mlse_en = bool(mlse_en)
         self.reset()
 
     def reset(self):
         self.values = {addr: reset for addr, (_, reset) in RW_REGS.items()}
+        self.values[ALPHA_SEARCH] |= LAG_BIAS_RESET[self.mlse_en] << LAG_BIAS_LOW
         if self.mon_en:
             self.values.update({addr: reset for addr, (_, reset) in MON_RW_REGS.items()})
         self.irq_status = 0

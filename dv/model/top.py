@@ -140,7 +140,7 @@ class TopModel:
         self.sync_dp = [0, 0]
         self.sync_apb = [0, 0]
         self.sync_por = [0, 0]
-        self.regs = r.RegisterFile(mon_en=self.mon_en)
+        self.regs = r.RegisterFile(mon_en=self.mon_en, mlse_en=self.mlse_en)
         self.cdr = CdrLoop()
         self.reset_datapath()
         self.gain_history = deque(maxlen=3)
@@ -274,6 +274,8 @@ class TopModel:
             return self.cdr.freq & 0xFFFFFFFF
         if addr == r.CDR_PHASE:
             return self.cdr.phase
+        if addr == r.ALPHA_SEARCH_STATUS:
+            return self.level_adapt.search.status()
         if addr == r.CDR_FD_STATUS:
             return self.fd_status_word()
         if r.TAP_ACTIVE <= addr < r.TAP_ACTIVE + 4 * N_TAPS:
@@ -440,8 +442,9 @@ class TopModel:
         offset_now, gain_now = self.offset, self.gain
 
         # FFE adaptation, with the state and fields of this cycle
-        tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"],
-                                          self.cdr.captured, self.stage_taps)
+        search = self.level_adapt.search
+        tap_update = self.ffe_adapt.cycle(pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured,
+                                          self.stage_taps, search.state == level.SEARCH_PRE, search.step)
 
         # level adaptation: TB, the staged tables of this cycle and an update
         swap_access = self.thr_swap_access and not self.in_reset()[1]
@@ -449,9 +452,10 @@ class TopModel:
             ready = self.level_adapt.would_issue(self.regs.values, self.stage_thr, False, False,
                                                  self.restore_pending[1])
             self.level_trace.append((self.cycle, ready, self.in_flight[1] > 0, swap_access))
+        restart = self.cdr.restore or self.cdr.first_capture
         issued, upd_mark_now, table_bank, staged_tables = self.level_adapt.cycle(
             pipe, self.regs.values, cfg["cdr_enable"], self.cdr.captured, self.stage_thr,
-            self.in_flight[1] > 0, swap_access, self.restore_pending[1])
+            self.in_flight[1] > 0, swap_access, self.restore_pending[1], self.cdr.lock, restart)
         if issued:
             self.counters[r.LEVEL_UPD_CNT] = count_add(self.counters[r.LEVEL_UPD_CNT], 1)
 

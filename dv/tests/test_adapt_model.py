@@ -130,25 +130,38 @@ def test_adaptation_model_converges_and_update_timing():
         assert changes in ([], [u + 4]), f"THR_ACTIVE changed in cycles {changes} after the update of cycle {u}"
 
 
-def test_levels_adapt_before_capture():
-    """While the CDR is enabled and not captured, the levels adapt and alpha and the taps wait."""
+def hold_run(cdr_enable, cycles=3000):
+    """Run the model with every loop adapting and a CDR that never reports capture; returns the model."""
     channel = Channel(ChannelConfig(n_lanes=16, shape=SHAPE, amplitude=5.5, snr_db=26.0))
     model = TopModel(n_lanes=16, mlse_en=False)
 
     # no lock window ever counts, so the CDR never reports capture
-    writes = {20: (r.CDR_GAIN, 11 << 8, 0xF), 22: (r.LOCK_MIN_WORDS, 0xFFFF, 0xF), 24: (r.CDR_CTRL, 1, 0xF),
-              30: (r.ADAPT_CTRL, 7 | (10 << 8) | (2 << 12), 0xF)}
+    writes = {20: (r.CDR_GAIN, 11 << 8, 0xF), 22: (r.LOCK_MIN_WORDS, 0xFFFF, 0xF),
+              24: (r.CDR_CTRL, int(cdr_enable), 0xF), 30: (r.ADAPT_CTRL, 7 | (10 << 8) | (2 << 12), 0xF)}
     outputs = {"pi_code": 0}
-    for cycle in range(3000):
+    for cycle in range(cycles):
         reset = 0 if cycle < 4 else 1
         outputs = model.step(reset, reset, int(cycle >= 12), channel.word(outputs["pi_code"], 32), writes.get(cycle))
-    bank = model.thr_active
-    print(f"before capture: levels {bank.level}, alpha {bank.alpha}, {model.level_adapt.issued} level updates, "
-          f"{model.ffe_adapt.sent} tap updates, captured {int(model.cdr.captured)}")
-    assert not model.cdr.captured
-    assert model.level_adapt.issued > 0 and bank.level != (-48, -16, 16, 48)
-    assert bank.alpha == 0
-    assert model.ffe_adapt.sent == 0 and model.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
+    return model
+
+
+def test_loops_hold_before_capture():
+    """While the CDR is enabled and not captured, the levels, alpha and the taps hold; with it off they adapt."""
+    held = hold_run(True)
+    bank = held.thr_active
+    accumulators = [a >> 18 for a in held.level_adapt.acc_level] + [held.level_adapt.acc_alpha >> 18]
+    print(f"CDR enabled, no capture: levels {bank.level}, alpha {bank.alpha}, accumulators {accumulators}, "
+          f"{held.level_adapt.issued} level updates, {held.ffe_adapt.sent} tap updates")
+    assert not held.cdr.captured
+    assert held.level_adapt.issued == 0 and bank.level == (-48, -16, 16, 48) and bank.alpha == 0
+    assert accumulators == [-48, -16, 16, 48, 0], "an accumulator moved during the hold"
+    assert held.ffe_adapt.sent == 0 and held.taps.tolist() == [128 if k == 4 else 0 for k in range(24)]
+
+    # the same start with the CDR off adapts, so the hold is what kept the loops still
+    free = hold_run(False)
+    print(f"CDR off: levels {free.thr_active.level}, {free.level_adapt.issued} level updates, "
+          f"{free.ffe_adapt.sent} tap updates")
+    assert free.level_adapt.issued > 0 and free.ffe_adapt.sent > 0
 
 
 # --- rules of the adaptation loops
@@ -354,3 +367,224 @@ def test_steady_eye_issues_no_update(mlse):
     print(f"144 lanes, MLSE_EN {mlse}: {updates} table updates in cycles 3,000 to 8,000; level ranges {ranges}, "
           f"alpha {alphas.min()}..{alphas.max()}")
     assert updates == 0, f"{updates} table updates on a steady eye"
+
+
+# --- alpha search rules
+
+COMPARE_CYCLES = 3
+
+
+def search_settings(**fields):
+    cfg = {"enable": True, "lag_bias": 0, "reversals": 4, "start_words": 4, "block_words": 5, "settle_words": 3,
+           "alpha_enable": True, "alpha_freeze": False, "alpha_max": 48}
+    cfg.update(fields)
+    return cfg
+
+
+def drive_search(search, cfg, figure, cycles, lock=True, tb_alpha=None, tap_mark=False):
+    """Feed the search one considered word per cycle, decided with the value it presents; returns the values.
+
+    figure(v) gives C_w and S_w of one word decided with alpha v, and tb_alpha overrides that alpha.
+    """
+    presented = []
+    for _ in range(cycles):
+        value = search.value(cfg)
+        alpha = value if tb_alpha is None else tb_alpha
+        presented.append(value)
+        search.cycle(cfg, lock, False, alpha, (True, *figure(alpha), alpha, tap_mark))
+    return presented
+
+
+def block_cycles(cfg):
+    return cfg["settle_words"] + max(cfg["block_words"], 1) + COMPARE_CYCLES
+
+
+def start_search(cfg, centre):
+    from model import level
+    search = level.AlphaSearch()
+    search.cycle(cfg, True, False, centre, None)
+    assert search.state == level.SEARCH_RUN and search.centre == min(centre, cfg["alpha_max"])
+    return search
+
+
+def test_search_start_settle_and_step():
+    """Start words and settling words add nothing; a positive lag-1 sum steps down, a negative one up."""
+    cfg = search_settings()
+    search = start_search(cfg, 20)
+
+    # a word outside the measured part would outweigh every measured word
+    def figure(value):
+        measured = search.start_count >= cfg["start_words"] and search.count >= cfg["settle_words"]
+        return (10, 100) if measured else (-10 ** 6, 10 ** 6)
+
+    drive_search(search, cfg, figure, cfg["start_words"] + cfg["settle_words"] + cfg["block_words"])
+    assert search.compare_inputs == (5 * 10, 5 * 100) and search.centre == 20
+
+    # the compare takes three cycles, and words in them do not count
+    during = drive_search(search, cfg, lambda value: (-10 ** 6, 10 ** 6), COMPARE_CYCLES)
+    print(f"during the compare {during}, centre {search.centre}, step pulse {search.step}, "
+          f"blocks {search.blocks}")
+    assert during == [20] * COMPARE_CYCLES and search.centre == 19 and search.step == -1
+    assert search.blocks == 1 and search.reversals == 0 and search.count == 0 and search.sums == [0, 0]
+
+    # the next block has no start count and steps up on a negative sum
+    drive_search(search, cfg, lambda value: (-3, 50), block_cycles(cfg))
+    assert search.centre == 20 and search.reversals == 1 and search.blocks == 2
+    drive_search(search, cfg, lambda value: (0, 50), block_cycles(cfg))
+    assert search.centre == 20 and search.reversals == 1 and search.blocks == 3, "a zero figure stepped"
+
+
+def test_search_lag_bias():
+    """The bias adds lag_bias / 64 of the power to the lag-1 sum before its sign is taken."""
+    outcomes = {}
+    for bias in (0, 6):
+        cfg = search_settings(lag_bias=bias)
+        search = start_search(cfg, 20)
+
+        # rho1 = -5/600 lies between 0 and -6/64
+        drive_search(search, cfg, lambda value: (-5, 600), cfg["start_words"] + block_cycles(cfg))
+        outcomes[bias] = search.centre
+    print(f"centre after one block: bias 0 {outcomes[0]}, bias 6 {outcomes[6]}; g = {64 * -25} and "
+          f"{64 * -25 + 6 * 3000}")
+    assert outcomes == {0: 21, 6: 19}
+
+
+def test_search_reversals_and_hold():
+    """The centre walks to the crossing of the figure, reverses there and holds after the programmed count."""
+    from model import level
+    cfg = search_settings(reversals=3, start_words=0)
+    search = start_search(cfg, 10)
+    centres = []
+
+    # the lag-1 sum crosses zero between 16 and 17
+    while search.state == level.SEARCH_RUN and len(centres) < 40:
+        drive_search(search, cfg, lambda value: (2 * value - 33, 100), block_cycles(cfg))
+        centres.append(search.centre)
+    held_value = search.value(cfg)
+    print(f"centres {centres}, state {search.state}, reversals {search.reversals}, blocks {search.blocks}")
+    assert centres == [11, 12, 13, 14, 15, 16, 17, 16, 17, 16]
+    assert search.state == level.SEARCH_HELD and search.reversals == 3 and held_value == 16
+    status = search.status()
+    assert status & 0x3F == 16 and (status >> 8) & 3 == 2 and (status >> 12) & 0xF == 3 and status >> 16 == 10
+
+    # nothing changes once held: figures, loss of lock, the freeze and tap marks
+    assert set(drive_search(search, cfg, lambda value: (-10 ** 6, 1), 4 * block_cycles(cfg))) == {16}
+    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: (10 ** 6, 1), 3, lock=False, tap_mark=True)
+    assert search.state == level.SEARCH_HELD and search.status() == status
+
+
+def test_search_stops_at_the_bounds():
+    """A figure that keeps pushing carries the centre to alpha_max or 0 and holds it there."""
+    from model import level
+    cfg = search_settings(alpha_max=24, reversals=2, start_words=0)
+    search = start_search(cfg, 21)
+    presented = drive_search(search, cfg, lambda value: (-7, 100), 20 * block_cycles(cfg))
+    print(f"upward: largest value {max(presented)}, centre {search.centre}, state {search.state}, "
+          f"reversals {search.reversals}, blocks {search.blocks}")
+    assert max(presented) == 24 and search.centre == 24
+    assert search.state == level.SEARCH_HELD and search.reversals == 2 and search.blocks == 5
+
+    search = start_search(cfg, 1)
+    drive_search(search, cfg, lambda value: (7, 100), 20 * block_cycles(cfg))
+    assert search.centre == 0 and search.state == level.SEARCH_HELD and search.blocks == 3
+
+    # a centre above a lowered alpha_max presents alpha_max, and a step up from there is blocked
+    search = start_search(cfg, 20)
+    lowered = dict(cfg, alpha_max=12)
+    assert search.value(lowered) == 12
+    drive_search(search, lowered, lambda value: (-7, 100), block_cycles(cfg), tb_alpha=12)
+    assert search.centre == 20 and search.reversals == 1 and search.step == 0
+
+
+def test_search_freeze_lock_marks_and_restart():
+    """Freeze and a lock drop restart the block, a tap mark also the start count, a restart returns to PRE."""
+    from model import level
+    cfg = search_settings()
+    search = start_search(cfg, 30)
+    drive_search(search, cfg, lambda value: (-1, 9), cfg["start_words"] + 4)
+    assert search.start_count == cfg["start_words"] and search.count == 4
+
+    # freeze and a lock drop keep the start count and restart the block
+    drive_search(search, dict(cfg, alpha_freeze=True), lambda value: (-1, 9), 3)
+    assert search.count == 0 and search.sums == [0, 0] and search.start_count == cfg["start_words"]
+    drive_search(search, cfg, lambda value: (-1, 9), 4)
+    drive_search(search, cfg, lambda value: (-1, 9), 1, lock=False)
+    assert search.count == 0 and search.centre == 30
+
+    # words decided with another alpha do not count
+    drive_search(search, cfg, lambda value: (-1, 9), 3, tb_alpha=31)
+    assert search.count == 0
+
+    # a tap mark restarts the start count; the marked word itself does not count
+    drive_search(search, cfg, lambda value: (-1, 9), 2)
+    drive_search(search, cfg, lambda value: (-1, 9), 1, tap_mark=True)
+    assert search.start_count == 0 and search.count == 0
+    drive_search(search, cfg, lambda value: (-1, 9), cfg["start_words"] + cfg["settle_words"] + cfg["block_words"])
+    assert search.compare_stage == 1
+
+    # a tap mark keeps a compare in flight, a lock drop drops it
+    drive_search(search, cfg, lambda value: (-1, 9), 1, tap_mark=True)
+    assert search.compare_stage == 2
+    drive_search(search, cfg, lambda value: (-1, 9), 1, lock=False)
+    assert search.compare_stage == 0 and search.blocks == 0 and search.centre == 30
+
+    # a restart returns to PRE and keeps the centre, and the next locked cycle loads it from TB
+    search.cycle(cfg, True, True, 30, None)
+    assert search.state == level.SEARCH_PRE and search.value(cfg) is None and search.centre == 30
+    assert search.start_count == 0 and search.reversals == 0 and search.direction == 0
+    search.cycle(cfg, False, False, 12, None)
+    assert search.state == level.SEARCH_PRE
+    search.cycle(dict(cfg, alpha_freeze=True), True, False, 12, None)
+    assert search.state == level.SEARCH_PRE
+    search.cycle(cfg, True, False, 12, None)
+    assert search.state == level.SEARCH_RUN and search.centre == 12
+    for field in ("enable", "alpha_enable"):
+        search.cycle(dict(cfg, **{field: False}), True, False, 12, None)
+        assert search.state == level.SEARCH_PRE
+        search.cycle(cfg, True, False, 12, None)
+        assert search.state == level.SEARCH_RUN
+
+
+def test_search_figure_terms():
+    """The lag-1 and power terms leave out a lane when it or one of the two lanes before it is marked."""
+    from model import level
+    rng = np.random.default_rng(11)
+    n = 16
+    for _ in range(20):
+        e = rng.integers(-128, 128, n)
+        mask = rng.random(n) < 0.8
+        sat_lane = rng.random(n) < 0.15
+        e_prev = int(rng.integers(-128, 128))
+        sat_prev = (bool(rng.random() < 0.3), bool(rng.random() < 0.3))
+        lag, power = level.figure_terms(e, mask, sat_lane, e_prev, sat_prev)
+
+        # independent sums, lane -1 and -2 from the previous word
+        errors = [e_prev] + list(e)
+        marks = [sat_prev[1], sat_prev[0]] + list(sat_lane)
+        expected_lag = expected_power = 0
+        for i in range(n):
+            if mask[i] and not (marks[i + 2] or marks[i + 1] or marks[i]):
+                expected_lag += int(e[i]) * int(errors[i])
+                expected_power += int(e[i]) ** 2
+        assert (lag, power) == (expected_lag, expected_power)
+
+
+def test_c5_follows_the_search_step():
+    """A step pulse of the search moves c[5] by the anchor over 64 per step, unless c[5] is frozen."""
+    from model import adapt
+    from model.top import Word
+    n = 16
+    values = r.RegisterFile().values.copy()
+    values[r.ADAPT_ANCHOR] = 100
+    results = {}
+    for freeze in (0, 1 << 5):
+        values[r.ADAPT_FREEZE] = freeze
+        unit = adapt.FfeAdapt(n)
+        pipe = [Word(n) for _ in range(adapt.LAST_STAGE + 2)]
+        before = unit.acc[5]
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, 1)
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, -1)
+        unit.cycle(pipe, values, 0, 1, [0] * 24, False, -1)
+        results[freeze] = (unit.acc[5] - before) / 2 ** 16
+    print(f"c[5] moved by {results[0]} with c[5] free and {results[1 << 5]} frozen, anchor 100")
+    assert results == {0: -100 / 64, 1 << 5: 0}

@@ -1,6 +1,7 @@
 """Top-level register tests"""
 
 import os
+import re
 
 import numpy as np
 import pytest
@@ -8,7 +9,7 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import LANE_ARRAYS, OUT_LAT, RxEnv, parse_header
+from rxenv import LANE_ARRAYS, OUT_LAT, ROOT, RxEnv, parse_header
 
 N_LANES = 16
 MLSE_EN = int(os.environ.get("JW_REGS_MLSE", "0"))
@@ -16,7 +17,7 @@ WATCHDOG_US = 200
 SWAP, TAP_SHADOW, TAP_ACTIVE, LEVEL, THR_ACTIVE = 0x020, 0x100, 0x180, 0x200, 0x280
 ADAPT_CTRL, LEVEL_UPD_CNT = 0x300, 0x31C
 
-UNMAPPED = (0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x320, 0x3FC,
+UNMAPPED = (0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x32C, 0x3FC,
             0x420, 0x444, 0x4FC, 0x510, 0x600, 0x700, 0x77C, 0x7FC, 0x1000, 0x1FFC, 0x3800, 0x3FFC)
 
 
@@ -30,8 +31,40 @@ def random_traffic(env):
     env.data_source = source
 
 
+# Alpha search rows whose field text the row parser of the environment does not read: offset, name, fields
+SEARCH_ROWS = ((0x320, "ALPHA_SEARCH", ("search_enable", "lag_bias", "reversals", "start_words")),
+               (0x324, "ALPHA_SEARCH_TIME", ("block_words", "settle_words")))
+
+
+def row_reset(name, fields, mlse_en):
+    """The reset of a register on a build, read field by field from its row of the interface document.
+
+    A field reset given per build, as lag_bias has, is taken for the build asked for.
+    """
+    text = " ".join((ROOT / "doc" / "interface.rst").read_text().split())
+    row = re.search(rf"``{name}`` - RW - (.*?) \* - ", text).group(1)
+    starts = list(re.finditer(rf"(?:^|, )(\d+)(?::(\d+))? ({'|'.join(fields)})\b", row))
+    assert [found.group(3) for found in starts] == list(fields), f"fields of {name} not found in its row"
+    value = 0
+    for index, field in enumerate(starts):
+        end = starts[index + 1].start() if index + 1 < len(starts) else len(row)
+        body = row[field.end():end]
+        low = int(field.group(2) or field.group(1))
+        pair = re.search(r"\((\d+) with ``MLSE_EN`` = (\d), (\d+) with ``MLSE_EN`` = (\d)\)", body)
+        if pair:
+            resets = {int(pair.group(2)): int(pair.group(1)), int(pair.group(4)): int(pair.group(3))}
+            reset = resets[int(mlse_en)]
+        else:
+            reset = int(re.findall(r"\((\d+)\)", body)[-1])
+        value |= reset << low
+    return value
+
+
 async def setup(dut, seed=1, traffic=True):
     env = RxEnv(dut, N_LANES, MLSE_EN, seed=seed)
+
+    for offset, name, fields in SEARCH_ROWS:
+        env.regs[offset].reset = row_reset(name, fields, MLSE_EN)
     if traffic:
         random_traffic(env)
     else:
