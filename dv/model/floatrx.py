@@ -157,10 +157,12 @@ def gray_bits(decisions, precode=False):
     return bits
 
 
-def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, chunk=250_000, rx_levels=None):
+def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, chunk=250_000, rx_levels=None,
+        fast=False):
     """Run the float receiver at ideal timing and return its pre-FEC error counts.
 
-    The receiver's levels are the transmitted ones unless rx_levels is given.
+    The receiver's levels are the transmitted ones unless rx_levels is given. With fast set the
+    detectors run block by block (slicer_blocks, viterbi_blocks).
     """
     levels = cfg.tx_levels if rx_levels is None else rx_levels
     if taps is None:
@@ -175,7 +177,10 @@ def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, 
         samples, tx, channel = ideal_samples(cfg, count + (done - start) + guard, phase_ui, start,
                                              noise_seed=cfg.seed + 7919 + done)
         y = regressor(samples) @ taps
-        decided = viterbi(y, alpha, levels) if mlse else slicer(y, alpha, levels)
+        if fast:
+            decided = viterbi_blocks(y, alpha, levels) if mlse else slicer_blocks(y, alpha, levels)
+        else:
+            decided = viterbi(y, alpha, levels) if mlse else slicer(y, alpha, levels)
         keep = slice(done - start, done - start + count)
         rx_bits = gray_bits(decided, cfg.precode)[2 * keep.start: 2 * keep.stop]
         tx_bits = channel.source.bits[2 * (start + keep.start): 2 * (start + keep.stop)]
@@ -186,13 +191,13 @@ def run(cfg, symbols=2_000_000, alpha=0.0, mlse=False, taps=None, phase_ui=0.0, 
 
 
 def snr_for_ber(cfg, goal=1e-4, alpha=0.0, mlse=False, symbols=1_000_000, low=12.0, high=32.0, steps=7,
-                phase_ui=0.0):
+                phase_ui=0.0, fast=False):
     """Return the SNR in dB at which the float receiver's pre-FEC BER is about goal."""
     log_goal = np.log10(goal)
     points = []
     for _ in range(steps):
         middle = 0.5 * (low + high)
-        result = run(replace(cfg, snr_db=middle), symbols, alpha, mlse, phase_ui=phase_ui)
+        result = run(replace(cfg, snr_db=middle), symbols, alpha, mlse, phase_ui=phase_ui, fast=fast)
         ber = max(result.ber, 0.5 / (2 * symbols))
         points.append((middle, np.log10(ber)))
         if ber > goal:
@@ -230,3 +235,68 @@ def mmse_alpha(cfg, alpha_max=48, count=100000):
     grid = range(0, alpha_max + 1, 4)
     errors = {a: equalizer_mse(cfg, a / 64.0, count) for a in grid}
     return min(errors, key=errors.get)
+
+
+def slicer_blocks(y, alpha=0.0, tx_levels=UNIFORM_LEVELS, block=2048):
+    """Return the same decisions as slicer(), formed block by block from the per-symbol decision maps."""
+    y = np.asarray(y, dtype=np.float64)
+    count = len(y)
+    levels, _ = level_values(alpha, tx_levels)
+    thresholds = thresholds_of(levels)
+
+    # decision of every symbol for each previous decision
+    maps = np.stack([np.searchsorted(thresholds, y - alpha * levels[p], side="left") for p in range(4)], axis=1)
+    blocks = -(-count // block)
+    maps = np.concatenate([maps, np.tile(np.arange(4), (blocks * block - count, 1))]).reshape(blocks, block, 4)
+
+    # compose each block's maps, then carry the last decision from block to block
+    rows = np.arange(blocks)[:, None]
+    through = np.tile(np.arange(4), (blocks, 1))
+    for n in range(block):
+        through = maps[rows, n, through]
+    entry = np.zeros(blocks, dtype=np.int64)
+    for b in range(1, blocks):
+        entry[b] = through[b - 1, entry[b - 1]]
+
+    # decide every block from its entry
+    decisions = np.empty((blocks, block), dtype=np.int64)
+    state = entry
+    index = np.arange(blocks)
+    for n in range(block):
+        state = maps[index, n, state]
+        decisions[:, n] = state
+    return decisions.reshape(-1)[:count]
+
+
+def viterbi_blocks(y, alpha, tx_levels=UNIFORM_LEVELS, block=4096, overlap=128):
+    """Return Viterbi decisions on the 1+alpha*D target, block by block with overlap on both sides.
+
+    Every block runs its trellis over overlap symbols before and after the ones it decides,
+    which matches viterbi() except on rare events longer than the overlap.
+    """
+    y = np.asarray(y, dtype=np.float64)
+    count = len(y)
+    levels, _ = level_values(alpha, tx_levels)
+    refs = levels[:, None] + alpha * levels[None, :]
+    blocks = -(-count // block)
+    padded = np.concatenate([np.full(overlap, y[0]), y, np.full(blocks * block - count + overlap, y[-1])])
+    span = block + 2 * overlap
+    starts = np.arange(blocks) * block
+    windows = padded[starts[:, None] + np.arange(span)[None, :]]
+
+    # forward pass, all blocks at once
+    metric = np.zeros((blocks, 4))
+    pred = np.empty((span, blocks, 4), dtype=np.int8)
+    for n in range(span):
+        cand = metric[:, None, :] + (windows[:, n, None, None] - refs[None, :, :]) ** 2
+        pred[n] = np.argmin(cand, axis=2)
+        metric = np.take_along_axis(cand, pred[n][:, :, None].astype(np.int64), axis=2)[:, :, 0]
+
+    # trace back from the best end state of each block
+    state = np.argmin(metric, axis=1)
+    decided = np.empty((blocks, span), dtype=np.int64)
+    index = np.arange(blocks)
+    for n in range(span - 1, -1, -1):
+        decided[:, n] = state
+        state = pred[n, index, state].astype(np.int64)
+    return decided[:, overlap:overlap + block].reshape(-1)[:count]
