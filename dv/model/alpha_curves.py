@@ -47,6 +47,9 @@ LOCK_WINDOWS = 5
 LOCK_E_THR = 12
 LOCK_E_MAX = 512
 
+# Search settings of the lag rule
+START_WORDS = 512
+
 PRE, RUN, HELD = 0, 1, 2
 GRAY = np.array([0, 1, 3, 2])
 
@@ -214,12 +217,13 @@ class SearchSettings:
     block_words: int = 139
     settle_words: int = 32
     alpha_max: int = ALPHA_MAX
+    start_words: int = 0
     post_shift: int = TAP_STEP
     post_follow: bool = False
 
 
 def recommended_settings(build):
-    return SearchSettings(rule="lag", lag_bias=lag_bias(build))
+    return SearchSettings(rule="lag", lag_bias=lag_bias(build), post_follow=True, start_words=START_WORDS)
 
 
 def dither_settings(build, **changes):
@@ -254,7 +258,7 @@ class AlphaSearch:
         self.state = RUN
         self.centre = int(alpha)
         self.block = 0
-        self.words = 0
+        self.words = -self.settings.start_words
         self.power = [0, 0, 0, 0]
         self.lag = 0
 
@@ -513,8 +517,9 @@ def main():
     parser.add_argument("--grid", type=int, default=ALPHA_GRID, help="alpha step of the float curves in 1/64")
     parser.add_argument("--rule", choices=("lag", "dither"), default="lag", help="search rule")
     parser.add_argument("--settle", type=int, help="settle_words, if not the rule's default")
-    parser.add_argument("--post-follow", action="store_true", help="step c[5] with every alpha change")
-    parser.add_argument("--post-shift", type=int, default=TAP_STEP, help="step shift of c[5] after lock")
+    parser.add_argument("--start", type=int, help="start_words, if not the rule's default")
+    parser.add_argument("--post-follow", choices=("on", "off"), help="step c[5] with every alpha change")
+    parser.add_argument("--post-shift", type=int, help="step shift of c[5] after lock")
     parser.add_argument("--locks", nargs="+", type=int, default=[None],
                         help="lock word after capture (default: where the lock detector declares it)")
     parser.add_argument("--seeds", type=int, default=3)
@@ -540,10 +545,9 @@ def main():
                                                    log=lambda text: print(text, flush=True)))
                 continue
             settings = recommended_settings(build) if args.rule == "lag" else dither_settings(build)
-            changes = dict(post_follow=args.post_follow, post_shift=args.post_shift)
-            if args.settle is not None:
-                changes["settle_words"] = args.settle
-            settings = replace(settings, **changes)
+            changes = dict(settle_words=args.settle, start_words=args.start, post_shift=args.post_shift,
+                           post_follow={"on": True, "off": False}.get(args.post_follow))
+            settings = replace(settings, **{key: value for key, value in changes.items() if value is not None})
             print(f"{profile} {build}: phase {phase:.3f} UI, SNR {snr:.2f} dB, {settings}", flush=True)
             for lock in args.locks:
                 for seed in range(args.seeds):
