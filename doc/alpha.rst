@@ -879,7 +879,7 @@ that on every profile and build the sign change of the lag figure on a
 1.5 times the best of that curve, that the search on the adaptive receiver
 holds within that band on the testbench profile for both builds and after
 the earliest lock on the long-reach DFE case, and that ``alpha_max`` bounds
-it. The file takes about 3 minutes on one core. Set ``JW_ALPHA_FULL=1`` for
+it. The file takes 3 to 4 minutes of processor time. Set ``JW_ALPHA_FULL=1`` for
 two million symbols per point on the 2/64 grid.
 
 The search has not been run in the RTL or on the cycle-accurate model of the
