@@ -607,7 +607,7 @@ lane is a multiple of the stride, a stride of 0 acting as 1.
      - 0 search_enable (1), 7:4 lag_bias, the bias of the figure in 1/64
        (0 with ``MLSE_EN`` = 1, 6 with ``MLSE_EN`` = 0), 11:8 reversals, the
        reversals before the search holds, 0 acting as 1 (4), 31:16
-       start_words, the words that pass before the first block (1024)
+       start_words, the words that pass before the first block (512)
    * - 0x324
      - ``ALPHA_SEARCH_TIME``
      - RW

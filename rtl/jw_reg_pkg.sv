@@ -142,7 +142,7 @@ package jw_reg_pkg;
       RW_LEVEL_MEAN:      return '{offset: 'h310, mask: 'h0000_00FF, reset: 'h0000_0000};
       RW_LEVEL_CTRL:      return '{offset: 'h314, mask: 'h3F03_07FF, reset: 'h3000_00A8};
       RW_LEVEL_LANES:     return '{offset: 'h318, mask: 'h0000_FFFF, reset: 'h0000_0000};
-      RW_ALPHA_SEARCH:    return '{offset: 'h320, mask: 'hFFFF_0FF1, reset: 'h0400_0401};
+      RW_ALPHA_SEARCH:    return '{offset: 'h320, mask: 'hFFFF_0FF1, reset: 'h0200_0401};
       RW_SEARCH_TIME:     return '{offset: 'h324, mask: 'hFFFF_FFFF, reset: 'h0020_008B};
       RW_CDR_CTRL:        return '{offset: 'h400, mask: 'h0000_0007, reset: 'h0000_0000};
       RW_CDR_GAIN:        return '{offset: 'h404, mask: 'h77FF_1F1F, reset: 'h0007_0800};
