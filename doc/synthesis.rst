@@ -170,20 +170,20 @@ are in picoseconds at the slow corner.
      - +2,030
    * - ``jw_level_est``
      - N_LANES = 144
-     - 84,258
-     - 2,335
-     - 10,220
-     - +815
-     - +210
-     - +1,443
+     - 142,821
+     - 2,718
+     - 17,193
+     - +616
+     - +166
+     - +1,374
    * - ``jw_level_est``
      - N_LANES = 16
-     - 25,648
-     - 1,724
-     - 3,334
-     - +794
-     - +269
-     - +1,378
+     - 28,237
+     - 1,655
+     - 3,616
+     - +808
+     - +329
+     - +1,400
    * - ``jw_front_est``
      - N_LANES = 144
      - 19,637
@@ -217,13 +217,13 @@ are in picoseconds at the slow corner.
      - +57
      - +50
    * - ``jw_cdr``
-     - N_LANES = 16
-     - 18,927
-     - 782
-     - 2,369
-     - +116
-     - +26
-     - +70
+     - N_LANES = 16, ``SYN_ABC_LIGHT``
+     - 40,381
+     - 2,476
+     - 5,267
+     - +46
+     - +83
+     - +1,921
    * - ``jw_output``
      - N_LANES = 144
      - 6,340
@@ -252,8 +252,7 @@ are in picoseconds at the slow corner.
 The 144-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
 syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=144`` (about 6 minutes) on the
 revision with the clamp residue of the lock run and the restore at a
-downward turn, and the 16-lane row with ``syn/synth.sh jw_cdr
-rtl/jw_rxdsp.f N_LANES=16`` on an earlier revision. The 7-cycle delay of
+downward turn, before the frequency detector replaced the sweep. The 7-cycle delay of
 ``x`` holds 7,056 of the 11,738 flops. The loop registers the shifted
 proportional and integral terms at ``t_m + 14`` and clamps the phase
 increment from those registers in ``t_m + 15``, and it forms the integrator
@@ -271,18 +270,40 @@ path into the lock detector keeps at least +394 ps, from ``cdr_ki_shift``
 through the residue test (a ``report_checks`` on the buffered netlist of
 the same run).
 
+The 16-lane ``jw_cdr`` row was measured with ``SYN_ABC_LIGHT=jw_cdr
+syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16`` on this revision, with the
+cursor sum ``Q`` and the frequency detector. The worst register-to-register
+path runs from ``factor_before_s11`` to ``group_cursor_s12`` (+46 ps), the
+cursor group sum beside the group sum of ``P``, and the worst input path from
+``fd_gain`` through the rounding, the staged shift and the saturation of the
+drive to its register (+83 ps). Inside the frequency detector the worst path
+ends in the mean registers at F2 (+545 ps), the cross products keep +624 ps
+and the drive +660 ps, the loop filter keeps +1,038 ps and the lock detector
++346 ps (a ``report_checks`` to the registers of each unit on the buffered
+netlist of the same run). The frequency detector builds every variable shift
+from fixed stages and its Q fraction product from shifted terms. With plain
+shift operators Yosys shared the drive shifter with the integral shift of
+the loop filter, because the two are never active in the same cycle, and the
+shared shifter joined the cross products to the integrator in one cycle
+(-533 ps). The same command on the revision with the sweep gave 26,611
+cells, 1,880 flops, 3,508 um² and +445 ps, +100 ps and +1,989 ps.
+
 The two ``jw_level_est`` rows were measured with ``syn/synth.sh
 jw_level_est rtl/jw_rxdsp.f N_LANES=144`` and ``N_LANES=16`` on the revision
-that adds the alpha search (``jw_alpha_search``). The search alone has
-12,818 cells at 16 lanes and 23,138 at 48 lanes (``syn/synth.sh
-jw_alpha_search rtl/jw_rxdsp.f N_LANES=16`` and ``N_LANES=48``), so the
-square of ``e`` with its share of the group adder tree costs about 320 cells
-per lane, and the compare pipeline and the control about 7,700 cells. The worst
-register-to-register path of the 144-lane run is the first stage of the
-compare, from the block sums to their partial products (+815 ps), and the
-worst input path runs from ``e`` through the squares to the group sums
-(+210 ps), which meets the 540 ps port budget. At 16 lanes the worst
-register path is the alpha accumulator reload (+794 ps).
+with the lag-1 alpha search (``jw_alpha_search``). The search forms two
+products of errors in every lane, ``e[i] * e[i-1]`` and ``e[i]**2``, and
+these with their adder trees are most of the 142,821 cells at 144 lanes.
+The products and sums of 8 lanes share one stage, and the word sum of the
+groups takes the next, because with sums of 16 lanes the path from the
+``e`` input through the products to the group sums missed the 540 ps port
+budget by 35 ps at 144 lanes. The worst register-to-register path now runs
+from the block sums to the scaled figure terms (+616 ps), and the worst
+input path from ``e`` to the group sums (+166 ps). The ``c[5]`` step of the
+search adds one term to the sum of the ``c[5]`` accumulator, and
+``syn/synth.sh jw_ffe_adapt rtl/jw_rxdsp.f N_LANES=16`` gives 33,536 cells
+and +693 ps, +149 ps and +2,020 ps with it, against 33,084 cells and +667
+ps, +190 ps and +2,030 ps on the revision before the search. The worst
+input path of both runs ends in another tap.
 
 The units below changed after the run of their row.
 
@@ -305,11 +326,12 @@ The units below changed after the run of their row.
    * - ``jw_agc_baseline``
      - the shared clamp and lane-group adder trees
    * - ``jw_apb_regs``
-     - the reset copies, the new CDR gain fields, and new reset values of the
-       CDR gains, the upward sweep and the lock detector
+     - the reset copies, the new CDR gain fields, new reset values of the
+       CDR gains and the lock detector, and the frequency detector registers
+       in place of the sweep registers
    * - ``jw_cdr``
-     - at 144 lanes the upward sweep, and at 16 lanes also the detector on
-       the FFE input and the final gains
+     - at 144 lanes the cursor sum ``Q``, the frequency detector, the slew
+       and the capture of the lock detector in place of the sweep
    * - ``jw_output``
      - the PRBS loss flag, now raised in the cycle that judges the word
 
