@@ -9,9 +9,8 @@ CLIP_MAX = (1 << 31) - 1
 RUN_WORDS_MAX = (1 << 24) - 1
 TIMER_MAX = (1 << 8) - 1
 
-# Slew after a dropped capture: CDR_SLEW_CYCLES steps of CDR_SLEW_STEP, half a UI in all, then
+# Slew after a dropped capture or a side run: fd_slew_cycles steps of CDR_SLEW_STEP, then
 # CDR_SLEW_WAIT cycles that let the words of the slew leave the detector
-CDR_SLEW_CYCLES = PKG.get("CDR_SLEW_CYCLES", 16)
 CDR_SLEW_STEP = PKG.get("CDR_SLEW_STEP", 4)
 CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 
@@ -19,7 +18,6 @@ CDR_SLEW_WAIT = PKG.get("CDR_SLEW_WAIT", 20)
 FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
-FD_PD_MAX = (1 << (PKG["PD_W"] - 1)) - 1
 FD_CRUN_MAX = 15
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
@@ -39,11 +37,6 @@ def rsh(value, shift):
 
 def clamp(value, limit):
     return min(max(value, -limit), limit)
-
-
-def sat_pd(value):
-    """Clamp to the PD_W range of P."""
-    return min(max(value, -FD_PD_MAX - 1), FD_PD_MAX)
 
 
 def normalize(s_sum, ntr):
@@ -104,7 +97,8 @@ def quadrant(negative_p, negative_q):
 
 
 FD_FIELDS = ("fd_m_shift", "fd_last_gear", "fd_window", "fd_mean_shift", "fd_gain", "fd_shift", "fd_hyst",
-             "fd_gear_turns", "fd_capture_count", "fd_q_frac")
+             "fd_gear_turns", "fd_capture_count", "fd_q_frac", "fd_slew_cycles", "fd_q_floor")
+FD_Q_FLOOR_UNIT = 1024
 
 
 class FreqDetector:
@@ -112,10 +106,11 @@ class FreqDetector:
 
     step() takes run, the loop's ok flag, P and Q of the word whose P is in the detector output
     register in that cycle, the swap marks of that word, and the fd_* fields of that cycle. It
-    returns the drive, drive_valid, capture and gear registers as they are during that cycle and
-    then advances every register to the end of it, so a word's drive comes out of step() six calls
-    later. A cycle with run clear, with a marked word or with a field that differs from the copy
-    registered in the cycle before writes 0 to every register but that copy.
+    returns the drive, drive_valid, capture, side and gear registers as they are during that cycle
+    and then advances every register to the end of it, so a word's drive comes out of step() six
+    calls later. A cycle with run clear, with a marked word or with a field that differs from the
+    copy registered in the cycle before restarts the detector: every register but that copy is
+    written 0, and Qpeak the floor of that cycle.
     """
 
     def __init__(self):
@@ -162,7 +157,9 @@ class FreqDetector:
         self.qpeak = 0
         self.gear = 0
         self.crun = 0
+        self.srun = 0
         self.capture = False
+        self.side = False
 
         # F5 drive
         self.drive = 0
@@ -170,7 +167,11 @@ class FreqDetector:
 
     def outputs(self):
         return {"drive": self.drive, "drive_valid": self.drive_valid, "capture": self.capture,
-                "gear": self.gear, "running": self.in_run}
+                "side": self.side, "gear": self.gear, "running": self.in_run}
+
+    def restart(self, cfg):
+        self.clear()
+        self.qpeak = cfg["fd_q_floor"] * FD_Q_FLOOR_UNIT
 
     def sub_shift(self, cfg, gear=None):
         """log2 of the sub-window length at a gear, the present one by default."""
@@ -183,7 +184,7 @@ class FreqDetector:
         self.fields = fields
         if not run or mark or changed:
             self.restarts += int(run and self.in_run)
-            self.clear()
+            self.restart(cfg)
             return out
         gear = self.gear
 
@@ -197,12 +198,14 @@ class FreqDetector:
         # F4: products, quadrant turns, window decision and gear
         next_prod = None
         next_capture = False
+        next_side = False
         if self.scaled is not None:
             ps, qs, qa, mq = self.scaled
             if self.have_prev:
                 next_prod = (self.prev_p * qs, self.prev_q * ps)
             self.f4_vector(ps, qs, qa, mq, cfg)
             next_capture = self.capture_next
+            next_side = self.side_next
         self.prod = next_prod
 
         # F3: scale the mean-removed pair
@@ -218,7 +221,7 @@ class FreqDetector:
         if self.end is not None:
             end_p, end_q, end_n, gs = self.end
             if 2 * end_n >= 1 << gs:
-                self.f2_means(sat_pd(end_p >> gs), sat_pd(end_q >> gs), cfg["fd_mean_shift"])
+                self.f2_means(end_p >> gs, end_q >> gs, cfg["fd_mean_shift"])
             else:
                 self.have_prev = False
                 self.dropped += 1
@@ -242,6 +245,7 @@ class FreqDetector:
         self.in_run, self.in_ok, self.in_p, self.in_q = True, bool(ok), int(p), int(q)
 
         self.capture = next_capture
+        self.side = next_side
         self.drive, self.drive_valid = next_drive
         return out
 
@@ -251,8 +255,8 @@ class FreqDetector:
             self.acc_q = qa << ms
             self.init = True
             return
-        mp = sat_pd(self.acc_p >> ms)
-        mq = sat_pd(self.acc_q >> ms)
+        mp = self.acc_p >> ms
+        mq = self.acc_q >> ms
         pc = pa - mp
         qc = qa - mq
         self.acc_p += pc
@@ -261,6 +265,7 @@ class FreqDetector:
 
     def f4_vector(self, ps, qs, qa, mq, cfg):
         self.capture_next = False
+        self.side_next = False
         counted = self.have_prev
         gear = self.gear
         qpeak = self.qpeak
@@ -284,7 +289,7 @@ class FreqDetector:
             self.double = True
         self.sign_p, self.sign_q = sign_p, sign_q
 
-        # window end: gear change and the capture run, against Qpeak before this vector
+        # window end: gear change, the capture run and the side run, against Qpeak before this vector
         self.wcount += 1
         if self.wcount < (1 << cfg["fd_window"]):
             return
@@ -292,17 +297,23 @@ class FreqDetector:
         net, double = self.net, self.double
         fast = double
         slow = abs(net) <= cfg["fd_gear_turns"] and not double
-        passed = gear == last and abs(net) < 4 and not double and 16 * mq >= cfg["fd_q_frac"] * qpeak
+        still = gear == last and abs(net) < 4 and not double
+        high = 16 * mq >= cfg["fd_q_frac"] * qpeak
+        passed = still and high
+        side = still and not high
         if fast and gear > 0:
             self.gear = gear - 1
         elif slow and gear < last:
             self.gear = gear + 1
-        if passed and self.crun + 1 >= max(cfg["fd_capture_count"], 1):
-            self.capture_next = True
+        count = max(cfg["fd_capture_count"], 1)
+        self.capture_next = passed and self.crun + 1 >= count
+        self.side_next = side and self.srun + 1 >= count
         self.crun = min(self.crun + 1, FD_CRUN_MAX) if passed else 0
+        self.srun = min(self.srun + 1, FD_CRUN_MAX) if side else 0
         if self.trace is not None:
-            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "mq": mq,
-                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next})
+            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "side": side, "mq": mq,
+                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next,
+                               "side_pulse": self.side_next})
         self.net, self.double, self.wcount = 0, False, 0
 
 
@@ -447,12 +458,14 @@ class CdrLoop:
             return events
 
         # frequency detector on this cycle's word, with captured and slewing as registered
-        capture = self.fd.capture
+        capture, side = self.fd.capture, self.fd.side
         self.fd.step(run, update["ok"], p_sum if update["ok"] else 0, q_sum if update["ok"] else 0, cfg, mark)
 
         # lock detector on the terms registered last cycle, with the flags before this update; a
-        # restore request wins over a capture
+        # restore request wins over a capture, and a side pulse requests a slew alone
+        side = side and bool(cfg["cdr_acq_enable"]) and not self.captured
         self.detect(cfg, capture and not events["restore"])
+        self.slew = self.slew or side
         if not cfg["cdr_acq_enable"] and not self.tracking:
             self.tracking = True
             self.capture_run = 0
@@ -460,7 +473,7 @@ class CdrLoop:
 
         # slew counter
         if events["slew"]:
-            self.slew_count = CDR_SLEW_CYCLES + CDR_SLEW_WAIT
+            self.slew_count = max(cfg["fd_slew_cycles"], 1) + CDR_SLEW_WAIT
         elif self.slew_count:
             self.slew_count -= 1
 
