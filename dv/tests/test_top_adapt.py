@@ -9,7 +9,7 @@ import pytest
 import cocotb
 
 import simrun
-from rxenv import OUT_LAT, RxEnv, config_writes
+from rxenv import OUT_LAT, RxEnv, cdr_defaults, config_writes
 from model import cdr_linear, floatrx
 from model.channel import (LONG_REACH_CTLE_AMPLITUDE, LONG_REACH_CTLE_SHAPE, OPTICAL_LEVELS, STEPS_PER_UI,
                            TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel, ChannelConfig, PulseShape)
@@ -45,7 +45,7 @@ TAP_SHADOW, TAP_ACTIVE, LEVEL, ALPHA, THR_ACTIVE = 0x100, 0x180, 0x200, 0x21C, 0
 ADAPT_CTRL, ADAPT_FREEZE, ADAPT_LANES, ADAPT_ANCHOR = 0x300, 0x304, 0x308, 0x30C
 LEVEL_MEAN, LEVEL_CTRL, LEVEL_LANES, LEVEL_UPD_CNT = 0x310, 0x314, 0x318, 0x31C
 ALPHA_SEARCH, ALPHA_SEARCH_TIME, ALPHA_SEARCH_STATUS = 0x320, 0x324, 0x328
-LOCK_E_MAX = 0x42C
+LOCK_E_THR, LOCK_E_MAX = 0x428, 0x42C
 SEARCH_PRE, SEARCH_RUN, SEARCH_HELD = 0, 1, 2
 ALPHA_MAX_FIELD = 24
 
@@ -990,11 +990,16 @@ async def alpha_max_stop_exact(dut):
     assert {a for c, a, st in held if c >= held[0][0] + 200} == {alpha_max}
 
 
-# A 16-lane word at the testbench amplitude holds too few outer pairs for the acquisition form, so
-# the exact search case with acquisition raises the amplitude as the CDR cases do.
-ACQ_AMPLITUDE = 7.0
-ACQ_16 = dict(tr_min=4, lock_window=5, lock_count=2, loss_count=2, form_count=1, capture_timeout=40,
-              relock_timeout=3, lock_min_words=16, lock_e_max=4096)
+# A 16-lane cold eye decides too few outer symbols for the frequency detector, so the exact search case
+# with acquisition starts on designed taps with c[4] anchored at their main cursor, and takes the
+# detector settings that the 16-lane acquisition cases of the CDR use for the smaller sums of a
+# 16-lane word. The lock thresholds are open, so lock follows capture and the form change.
+DESIGN_16_SNR = 26.0
+ACQUIRE_16 = dict(fd_shift=cdr_defaults()["fd_shift"] - 2, acq_kp_gain=2, acq_ki_shift=cdr_defaults()["acq_ki_shift"] - 2,
+                  fd_q_floor=cdr_defaults()["fd_q_floor"] >> 3, fd_q_frac=4, fd_last_gear=3, fd_window=3,
+                  fd_capture_count=2, tr_min=4, lock_window=5, lock_count=2, loss_count=2, form_count=4,
+                  capture_timeout=24, relock_timeout=3, lock_min_words=16, lock_freq_thr=0xFFFFFF,
+                  lock_e_max=0xFFFFFF)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -1003,11 +1008,13 @@ async def search_exact(dut):
 
     A tap swap restarts the start count, a threshold swap restarts the search from the swapped alpha, and
     closed lock thresholds then drop lock until the relock timeout restores the banks, after which the
-    search starts again from the restored alpha at the next lock.
+    search starts again from the restored alpha at the next lock. The reversal count is 15, so that the
+    search still runs when the banks are restored.
     """
     seed = 45
-    channel = Channel(channel_config(seed, shape=TESTBENCH_CTLE_SHAPE, amplitude=ACQ_AMPLITUDE, phase0_ui=0.55,
-                                     ppm=30.0))
+    design = ChannelConfig(n_lanes=N_LANES, seed=1, shape=TESTBENCH_CTLE_SHAPE, amplitude=TESTBENCH_CTLE_AMPLITUDE,
+                           snr_db=DESIGN_16_SNR)
+    channel = Channel(replace(design, seed=seed, phase0_ui=0.3, ppm=-60.0))
     env = RxEnv(dut, N_LANES, MLSE_EN, channel=channel, model=True, seed=seed, log_every=2000)
     pulses = {"restore": 0, "first capture": 0, "steps": 0}
 
@@ -1018,25 +1025,28 @@ async def search_exact(dut):
         pulses["steps"] += int(model.level_adapt.search.step != 0)
     env.after_step = count_pulses
     await env.start()
-    await env.program(config_writes(ACQ_16))
+    taps = floatrx.quantize_taps(floatrx.design_taps(design, count=60000))
+    await env.program_taps(taps)
+    await env.write(ADAPT_ANCHOR, int(taps[4]) & 0x1FF)
+    await env.program(config_writes(ACQUIRE_16))
     await env.write(LEVEL_CTRL, LEVEL_FAST)
     search = (await env.read(ALPHA_SEARCH)).rdata
-    await env.write(ALPHA_SEARCH, (search & 0xFFFF) | (300 << 16))
+    await env.write(ALPHA_SEARCH, (search & 0xF0FF) | (15 << 8) | (300 << 16))
     await env.write(ALPHA_SEARCH_TIME, 64 | (16 << 16))
     await env.write(CDR_CTRL, 2)
     await env.write(CDR_CTRL, 3)
-    await env.write(ADAPT_CTRL, adapt_ctrl(step=6, dec=1))
+    await env.write(ADAPT_CTRL, adapt_ctrl(step=8, dec=1))
 
     # lock and the first blocks
-    found = await watch_search(env, env.cycle + 8000)
+    found = await watch_search(env, env.cycle + 2500)
     env.log.info("search exact, first run: %s", search_path(found))
     assert any(entry[2]["state"] == SEARCH_RUN and entry[2]["blocks"] >= 2 for entry in found), \
         "the search did not compare two blocks after lock"
 
     # a tap swap of the active taps restarts the start count and keeps the centre
-    taps = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata, 32) for k in range(24)]
-    await env.program_taps(taps)
-    found = await watch_search(env, env.cycle + 1500)
+    active = [signed((await env.read(TAP_ACTIVE + 4 * k)).rdata, 32) for k in range(24)]
+    await env.program_taps(active)
+    found = await watch_search(env, env.cycle + 1000)
     env.log.info("search exact, after the tap swap: %s", search_path(found))
     assert all(entry[2]["state"] != SEARCH_PRE for entry in found), "a tap swap restarted the search"
 
@@ -1046,20 +1056,26 @@ async def search_exact(dut):
     for a, value in enumerate(levels):
         await env.write(LEVEL + 4 * a, value & 0xFF)
     await env.write(ALPHA, swapped)
+    before = await read_search(env)
     await env.write(SWAP, 2)
     swap_cycle = env.cycle
-    found = await watch_search(env, env.cycle + 3000)
-    after = [entry for entry in found if entry[2]["state"] != SEARCH_PRE]
-    restarted = any(entry[2]["state"] == SEARCH_PRE for entry in found)
-    env.log.info("search exact, after the swap at cycle %d: %s", swap_cycle, search_path(found))
-    assert restarted and after and after[0][2]["centre"] == swapped, "the swap did not restart the search from it"
+    found = await watch_search(env, env.cycle + 1500)
+    restarted = [entry for entry in found if entry[2]["blocks"] < before["blocks"]]
+    env.log.info("search exact, after the swap at cycle %d: %s; first read after the restart %s", swap_cycle,
+                 search_path(found), restarted[0] if restarted else None)
+    assert before["state"] == SEARCH_RUN and before["blocks"] >= 2
+    assert restarted and restarted[0][2]["centre"] == swapped, "the swap did not restart the search from it"
 
     # closed lock thresholds drop lock, and the relock timeout restores the committed banks
+    error_threshold = (await env.read(LOCK_E_THR)).rdata
+    await env.write(LOCK_E_THR, 0)
     await env.write(LOCK_E_MAX, 0)
-    found = await watch_search(env, env.cycle + 2500)
+    found = await watch_search(env, env.cycle + 1500)
     env.log.info("search exact, closed thresholds: %s", search_path(found))
-    await env.write(LOCK_E_MAX, ACQ_16["lock_e_max"])
-    found += await watch_search(env, env.cycle + 8000)
+    assert found[-1][2]["state"] != SEARCH_HELD, "the search held before the restore"
+    await env.write(LOCK_E_THR, error_threshold)
+    await env.write(LOCK_E_MAX, ACQUIRE_16["lock_e_max"])
+    found += await watch_search(env, env.cycle + 4000)
     env.log.info("search exact, open thresholds: %s", search_path(found))
     model = env.model
     env.log.info("model: %d level updates, %d tap updates, %d restore requests, %d first captures, %d search steps",
