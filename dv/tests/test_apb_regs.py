@@ -980,7 +980,8 @@ async def test_errors(dut):
                 0x1FFC, 0x3800, 0x3FFC]
     for name in LANE_SEL:
         unmapped += [HDR.reg(name, tb.lanes), HDR.reg(name, 511)]
-    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE", "CDR_FD_STATUS", "ALPHA_SEARCH_STATUS"]
+    read_only = ["ID", "BUILD", "LANES", "STATUS", "BL_VALUE", "CDR_FREQ", "CDR_PHASE", "CDR_FD_STATUS",
+                 "ALPHA_SEARCH_STATUS"]
     read_only_offsets = [HDR.reg(name) for name in read_only]
     read_only_offsets += [HDR.reg("TAP_ACTIVE", k) for k in (0, 11, 23)]
     read_only_offsets += [offset for offset, _, _, _ in thr_bank_offsets(THR_ACTIVE_BASE)]
