@@ -2,13 +2,38 @@ Design review
 =============
 
 The architecture was reviewed before any design work by working concrete
-cases through it, and the plan for the adaptation, the per-lane saturation
-rule, the front estimators and the monitors was reviewed the same way before
-they were built (rows F1 to F12). The later changes to the capture test (withdrawn before merging), the
-AGC, the skew export and the cold start were reviewed from their
-specification text (rows G1 to G11). The later fixes of the front estimators, the AGC and the adaptation loops were reviewed the same way, from their specification and the cycle-accurate model (rows L1 to L9). The CDR acquisition from a cold start was reviewed twice, once as an architecture change (rows C1 to C5) once from its specification and register changes (rows K1 to K10), and once more after the detector sweeps changed the acquisition form (rows M1 to M7). The move of the CDR detector to the FFE input was reviewed from the plan (rows D1 to D5), and again from its specification and detector sweeps (rows E1 to E5). The direction of the acquisition sweep was changed after the cold starts of the cycle-accurate model (row S1). The clamp residue of the lock test and the capture rule against the slip pull were reviewed twice from their plan (rows N1 to N4, then P1 to P7). The table keeps every finding that held,
-its severity, the change made, and the test or run that covers it. A finding whose
-covering test does not exist yet or does not pass says so in the last column.
+cases through it (rows R1 to R12 and the unnumbered rows after them). The
+plan for the adaptation, the per-lane saturation rule, the front estimators
+and the monitors was reviewed the same way before they were built (rows F1
+to F12). The later changes to the capture test (withdrawn before merging),
+the AGC, the skew export and the cold start were reviewed from their
+specification text (rows G1 to G11), and the later fixes of the front
+estimators, the AGC and the adaptation loops from their specification and
+the cycle-accurate model (rows L1 to L9).
+
+The CDR acquisition from a cold start was reviewed as an architecture change
+(rows C1 to C5), from its specification and register changes (rows K1 to
+K10), and again after the detector sweeps changed the acquisition form (rows
+M1 to M7). The move of the CDR detector to the FFE input was reviewed from
+the plan (rows D1 to D5) and from its specification and detector sweeps
+(rows E1 to E5). The direction of the acquisition sweep was changed after
+the cold starts of the cycle-accurate model (row S1). The clamp residue of
+the lock test and the capture rule against the slip pull were reviewed twice
+from their plan (rows N1 to N4, then P1 to P7).
+
+The frequency sweep was then replaced by a rotational frequency detector,
+and the sign-sign rule for ``alpha`` after lock by a search on the lag-1
+correlation of the error with ``c[5]`` free. The architecture of this change
+was reviewed first (rows H1 to H5), then its plan (rows T1 to T14), and then
+the amendment of the plan that replaced the dithered error-power compare of
+the search by the lag-1 figure (rows U1 to U5). Earlier rows that were
+written for the sweep now say what answers them, or that their mechanism is
+gone.
+
+The table keeps every finding that held, its severity, the change made or
+the reason for none, and the test or run that covers it. Where no test
+covers a finding, the last column says so. The table does not say whether a
+test passes. The failing tests are listed in :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -46,8 +71,15 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_top_full.py`` ``single_level_runs`` and ``integrator_limits``; ``test_cdr_unit.py``
    * - R6. The CDR cannot pull in 200 ppm through its loop delay
      - high
-     - frequency sweep while not captured, stopped by the capture test
-     - ``test_top_full.py`` ``lock_plus_200_gaps_burst``, ``lock_minus_200_precoded``, ``lock_other_offsets``
+     - the frequency sweep was replaced by a rotational frequency detector,
+       which drives the integrator from the rotation of (``P``, ``Q``) while
+       not captured and declares capture once the pair stops turning (rows
+       H1 and H2)
+     - ``test_top_full.py`` ``lock_plus_200_gaps_burst``,
+       ``lock_minus_200_precoded`` and ``lock_other_offsets``;
+       ``test_top_cdr.py`` cold starts (``CASES_144`` and
+       ``test_top_cdr_two_phases_sim``); ``test_top_loop_model.py``
+       ``test_cold_start_lock``
    * - R7. FFE precursor adaptation cancels the Mueller-Muller restoring force
      - high
      - the phase detector works on the FFE input, so no tap moves its zero,
@@ -93,10 +125,13 @@ covering test does not exist yet or does not pass says so in the last column.
    * - From a cold start the sweep passes the right frequency before lock
        can be declared, because unequalized ISI blocks the lock test
      - high
-     - capture is judged from the detector alone and stops the sweep; the
-       error count takes part only in ``cdr_lock``; adaptation waits for
-       capture
-     - ``test_top_full.py`` lock tests; ``jw_ffe_adapt_checker`` ``a_hold_capture``; ``test_top_adapt.py`` ``cold_start_lock`` is an expected failure (false lock at -200 ppm)
+     - the sweep was replaced by the frequency detector, whose capture
+       comes from the turns of (``P``, ``Q``) alone. The error count takes
+       part only in the form change and in ``cdr_lock``, and the taps, the
+       levels and ``alpha`` hold until capture
+     - ``test_top_full.py`` lock tests; ``jw_ffe_adapt_checker``
+       ``a_hold_capture``; ``jw_level_adapt_checker`` ``a_alpha_held``;
+       ``test_top_adapt.py`` ``cold_start_lock``
    * - A data-path reset activates a half-written shadow bank
      - high
      - a committed copy of each bank, written by a swap request and reset
@@ -164,12 +199,13 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_top_adapt.py`` ``swap_under_traffic`` (bit-exact through the swaps)
    * - F10. The loops cannot start when the unequalized eye is closed
      - medium
-     - the levels adapt during the CDR sweep, the taps and ``alpha`` wait for
-       capture, ``c[5]`` holds while ``alpha`` adapts, and the
-       level step defaults to faster than the tap step; the CDR still
-       captures falsely on the closed eye, see the known issues
-     - ``jw_level_adapt_checker`` ``a_alpha_held``; ``test_top_adapt.py``
-       ``cold_start_lock`` and ``error_rate_long_reach``, expected failures
+     - the taps, the levels and ``alpha`` wait for capture (the levels no
+       longer adapt before it, because the sweep is gone), ``c[5]`` holds
+       while ``alpha`` adapts by the sign-sign rule before lock, and the
+       level step defaults to faster than the tap step
+     - ``jw_level_adapt_checker`` ``a_alpha_held``; ``jw_ffe_adapt_checker``
+       ``a_hold_capture`` and ``a_post_hold``; ``test_top_adapt.py``
+       ``cold_start_lock`` and ``error_rate_long_reach``
    * - F11. Lane-set limits (stride 0, an empty set, every lane marked)
      - low
      - stride 0 acts as 1 in both lane sets, which share one format and
@@ -197,18 +233,23 @@ covering test does not exist yet or does not pass says so in the last column.
        capture still uses the mean ``|P|``, which a slipping loop passes, so
        the sweep never restarts after a false capture
      - high
-     - not fixed; the signed capture test has the same weakness, and the
-       proposed fix clears ``captured`` when ``cdr_lock`` has not set within a
-       programmed number of windows
-     - no test; listed in the known issues
+     - the capture test that it names is gone, because capture now comes
+       from the frequency detector. The capture timeout clears ``captured``
+       when ``cdr_lock`` has not set within ``capture_timeout`` windows,
+       restores the banks and slews the phase before the detector runs again
+     - ``test_top_cdr.py`` ``false_capture_timeout``; ``test_cdr_unit.py``
+       ``capture_timeout_slew``; ``jw_cdr_capture_checker``
+       ``a_dropped_capture_slews``
    * - G3. With ``freq_limit`` below ``sweep_limit`` the sweep pins at the
        limit and never turns, and no window at the limit counts toward
        capture, so the loop never locks
      - high
-     - not fixed; the signed capture test has no window rule at the limit,
-       and the proposed fix turns the sweep when ``at_limit`` is set
-     - ``test_top_full.py`` ``integrator_limits``, expected failure (false
-       capture at the limit)
+     - no longer applies, because ``sweep_limit`` and the sweep are gone.
+       The frequency detector needs no turn at the limit, and a limit below
+       the offset leaves it running with ``FREQ_LIMIT`` set and no lock (row
+       T5)
+     - ``test_top_cdr.py`` ``limit_below_offset``; ``test_top_full.py``
+       ``integrator_limits``
    * - G4. ``sstall`` saturates at 2^32-1, so at ``lock_window`` 21 and above
        a slipping loop passes the capture test
      - low
@@ -263,8 +304,9 @@ covering test does not exist yet or does not pass says so in the last column.
        adaptation resets off, so enabling the tap adaptation alone leaves
        the first postcursor uncancelled
      - medium
-     - ``c[5]`` holds at an update while ``alpha`` adapts (``ADAPT_CTRL``
-       bit 2 set and ``alpha_freeze`` clear) and adapts otherwise;
+     - ``c[5]`` holds at an update while ``alpha`` adapts by the sign-sign
+       rule before lock (``ADAPT_CTRL`` bit 2 set, ``alpha_freeze`` clear and
+       the search in PRE) and adapts otherwise, also while the search runs.
        ``ADAPT_FREEZE`` resets to 0
      - ``test_adapt_smoke.py`` (taps alone with the reset ``ADAPT_FREEZE``);
        ``test_adapt_model.py`` ``test_c5_adapts_unless_alpha_adapts``;
@@ -326,10 +368,13 @@ covering test does not exist yet or does not pass says so in the last column.
    * - L3. Enabling ``alpha`` after the taps have adapted leaves ``c[5]``
        holding the first postcursor, so ``alpha`` stays at 0
      - medium
-     - not fixed; the proposal pulls ``c[5]`` toward 0 while ``alpha``
-       adapts, or states that enabling ``alpha`` needs a tap swap with
-       ``c[5]`` = 0
-     - model runs of the reviewer; listed in the known issues
+     - answered by the alpha search. At lock ``c[5]`` is released, and the
+       lag-1 figure moves ``alpha`` along the line on which ``alpha`` and
+       ``c[5]`` share the first postcursor, with ``c[5]`` following every
+       step (row U2)
+     - ``test_top_adapt.py`` ``alpha_max_stop_exact``, whose search starts
+       with ``alpha`` near 0 and ``c[5]`` on the first postcursor; no test
+       enables ``alpha`` on a receiver that is already locked
    * - L4. A skew window of ``dec`` 13 or more holds the exported estimate
        so long that the trim loop gain per window exceeds 1 and the trim
        limit-cycles by up to 0.28 UI
@@ -391,29 +436,31 @@ covering test does not exist yet or does not pass says so in the last column.
    * - C2. A sweep turn in the middle of a window passes a net-movement
        capture test
      - high
-     - capture is judged from the integral term before the clamp, as a
-       share of the sweep that it cancels; windows with a turn never count
-     - ``test_top_cdr.py`` ``exact_turn_mid_window`` (16 lanes, bit-exact);
-       ``test_cdr_unit.py`` ``pull_capture``
+     - no longer applies, because the sweep and its turns are gone. Capture
+       needs no net movement of ``freq``, only a pair (``P``, ``Q``) that
+       has stopped turning at the last gear (row H2)
+     - ``test_cdr_unit.py`` ``fd_turns_with_noise``; ``test_cdr_sweep.py``
+       ``test_fd_turn_test``
    * - C3. The lock budget has no room for a missed pass or a false capture
      - high
-     - the preset to the top of the sweep with one downward pass is
-       superseded by row S1: the integrator is preset to the bottom of the
-       sweep and one upward pass covers every offset; the start-up budget is
-       in the specification, and a start that misses its first pass is not
-       recovered within it (3 of the 80 cold starts on the cycle-accurate
-       model, all long reach)
+     - the sweep preset is gone. The integrator starts from 0 at the
+       enable, so every start is at most 200 ppm from the channel, and a
+       dropped capture costs ``capture_timeout`` windows and a slew. The
+       parts of the start-up budget are in the specification, and the
+       acquisition of the frequency detector has not been measured against
+       them yet
      - ``test_top_cdr.py`` cold starts (lock time against the budget);
-       ``test_top_loop_model.py`` cold-start cases
+       ``test_top_loop_model.py`` ``test_cold_start_lock``
    * - C4. Loss of lock never returns to the sweep
      - high
-     - loss of lock clears ``captured`` and ``tracking`` and resumes the
-       sweep from the present frequency; a dropped capture or a relock
-       timeout restores the committed banks
-     - ``test_top_cdr.py`` ``false_capture_timeout``,
+     - loss of lock clears ``captured`` and ``tracking``, and the frequency
+       detector restarts at gear 0 from the present frequency with the banks
+       kept (row H5). A dropped capture or a relock timeout restores the
+       committed banks
+     - ``test_top_cdr.py`` ``offset_step``, ``false_capture_timeout`` and
        ``exact_acquisition`` (16 lanes, bit-exact); ``test_cdr_unit.py``
-       ``form_run_and_loss``, ``capture_timeout``; the offset step
-       (``offset_step``) is an expected failure
+       ``form_run_and_loss``, ``capture_timeout_slew`` and
+       ``fd_closed_loop``
    * - C5. The integrator limit with jitter blocks lock
      - medium
      - the limit is a sticky status and no criterion of capture or lock
@@ -424,24 +471,32 @@ covering test does not exist yet or does not pass says so in the last column.
        for part of every beat, and one 128-cycle window is shorter than the
        beat at the lock-in edge, so a per-window test captures falsely
      - high
-     - capture needs the summed ``res`` of ``lock_count`` windows above 0,
-       ``capture_frac`` resets to 12 sixteenths, and the gain difference
-       is bounded in the start-up budget
-     - ``test_top_cdr.py`` cold starts; ``test_cdr_unit.py`` ``pull_capture``
+     - the run sum and ``capture_frac`` were removed with the sweep. Capture
+       now needs ``fd_capture_count`` windows in a row at the last gear with
+       less than a full turn of (``P``, ``Q``), so a loop that slips beyond
+       the edge keeps turning and does not capture (row H2)
+     - ``test_cdr_sweep.py`` ``test_fd_turn_test`` and ``test_fd_captures``
+       (no capture beyond the lock-in edge); ``test_cdr_unit.py``
+       ``fd_turns_with_noise``
    * - K2. Jitter makes single windows of a tracking loop fail, and
        windows at the limit never count, so the loop never captures and no
        timer runs
      - high
-     - the run sum replaces the per-window test, and the limit is no
+     - the run sum went with the sweep. The frequency detector counts
+       quadrant changes with the hysteresis ``fd_hyst``, and the limit is no
        capture criterion
-     - ``test_top_full.py`` ``jitter_transfer``; ``test_top_cdr.py``
-       ``limit_with_jitter`` (expected failure on its RMS phase error)
+     - ``test_top_loop_model.py`` ``test_capture_with_jitter``;
+       ``test_cdr_unit.py`` ``fd_turns_with_noise``; ``test_top_full.py``
+       ``jitter_transfer``; ``test_top_cdr.py`` ``limit_with_jitter``
    * - K3. The lock budget does not close at -200 ppm with the default
        registers
      - high
-     - start-up budget measured on the model and written in the
-       specification
-     - ``test_top_cdr.py`` cold starts
+     - the specification gives the parts of the start-up budget. The
+       frequency acquisition, the capture and the adaptation with the
+       frequency detector have not been measured against it yet
+     - ``test_top_cdr.py`` cold starts (``CASES_144`` and
+       ``test_top_cdr_two_phases_sim``); ``test_top_loop_model.py``
+       ``test_cold_start_lock``
    * - K4. Setting ``cdr_acq_enable`` on a locked loop flips the detector
        form, and loss of lock and the form run meet in one judging cycle
      - medium
@@ -460,41 +515,45 @@ covering test does not exist yet or does not pass says so in the last column.
        that still count as informative, so the sweep runs on
      - medium
      - in the acquisition form ``NTR`` counts outer transitions against
-       the larger of 1 and ``cdr_tr_min >> 4`` (row M6)
+       the larger of 1 and ``cdr_tr_min >> 4`` (row M6). The rule is kept
+       with the frequency detector, to which such a word adds nothing
      - ``test_cdr_unit.py`` ``detector_forms``
    * - K7. The relock timeout is shorter than the worst resumed sweep, and
        runs on after a recapture
      - low
-     - the relock timer stops when ``captured`` sets, and
-       ``relock_timeout`` resets to 96 windows
-     - ``test_top_cdr.py`` ``offset_step``, an expected failure
+     - the sweep is gone, and after a loss of lock the frequency detector
+       restarts from the present frequency. The relock timer stops when
+       ``captured`` sets, and ``relock_timeout`` resets to 96 windows
+     - ``test_top_cdr.py`` ``offset_step`` and ``exact_acquisition``;
+       ``test_cdr_unit.py`` ``fd_closed_loop``
    * - K8. With ``sweep_step`` 0 a zero run sum captures any loop
      - low
-     - capture needs a run sum above 0, and the interface states that the
-       sweep step must not be 0 with acquisition on
-     - reading of the specification
+     - no longer applies, because ``sweep_step`` and the run sum were
+       removed with the sweep
+     - does not apply to this revision
    * - K9. The pull of a held word is ambiguous
      - low
-     - ``pull`` is 0 on a word that is not informative
-     - ``test_cdr_unit.py`` ``pull_capture`` and ``held_words``
+     - no longer applies, because ``pull`` was removed with the sweep. A
+       word that is not informative adds nothing to a sub-window of the
+       frequency detector
+     - ``test_cdr_unit.py`` ``held_words`` and ``fd_restarts`` (invalid
+       words break the chain of vectors)
    * - K10. At -200 ppm the integrator passes the turn point before capture
      - low
-     - counted in the start-up budget
-     - ``test_top_cdr.py`` ``cold_start_minus_200``
+     - no longer applies, because the integrator starts from 0 and has no
+       turn point
+     - does not apply to this revision
    * - M1. After a loss of lock on the adapted state, the slip bias of the
        acquisition form exceeds the pull margin, so a sweep that turns at
        the bottom of the range captures a slipping loop
      - high
-     - the adapted receiver is never swept downward (a loss of lock resumes
-       the sweep upward and a turn to downward restores the banks), and
-       ``capture_frac`` resets to 15; on the loop model of :doc:`cdr` no
-       upward pass captures falsely in any state, and 1 of 160 downward
-       passes over the cold testbench receiver still does (rows N3, P4 and
-       P5, and the known issues)
-     - ``test_cdr_sweep.py`` ``test_slip_mean`` and
-       ``test_capture_share_tracking`` (loop model, every profile and
-       state); ``test_top_cdr.py`` ``offset_step`` and
-       ``exact_turn_mid_window``
+     - no longer applies, because the sweep, its turns and ``capture_frac``
+       are gone. A loss of lock restarts the frequency detector from the
+       present frequency on the kept banks, and its capture counts turns
+       and does not depend on the slip mean
+     - ``test_cdr_sweep.py`` ``test_fd_captures`` (cold and adapted states,
+       no capture beyond the lock-in edge); ``test_top_cdr.py``
+       ``offset_step``; ``test_top_saturation.py`` ``burst_drops_lock``
    * - M2. With ``kp_shift`` at 0 and the integral shift at 5, the
        acquisition loop has a phase margin of about 10 degrees at the loop
        delay
@@ -531,12 +590,15 @@ covering test does not exist yet or does not pass says so in the last column.
      - ``test_cdr_unit.py``
    * - M5. The start-up budget that the specification refers to was missing
      - medium
-     - written in the specification from the model runs
+     - the specification gives the parts of the budget and the cost of a
+       dropped capture and of a side slew. Its figures for the frequency
+       detector are not measured yet (row K3)
      - reading of the specification
    * - M6. A ``cdr_tr_min`` below 16 gives an acquisition minimum of 0, so
        words without outer transitions drive the sweep blind
      - low
-     - the acquisition minimum is at least 1
+     - the acquisition minimum is at least 1, and it is kept with the
+       frequency detector
      - ``test_cdr_unit.py`` ``detector_forms``
    * - M7. The minimum of the three words in flight at a form change was
        undefined
@@ -549,26 +611,28 @@ covering test does not exist yet or does not pass says so in the last column.
        because the integrator is clamped in most cycles, and the taps never
        start
      - high
-     - capture takes the integral term before the clamp and counts windows
-       at the limit; only a window with a sweep turn is left out
-     - ``test_top_cdr.py`` ``limit_cold_start``, a cold start at an offset
-       equal to the limit with and without 0.04 UI of jitter; it runs with
-       ``make test-full`` and was not run on this revision, so D1 is not yet
-       shown
+     - the frequency detector counts turns of (``P``, ``Q``), and the clamp
+       is no criterion of capture, so no window is left out at the limit.
+       The sweep turn that was left out before is gone
+     - ``test_top_cdr.py`` ``limit_cold_start`` (``CASES_144``, ``make
+       test-full``), a cold start at an offset equal to the limit with and
+       without 0.04 UI of jitter
    * - D2. The acquisition gain changes several-fold with the eye: an open
        eye gives about 18 outer transitions per word and a closed one 0.5 to
        10, so the sweep rate that the loop can follow changes from one
        channel to another
      - high
      - each form's sum is normalized by the leading one of its transition
-       count, floored at 8 transitions (see E2), and the start is budgeted
-       on the closed-eye profiles; the acquisition ``Kd`` is 1,651 to 2,423
-       per step per word on the cold state and 2,239 to 2,384 on the adapted
-       state (see :doc:`cdr`)
-     - ``test_top_loop_model.py`` model lock runs on the testbench and
-       long-reach profiles (77 of 80 starts in the budget) and the
-       ``test_top_cdr.py`` cold starts on the testbench profile, against the
-       two-million-UI budget
+       count, floored at 8 transitions (see E2), and ``Q`` takes the same
+       shift. The sweep rate is gone, and capture by the frequency detector
+       does not depend on the gain (row H2), while its drive still scales
+       with the eye. The acquisition ``Kd`` is 1,651 to 2,423 per step per
+       word on the cold state and 2,239 to 2,384 on the adapted state (see
+       :doc:`cdr`)
+     - ``test_cdr_sweep.py`` ``test_fd_loop_margin`` and ``test_fd_captures``
+       (cold and adapted states of every profile); ``test_top_loop_model.py``
+       ``test_cold_start_lock`` on the testbench and long-reach profiles;
+       ``test_top_cdr.py`` cold starts on the testbench profile
    * - D3. An offset term in both forms gives them different zeros, about 5
        steps apart at an offset of 1/8, so the form change moves the phase
        after the FFE has adapted
@@ -613,8 +677,8 @@ covering test does not exist yet or does not pass says so in the last column.
        and is superseded by ``acq_kp_shift`` 0 with ``acq_ki_shift`` 7 (see
        M2), which keeps the loop stable at 40.5 to 47.1 degrees
      - ``test_cdr_sweep.py`` ``test_loop_margin`` (acquisition form, cold
-       and adapted state) and ``test_slip_mean``; ``test_top_cdr.py`` cold
-       starts
+       and adapted state); ``test_top_cdr.py`` cold starts. The sweep drive
+       of the case is gone
    * - E2. The normalization scales a word with one to three outer
        transitions by 32 or 64, against 8 at the main zero, so the closed-eye
        phases of the cold state form side lobes nearly as strong as the main
@@ -623,20 +687,13 @@ covering test does not exist yet or does not pass says so in the last column.
        capture timeout then costs 1.77 million UI
      - medium
      - the shift is at least ``CDR_NORM_MSB_MIN`` (3, a package constant), so
-       a word with fewer than 8 transitions is scaled as if it had 8; the
-       largest side lobe, testbench cold state on an upward sweep, falls to
-       -9,250 per informative word against its main lobe of -24,746; at the
-       reset drive of 6,144 (``sweep_step`` 48, ``acq_ki_shift`` 7) the cold
-       upward main lobes hold 2.55 (long reach) to 4.03 (testbench) times
-       the drive, but that side lobe reaches 1.51 times the drive, so it
-       misses the rule of half and can hold an upward sweep on the
-       floating-point sweeps; no single drive meets both rules (see
-       :doc:`cdr`), and none of the 40 testbench cold starts on the
-       cycle-accurate model stopped there
-     - ``test_cdr_sweep.py`` ``test_side_lobes``, whose testbench cold case
-       is an expected failure; ``test_top_loop_model.py`` cold-start cases;
-       ``test_top_cdr.py`` ``cold_start_minus_200``, the far end of the
-       upward sweep
+       a word with fewer than 8 transitions is scaled as if it had 8, and
+       the largest side lobe (testbench cold state) falls to -9,250 per
+       informative word against its main lobe of -24,746. The sweep that a
+       side lobe could hold is gone. A start that rests at a side zero
+       fails the Q fraction test, and the side run slews it off (row H3)
+     - ``test_cdr_sweep.py`` ``test_fd_side_zero``; ``test_cdr_unit.py``
+       ``fd_q_fraction``; ``test_top_cdr.py`` ``side_zero_capture``
    * - E3. The tracking zero with a nonzero ``tau`` is not at ``h(-1) - h(1)
        = (tau/64)*h(0)``, because the offset term is counted on transitions
        only and ``x[i]`` also carries ``h(1)``; at a negative ``tau`` the
@@ -677,12 +734,12 @@ covering test does not exist yet or does not pass says so in the last column.
        mean of the acquisition form, so the far end of the range at -200 ppm
        is not reached within the budget at a sweep step that still captures
      - high
-     - the sweep starts at the bottom and runs up, ``sweep_step`` 48,
-       ``sweep_limit`` 0x040000
-     - ``test_top_loop_model.py`` cold-start cases (the far end on both
-       profiles in CI, and the 80 starts of ``JW_LOCK_FULL=1 python
-       dv/tests/test_top_loop_model.py --phases 8``); ``test_top_cdr.py``
-       cold starts
+     - no longer applies, because the sweep was replaced by the frequency
+       detector. The integrator starts from 0 at the enable, so the far end
+       is 200 ppm from the start in either direction
+     - ``test_top_loop_model.py`` ``test_cold_start_lock``;
+       ``test_top_cdr.py`` ``cold_start_minus_200`` and
+       ``cold_start_plus_200``
    * - N1. Adding the clamp residue to the frequency movement of ``f_ok``
        leaves a dead band of ``lock_freq_thr * 2**(ki_shift - kp_shift -
        lock_window)``: a limit 10 ppm below the offset still locks, with 8 to
@@ -708,16 +765,18 @@ covering test does not exist yet or does not pass says so in the last column.
        misses comes back down on the adapted taps, whose slip pull reaches
        0.78 of the drive
      - medium
-     - the adapted receiver is never swept downward: a loss of lock resumes
-       the sweep upward, and a turn to downward requests a bank restore
-     - ``test_cdr_unit.py`` ``downward_turn_restore``; ``test_top_cdr.py``
-       ``exact_turn_mid_window`` (both builds, bit-exact)
+     - no longer applies, because there is no downward pass without the
+       sweep. A loss of lock restarts the frequency detector from the
+       present frequency with the adapted banks kept (row H5)
+     - ``test_cdr_unit.py`` ``fd_closed_loop``; ``test_top_saturation.py``
+       ``burst_drops_lock``; ``test_top_cdr.py`` ``offset_step``
    * - N4. A restore one window after every loss of lock makes each relock a
        cold start of the adaptation, against the architecture, which restores
        only when lock is not regained within the sweep budget
      - low
-     - not taken; a loss of lock keeps the banks and resumes the sweep
-       upward, and ``relock_timeout`` keeps its reset of 96
+     - not taken. A loss of lock keeps the banks and restarts the frequency
+       detector from the present frequency, and ``relock_timeout`` keeps its
+       reset of 96
      - ``test_top_cdr.py`` ``offset_step`` (relock on the held adapted
        receiver)
    * - P1. Judged per window against a mean of 32 per word, a limit 2.5 to
@@ -736,33 +795,34 @@ covering test does not exist yet or does not pass says so in the last column.
        tracking loop with jitter near 1.04, 1.1 and 2.0 MHz, in streaks of
        3 to 5 runs, which delays capture by 166,000 to 276,000 UI
      - medium
-     - not fixed; a missed run only delays the capture while the loop holds
-       the sweep, and a false capture costs ``capture_timeout`` windows
-       (1.77 million UI); listed in the known issues
-     - not measured on the cycle-accurate model; the loop model of
-       :doc:`cdr` measures jitter at 1 MHz only
+     - no longer applies, because the capture share was removed with the
+       sweep. The frequency detector counts quadrant changes with
+       hysteresis over windows at the last gear
+     - ``test_top_loop_model.py`` ``test_capture_with_jitter`` (0.04 UI near
+       1.04, 1.1 and 2 MHz)
    * - P3. ``down`` registered like ``dir`` before the update would request
        the restore at the turn at the bottom instead of the one at the top
      - medium
-     - ``down`` is ``dir`` after the update of the cycle, and ``down_turn``
-       includes the terms of the judging cycle, as ``turn`` does
-     - ``test_cdr_unit.py`` ``downward_turn_restore`` (bit-exact against
-       the model)
+     - no longer applies, because ``down``, ``dir`` and the restore at a
+       turn were removed with the sweep
+     - does not apply to this revision
    * - P4. A restore at a loss of lock while the sweep runs downward
        discards the adaptation of a loop that captured on a downward pass
        and still tracks
      - medium
-     - a loss of lock sets the sweep upward without counting a turn, so the
-       restore comes only at the next turn to downward
-     - ``test_cdr_unit.py``; ``test_top_cdr.py`` ``exact_acquisition``
-       (loss and relock, bit-exact)
+     - no longer applies. A loss of lock requests no restore, and the
+       frequency detector restarts from the present frequency (row H5)
+     - ``test_cdr_unit.py`` ``fd_closed_loop``; ``test_top_cdr.py``
+       ``exact_acquisition`` (loss and relock, bit-exact)
    * - P5. The window after a turn to downward runs partly on the adapted
        banks, up to about 72 cycles with a swap or table update in flight,
        before the restore marker reaches every consumer
      - low
-     - a judging cycle that requests a restore marks the next window as
-       holding a turn, so it never counts toward capture
-     - ``test_cdr_unit.py`` ``downward_turn_restore``
+     - no longer applies to a turn, which is gone. The frequency detector
+       restarts when a restore or swap marker reaches it, so no sub-window
+       mixes two banks (row T2)
+     - ``test_cdr_unit.py`` ``fd_restarts``; ``test_top_cdr.py``
+       ``exact_fd_writes_and_swaps``
    * - P6. A residue threshold in ``freq`` units per word depends on
        ``ki_shift``: at ``ki_shift`` 9 a limit 10 ppm below the offset locks
      - low
@@ -776,3 +836,231 @@ covering test does not exist yet or does not pass says so in the last column.
      - the sum is compared with ``run_words << lock_clip_shift``, an exact
        comparison without a divider
      - ``jw_cdr_capture_checker`` ``a_clip_ok``; ``test_cdr_unit.py``
+   * - H1. On a cold eye the cross product of single words cannot resolve
+       the capture point, because two words at most 2 cycles apart differ
+       by only 0.027k rad at 30 ppm and the constant part of ``Q`` carries
+       the noise of ``P`` into every product, so a decision at 30 ppm would
+       need 3,000 to 28,000 cycles per window
+     - critical
+     - ``P`` and ``Q`` are averaged over sub-windows of ``2**gs`` cycles with
+       their running means removed, and the gear steps the sub-window up
+       from 2 to 32 cycles at the reset values as the beat slows
+     - ``test_cdr_sweep.py`` ``test_fd_sign`` and ``test_fd_loop_margin``;
+       ``test_cdr_unit.py`` ``fd_drive_sign_and_size`` and
+       ``fd_gear_changes``; ``test_top_loop_model.py``
+       ``test_cold_start_lock``; ``jw_cdr_freq_checker``, proved in
+       ``cdr_loop_prove``
+   * - H2. A threshold on ``|F|`` has no fixed meaning in ppm, because the
+       gain of ``F`` may be 4 times smaller on the cold eye, so a threshold
+       set for 30 ppm on the adapted eye captures at 120 ppm on the cold one,
+       beyond the reversal of the phase loop drive
+     - high
+     - capture is gain-free. It needs ``fd_capture_count`` windows in a row
+       at the last gear with fewer than four quadrant changes of the
+       mean-removed pair, counted with the hysteresis ``fd_hyst``. ``F``
+       only steers
+     - ``test_cdr_sweep.py`` ``test_fd_turn_test`` and ``test_fd_captures``;
+       ``test_cdr_unit.py`` ``fd_turns_with_noise``
+   * - H3. A capture at the side zero of the cold acquisition form can
+       repeat for ever, because the eye does not open there, the dropped
+       capture leaves the loop at the same zero, and it recaptures
+     - high
+     - capture also needs the mean ``Q`` at ``fd_q_frac``/16 of ``Qpeak``,
+       which starts from the floor ``fd_q_floor * 1024``. A still window
+       that fails this test counts in the side run, which slews the phase
+       with no restore, and a capture timeout slews it as well, by 44 steps
+       at the reset ``fd_slew_cycles``
+     - ``test_cdr_sweep.py`` ``test_fd_side_zero``; ``test_cdr_unit.py``
+       ``fd_q_fraction`` and ``capture_timeout_slew``; ``test_top_cdr.py``
+       ``side_zero_capture`` and ``false_capture_timeout``
+   * - H4. The dithered search on ``e**2`` follows the converging eye. Near
+       28/64 the weight ratio is about 0.10 dB, while blocks 190 cycles
+       apart differ by about 0.27 dB from the convergence alone, so nearly
+       every group steps up and ``alpha`` reaches 46/64 or ``alpha_max``
+     - high
+     - the compare was replaced by the lag-1 correlation of the error (see
+       :doc:`alpha`). Before lock ``alpha`` adapts by sign-sign with
+       ``c[5]`` held. At lock the search releases ``c[5]``, waits
+       ``start_words``, steps ``alpha`` by 1/64 after each block against the
+       sign of ``64*C + lag_bias*S``, and holds after ``reversals``
+       reversals, which ends the table updates on a steady eye
+     - ``test_top_adapt.py`` ``converging_eye``, ``alpha_max_stop_exact``,
+       ``search_exact``, ``steady_tables`` and ``error_rate_adapting``;
+       ``test_alpha_curves.py`` ``test_search_holds_near_best``,
+       ``test_search_early_lock`` and ``test_search_stops_at_alpha_max``;
+       ``test_alpha_search_unit.py``
+   * - H5. Every recapture restarted the adaptation from cold values, so a
+       saturation burst that fails the error count throws away the adapted
+       eye, and after a step from +200 to -200 ppm the cold form may meet
+       the side zero of H3
+     - high
+     - only a capture with ``fresh`` set (after the enable or a restore)
+       raises ``first_capture``. A recapture keeps the taps, the levels and
+       ``alpha``, which hold while ``captured`` is clear, and the relock
+       timer stops at a recapture
+     - ``test_top_saturation.py`` ``burst_drops_lock``; ``test_top_cdr.py``
+       ``offset_step``; ``test_cdr_unit.py`` ``first_capture_fresh`` and
+       ``fd_closed_loop``; ``jw_cdr_capture_checker`` ``a_first_capture``;
+       ``jw_ffe_adapt_checker`` ``a_hold_capture``
+   * - T1. A sub-window cut short by a smaller ``gs`` (a gear step down or a
+       write of ``fd_m_shift``) is divided by the wrong shift, so ``Qpeak``
+       takes twice the true average and capture never comes
+     - high
+     - the length ``gs`` is latched when a sub-window starts and carried
+       with it to the average, so a new gear or ``fd_m_shift`` acts from
+       the next sub-window
+     - ``jw_cdr_freq_checker`` ``a_length_latched`` in ``cdr_loop_prove``;
+       ``test_cdr_unit.py`` ``fd_gear_changes``
+   * - T2. ``Qpeak`` never decays, so a later drop in the scale of ``Q``
+       below three quarters (a tap or threshold swap, or a restore during
+       acquisition) blocks capture for good
+     - high
+     - the frequency detector restarts when the word in its input carries
+       ``tap_mark`` or ``thr_mark``, so ``Qpeak`` and the means never mix
+       two banks
+     - ``test_cdr_unit.py`` ``fd_restarts``; ``test_top_cdr.py``
+       ``exact_fd_writes_and_swaps``; ``jw_cdr_freq_checker``
+       ``a_restart_clears``
+   * - T3. A start held at a side zero that never turns passes the Q test
+       against a ``Qpeak`` taken at that zero and captures there about 2,030
+       cycles after the start
+     - high
+     - no change of the rule. A capture at a side zero of a start that never
+       turned is dropped by the capture timeout and the slew, and the side
+       run of the detector with the ``Qpeak`` floor now also catches it
+     - ``test_cdr_sweep.py`` ``test_fd_side_zero``; ``test_top_cdr.py``
+       ``side_zero_capture``; ``test_cdr_unit.py`` ``fd_q_fraction``; see
+       the known issues for starts that rest away from the main zero
+   * - T4. A loss of lock in RUN can stop the alpha search for good, because
+       the new search value was never loaded into ``AA`` while ``alpha``
+       held, so no word was decided at it
+     - high
+     - in RUN and HELD ``AA`` follows the search value as a level whenever
+       ``alpha`` is not held, so a value held back reaches the tables when
+       the hold ends. A drop of ``cdr_lock`` restarts the block in progress
+     - ``test_alpha_search_unit.py`` ``freeze_lock_and_marks``;
+       ``test_top_adapt.py`` ``search_exact``
+   * - T5. A frequency limit below the offset leaves the acquisition running
+       with no timeout and no status but the gear
+     - medium
+     - no change. A limit below the offset leaves the detector running with
+       the limit flag (``FREQ_LIMIT``) set and no lock
+     - ``test_top_cdr.py`` ``limit_below_offset``; ``test_top_full.py``
+       ``integrator_limits``
+   * - T6. A dropped sub-window lets the next vector step across the gap, so
+       a single-level run can count a double step or give ``F`` the wrong
+       sign
+     - medium
+     - an unusable sub-window clears ``have_prev``, so the next vector starts
+       a new chain and counts no step
+     - ``jw_cdr_freq_checker`` ``a_chain_break_clears_prev`` in
+       ``cdr_loop_prove``; ``test_cdr_unit.py`` ``fd_restarts``
+   * - T7. The detector restarts while the words sampled during the slew are
+       still in the loop, so it reads the slew as a 217 ppm beat and pushes
+       ``freq`` off by about 95 ppm
+     - medium
+     - the slew steps are followed by ``CDR_SLEW_WAIT`` (20) cycles in which
+       the proportional and integral terms are 0, and the detector runs
+       again only when the counter reaches 0. A restore marker restarts the
+       detector (T2)
+     - ``test_cdr_unit.py`` ``capture_timeout_slew``; ``jw_cdr_checker``
+       ``a_slew_wait_at_freq`` and ``a_slew_holds_freq`` in
+       ``cdr_loop_prove``
+   * - T8. A restore and a capture in the same cycle had no stated outcome,
+       so ``first_capture`` could be lost or raised twice
+     - medium
+     - the restore wins, the capture pulse of that cycle is lost, and where
+       ``fresh`` is set and cleared in one cycle it is set
+     - ``jw_cdr_capture_checker`` ``a_restore_wins_over_capture`` in
+       ``cdr_loop_prove`` and ``a_first_capture``; ``test_cdr_unit.py``
+       ``first_capture_fresh``
+   * - T9. The dithered figure follows the drift of the MSE while the eye
+       converges, so ``alpha`` walks up for as long as the transient lasts,
+       and a tap swap inside a group decides its step
+     - medium
+     - answered first by ``start_words`` before the first block and a
+       restart of the group at a tap mark, then superseded by the lag-1
+       figure, which measures each block on its own and takes no difference
+       of blocks (U1 and U3 give the start rules as built)
+     - ``test_top_adapt.py`` ``converging_eye``; ``test_alpha_curves.py``
+       ``test_search_early_lock``
+   * - T10. Writes of frequency detector fields during a run have no safe
+       outcome (a lower ``fd_last_gear`` never captures, a lower
+       ``fd_window`` waits for a counter to wrap)
+     - medium
+     - a change of any field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
+       ``CDR_FD_CAPTURE`` restarts the detector in the next cycle
+     - ``test_cdr_unit.py`` ``fd_restarts``; ``test_top_cdr.py``
+       ``exact_fd_writes_and_swaps``
+   * - T11. The rounding add of ``rsh(F, fd_gain)`` overflows 32 bits near
+       the largest ``F``, so the drive has full size and the wrong sign
+     - low
+     - F5 forms the difference, the rounding add and the shift in 34 bits
+       ahead of the saturation
+     - ``jw_cdr_freq_checker`` ``a_drive_is_rounded_product`` in
+       ``cdr_loop_prove``; ``test_cdr_unit.py`` ``fd_drive_sign_and_size``
+   * - T12. The slew leaves one cycle of the detector running after a
+       timeout, and a slew counter survives a clear of ``cdr_enable``
+     - low
+     - ``slewing`` is set in the cycle of the slew pulse, which stops the
+       detector, and a cycle with ``cdr_enable`` clear writes 0 to the
+       counter
+     - ``jw_cdr_capture_checker`` ``a_slew_load``, ``a_slew_flags`` and
+       ``a_slew_zero_when_disabled``; ``test_cdr_unit.py``
+       ``capture_timeout_slew``
+   * - T13. Probes clamped at a bound bias the dithered step, so the search
+       holds at 0 when 1 is nearer the optimum
+     - low
+     - answered first by probes that shrink evenly near a bound, then
+       superseded by the lag-1 figure, which has no probes. A step that a
+       bound blocks counts as a reversal
+     - ``test_alpha_search_unit.py`` ``bounds``; ``test_top_adapt.py``
+       ``alpha_max_stop_exact``; ``test_alpha_curves.py``
+       ``test_search_stops_at_alpha_max``
+   * - T14. RUN and HELD ignore ``alpha_enable``, and nothing stops the
+       sign-sign step of ``AA`` in RUN
+     - low
+     - clearing ``alpha_enable`` or ``search_enable`` returns the search to
+       PRE, and the sign-sign step of ``AA`` acts only in PRE
+     - ``test_alpha_search_unit.py`` ``restarts`` and ``random_traffic``
+   * - U1. The lag-1 figure is absolute, so the residual ISI of taps that
+       still converge biases it (1.2 steps at 0.28 dB of excess MSE), and
+       HELD keeps the bias
+     - high
+     - ``start_words`` resets to 512, after which the excess MSE at the first
+       block stays below 0.1 dB on every profile. The time from capture to
+       the hold on the adaptive receiver is given in :doc:`alpha`, and it
+       is not yet part of the start-up budget of the specification
+     - ``test_alpha_curves.py`` ``test_search_holds_near_best`` (testbench,
+       both builds) and ``test_search_early_lock``; no test checks the held
+       ``alpha`` against the zero of the figure on every profile
+   * - U2. A settle of 32 words does not let ``c[5]`` follow a step, so the
+       search overshoots by about 2 steps and holds off the zero
+     - medium
+     - the step pulse of the search moves ``c[5]`` by one ``alpha`` step
+       (``anchor/64``) in the cycle after the step, unless ``c[5]`` is
+       frozen or reloads
+     - ``test_adapt_model.py`` ``test_c5_follows_the_search_step``;
+       ``jw_alpha_search_checker`` ``a_pulse_step`` in
+       ``alpha_search_prove``; ``test_alpha_curves.py``
+       ``test_search_holds_near_best``
+   * - U3. A tap swap in RUN reads as an ``alpha`` error for about 900 words,
+       so the search steps away and can hold two steps off
+     - medium
+     - a tap mark in RUN restarts the start count and the block in
+       progress, and keeps the reversal count
+     - ``test_alpha_search_unit.py`` ``freeze_lock_and_marks``;
+       ``test_top_adapt.py`` ``search_exact``
+   * - U4. ``C`` does not fit 38 bits signed at 144 lanes and the largest
+       ``block_words``, so it can wrap and step ``alpha`` the wrong way
+     - low
+     - ``C`` is 39 bits signed, ``S`` 38 bits unsigned and ``g`` 46 bits
+       signed
+     - ``test_alpha_search_unit.py`` ``large_sums``
+   * - U5. Lanes ``i-2`` of lanes 0 and 1 across the word boundary were not
+       defined, so the RTL and the model could differ by one term of ``C``
+     - low
+     - lanes ``i-1`` and ``i-2`` of lanes 0 and 1 are the last two lanes of
+       the previous S10 word, whose errors and marks are kept one word
+     - ``test_alpha_search_unit.py`` ``marks_across_words``;
+       ``test_adapt_model.py`` ``test_search_figure_terms``
