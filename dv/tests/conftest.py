@@ -12,6 +12,7 @@ LONG_TESTS = {
     "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[mlse-error_rate_adapting]": 400,
     "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[mlse-long_run_loops]": 300,
     "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[mlse-converging_eye]": 400,
+    "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[dfe-steady_search]": 300,
     "dv/tests/test_top_adapt.py::test_top_adapt_full_sim[dfe-converging_eye]": 300,
     "dv/tests/test_top_cdr.py::test_top_cdr_two_phases_sim[mlse-": 300,
     "dv/tests/test_top_cdr.py::test_top_cdr_two_phases_sim[dfe-": 150,
