@@ -31,9 +31,9 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | AGC and baseline loop, with per-lane saturation rules | `jw_agc_baseline` | built |
 | 24-tap FFE, 144 outputs per cycle, two-parallel fast FIR | `jw_ffe` | built |
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
-| Level tables, level and alpha adaptation with table updates | `jw_level_est`, `jw_level_adapt` | built |
+| Level tables, level adaptation with table updates, and `alpha` by sign-sign before lock and then by a search on the lag-1 error correlation with `c[5]` free | `jw_level_est`, `jw_level_adapt`, `jw_alpha_search` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, each normalized by its transition count, an upward frequency sweep from a preset, capture from the integral term at 15/16 of the sweep, a sweep that never runs downward over adapted banks, a form change, lock detection with a test of the clamp residue at the frequency limit, and a bank restore on a dropped capture | `jw_cdr` | built |
+| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, a rotational frequency detector with geared sub-windows that drives the frequency integrator until the beat is slow, capture from the turn count and the cursor sum, a side run and a slew off a side zero, a form change, lock detection with a test of the clamp residue at the frequency limit, and a bank restore on a dropped capture | `jw_cdr` | built |
 | Windowed 4-state MLSE started from the DFE decision (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
@@ -165,7 +165,8 @@ starts program nothing about the channel.
 | `doc/interface.rst` | ports, resets, APB behaviour and the register map |
 | `doc/ffe.rst` | FFE structure and the direct against fast-FIR comparison |
 | `doc/mlse.rst` | MLSE window lengths, metric widths and area candidates |
-| `doc/cdr.rst` | channel profiles behind their CTLE and the sweeps of the CDR detector forms |
+| `doc/cdr.rst` | channel profiles behind their CTLE, the CDR detector forms and the frequency detector analysis |
+| `doc/alpha.rst` | the error rate against `alpha` and the choice of the search figure |
 | `doc/synthesis.rst` | synthesis flow and timing of every module |
 | `doc/formal.rst` | formal proofs, their sizes, depths and run times |
 | `doc/coverage.rst` | coverage builds, exclusions, cost and the last figures |
