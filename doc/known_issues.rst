@@ -5,9 +5,6 @@ Each line names a feature not yet built, a target not yet met or not yet
 measured, a failing test, or a weakness found by review, with its reason.
 The failing tests stay in the suite as expected failures. Unless a line names
 another command, the figures come from ``make test`` on the merged design.
-A line that says a case passed before means that it passed with the CDR
-detector on the equalized samples and fails since the detector moved to the
-FFE input.
 
 Features not built
 ------------------
@@ -20,13 +17,24 @@ Features not built
      - Reason
    * - Full-size ``make synth`` on this revision
      - ``make synth`` has not run as a whole on this revision, because the
-       list takes several hours on a shared machine; several of its rows come
-       from earlier revisions of their units, and ``jw_cdr`` at 144 lanes was
-       synthesized on this revision before its frequency-limit flag was
-       registered (see :doc:`synthesis`)
-   * - Layout of ``jw_output`` on this revision
-     - its layout row was measured before its PRBS loss flag changed to rise
-       in the cycle that judges the word
+       list takes several hours on a shared machine; ``jw_cdr`` (16 and 144
+       lanes), ``jw_level_est`` (16 and 144 lanes) and ``jw_ffe_adapt`` (16
+       lanes) were synthesized on this revision, and the other rows come from
+       earlier revisions of their units (see :doc:`synthesis`)
+   * - Layouts of the changed units
+     - ``jw_cdr`` with the frequency detector, ``jw_level_est`` with the
+       alpha search and ``jw_ffe_adapt`` with the ``c[5]`` step have not been
+       laid out on this revision; ``jw_output`` was laid out on the revision
+       before this one, whose ``jw_output`` is the same (8,040 cells, setup
+       +1,434.9 and +1,858.8 ps, hold +39.7 and +10.3 ps at the slow and fast
+       corners, 0 DRC, 0 unrouted nets, ``make pnr PNR_UNITS=jw_output:N_LANES=144``)
+   * - Gate-level run on this revision
+     - ``make gate`` has not run on this revision
+   * - Mutants of the new logic
+     - no mutant of ``dv/mutants.tsv`` lies in ``jw_cdr_freq.sv`` or
+       ``jw_alpha_search.sv`` or on the changed lines of ``jw_cdr_loop.sv``,
+       ``jw_cdr_lock.sv``, ``jw_level_adapt.sv`` and ``jw_ffe_adapt.sv``; the
+       44 rows of the table still find their lines
 
 Targets not met or not measured
 -------------------------------
@@ -37,56 +45,31 @@ Targets not met or not measured
 
    * - Item
      - Reason
-   * - Cold start at every phase and offset (``test_top_loop_model.py``)
-     - on the cycle-accurate model, from a cold start that programs nothing
-       about the channel (AGC first, ``c[4]`` = 128, every other tap 0), 152
-       of 160 starts over 16 phases at -200, -100, 0, +100 and +200 ppm on the
-       testbench and long-reach profiles lock within two million UI with at
-       least a tenth left (worst 1,758,672 UI, 12.1 % left, RMS 0.49 steps or
-       less). The starts at testbench +200 ppm from 0.5 UI and long reach
-       +200 ppm from 0.5625 and 0.625 UI, +100 ppm from 0.25 UI, 0 ppm from 0
-       and 0.875 UI and -100 ppm from 0.25 and 0.3125 UI do not capture on the
-       first pass of the sweep, and the second pass does not fit the budget
-       (``JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases
-       16``). ``make test`` runs the far end on each profile
-   * - Cold starts on the RTL at 144 lanes (``test_top_cdr.py``
-       ``cold_start_plus_200``, ``make test-full``, expected failure on both
-       builds)
-     - from eight phases at +200 ppm, 7 lock on each build (302,976 to
-       432,000 UI, RMS 0.34 to 0.37 steps), and the start from 0.438 UI does
-       not capture on the first pass of the sweep, so no lock comes within two
-       million UI. Every phase locks at -200 ppm on both builds, and
-       ``cold_start_other_offsets`` (two phases at -100, 0 and +100 ppm) and
-       ``form_change_offset`` pass on both builds (``python3 -m pytest -m
-       lanes144 dv/tests/test_top_cdr.py``). ``make test`` runs the two
-       phases of 0.062 and 0.562 UI at -200 and +200 ppm on ``MLSE_EN`` = 1
-   * - Error rate after a cold start (``test_top_adapt.py``
-       ``error_rate_adapting``, expected failure)
-     - on the ``MLSE_EN`` = 1 build at -120 ppm, BER 1.83e-4 (733 errors in
-       4,000,320 bits) against 1.5 times 9.12e-5 for the floating-point
-       Viterbi receiver at the phase where the detector settles (ratio 2.01).
-       The floating-point receiver takes ``alpha`` 28/64 with ``c[5]`` free,
-       and the block adapts ``alpha`` to 13/64 with ``c[5]`` held at 0. At
-       13/64 the floating-point Viterbi gives 1.76e-4 at the same SNR and
-       phase (``floatrx.run`` with ``floatrx.design_taps``, 500,000
-       symbols), so the gap is the adapted ``alpha``
-   * - Optical eye on ``MLSE_EN`` = 1 (``test_top_adapt.py``
-       ``optical_eye``, expected failure in ``make test-full``)
-     - BER 1.71e-4 (683 errors in 4,000,320 bits) against 1.5 times 9.78e-5
-       for the floating-point Viterbi receiver at ``alpha`` 28/64 (ratio
-       1.75), with ``alpha`` adapted to 14/64 in the block. The case passes
-       on ``MLSE_EN`` = 0 in ``make test`` (1.10e-4 against 9.0e-5, ratio
-       1.22). Measured with ``python3 -m pytest dv/tests/test_top_adapt.py
-       -k mlse-optical_eye``
-   * - Long-reach profile (``test_top_adapt.py`` ``error_rate_long_reach``,
-       expected failure)
-     - no lock within two million UI at +80 ppm on the long-reach profile
-       behind its CTLE on ``MLSE_EN`` = 0, so the BER is not compared. On
-       ``MLSE_EN`` = 1 (``make test-full``) the case locks, but ``alpha``
-       adapts to 16/64 against the 0.3 that the profile needs, and the BER
-       is 2.60e-4 against 1.5 times 1.27e-4 (ratio 2.04). Measured with
-       ``python3 -m pytest dv/tests/test_top_adapt.py -k
-       mlse-error_rate_long_reach``
+   * - Eight-phase cold starts on the RTL at 144 lanes (``test_top_cdr.py``
+       ``cold_start_minus_200`` and ``cold_start_plus_200``, ``make test-full``)
+     - not run on this revision; ``make test`` runs two phases at each of
+       -200 and +200 ppm on both builds, and the 240 cold starts of the
+       cycle-accurate model (16 phases, five offsets, three profiles) all
+       lock (see the README)
+   * - Error rate after a cold start on the optical eye and the long-reach
+       profile with ``MLSE_EN`` = 1 (``test_top_adapt.py`` ``optical_eye`` and
+       ``error_rate_long_reach``, expected failures in ``make test-full``)
+     - not run with the alpha search. Before it, ``alpha`` adapted to 14/64
+       and 16/64 with ``c[5]`` held, and the ratios to the floating-point
+       Viterbi receiver were 1.75 and 2.04. On the word-level model of
+       :doc:`alpha` the search holds at 28/64 and 35/64 on these profiles
+       with a BER within 1.1 times the floating-point receiver's. Both cases
+       pass on ``MLSE_EN`` = 0 in ``make test``, and ``error_rate_adapting``
+       passes on ``MLSE_EN`` = 1
+   * - Error rate after a cold start on the testbench channel with
+       ``MLSE_EN`` = 0 (``error_rate_adapting``, ``make test-full``)
+     - not run on this revision
+   * - Steady eye with the search held (``test_top_adapt.py``
+       ``steady_search``, expected failure on ``MLSE_EN`` = 0)
+     - once the tracking loop is closed in cycle 8,000 on the designed taps of
+       ``steady_tables`` at 0 ppm, no lock comes within two million UI, so the
+       check that a held search issues no table update is not reached; the
+       cause is not traced. ``steady_tables`` itself passes
    * - Form change under jitter (``test_top_cdr.py``
        ``form_change_jitter``, expected failure)
      - at -180 ppm with 0.04 UI of jitter at 1 MHz lock is held, but the RMS
@@ -94,14 +77,18 @@ Targets not met or not measured
        steps, because at 1 MHz it passes 0.76 of the jitter, so the target
        cannot be met at this amplitude (see :doc:`cdr`, RMS phase error under
        jitter); the companion at 0.02 UI passes. On ``MLSE_EN`` = 1
-       (``make test-full``) the RMS is 3.06 steps and the companion passes
+       (``make test-full``) the RMS is 3.06 steps and the companion passes.
+       These figures come from the revision before the frequency detector,
+       with the same tracking gains, and the case fails its RMS check again
+       in ``make test`` on this revision
    * - Cold start at the limit with jitter (``test_top_cdr.py``
        ``limit_cold_start``, ``make test-full``, expected failure)
      - at an offset equal to the limit the start captures and locks with and
        without 0.04 UI of jitter at 1 MHz (review finding D1), but with the
        jitter the RMS phase error is 2.73 steps (``MLSE_EN`` = 0) and 2.78
        steps (``MLSE_EN`` = 1) against 2; the linearized loop predicts 2.80
-       steps
+       steps. These figures come from the revision before the frequency
+       detector, and the case has not run on this revision
    * - Integrator limit with jitter (``test_top_cdr.py``
        ``limit_with_jitter``, expected failure)
      - with the limit at 200 ppm and 0.04 UI of jitter at 1 MHz lock is held
@@ -109,7 +96,9 @@ Targets not met or not measured
        2; the linearized loop predicts 2.80 steps, so the target cannot be met
        at this amplitude (see :doc:`cdr`, RMS phase error under jitter); the
        companion at 0.02 UI passes. On ``MLSE_EN`` = 1 (``make test-full``)
-       the RMS is 2.83 steps and the companion passes
+       the RMS is 2.83 steps and the companion passes. These figures come
+       from the revision before the frequency detector, and the case fails
+       its RMS check again in ``make test`` on this revision
    * - Detector sweep checks (``test_cdr_sweep.py``, expected failures)
      - on the cold testbench and long-reach states the acquisition form has a
        second stable zero at step +43.1 and +44.6 (slope -484 and -280); the
@@ -132,16 +121,6 @@ Targets not met or not measured
        0 ppm of each (from half a UI on the cold testbench, from the main zero
        on the adapted long reach) has no capture within 8,000 cycles; the
        figures of :doc:`cdr` were measured before the side run
-   * - Start that rests away from the main zero (cycle-accurate model)
-     - when the frequency detector brings the error below the hold range of
-       a side zero, or of a point where the mean ``P`` is small, faster than
-       the loop slips, the proportional term holds the phase there, the Q
-       test fails and no capture follows, so no timeout runs; 4 of the 240
-       cold starts of :doc:`cdr` never capture and one captures too late
-       (testbench, 1,758,672 UI), measured before the model took the side
-       run of the specification, which slews after ``fd_capture_count`` such
-       windows; the 240 starts have not been run again with it at the
-       ``fd_hyst`` of the analysis
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
        and ``skew_trim_long_window``)
