@@ -2153,12 +2153,47 @@ spends its time in these parts:
      - ``lock_count`` good windows in the tracking form (55,296 UI at the
        reset values)
 
-The frequency acquisition, the capture and the adaptation of this detector
-have not been measured yet, so the budget is not yet shown to be met. A
-capture that is dropped costs ``capture_timeout`` lock windows and the
-``n + 21`` cycles of the slew (see Loop filter, 32 at the reset value) before
-the frequency detector restarts, and a slew off a side zero costs
-``fd_capture_count`` windows at the last gear and the same slew.
+The table gives the parts of the cold starts of the cycle-accurate model
+with a single capture, 228 of 240 starts at 23 dB, 144 lanes and
+``MLSE_EN`` = 0, from 16 phases (0 to 0.9375 UI in steps of 1/16 UI) at
+-200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical
+profiles. They were measured with the detector values of the analysis in
+:doc:`cdr` (``fd_hyst`` 320, ``fd_q_frac`` 7), before the side run and the
+``Qpeak`` floor were added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - UI
+   * - AGC settling
+     - 44,352
+   * - Enable to capture (no capture earlier than 2,023 cycles after the
+       enable, the climb through gears 0 to 3 and three windows at gear 4)
+     - 291,456 to 757,440, median 344,880
+   * - Capture to the form change
+     - 72,720 to 371,664, median 94,896
+   * - Lock windows
+     - 55,296
+   * - Whole start
+     - 468,432 to 1,058,256, median 542,160
+
+A capture that is dropped costs ``capture_timeout`` lock windows (32 at the
+reset value, 589,824 UI) and the ``n + 20`` cycles of the slew (see Loop
+filter) before the frequency detector restarts, and a slew off a side zero
+costs ``fd_capture_count`` windows at the last gear and the same slew. Such
+starts took 0.8 to 1.0 million UI more in the same runs.
+
+At the reset values, with the side run and the ``Qpeak`` floor, every one of
+the 240 starts locks, holds lock for 2,048 cycles and tracks within 0.50
+steps RMS. The worst lock comes at 1,371,600 UI (testbench, 0 ppm), which
+leaves 31.4 % of the budget, against the fifth that the target asks. The
+worst per profile is 1,371,600 UI on the testbench, 1,279,440 UI on the long
+reach and 1,131,984 UI on the optical profile:
+
+.. code-block:: text
+
+   python dv/tests/test_top_loop_model.py --phases 16 --jobs 2
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset

@@ -67,11 +67,12 @@ fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `mak
 
 The test command is `make test`. Failing tests that are known stay in the
 suite as expected failures and are listed in `doc/known_issues.rst`.
-`make test` runs the 144-lane cold starts, the adaptation target, the error
-rate after a cold start and the long run on the default `MLSE_EN` = 1 build,
-and the designed-tap and corner cases on the `MLSE_EN` = 0 build.
-`make test-full` (not run in CI) runs every 144-lane case on both builds and
-prints the outcome of each case per build.
+`make test` runs the 144-lane cold starts from two phases at -200 and
++200 ppm on both builds, the adaptation target, the error rate after a cold
+start and the long run on the default `MLSE_EN` = 1 build, and the optical
+eye, the long-reach profile, the designed-tap and corner cases on the
+`MLSE_EN` = 0 build. `make test-full` (not run in CI) runs every 144-lane
+case on both builds and prints the outcome of each case per build.
 
 `.ci/run` installs ccache from Debian's packages and compiles every
 simulation model through it. The cache is kept in `build/ccache`, so a clean
@@ -83,79 +84,33 @@ block models are compiled at `-O1` and the unit benches at `-O0`
 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
-The table gives the figures of the last runs of `.ci/run`, each in a clean
-clone with an empty HOME (`HOME=$(mktemp -d) CI=true bash .ci/run`). The
-six-core run took commit db62a1b, the last commit of the RTL and tests,
-under `taskset -c 2-7` beside two layouts of two and three threads. The
-two-core run took the commit before the frequency-limit flag of the CDR loop
-was registered (e897e22, one flop, the model and one self-check apart),
-under `taskset -c 0,1` with nothing else on those cores. The commits after
-db62a1b change documents only.
-
-| Step | Six cores, db62a1b | Two cores, e897e22 |
-| --- | --- | --- |
-| `make lint` | 197 s | 217 s |
-| `make elab` | 106 s | 122 s |
-| `make formal` | 49 s, 13 of 13 | 57 s, 13 of 13 |
-| `make test`, model builds included | 1,239 s, 278 passed, 16 expected failures | 2,032 s, 278 passed, 16 expected failures |
-| `make coverage` | 1 s, passed | 1 s, passed |
-| `make mutants` | 266 s, 32 killed, 11 proofs listed, 1 known survivor | 455 s, 32 killed, 11 proofs listed, 1 known survivor |
-| Whole run | 31.3 min (106 CPU minutes), passed | 48.3 min, passed |
+CI_TIMES_PLACEHOLDER
 
 ## Measured results
 
-The figures below were measured by `make test` on the merged design, on the
-testbench channel, except where a row names another command or build.
+Each row is a target of the requirements, with the command that measured it
+on this revision. Targets that are not met, and runs that were not made on
+this revision, are listed in `doc/known_issues.rst`.
 
-| Figure | Target | Measured |
-| --- | --- | --- |
-| Throughput | 144 symbols per cycle, no bubbles | one word per cycle in every test, bit-exact against the model wherever the model runs |
-| FFE, MLSE and adaptation bit exactness | bit-exact against the model | `test_ffe.py` at 32 lanes, `test_mlse.py` at 32 lanes, top level at 16 lanes with both builds, including the cold start and swaps under traffic with both adaptations running (`test_top_adapt.py`) |
-| Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at alpha 48/64 and 32/64 with W = 10 (`test_mlse_windows.py`) |
-| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE in 1,000,000 UI | met on the 144-lane `MLSE_EN` = 1 build after a cold start at +50 ppm: capture at cycle 4,551, MSE 9.19 dB at exactly capture + 1,000,080 UI from the words recorded at that instant, against 9.19 dB converged (mean over capture + 3M UI and later); lock at 837,504 UI; the converged MSE is 23.88 dB below the outer level against 24.19 dB for the floating-point receiver with its own MMSE taps (`test_top_adapt.py` `adaptation_target`); the case passes on `MLSE_EN` = 0 as well (`make test-full`) |
-| Level tables on a steady eye | no table update (design review) | 0 updates in cycles 3,000 to 8,000 at 144 lanes on both builds, against 439 (`MLSE_EN` = 0) and 91 (`MLSE_EN` = 1) before the in-flight hold, zero votes and update band, on the cycle-accurate model with the CDR off (`test_adapt_model.py` `test_steady_eye_issues_no_update`); 0 updates on the 144-lane `MLSE_EN` = 1 block with `JW_FULL_MLSE=1` (`test_top_adapt.py` `steady_tables`) |
-| Cold start with every loop adapting, nothing programmed about the channel | lock within 2,000,000 UI from any phase at up to 200 ppm, RMS 2 steps or less | RTL, 144 lanes, `MLSE_EN` = 1, from the reset banks with the AGC first: -200 ppm from 0 and 0.5 UI lock at 1,501,056 UI, RMS 0.35 and 0.34 steps; +200 ppm from 0.062 and 0.562 UI lock at 395,136 and 321,408 UI, RMS 0.36 and 0.35 (`test_top_cdr.py` two-phase cases). With `make test-full` on both builds every one of eight phases locks at -200 ppm, two phases each at -100, 0 and +100 ppm lock, and at +200 ppm 7 of 8 lock, the start from 0.438 UI missing capture on the first pass of the sweep. On the cycle-accurate model 152 of 160 starts over 16 phases at five offsets on the testbench and long-reach profiles lock with at least a tenth of the budget left, worst 1,758,672 UI (12.1 % left); 8 miss capture on the first pass (`JW_LOCK_FULL=1 python dv/tests/test_top_loop_model.py --phases 16`) |
-| Error rate after a cold start | within 1.5 times the floating-point receiver | met on `MLSE_EN` = 0: optical eye 1.10e-4 against 9.0e-5 (ratio 1.22, `optical_eye`), and the testbench channel at -120 ppm at a ratio of 1.22 (`make test-full`); not met on `MLSE_EN` = 1: 1.83e-4 against 9.12e-5 over 4,000,320 bits counted after lock (ratio 2.01, `error_rate_adapting`), because `alpha` adapts to 13/64 with `c[5]` held, where the floating-point receiver takes 28/64; the long-reach case does not lock on `MLSE_EN` = 0 (`error_rate_long_reach`); the floating-point reference is taken at the phase where the detector settles |
-| Phase over a long run with every loop adapting | RMS 2 steps or less after lock | 0.34 steps about the first 2,048 cycles after lock over 2,000,000 UI at +150 ppm on both builds, every block mean of 2,048 cycles within 0.1 step, and the same with the levels, the taps, the baseline or the AGC frozen after lock (`test_top_adapt.py` `long_run_loops`) |
-| RMS phase error under sinusoidal jitter at 1 MHz | 2 steps or less | 0.02 UI: 1.55 steps (form change) and 1.43 steps (at the integrator limit) against 1.45 and 1.47 predicted by the linearized loop (`form_change_jitter_small`, `limit_with_jitter_small`); 0.04 UI: 3.07 and 2.84 steps against 2.79 and 2.80 predicted, not met, because the loop passes 0.76 of a 1 MHz jitter to the sampling error (`form_change_jitter`, `limit_with_jitter`) |
-| Limit below the offset | no lock | `FREQ_LIMIT` set and no lock over 13,900 cycles with the limit at 180 ppm against an offset of 200 ppm (`test_top_cdr.py` `limit_below_offset`) |
-| Offset step from +200 to -200 ppm after lock | lock regained within 2,000,000 UI | lock lost, the sweep resumed upward on the held adapted banks, and lock regained 1,270,080 UI after the step, RMS 0.34 steps (`test_top_cdr.py` `offset_step`) |
-| Lock from eight phases over one UI with designed taps | within 2,000,000 UI at up to 200 ppm, RMS 2 steps or less | passes at -200 and +200 ppm, taps designed at the phase where the detector settles (`test_top_saturation.py` `test_lock_eight_phases`) |
-| Error rate with designed taps | within 1.5 times the floating-point receiver at its 1e-4 SNR | passes, with the taps and the floating-point reference both at the phase where the detector settles (`test_top_full.py` `error_rate`); with taps designed at the pulse peak the ratio was about 10 (9.1e-4 against 8.8e-5) |
-| Jitter transfer against the linearized loop | within 1 dB at five frequencies | 1.02, 1.51, 0.49, -2.85 and -8.52 dB against 1.10, 1.47, 0.32, -3.20 and -9.11 dB at 0.25, 0.5, 1, 2 and 4 MHz, with the reset gains (56 to 57 degrees of phase margin on the linearized loop, 1.3 dB of peaking) (`test_top_full.py` `jitter_transfer`) |
-| Lock at -200 ppm with precoding and gaps | within 2,000,000 UI, no error after refill | passes (`test_top_full.py` `lock_minus_200_precoded`) |
-| Lock at -100, 0 and +100 ppm from random phases, designed taps | within 2,000,000 UI | passes (`test_top_full.py` `lock_other_offsets`) |
-| Saturation burst of 30 words at four times the gain | errors stop by word m_b+2, lock kept | passes at -200 and +200 ppm with `cdr_hold_sat` clear and set on both builds, and with 1 in 2,000 samples at full scale at +200 ppm (`test_top_saturation.py`) |
-| AGC at a start-up gain that clips every word | gain steps down until the words fall within the lane limit | code 32 to 19 at amplitude 12, bit-exact, 16 lanes (`test_top_saturation.py` `agc_clipping_start`) |
-| AGC through a burst of 160 clipped words | gain code held once the AGC has settled | passes with the CDR tracking from 0 ppm, bit-exact, 16 lanes (`test_top_saturation.py` `agc_long_burst`) |
-| AGC out of a lasting overload | gain steps down once per clip run over `AGC_OVERLOAD`, with status and `irq` | +6 dB step: code from 32 to 33 down to 9 in five overload steps, 3 % of words still clipping after 1,100 words, `IRQ_STATUS` bit 3 and `irq` set, bit-exact, 16 lanes (`test_top_saturation.py` `agc_overload_step`) |
-| Skew trim closed on `adc_skew_est` | residual skew below 0.01 UI, exported mean at zero, no phase ramp | passes at 144 lanes with and without a common skew (`test_top_front_est.py` `skew_trim_closed`, `skew_trim_common`), and with a window of 1,024 words with 0.0056 UI left (`skew_trim_long_window`) |
-| Error rate with sub-ADC mismatch of 3 LSB, 5 % and 0.03 UI switched on after lock | within 1.5 times the floating-point receiver; offset, gain and timing left below 1 LSB, 1.67 % and 0.01 UI | 1.42e-4 against 1.03e-4 (ratio 1.37); 0.18 LSB, 1.07 % and 0.0053 UI left, 144 lanes (`test_top_front_est.py` `mismatch_after_lock`) |
-| Lock with sub-ADC mismatch present from the start | lock within 2,000,000 UI, estimators converge | passes, 144 lanes (`test_top_front_est.py` `mismatch_convergence`) |
-| Burst during acquisition | lock within 2,000,000 UI | passes (`test_top_saturation.py` `burst_during_acquisition`) |
-| Monitor registers (`MON_EN` = 1) | bit-exact against the model | every monitor read of about 4,000 cycles with windows, swaps and both resets, 16 lanes, both builds (`test_top_monitor.py`) |
-| SNR estimate against the SNR measured at the detector input | within 1 dB at three channel SNRs | 16 lanes in `make test`, testbench profile behind its CTLE: +0.04, +0.02 and +0.03 dB at 20, 24 and 28 dB (`test_top_monitor.py`) |
-| Eye-contour scan against the floating-point receiver | openings within 3 `y` units at a ratio of 1e-3 | 16 lanes in `make test`: 12, 11, 11 against 12, 12, 11 at the sampled phase, and an expected failure against the receiver at ideal timing (`test_top_monitor.py`); the 144-lane figures of an earlier revision are not repeated |
-| Ports with and without the monitors | identical on the same stimulus | 0 differing cycles on both builds, 16 lanes (`test_top_monitor.py`) |
-| CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), by specification and the cycle-accurate comparison (`test_cdr_unit.py`) |
-| `jw_mlse_window` at 144 lanes | 2.71 ns at the ASAP7 slow corner | 166,035 cells before buffering, +887 ps after `repair_design` (`syn/synth.sh jw_mlse_window`) |
-| Every module of `syn/modules.txt` at full size | 2.71 ns at the ASAP7 slow corner | positive setup slack on every timed module after `repair_design`; `jw_cdr` at 144 lanes on this revision (before the flop on its limit flag) 173,011 cells, +338 ps register to register, +57 ps input to register and +50 ps register to output against the port budgets; FFE at 144 lanes +785 ps with its sub-filters as timing models; the other rows come from earlier revisions of their units, listed in `doc/synthesis.rst` (`syn/synth.sh`); `make synth` was not run as a whole on this revision |
-| Layout at ASAP7, 2.71 ns, both corners | every net routed, no DRC violation, no negative setup or hold slack | at 16 lanes, setup slow / fast and hold slow / fast in ps: `jw_dfe` (14,630 cells) +1,096.9 / +1,652.2, +46.0 / +7.5; `jw_agc_baseline` (5,911) +966.4 / +1,563.9, +38.9 / +10.4; `jw_front_est` (6,112) +1,422.4 / +1,780.7, +36.4 / +16.6; `jw_level_est` (18,734) +944.0 / +1,329.3, +55.6 / +4.7; `jw_output` at 144 lanes (7,822) +1,485.5 / +1,816.5, +46.2 / +8.7; one FFE sub-filter of each kind in a register wrapper (17,523) +1,270.7 / +1,821.0, +44.3 / +9.6; one MLSE add-compare-select step in a register wrapper (8,378) +912.6 / +1,867.1, +46.2 / +15.4; 0 DRC and 0 unrouted nets each (`make pnr`). `jw_cdr` (35,728) +31.6 / +1,154.6, +64.3 / +14.2, after its frequency-limit flag was registered (the first layout of this revision missed by 183 ps on a path from a configuration input to that output); `jw_apb_regs` at 144 lanes (12,966) +972.6 / +1,334.1, +44.2 / +7.7; the monitor as `jw_mon_hist` (24,842) +1,173.2 / +1,650.7, +75.4 / +29.8 and `jw_monitor` with `HIST_EN` = 0 (25,114) +759.6 / +1,306.8, +59.6 / +29.2. `jw_adc_front` (38,090) +701.5 / +1,488.3, +69.9 / +23.0, laid out alone with 10.5 GB of memory; `jw_ffe_adapt` (44,973) +326.9 / +1,210.9, +65.8 / +30.4. Laid out as sub-blocks: the FFE and the MLSE (repeated sub-blocks in register wrappers) and the monitor (two parts); `jw_output` was laid out before its PRBS loss flag changed (see `doc/synthesis.rst`) |
-| Gate-level netlist, 16 lanes, `MLSE_EN` = 1 | leaves reset from X with every control output known, passes a top-level test | 373,998 cells; every control output known from the first reset cycle; 320 cycles with 248 output words and 31 APB accesses with no mismatch against the model (`make gate`) |
-| Whole top at 144 lanes | timed whole at the slow corner | 3,128,919 cells with the units as timing models; every endpoint positive, worst register to register +785 ps (FFE), input to register +1,454 ps, register to output +1,681 ps; not placed, fast corner not timed (`syn/synth.sh` with the settings of `doc/synthesis.rst`, Whole top) |
-| Line and branch coverage | 90 % per module and in total, every cover point hit | 2,292 of 2,295 lines and 592 of 596 branch arms (99.3 %), every module at 95 % or more of its branches, 9 saturation arms excluded with their reasons; the 3 lines and 3 arms left are the saturation of the clamp residue totals of `jw_cdr_lock`; 38 of 38 cover points hit; lines and branches from the unit, 16- and 32-lane builds, cover points from every build (`make coverage` after `make test` in `.ci/run`, see `doc/coverage.rst`) |
-| Formal proofs | unbounded or with a stated depth | 13 of 13 tasks pass, every proof by k-induction (`make formal`, 49 s in the last `.ci/run`); the residue comparison of the CDR lock run is asserted in simulation only (see `doc/known_issues.rst`) |
-
-Not met, each listed with its figure in `doc/known_issues.rst`: 8 of 160
-cold starts on the cycle-accurate model and the start from 0.438 UI at
-+200 ppm on the 144-lane RTL, which miss capture on the first pass of the
-sweep; the error rate after a cold start on the `MLSE_EN` = 1 build (optical
-eye and long reach as well), where `alpha` adapts to about 13/64 with `c[5]`
-held; the long-reach profile on `MLSE_EN` = 0, which does not lock; the RMS
-phase error with 0.04 UI of jitter at 1 MHz (form change, integrator limit
-and cold start at the limit), which the linearized loop predicts at 2.8
-steps; several detector sweep checks; and `make synth` as a whole. The cold
-starts program nothing about the channel.
+| Target | Requirement | Result | Measured by |
+| --- | --- | --- | --- |
+| Throughput | 144 symbols every cycle, no bubbles | one word per cycle in every test, through swaps, restores, CDR steps and slews | `make test` |
+| FFE and MLSE bit exactness | bit-exact against the model | `test_ffe.py` and `test_mlse.py` at 32 lanes; the top level at 16 lanes on both builds, through the cold start, swaps, a restore and the alpha search (`test_top_adapt.py` exact cases), and the CDR unit through acquisition, capture, slews and loss of lock (`test_cdr_unit.py`, 16 and 144 lanes) | `make test` |
+| Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at `alpha` 48/64 and 32/64 (`test_mlse_windows.py`) | `make test` |
+| Error rate after a cold start | within 1.5 times the floating-point receiver | met on `MLSE_EN` = 1 on the testbench channel (`error_rate_adapting`) and on `MLSE_EN` = 0 on the optical eye and the long-reach profile (`optical_eye`, `error_rate_long_reach`), counted over two million symbols or more after the alpha search holds; the `MLSE_EN` = 1 optical and long-reach cases were not run with the search | `make test` |
+| Error rate with designed taps | within 1.5 times the floating-point receiver | met (`test_top_full.py` `error_rate`) | `make test` |
+| Lock from any phase at up to 200 ppm | within two million UI with a fifth left, RMS phase error 2 steps or less | cycle-accurate model: 240 of 240 cold starts (16 phases at -200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical profiles) lock, worst 1,371,600 UI (31.4 % left), RMS 0.50 steps or less (`python dv/tests/test_top_loop_model.py --phases 16 --jobs 2`); 144-lane RTL: two phases at each of -200 and +200 ppm on both builds lock (`test_top_cdr.py`) | `make test` and the model command |
+| Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE one million UI after the first capture | met on `MLSE_EN` = 1 (`test_top_adapt.py` `adaptation_target`) | `make test` |
+| RMS phase error after lock | 2 steps or less | met over 2,000,000 UI at +150 ppm with every loop adapting (`long_run_loops`) | `make test` |
+| RMS phase error with 1 MHz jitter | 2 steps or less | met at 0.02 UI; not met at 0.04 UI, where the linearized loop predicts 2.8 steps because the loop passes 0.76 of a 1 MHz jitter (`form_change_jitter`, `limit_with_jitter`) | `make test` |
+| Jitter transfer against the linearized loop | within 1 dB at five frequencies | met at 0.25, 0.5, 1, 2 and 4 MHz (`test_top_full.py` `jitter_transfer`) | `make test` |
+| CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), in the cycle-accurate comparison (`test_cdr_unit.py`) | `make test` |
+| Corner cases | single-level runs, the integrator at its limit at 200 ppm, a swap under traffic, a saturation burst, precoding toggled | every case passes (`test_top_full.py`, `test_top_cdr.py`, `test_top_saturation.py`, `test_top_adapt.py` `swap_under_traffic`, `test_top_stream.py`), except the RMS target with 0.04 UI of jitter above | `make test` |
+| Clock | 2.71 ns at the ASAP7 slow corner | `jw_cdr` at 144 lanes: 232,127 cells, +362 ps register to register and +186 ps input to register; `jw_level_est` at 144 lanes: 142,821 cells, +616 and +166 ps; the other modules from earlier revisions (`doc/synthesis.rst`); `make synth` not run as a whole | `syn/synth.sh` |
+| Layout | every net routed, no DRC violation, no negative slack at both corners | `jw_output` at 144 lanes clean (+1,434.9 / +1,858.8 ps setup, +39.7 / +10.3 ps hold); the units changed by this revision not laid out (`doc/known_issues.rst`) | `make pnr` |
+| Coverage | 90 % of lines and branches per module, every cover point | COVERAGE_PLACEHOLDER | `make coverage` |
+| Formal proofs | unbounded or with a stated depth | FORMAL_PLACEHOLDER | `make formal` |
+| Mutants | every mutant killed, proved equivalent or waived with a reason | MUTANTS_PLACEHOLDER | `make mutants` |
 
 ## Documents
 
