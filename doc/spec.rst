@@ -2179,7 +2179,7 @@ profiles. They were measured with the detector values of the analysis in
      - 468,432 to 1,058,256, median 542,160
 
 A capture that is dropped costs ``capture_timeout`` lock windows (32 at the
-reset value, 589,824 UI) and the ``n + 20`` cycles of the slew (see Loop
+reset value, 589,824 UI) and the ``n + 21`` cycles of the slew (see Loop
 filter) before the frequency detector restarts, and a slew off a side zero
 costs ``fd_capture_count`` windows at the last gear and the same slew. Such
 starts took 0.8 to 1.0 million UI more in the same runs.
