@@ -186,27 +186,26 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Capture share against jitter (review finding P2)
-     - at ``capture_frac`` 15 a capture run of a loop that tracks with
-       0.04 UI of jitter near 1.04, 1.1 or 2.0 MHz falls short on 21 % to
-       39 % of runs, in streaks of 3 to 5 (a linearized loop of the review),
-       which delays capture by 166,000 to 276,000 UI and would overrun the
-       tenth of the budget left at the long-reach far end. The loop model of
-       :doc:`cdr` measures 1 MHz only, and the cycle-accurate model has not
-       run these frequencies
-   * - False capture on a downward pass over the cold testbench receiver
-     - on the loop model of :doc:`cdr` at ``capture_frac`` 15, 1 of 160
-       downward passes over the cold testbench receiver captures a slipping
-       loop (worst run share 0.904 against 0.9375), and 15 is the largest
-       value of the field; a false capture is dropped by the capture timeout
-       after 96 windows. Downward passes follow only a first pass that
-       missed the channel or an offset at the frequency limit
-   * - Committed banks that hold adapted values
-     - the rule that keeps the adapted receiver off downward passes restores
-       the committed banks. If software commits adapted taps or levels, a
-       downward pass runs on them, where the slip pull of the acquisition
-       form reaches 1.3 to 1.5 of the sweep on the loop model and a slipping
-       loop can capture
+   * - Capture with jitter near 2 MHz (review finding P2,
+       ``test_top_loop_model.py`` ``test_capture_with_jitter``, expected
+       failure)
+     - on the cycle-accurate model (testbench profile, phase 0, frequency
+       detector at its reset values) with 0.04 UI of jitter, every start at
+       1.04 and 1.1 MHz captures and locks (597,456 to 818,640 UI, 59.1 % to
+       70.1 % of the budget left). At 2.0 MHz the +200 ppm start locks at
+       560,592 UI, but the -200 ppm start never captures. In most windows the
+       jitter makes a double quadrant step at gear 4, whose sub-windows of 32
+       cycles are long against the jitter period of 184 cycles. The figures
+       come from ``python dv/tests/test_top_loop_model.py --profiles
+       testbench --phases 1 --offsets -200 200 --jitter-hz 1.04e6 1.1e6
+       2.0e6``, and the pytest case runs with ``JW_LOCK_FULL=1``
+   * - Cold starts at the ``fd_hyst`` of the analysis
+     - ``fd_hyst`` resets to 384, where the analysis of :doc:`cdr` gives 320
+       (``test_cdr_sweep.py`` ``test_fd_reset_values`` is an expected
+       failure). With the side run, all 240 cold starts of the
+       cycle-accurate model lock at 384 (worst 1,371,600 UI, 31.4 % of the
+       budget left, ``python dv/tests/test_top_loop_model.py --phases 16
+       --jobs 2``). The starts have not been run at 320
    * - Limit just below the offset
      - a loop held beyond its frequency limit by the proportional term locks
        only while its clamp residue over the lock run stays below
@@ -219,19 +218,6 @@ Weaknesses found by review or by the tests
        comparison ``c_ok``, whose induction did not finish in five minutes;
        the bound checker asserts ``c_ok`` in every simulation
        (``a_clip_ok``)
-   * - One-window capture runs at 16 lanes
-     - with ``lock_count`` 1 the share of one window at 16 lanes spreads with
-       a standard deviation of about 0.42, so a slipping loop captures
-       outside the sweep range on most seeds of the cycle-accurate model at
-       any ``capture_frac``; ``exact_turn_mid_window`` passes on its seeds on
-       both builds, and with ``lock_count`` 3 none of 15 seeds captured
-   * - Lower clamp of the CDR window total
-     - the window total of ``jw_cdr_lock`` can fall below ``RES_MIN`` only in
-       a window with a sweep turn, because in a turn-free window the pulls
-       add up to the frequency change plus a non-negative sweep term, at
-       least -2^24. Such a window never steps the capture run, so the lower
-       clamp has no effect at the outputs. ``window_total_clamps`` reaches
-       it and checks the outputs against the model only
    * - Coverage of the one-word tail register of ``jw_ffe_adapt``
      - the one-word tail register of ``jw_ffe_adapt`` (``g_tail_word``) is
        elaborated only from 19 lanes up, and the 144-lane builds carry cover
@@ -278,10 +264,12 @@ Weaknesses found by review or by the tests
        ``cdr_tr_min`` to 4 and scale ``lock_e_max`` by 16/144. The
        acquisition form is the exception. A 16-lane word holds about two outer
        pairs, below the floor of 8 in the normalization, so its gain is about
-       a quarter of the full build's. With the reset acquisition gains the
-       slip pull carries the sweep past the channel at 16 lanes, so the lock
-       cases of ``test_top_cover.py`` set ``acq_kp_gain`` to 2 and
-       ``acq_ki_shift`` to 5 and scale ``sweep_limit`` by 16/144. The 16-lane
+       a quarter of the full build's. The lock cases of ``test_top_cover.py``
+       therefore set ``acq_kp_gain`` to 2 and ``acq_ki_shift`` to 5 and
+       shift the averages of the frequency detector 2 bits less
+       (``fd_shift``). A beat also turns 9 times slower per cycle than at 144
+       lanes, so the same cases lower ``fd_q_floor``, ``fd_q_frac``,
+       ``fd_last_gear``, ``fd_window`` and ``fd_capture_count``. The 16-lane
        eye comparison of ``test_top_monitor.py`` against the floating-point
        receiver at ideal timing stays an expected failure, because the CDR
        does not sample at ideal timing
@@ -300,9 +288,29 @@ Weaknesses found by review or by the tests
        (``MLSE_EN`` = 0) and 64 (``MLSE_EN`` = 1) table updates in 5,000
        cycles; ``level_shift`` 7 and more issue none
    * - ``alpha`` enabled after the taps (L3)
-     - ``c[5]`` holds whatever first postcursor it had cancelled when
-       ``alpha`` starts to adapt, so ``alpha`` stays at 0; swap in taps with
-       ``c[5]`` = 0 before you enable ``alpha``
+     - with ``search_enable`` set, its reset value, the search enters RUN as
+       soon as ``alpha`` is enabled on a locked receiver and releases
+       ``c[5]``, but no test enables ``alpha`` on a receiver that is already
+       locked. With ``search_enable`` clear, ``alpha`` keeps the sign-sign
+       rule while ``c[5]`` holds whatever first postcursor it had cancelled,
+       so ``alpha`` stays at 0. In that case swap in taps with ``c[5]`` = 0
+       before you enable ``alpha``
+   * - Held ``alpha`` against the zero of the figure (review finding U1)
+     - the residual ISI of taps that still converge biases the lag-1
+       figure, and ``start_words`` (512 words at reset) limits the bias by
+       delaying the first block. No test checks on every profile that the
+       held ``alpha`` lies within one step of the floating-point zero of the
+       figure. ``test_alpha_curves.py`` checks the held value on the
+       word-level adaptive receiver only, against the floating-point error
+       rate (``test_search_holds_near_best`` on the testbench profile and
+       ``test_search_early_lock`` on the long reach)
+   * - Tap swap during the ``alpha`` search (review finding U3)
+     - a tap mark in RUN restarts the start count and the block in progress
+       but keeps the reversal count, so the search holds at its first count
+       of ``reversals`` even where the swap moved ``c[5]``.
+       ``test_alpha_search_unit.py`` ``freeze_lock_and_marks`` and
+       ``test_top_adapt.py`` ``search_exact`` check the rule, the latter
+       with a swap of the active taps, which leaves ``c[5]`` where it was
    * - Long skew windows (L4)
      - with the skew ``dec`` at 13 or more the loop gain of the trim per
        window exceeds 1 and the trim limit-cycles by up to 0.28 UI (mean-loop
@@ -317,13 +325,6 @@ Weaknesses found by review or by the tests
        flag reads 1 while acquisition is off and only a disabled cycle with
        acquisition on clears it; the specification asks for the two writes
        in order, and the tests follow it
-   * - AGC amplitude while the CDR sweeps
-     - the AGC measures the samples at the phase that the CDR selects, so
-       while the sweep runs the phase through the UI the measured amplitude
-       moves with it. At 16 lanes with the 144-lane CDR defaults, whose
-       sweep never captures there, the code moved from 29 to 31 after the
-       160-word burst of ``agc_long_burst``; the case now tracks from 0 ppm
-       without the sweep, as the loop did before the preset
    * - Designed taps on the raw testbench pulse
      - on the raw testbench pulse (without its CTLE) the detector on the FFE
        input has no stable zero with taps designed at the pulse peak: about
@@ -342,19 +343,14 @@ Weaknesses found by review or by the tests
        of the acquisition form at its zero positive (floating-point review
        figures). The cold start enables the CDR only after the AGC has
        settled; no test drives an overshoot during acquisition
-   * - Slip mean on the adapted state (review finding M1)
-     - the adapted receiver is never swept downward: a loss of lock resumes
-       the sweep upward, where the slip pull of the acquisition form adds to
-       the sweep, a turn to downward restores the committed banks, and the
-       window after a restore request never counts toward capture. On the
-       loop model of :doc:`cdr` at ``capture_frac`` 15, 1 of 160 downward
-       passes over the cold testbench receiver still captures a slipping
-       loop (worst run share 0.904 against 0.9375), and 15 is the largest
-       value of the 4-bit field. If software commits adapted banks, a
-       downward pass runs on them and can capture a slipping loop
    * - Designed taps against the detector zero
      - the detector settles where ``h(1) = h(-1)`` of the pulse at the ADC,
        not at the pulse peak, so the designed-tap cases design their taps and
        the floating-point reference at the phase where the detector settles
        (``test_top_full.py`` ``design_phase``); taps designed at the peak gave
        a BER ratio of about 10 at the phase the loop holds
+   * - Area of ``jw_level_est``
+     - the two per-lane products of the ``alpha`` search (``e[i]*e[i-1]``
+       and ``e[i]**2``) and their adder trees take most of the 142,821 cells
+       of ``jw_level_est`` at 144 lanes, against 25,601 cells in the last
+       run recorded before the search (see :doc:`synthesis`)
