@@ -61,7 +61,7 @@ CONTROL_REGS = [
     ("LEVEL_LANES", 0x318, "RW", {}),
     ("LEVEL_UPD_CNT", 0x31C, "CNT", {}),
     ("ALPHA_SEARCH", 0x320, "RW", {"ENABLE": 1, "LAG_BIAS": 0 if BUILD_MLSE_EN else 6, "REVERSALS": 4,
-                                   "START_WORDS": 1024}),
+                                   "START_WORDS": 512}),
     ("ALPHA_SEARCH_TIME", 0x324, "RW", {"BLOCK": 139, "SETTLE": 32}),
     ("ALPHA_SEARCH_STATUS", 0x328, "RO", {}),
     ("CDR_CTRL", 0x400, "RW", {}),
