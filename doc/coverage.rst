@@ -215,8 +215,8 @@ Results
 -------
 
 The table gives the figures of ``make coverage`` in the last run of
-``.ci/run`` in a clean clone with an empty HOME on six cores (the six-core
-run of the README). Its ``make test`` had 278 passed and 16 expected
+``.ci/run`` in a clean clone with an empty HOME on eight cores (the run of
+the README). Its ``make test`` had 330 passed, 6 skipped and 16 expected
 failures. Lines and branches give hit and total, after the exclusions.
 
 .. list-table::
@@ -233,13 +233,13 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 45 / 45 (100.0 %)
      - 22 / 22 (100.0 %)
    * - ``jw_reg_access``
-     - 83 / 83 (100.0 %)
+     - 87 / 87 (100.0 %)
      - 24 / 24 (100.0 %)
    * - ``jw_reg_config``
-     - 86 / 86 (100.0 %)
+     - 101 / 101 (100.0 %)
      - 4 / 4 (100.0 %)
    * - ``jw_reg_status``
-     - 42 / 42 (100.0 %)
+     - 51 / 51 (100.0 %)
      - 8 / 8 (100.0 %)
    * - ``jw_reg_shadow``
      - 29 / 29 (100.0 %)
@@ -270,10 +270,10 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 34 / 34 (100.0 %)
    * - ``jw_csa_tree``
      - 1 / 1 (100.0 %)
-     - none
+     - 0 / 0 (100.0 %)
    * - ``jw_ffe_subfilter``
      - 6 / 6 (100.0 %)
-     - none
+     - 0 / 0 (100.0 %)
    * - ``jw_ffe``
      - 77 / 77 (100.0 %)
      - 21 / 22 (95.4 %)
@@ -281,14 +281,17 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 4 / 4 (100.0 %)
      - 4 / 4 (100.0 %)
    * - ``jw_ffe_adapt_tap``
-     - 12 / 12 (100.0 %)
-     - 6 / 6 (100.0 %)
+     - 15 / 15 (100.0 %)
+     - 10 / 10 (100.0 %)
    * - ``jw_ffe_adapt``
      - 67 / 67 (100.0 %)
      - 24 / 24 (100.0 %)
    * - ``jw_level_adapt``
-     - 180 / 180 (100.0 %)
+     - 178 / 178 (100.0 %)
      - 46 / 46 (100.0 %)
+   * - ``jw_alpha_search``
+     - 121 / 121 (100.0 %)
+     - 47 / 48 (97.9 %)
    * - ``jw_level_est``
      - 89 / 89 (100.0 %)
      - 24 / 24 (100.0 %)
@@ -300,16 +303,19 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 21 / 21 (100.0 %)
    * - ``jw_cdr_delay``
      - 4 / 4 (100.0 %)
-     - none
+     - 0 / 0 (100.0 %)
    * - ``jw_cdr_detector``
-     - 110 / 110 (100.0 %)
-     - 22 / 22 (100.0 %)
+     - 127 / 127 (100.0 %)
+     - 24 / 24 (100.0 %)
+   * - ``jw_cdr_freq``
+     - 230 / 230 (100.0 %)
+     - 62 / 66 (93.9 %)
    * - ``jw_cdr_loop``
-     - 89 / 89 (100.0 %)
-     - 46 / 46 (100.0 %)
+     - 66 / 66 (100.0 %)
+     - 32 / 32 (100.0 %)
    * - ``jw_cdr_lock``
-     - 171 / 174 (98.2 %)
-     - 68 / 71 (95.7 %)
+     - 163 / 168 (97.0 %)
+     - 55 / 61 (90.1 %)
    * - ``jw_cdr``
      - 8 / 8 (100.0 %)
      - 2 / 2 (100.0 %)
@@ -327,7 +333,7 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 10 / 10 (100.0 %)
    * - ``jw_prbs_gen``
      - 8 / 8 (100.0 %)
-     - none
+     - 0 / 0 (100.0 %)
    * - ``jw_prbs_check``
      - 55 / 55 (100.0 %)
      - 16 / 16 (100.0 %)
@@ -336,7 +342,7 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 10 / 10 (100.0 %)
    * - ``jw_mon_log_table``
      - 66 / 66 (100.0 %)
-     - none
+     - 0 / 0 (100.0 %)
    * - ``jw_mon_snr``
      - 41 / 41 (100.0 %)
      - 12 / 12 (100.0 %)
@@ -353,17 +359,18 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 114 / 114 (100.0 %)
      - 22 / 22 (100.0 %)
    * - ``jw_rxdsp``
-     - 22 / 22 (100.0 %)
+     - 26 / 26 (100.0 %)
      - 2 / 2 (100.0 %)
    * - Total
-     - 2,292 / 2,295 (99.8 %)
-     - 592 / 596 (99.3 %)
+     - 2,662 / 2,667 (99.8 %)
+     - 680 / 692 (98.2 %)
 
-All 38 cover points of the checkers were hit. The branch arms left are the
+All 43 cover points of the checkers were hit. The branch arms left are the
+saturation arms of the clamp residue totals of ``jw_cdr_lock`` (with their
+lines), which need a residue of 2^31 in one run, four arms of
+``jw_cdr_freq`` and one of ``jw_alpha_search`` that no test reaches, and the
 saturation arm of the clip counter of ``jw_ffe``, which shares its line with
-the clear arm, so the exclusion file cannot name it alone, and three arms of
-``jw_cdr_lock`` (with their lines) that saturate the clamp residue totals of
-the lock run, which need a residue of 2^31 in one run.
+the clear arm.
 
 Two groups of arms needed a change before the target was met:
 
@@ -377,8 +384,7 @@ Two groups of arms needed a change before the target was met:
   should not write an early ``return`` in a function of the RTL for the same
   reason.
 
-The cases ``window_total_clamps`` (``test_cdr_unit.py``),
-``level_count_clear`` (``test_top_regs.py``) and ``hist_sel_strobes``
-(``test_top_monitor.py``) reach the clamps of the run sum in
-``jw_cdr_lock``, the clear of the update count in ``jw_level_est`` and a
+The cases ``level_count_clear`` (``test_top_regs.py``) and
+``hist_sel_strobes`` (``test_top_monitor.py``) reach the clear of the update
+count in ``jw_level_est`` and a
 ``MON_HIST_SEL`` write with ``PSTRB[0]`` low in ``jw_monitor``.
