@@ -127,7 +127,7 @@ this revision, are listed in `doc/known_issues.rst`.
 | Layout | every net routed, no DRC violation, no negative slack at both corners | `jw_output` at 144 lanes clean (+1,434.9 / +1,858.8 ps setup, +39.7 / +10.3 ps hold); the units changed by this revision not laid out (`doc/known_issues.rst`) | `make pnr` |
 | Coverage | 90 % of lines and branches per module, every cover point | 2,662 of 2,667 lines (99.8 %) and 680 of 692 branch arms (98.2 %), every module at 90 % or more, 43 of 43 cover points hit (`doc/coverage.rst`) | `make coverage` |
 | Formal proofs | unbounded or with a stated depth | 15 of 15 tasks pass, among them the CDR loop with the frequency detector and the bounds and states of the alpha search (`doc/formal.rst`) | `make formal` |
-| Mutants | every mutant killed, proved equivalent or waived with a reason | 32 of 44 killed, 11 proved equivalent by `make mutant-proofs`, 1 waived; no mutant lies in the new logic of the frequency detector or the alpha search yet (`doc/known_issues.rst`) | `make mutants` |
+| Mutants | every mutant killed, proved equivalent or waived with a reason | 32 of 44 killed, 11 with an equivalence proof that `make mutant-proofs` runs outside CI, 1 waived; no mutant lies in the new logic of the frequency detector or the alpha search yet (`doc/known_issues.rst`) | `make mutants` |
 
 ## Documents
 
