@@ -50,7 +50,10 @@ Targets not met or not measured
      - not run on this revision; ``make test`` runs two phases at each of
        -200 and +200 ppm on both builds, and the 240 cold starts of the
        cycle-accurate model (16 phases, five offsets, three profiles) all
-       lock (see the README)
+       lock (see the README). On the RTL of the frequency detector before its
+       S11 group sums were put in carry-save form (same pipeline), the eight
+       phases locked on ``MLSE_EN`` = 0 at 487,296 to 819,072 UI, RMS 0.33
+       to 0.38 steps
    * - Error rate after a cold start on the optical eye and the long-reach
        profile with ``MLSE_EN`` = 1 (``test_top_adapt.py`` ``optical_eye`` and
        ``error_rate_long_reach``, expected failures in ``make test-full``)
@@ -166,19 +169,20 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Capture with jitter near 2 MHz (review finding P2,
+   * - Capture with jitter near 1.1 and 2 MHz (review finding P2,
        ``test_top_loop_model.py`` ``test_capture_with_jitter``, expected
-       failure)
-     - on the cycle-accurate model (testbench profile, phase 0, frequency
-       detector at its reset values) with 0.04 UI of jitter, every start at
-       1.04 and 1.1 MHz captures and locks (597,456 to 818,640 UI, 59.1 % to
-       70.1 % of the budget left). At 2.0 MHz the +200 ppm start locks at
-       560,592 UI, but the -200 ppm start never captures. In most windows the
-       jitter makes a double quadrant step at gear 4, whose sub-windows of 32
-       cycles are long against the jitter period of 184 cycles. The figures
-       come from ``python dv/tests/test_top_loop_model.py --profiles
-       testbench --phases 1 --offsets -200 200 --jitter-hz 1.04e6 1.1e6
-       2.0e6``, and the pytest case runs with ``JW_LOCK_FULL=1``
+       failures)
+     - on the cycle-accurate model (testbench profile, phase 0) with 0.04 UI
+       of jitter, before the side run and the ``Qpeak`` floor, every start at
+       1.04 and 1.1 MHz captured and locked (59.1 % to 70.1 % of the budget
+       left) and at 2.0 MHz only the +200 ppm start locked. At the reset
+       values of this revision (``JW_LOCK_FULL=1 python -m pytest
+       dv/tests/test_top_loop_model.py -k capture_with_jitter``) both starts
+       at 1.04 MHz and the +200 ppm start at 2 MHz lock, and the -200 ppm start
+       at 2 MHz and both starts at 1.1 MHz never capture. The jitter makes a
+       double quadrant step or a count of 4 quarter turns in about half of the
+       windows at gear 4, whose sub-windows of 32 cycles are long against the
+       jitter period, so the capture run stops at 2 of 3 windows
    * - Cold starts at the ``fd_hyst`` of the analysis
      - ``fd_hyst`` resets to 384, where the analysis of :doc:`cdr` gives 320
        (``test_cdr_sweep.py`` ``test_fd_reset_values`` is an expected

@@ -100,7 +100,7 @@ two more. It was not timed on two cores.
 | `make mutants` | 336 s, 32 killed, 11 proofs listed, 1 known survivor |
 | Whole run | 38 min, passed |
 
-The 6 skipped cases are the captures with jitter near 1.04, 1.1 and 2 MHz
+The 6 skipped cases are the captures with jitter near 1.04, 1.1 and 2 MHz (review finding P2)
 of `test_top_loop_model.py`, which run only with `JW_LOCK_FULL=1`.
 
 ## Measured results
