@@ -329,14 +329,15 @@ Where requests meet
      - each word uses ``cdr_hold_sat`` and ``lock_e_thr`` as they are in its
        cycle ``t_m + 10`` and the loop fields as they are in its cycle
        ``t_m + 14`` (:doc:`spec`, CDR)
-   * - Write of a frequency detector field while the detector runs
-     - the field takes effect in the first cycle that uses it after the
-       write completes, and the detector is not restarted; a new
-       ``fd_m_shift`` also changes the length of the sub-window in progress
-   * - Tap or threshold swap during acquisition or in a capture window
-     - the detector takes the new tables at the marked word, so ``P`` and
-       ``Q`` change scale and the running means follow; the frequency
-       detector is not restarted
+   * - Write of a field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
+       ``CDR_FD_CAPTURE`` while the frequency detector runs
+     - a write that changes a value restarts the detector at gear 0 in the
+       first cycle that sees it; a write of the value held changes nothing
+   * - Tap or threshold swap or bank restore during acquisition or in a
+       capture window
+     - the phase detector takes the new tables at the marked word, and the
+       marked word restarts the frequency detector at gear 0, so its means
+       and ``Qpeak`` never mix two banks
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
@@ -651,8 +652,7 @@ In acquisition the frequency integrator starts from 0 in the first cycle
 with ``cdr_enable`` set and is driven by the frequency detector, which runs
 while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
 captured and no slew is in progress. The detector starts at gear 0 with
-empty state whenever it starts to run, and it restarts in the same way on
-every word with a tap or threshold swap or restore marker. It steps its gear up after windows
+empty state whenever it starts to run. It steps its gear up after windows
 with few turns and down after a window with a double step, and it captures
 after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
 than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
@@ -666,11 +666,6 @@ before the detector starts again. A loss of lock with
 ``cdr_acq_enable`` set restarts the detector at gear 0 from the present
 frequency and holds the taps, levels and ``alpha``. The exact rules are in
 :doc:`spec` (CDR).
-
-A write that changes a field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
-``CDR_FD_CAPTURE`` restarts the detector at gear 0 in the first cycle that
-sees the new value, so the detector never runs a sub-window or a window
-with mixed settings. A write of the value already held changes nothing.
 
 .. list-table:: CDR
    :header-rows: 1
