@@ -76,7 +76,8 @@ a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
      - out
      - 7
      - interpolator code, 128 steps per UI, higher samples later; changes by
-       at most 6 steps modulo 128 per cycle
+       at most 6 steps modulo 128 per cycle, except when both reset pins are
+       low together, which clears it at once
    * - ``adc_skew_est``
      - out
      - 8*N_LANES
@@ -189,8 +190,10 @@ register completes in the first cycle of its access phase. A read of a
 per-lane array (``OFFSET``, ``GAIN``, ``SKEW``) completes in the third cycle
 of its access phase. PSLVERR is asserted with PREADY for an address that maps
 to no register (including a lane index of ``N_LANES`` or more), for a write
-to a read-only register, and for a ``SWAP`` write that meets ``presetn`` (see
-Resets). An errored access changes no state and reads 0.
+to a read-only register, and for a ``SWAP`` write that meets ``presetn``. An
+errored access changes no state and reads 0. It completes in the first cycle
+of its access phase, except a ``SWAP`` write that meets ``presetn`` (see
+Resets).
 Writes honour PSTRB byte by byte. For a command register (``SWAP``,
 ``IRQ_STATUS``) the command bits come from byte 0, and a byte without its
 strobe counts as zeros. A counter clears on any write, even with no strobe.
@@ -206,8 +209,10 @@ cycle like a read. A per-lane write with neither strobe changes nothing.
 Shadow registers read back zero-extended. ``THR_ACTIVE`` sign-extends the
 levels, the threshold offsets and ``tau``, and zero-extends ``alpha`` and the
 mode bit. An event sets its ``IRQ_STATUS`` bit at the end of the cycle in which it
-happens. ``irq`` is a flop loaded with the OR of the enabled sticky bits, so it
-rises in the cycle after the event. Every 32-bit counter stops at 2^32-1. A
+happens. ``irq`` is 1 in exactly the cycles in which ``IRQ_STATUS`` and
+``IRQ_ENABLE`` read a bit set in common, so it rises in the cycle after an
+event and follows an ``IRQ_ENABLE`` write or a clear in the cycle after it.
+Every 32-bit counter stops at 2^32-1. A
 ``GAIN`` write with one strobe keeps the other byte as it was in its first
 access cycle. "While ``rst_n`` is asserted" refers to the internal
 synchronized reset, so an APB write to data-path state (lane values,
@@ -756,8 +761,9 @@ frequency and holds the taps, levels and ``alpha``. The exact rules are in
    * - 0x440
      - ``CDR_FD_STATUS``
      - RO
-     - 2:0 gear of the frequency detector, 8 the detector ran in the cycle
-       before, 9 a phase slew is in progress; 0 during the data-path reset
+     - 2:0 gear of the frequency detector, 8 the detector took the word of
+       the cycle before (0 after every restart, also with ``run`` set), 9 a
+       phase slew is in progress; 0 during the data-path reset
 
 .. list-table:: Output and PRBS
    :header-rows: 1
