@@ -1670,7 +1670,9 @@ In all ``n + 20`` the integrator takes no ``iterm``, and the frequency
 detector has no drive, because its output register was written 0 at the end
 of the pulse cycle. ``freq`` therefore keeps its value through the counter,
 and ``freq >= 0``, read in each stepping cycle, has the same result in all
-``n``. The phase moves by ``4n`` steps relative to the phase at ``freq``
+``n``, unless ``freq_limit`` is lowered below ``|freq|`` during the slew.
+That clamps ``freq``, and a limit of 0 can then also reverse the remaining
+steps. The phase moves by ``4n`` steps relative to the phase at ``freq``
 (44 steps at the reset value of 11), and at ``freq`` alone through the wait.
 At the reset ``freq_limit`` ``|inc|`` stays at or below 4 steps, so the
 clamp never acts during a slew. ``slewing`` is output as ``CDR_FD_STATUS``
@@ -1684,7 +1686,8 @@ which the word's decisions enter the detector with ``x`` already delayed to
 meet them, and 16 cycles from ``adc_data``. The 7-cycle delay of ``x`` lies
 before the detector input and is not part of the 6. The interpolator and ADC
 of the testbench add 2 cycles, so the whole loop is 18 cycles. The clamp
-keeps every change of ``pi_code`` within 6 steps, and ``freq`` never wraps.
+keeps every loop update of ``pi_code`` within 6 steps, and ``freq`` never
+wraps.
 ``at_limit`` is registered with the update at the end of cycle ``t_m + 14``
 and is seen during cycle ``t_m + 15``: ``STATUS`` bit 2 reads it in that
 cycle, the sticky status bit and interrupt ``FREQ_LIMIT`` are set at the end
@@ -2212,9 +2215,11 @@ boundaries. W (``MLSE_WARM``) and T (``MLSE_LOOK``) are package parameters,
 10 and 16. The warm-up starts from the DFE decision ``t`` of symbol ``n0 - W - 1``, which
 comes from the ``d`` of the S10 words ``m-1`` and ``m``. The other states start
 one largest branch metric behind, so a wrong tentative decision costs the
-window at most that much. With these lengths the disagreement with an
-unbounded serial Viterbi on the same ``y`` stays at 5 or fewer symbols in two
-million for ``alpha`` up to 48/64, which is the range that the MLSE supports:
+window at most that much. With these lengths, on the testbench channel at
+the SNR of the error-rate target (serial symbol error rate near 4e-4), the
+disagreement with an unbounded serial Viterbi on the same ``y`` stays at 5 or
+fewer symbols in two million for ``alpha`` up to 48/64, which is the range
+that the MLSE supports:
 
 .. code-block:: text
 
