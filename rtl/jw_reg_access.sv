@@ -11,6 +11,7 @@ module jw_reg_access
     input  logic                           clk,
     input  logic                           rst_apb_n,
     input  logic                           apb_released_i,
+    input  logic                           dp_released_i,
     input  logic                           psel,
     input  logic                           penable,
     input  logic                           pwrite,
@@ -58,10 +59,13 @@ module jw_reg_access
   logic        [LANE_INDEX_W-1:0] addr_lane_index;
   logic                           addr_read_only;
   logic                           addr_error;
+  logic                           addr_datapath;
   logic        [ MON_INDEX_W-1:0] addr_mon_index;
   logic        [             1:0] addr_mon_kind;
 
   logic                           error_q;
+  logic                           datapath_q;
+  logic                           datapath_wait;
   logic        [ MON_INDEX_W-1:0] mon_index_q;
   logic                           reset_met_q;
   logic                           swap_dropped;
@@ -134,6 +138,18 @@ module jw_reg_access
 
   assign addr_error = (addr_sel == SEL_NONE) || (pwrite && addr_read_only);
 
+  // Find targets whose logic is reset by the data-path reset
+  always_comb begin
+    unique case (addr_sel)
+      SEL_STATUS, SEL_AGC_CODE, SEL_BL_VALUE, SEL_ADC_SAT_CNT, SEL_FFE_SAT_CNT, SEL_ERR_SAT_CNT,
+          SEL_CDR_FREQ, SEL_CDR_PHASE, SEL_CDR_FD_STATUS, SEL_PRBS_ERR_CNT, SEL_PRBS_LOS_CNT,
+          SEL_LEVEL_UPD_CNT, SEL_SEARCH_STATUS, SEL_TAP_ACTIVE, SEL_THR_ACTIVE, SEL_LANE:
+      addr_datapath = 1'b1;
+      SEL_MON: addr_datapath = addr_mon_index == MON_IDX_CMD || addr_mon_index > MON_IDX_HIST_SEL;
+      default: addr_datapath = 1'b0;
+    endcase
+  end
+
   // APB holds the address and direction from the setup phase on, so the decode is registered
   // there to keep paddr out of the access-phase paths. These flops have no reset because every
   // access phase follows the setup phase that loaded them, also when presetn falls in between.
@@ -147,6 +163,7 @@ module jw_reg_access
       lane_array_q <= addr_lane_array;
       lane_index_q <= addr_lane_index;
       error_q <= addr_error;
+      datapath_q <= addr_datapath;
       mon_index_q <= addr_mon_index;
     end
   end
@@ -189,9 +206,12 @@ module jw_reg_access
   assign swap_dropped = reset_met_q && sel_q == SEL_SWAP && pwrite;
   assign access_error = error_q || swap_dropped;
 
-  // Hold PREADY for per-lane reads and for swaps of a bank in flight
+  // Hold PREADY for per-lane reads, for swaps of a bank in flight and for data-path targets in
+  // the data-path reset
   assign access = psel && penable;
-  assign pready = apb_released_i && access && (access_error || !(lane_wait || swap_wait));
+  assign datapath_wait = datapath_q && !dp_released_i;
+  assign pready = apb_released_i && access
+      && (access_error || !(lane_wait || swap_wait || datapath_wait));
   assign pslverr = pready && access_error;
   assign write_done = pready && pwrite && !access_error;
   assign read_done = pready && !pwrite && !access_error;

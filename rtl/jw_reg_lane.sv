@@ -7,6 +7,7 @@ module jw_reg_lane
     input  logic                        clk,
     input  logic                        rst_apb_n,
     input  logic                        apb_released_i,
+    input  logic                        dp_released_i,
     input  logic                        access,
     input  logic                        write_done,
     input  logic                        pwrite,
@@ -42,18 +43,21 @@ module jw_reg_lane
   assign lane_wait = lane_read_needed && lane_step_q != LANE_STEP_LAST;
 
   // Count the cycles of a per-lane read
+  // The data-path reset clears the lane and its read capture, so a read that meets it starts
+  // again in the first cycle after the reset ends.
   always_ff @(posedge clk or negedge rst_apb_n) begin
     if (!rst_apb_n) begin
       lane_step_q <= '0;
     end else if (lane_read_needed || lane_step_q != '0) begin
-      lane_step_q <= (access && lane_wait) ? lane_step_q + 1'b1 : '0;
+      lane_step_q <= (access && lane_wait && dp_released_i) ? lane_step_q + 1'b1 : '0;
     end
   end
 
   // Per-lane port
   assign lane_sel_o = lane_array_q;
   assign lane_index_o = lane_index_q;
-  assign lane_rd_o = apb_released_i && access && lane_read_needed && lane_step_q == '0;
+  assign lane_rd_o = apb_released_i && dp_released_i && access && lane_read_needed
+      && lane_step_q == '0;
 
   // Extend the returned field to a word
   always_comb begin
