@@ -47,6 +47,8 @@ module jw_agc_baseline
   localparam int BL_MIN = -(2 ** (BL_ACC_W - 1));
   localparam int FULL_SCALE_VALUE_W = 2;
   localparam int FULL_SCALE_COUNT_W = FULL_SCALE_VALUE_W + $clog2(N_LANES);
+  localparam int FULL_SCALE_COMPARE_W =
+      (FULL_SCALE_COUNT_W > SAT_LIMIT_W) ? FULL_SCALE_COUNT_W : SAT_LIMIT_W;
 
   // Subtract the baseline
   logic signed [BL_INT_W-1:0] bl_subtract;
@@ -141,7 +143,8 @@ module jw_agc_baseline
       .sum_o   (full_scale_count_s5)
   );
 
-  assign full_scale_over_s5 = unsigned'(full_scale_count_s5) > FULL_SCALE_COUNT_W'(cfg_i.sat_lane_limit);
+  assign full_scale_over_s5 = FULL_SCALE_COMPARE_W'(unsigned'(full_scale_count_s5))
+      > FULL_SCALE_COMPARE_W'(cfg_i.sat_lane_limit);
 
   // Accumulate the AGC window
   logic                 agc_considered;
