@@ -132,6 +132,8 @@ module jw_apb_formal
   logic       swap_write;
   logic       error;
   logic       lane_wait;
+  logic       datapath;
+  logic       dp_wait;
   logic [1:0] swap_request;
 
   assign access = psel && penable;
@@ -139,6 +141,8 @@ module jw_apb_formal
   assign swap_write = pwrite && jw_apb_is_swap(paddr);
   assign error = !kind[1] || (pwrite && kind[0]) || (swap_write && met_q);
   assign lane_wait = !error && paddr[13] && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));
+  assign datapath = !error && jw_apb_is_datapath(paddr);
+  assign dp_wait = datapath && !rst_dp_n;
   assign swap_request = (!error && swap_write) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
 
   // Track the banks in flight from their marks to their done pulses
@@ -155,13 +159,13 @@ module jw_apb_formal
     end
   end
 
-  // Count the cycles of the access phase since it began or since presetn ended
+  // Count the cycles of the access phase since it began or since the reset that held it ended
   logic [6:0] wait_q;
 
   always_ff @(posedge clk or negedge rst_apb_n) begin
     if (!rst_apb_n) begin
       wait_q <= '0;
-    end else if (access && !apb_formal_pready) begin
+    end else if (access && !apb_formal_pready && !dp_wait) begin
       wait_q <= wait_q + 7'd1;
     end else begin
       wait_q <= '0;
@@ -173,7 +177,9 @@ module jw_apb_formal
 
   always_comb begin
     ready_expected = 1'b1;
-    if (lane_wait) begin
+    if (dp_wait) begin
+      ready_expected = 1'b0;
+    end else if (lane_wait) begin
       ready_expected = wait_q == 7'd2;
     end else if (|(swap_request &{thr_inflight_q, tap_inflight_q})) begin
       ready_expected = 1'b0;
@@ -255,6 +261,7 @@ module jw_apb_formal
   always_comb begin
     if (started_q && access) begin
       assert (u_regs.u_access.error_q == u_regs.u_access.addr_error);
+      assert (u_regs.u_access.datapath_q == u_regs.u_access.addr_datapath);
       assert (u_regs.u_access.sel_q == u_regs.u_access.addr_sel);
       assert (u_regs.u_access.rw_hit_q == u_regs.u_access.addr_rw_hit);
       assert (u_regs.u_access.bank_index_q == u_regs.u_access.addr_bank_index);
@@ -285,10 +292,31 @@ module jw_apb_formal
     end
   end
 
-  // Send no mark into the data path while it is in reset
+  // Send no mark, command or lane access into the data path while it is in reset
   always_comb begin
     if (started_q && !rst_dp_n) begin
       assert (!apb_formal_tap_swap && !apb_formal_thr_swap);
+      assert (!apb_formal_lane_wr && !apb_formal_lane_rd);
+      assert (apb_formal_cmd == '0);
+      assert (!((apb_formal_mon_req.write || apb_formal_mon_req.read)
+          && (apb_formal_mon_req.index == MON_IDX_CMD
+          || apb_formal_mon_req.index > MON_IDX_HIST_SEL)));
+      assert (!(apb_formal_pready && datapath));
+    end
+  end
+
+  // Reach a data-path access that waited through the data-path reset
+  logic dp_held_q;
+
+  always_ff @(posedge clk) begin
+    dp_held_q <= access && !apb_formal_pready && (dp_held_q || dp_wait);
+  end
+
+  always_comb begin
+    if (started_q) begin
+      cover (apb_formal_pready && dp_held_q && lane_wait && pwrite);
+      cover (apb_formal_pready && dp_held_q && !lane_wait && pwrite);
+      cover (apb_formal_pready && dp_held_q && lane_wait && !pwrite);
     end
   end
 

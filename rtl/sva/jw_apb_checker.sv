@@ -71,11 +71,11 @@ module jw_apb_checker
 
   logic [7:0] wait_count_q;
 
-  // Count wait states of the current access
+  // Count wait states of the current access outside the data-path reset
   always_ff @(posedge clk or negedge rst_apb_n) begin
     if (!rst_apb_n) begin
       wait_count_q <= '0;
-    end else if (psel && penable && !pready) begin
+    end else if (psel && penable && !pready && rst_dp_n) begin
       wait_count_q <= wait_count_q + 1'b1;
     end else if (wait_count_q != '0) begin
       wait_count_q <= '0;
@@ -179,6 +179,7 @@ module jw_apb_checker
   logic       model_swap_write;
   logic       model_error;
   logic       model_lane_wait;
+  logic       model_dp_wait;
   logic [1:0] model_swap;
   logic [1:0] swap_done;
 
@@ -189,6 +190,7 @@ module jw_apb_checker
       || (model_swap_write && model_met);
   assign model_lane_wait = !model_error && paddr[13]
       && (!pwrite || (paddr[12:11] == 2'd1 && (pstrb[1] != pstrb[0])));
+  assign model_dp_wait = !model_error && jw_apb_is_datapath(paddr) && !rst_dp_n;
   assign model_swap = (!model_error && model_swap_write) ? pwdata[1:0] & {2{pstrb[0]}} : 2'b00;
   assign swap_done = pready ? model_swap : 2'b00;
 
@@ -212,13 +214,13 @@ module jw_apb_checker
 
   assign release_load = rst_dp_n && !model_dp_running;
 
-  // Count the cycles of the access phase since it began or since presetn ended
+  // Count the cycles of the access phase since it began or since the reset that held it ended
   logic [6:0] model_wait;
 
   always_ff @(posedge clk or negedge rst_apb_n) begin
     if (!rst_apb_n) begin
       model_wait <= '0;
-    end else if (access && !pready) begin
+    end else if (access && !pready && !model_dp_wait) begin
       model_wait <= model_wait + 7'd1;
     end else begin
       model_wait <= '0;
@@ -230,7 +232,9 @@ module jw_apb_checker
 
   always_comb begin
     ready_expected = 1'b1;
-    if (model_lane_wait) begin
+    if (model_dp_wait) begin
+      ready_expected = 1'b0;
+    end else if (model_lane_wait) begin
       ready_expected = model_wait == 7'd2;
     end else if (|(model_swap &{model_thr_inflight, model_tap_inflight})) begin
       ready_expected = 1'b0;
@@ -256,6 +260,12 @@ module jw_apb_checker
       && !mon_req.read && (cmd[$bits(
       jw_cmd_t
   )-1:AGC_CODE_W] == '0));
+
+  // No data-path command, lane access or monitor state access in the data-path reset
+  ast_datapath_quiet_in_reset :
+  assert property (@(posedge clk) !rst_dp_n |-> !lane_wr && !lane_rd && (cmd == '0)
+      && !((mon_req.write || mon_req.read)
+      && (mon_req.index == MON_IDX_CMD || mon_req.index > MON_IDX_HIST_SEL)));
 
   ast_quiet_config_held :
   assert property (@(posedge clk) quiet |=> !rst_apb_n || ($stable(

@@ -41,4 +41,20 @@ package jw_apb_map_pkg;
     return 2'b00;
   endfunction
 
+  // Match the targets reset by the data-path reset: lanes, active banks, status and counters,
+  // and the monitor command, results and counters
+  function automatic logic jw_apb_is_datapath(input logic [APB_ADDR_W-1:0] address);
+    int word;
+    word = int'({address[APB_ADDR_W-1:2], 2'b00});
+    if (word >= 'h2000) return 1'b1;
+    if (word == 'h018 || word == 'h04C || (word >= 'h054 && word <= 'h060)) return 1'b1;
+    if (word >= 'h180 && word < 'h180 + 4 * N_TAPS) return 1'b1;
+    if (word >= 'h280 && word <= 'h2A4) return 1'b1;
+    if (word == 'h31C || word == 'h328) return 1'b1;
+    if (word == 'h430 || word == 'h434 || word == 'h440) return 1'b1;
+    if (word == 'h504 || word == 'h508) return 1'b1;
+    if (word == 'h700 || (word >= 'h718 && word <= 'h764)) return 1'b1;
+    return 1'b0;
+  endfunction
+
 endpackage
