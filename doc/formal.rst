@@ -75,12 +75,14 @@ the 32-lane one has four Kogge-Stone levels.
      - PREADY rises in the first access cycle, in the third for a per-lane
        read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
        the first cycle in which no requested bank is in flight. It stays low
-       while ``presetn`` acts. PSLVERR is asserted with PREADY exactly for an
+       while ``presetn`` acts, and while ``rst_n`` acts for an access to
+       data-path state. PSLVERR is asserted with PREADY exactly for an
        unmapped address, a write to a read-only register and a ``SWAP`` write
        that met ``presetn``, and PRDATA is 0 except in a completing read that
        is not an error. An errored access
        and ``presetn`` send no lane, monitor or command pulse and leave the
-       configuration unchanged. No swap mark leaves while ``rst_n`` acts.
+       configuration unchanged. No swap mark, lane access, data-path command
+       or monitor state access leaves while ``rst_n`` acts.
      - 6 (4)
      - 5 and 5
    * - ``shadow_swap_prove``
@@ -157,8 +159,9 @@ every cover statement within their depth.
      - 1
    * - ``apb_access_cover_mon0``
      - a per-lane read, a one-strobe ``GAIN`` write, a ``SWAP`` write that
-       waited, an errored write, a per-lane read held across ``presetn``, and
-       a ``SWAP`` write that met ``presetn``, each completing
+       waited, an errored write, a per-lane read held across ``presetn``, a
+       ``SWAP`` write that met ``presetn``, and a per-lane read, a one-strobe
+       ``GAIN`` write and another write held across ``rst_n``, each completing
      - 12
      - 2
    * - ``shadow_swap_cover``
@@ -233,9 +236,11 @@ the handshake: an update is issued only while the data path runs and is past
 its release cycle, with ``SWAP`` bit 1 reading 0, no threshold request pending
 and the level or ``alpha`` adaptation enabled.
 
-An access phase held across ``presetn`` is counted from the first cycle after
-the reset ends, as the reset rules of :doc:`interface` state, so a per-lane
-read held across the reset completes in the third cycle after it. A ``SWAP``
+An access phase held across ``presetn``, or an access to data-path state held
+across ``rst_n``, is counted from the first cycle after the reset ends, as the
+reset rules of :doc:`interface` state, so a per-lane read held across the
+reset completes in the third cycle after it. The package also lists the
+data-path targets (``jw_apb_is_datapath``). A ``SWAP``
 write whose setup phase or any access cycle fell in a ``presetn`` cycle is an
 error and completes in the first cycle after the reset.
 
@@ -279,8 +284,8 @@ from reset and checks every cycle.
    * - ``apb_access``
      - ``ast_ready_as_stated``, ``ast_no_pready_in_reset``,
        ``ast_pslverr_exact``, ``ast_prdata_zero_on_error``,
-       ``ast_quiet_no_effect`` and ``ast_quiet_config_held`` of
-       ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
+       ``ast_quiet_no_effect``, ``ast_quiet_config_held`` and
+       ``ast_datapath_quiet_in_reset`` of ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
        ``ast_reset_met_as_stated``, ``ast_lane_step_counts`` and
        ``ast_bank_state_as_stated``, and
        ``ast_quiet_in_reset`` of ``jw_swap_checker``. The master rules are the
@@ -319,10 +324,9 @@ The proofs cover the sizes in the table. The prefix proof did not finish within
 15 minutes at 48 lanes or at 144 lanes (``dfe_prefix.sby`` with ``N_LANES``
 changed, outside the suite), so the 144-lane network is checked by simulation
 only. The data values of the FFE and the MLSE are not part of any proof. The register block
-proof shows that no mark enters the data path while it is in reset, but it
-does not cover the other half of that rule: that a lane, ``AGC_CODE`` or
-counter write during the data-path reset is lost is left to the data-path
-units' own reset. The assumptions of the DFE and swap proofs are checked in
+proof shows that no mark, lane access or command enters the data path while it
+is in reset. That the data-path units take such an access in the first cycle
+after their reset is left to simulation. The assumptions of the DFE and swap proofs are checked in
 simulation only, by the assertions named above.
 
 The bank restores that the CDR requests are left out of the APB, swap and

@@ -125,8 +125,8 @@ power-up, every internal reset asserts at once.
      - every loop, estimator, counter, per-lane value, pipeline flag, active
        bank, swap in flight, pending bank restore and status of the data
        path; ``out_valid`` drops and ``adc_valid`` is ignored
-     - registers and shadows keep their values and APB accesses complete;
-       ``pi_code`` holds its value; data-path status reads give reset values
+     - registers and shadows keep their values, and APB accesses to them
+       complete; ``pi_code`` holds its value
    * - ``presetn`` alone
      - configuration, shadows, committed banks, interrupt status and enable
      - the data path runs on with its active banks, staging copies and
@@ -143,6 +143,12 @@ swaps).
 
 An APB access that meets a reset ends as the table below gives. A cycle "of"
 a reset is a cycle in which its internal synchronized reset is asserted. The
+data-path state that APB reaches is the per-lane arrays, ``TAP_ACTIVE``,
+``THR_ACTIVE``, ``STATUS``, ``AGC_CODE``, ``BL_VALUE``, every counter of the
+data path (``*_CNT``, ``MON_LIMIT_CNT``, ``MON_DET_CNT``), ``CDR_FREQ``,
+``CDR_PHASE``, ``CDR_FD_STATUS``, ``SEARCH_STATUS``, ``MON_CMD`` and the
+monitor results from ``MON_HIST_DATA`` on. Every other register, ``SWAP`` and
+``IRQ_STATUS`` included, is register-block state. The
 register that holds level updates off for a waiting threshold swap request is
 loaded in the setup phase and cleared by ``presetn``, and the shadows return
 to their reset values, so a ``SWAP`` write that meets ``presetn`` is ended
@@ -165,6 +171,11 @@ with an error instead of being carried out.
        the request never holds off a level update
    * - Access whose setup phase is in the first cycle after ``presetn`` ends
      - completes normally
+   * - Access to data-path state, not errored, with any cycle of its access
+       phase in a cycle of ``rst_n`` before it completes
+     - waits in PREADY while ``rst_n`` is asserted and completes as if its
+       access phase started in the first cycle after the reset ends (a
+       per-lane read or one-strobe ``GAIN`` write in the third cycle)
    * - Swap request of either bank or both waiting in PREADY when ``rst_n``
        asserts, with ``presetn`` not asserted
      - completes in the first cycle of the data-path reset; it copies the
@@ -209,9 +220,8 @@ mode bit. An event sets its ``IRQ_STATUS`` bit at the end of the cycle in which 
 happens. ``irq`` is a flop loaded with the OR of the enabled sticky bits, so it
 rises in the cycle after the event. Every 32-bit counter stops at 2^32-1. A
 ``GAIN`` write with one strobe keeps the other byte as it was in its first
-access cycle. "While ``rst_n`` is asserted" refers to the internal
-synchronized reset, so an APB write to data-path state (lane values,
-``AGC_CODE``, a counter clear) during it is lost.
+access cycle. An access to data-path state waits through the data-path reset
+(see Resets).
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -896,7 +906,6 @@ Monitors.
      - 31:0 final decisions that differ from the DFE decision
 
 The monitor configuration is reset by ``presetn``, and the window state, the
-results, the histogram and the counters by ``rst_n``. A ``MON_CMD`` write while
-``rst_n`` is asserted is lost.
+results, the histogram and the counters by ``rst_n``.
 
 The register offsets for software are in ``include/jw_rxdsp_regs.h``.
