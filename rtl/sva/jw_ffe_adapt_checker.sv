@@ -33,6 +33,8 @@ module jw_ffe_adapt_checker
   // Cycles from the S10 word to the registers it changes
   localparam int COUNT_DELAY = 2;
   localparam int UPDATE_DELAY = STAGE_ADAPT - STAGE_DFE;
+  localparam int PERIOD_DELAY = UPDATE_DELAY - COUNT_DELAY;
+  localparam int SETTLE_W = $clog2(PERIOD_DELAY + 1);
 
   logic [UPDATE_DELAY:1] mark_past;
   logic mark_reached;
@@ -44,6 +46,17 @@ module jw_ffe_adapt_checker
 
   assign mark_reached = mark_past[UPDATE_DELAY];
 
+  // Count the cycles since reset, so that no $past reaches a word from before it
+  logic [SETTLE_W-1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (settle_q != SETTLE_W'(PERIOD_DELAY)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
   // Epoch toggles exactly when a tap mark reaches the accumulators
   a_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) (upd_epoch_o != $past(
@@ -52,17 +65,17 @@ module jw_ffe_adapt_checker
 
   // Held words are never counted
   a_hold_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q >= SETTLE_W'(COUNT_DELAY) && !$past(
       flags_i.valid, COUNT_DELAY
   ) |-> !counted_s12);
 
   a_hold_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q >= SETTLE_W'(COUNT_DELAY) && !$past(
       cfg_i.ffe_adapt, COUNT_DELAY
   ) |-> !counted_s12);
 
   a_hold_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q >= SETTLE_W'(COUNT_DELAY) && $past(
       cdr_enable_i && !cdr_captured_i, COUNT_DELAY
   ) |-> !counted_s12);
 
@@ -71,15 +84,19 @@ module jw_ffe_adapt_checker
       nsat_s12
   ) > limit_wide_s12) |-> !counted_s12);
 
-  // An update follows a counted word that ended a period
+  // An update follows a counted word that ended a period after the reset
   a_update_source :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o == $past(
-      period_end, UPDATE_DELAY - COUNT_DELAY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o == (settle_q == SETTLE_W'(
+      PERIOD_DELAY
+  ) && $past(
+      period_end, PERIOD_DELAY
+  )));
 
   a_update_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o |-> $past(
-      counted_s12, UPDATE_DELAY - COUNT_DELAY
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_o |-> settle_q == SETTLE_W'(
+      PERIOD_DELAY
+  ) && $past(
+      counted_s12, PERIOD_DELAY
   ));
 
   // Pinned main cursor
