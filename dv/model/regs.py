@@ -177,6 +177,11 @@ RO_REGS = {ID, BUILD, LANES, STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE, CDR_FD_STATU
 RO_REGS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
 RO_REGS |= {THR_ACTIVE + offset for offset in range(0, 0x28, 4)}
 
+# Read-only registers whose value comes from the data path
+DATAPATH_STATUS = {STATUS, BL_VALUE, CDR_FREQ, CDR_PHASE, CDR_FD_STATUS, ALPHA_SEARCH_STATUS}
+DATAPATH_STATUS |= {TAP_ACTIVE + 4 * k for k in range(N_TAPS)}
+DATAPATH_STATUS |= {THR_ACTIVE + offset for offset in range(0, 0x28, 4)}
+
 
 def strobe_mask(strb):
     mask = 0
@@ -253,6 +258,20 @@ class RegisterFile:
         if write and met_reset and addr & 0x3FFC == SWAP:
             return True
         return kind is None or (write and kind == "ro")
+
+    def datapath_access(self, addr, write, n_lanes):
+        """True when an access reaches data-path state, so that it waits in PREADY while rst_n is asserted.
+
+        Lane values, AGC_CODE, counters, monitor commands and results, and reads of data-path status
+        qualify. Configuration, shadows, SWAP, interrupt status and errored accesses do not.
+        """
+        addr &= 0x3FFC
+        kind = self.kind(addr, n_lanes)
+        if kind in ("lane", "agc", "cnt"):
+            return True
+        if MON_FIRST <= addr <= MON_LAST:
+            return kind == "cmd" or (kind == "ro" and not write)
+        return not write and addr in DATAPATH_STATUS
 
     def write_rw(self, addr, data, strb):
         mask, _ = RW_REGS[addr] if addr in RW_REGS else MON_RW_REGS[addr]

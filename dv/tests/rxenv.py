@@ -14,7 +14,7 @@ from cocotb.triggers import Event, FallingEdge, Timer
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from model.fixed import MLSE_LOOK, MLSE_WARM  # noqa: E402
-from model.regs import AGC_CTRL  # noqa: E402
+from model.regs import AGC_CTRL, RegisterFile  # noqa: E402
 CLOCK_PS = 2710
 SETTLE_PS = 10
 FIRST_VALID = 12
@@ -166,6 +166,7 @@ class RxEnv:
         self.log = dut._log
         self.log_every = log_every
         self.regs = parse_interface(n_lanes, mlse_en, mon_en)
+        self.register_map = RegisterFile(mon_en=self.mon_en, mlse_en=self.mlse_en)
         self.model = None
         if model:
             from model.top import TopModel
@@ -294,8 +295,13 @@ class RxEnv:
             access.resumed = cycle + 1
             return False
         addr = access.addr & 0x3FFC
-        waited = cycle - max(access.first, access.resumed or 0)
         name, lane = self._lane_address(addr)
+
+        # An access to data-path state waits out rst_n and then starts its access phase afresh
+        if self.internal_reset("rst_n") and self.register_map.datapath_access(addr, access.write, self.n_lanes):
+            access.resumed = cycle + 1
+            return False
+        waited = cycle - max(access.first, access.resumed or 0)
         if not access.write and name is not None:
             if lane >= self.n_lanes:
                 return None
@@ -446,7 +452,7 @@ class RxEnv:
                 access.met_reset = True
             if self.model is not None and access is not None and not access.write and self.phase == "access":
                 name, _ = self._lane_address(access.addr & 0x3FFC)
-                if name is None or access.first == self.cycle:
+                if name is None or max(access.first, access.resumed or 0) == self.cycle:
                     access.expected = self.model.read_reg(access.addr & 0x3FFC)
             if self.model is None and access is not None and not access.write:
                 access.expected = None
