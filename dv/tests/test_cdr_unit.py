@@ -1207,6 +1207,36 @@ async def capture_timeout_slew(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def freq_limit_write_in_slew(dut):
+    """A freq_limit written below freq during a slew clamps freq at the next update, and no checker fires"""
+    bench = Bench(dut, 137)
+    await bench.start()
+    for post in (4, -4):
+        # LOCK_E_MAX 0, CDR_ACQ 0x00030102 and LOCK_CTRL 0x0C040305
+        await capture_acq(bench, lock_e_max=0, form_count=2, capture_timeout=1, relock_timeout=3, lock_window=5,
+                          lock_count=3, loss_count=4, lock_clip_shift=12, cdr_acq_ki_shift=4)
+        found = await wait_for(bench, "restore", lambda: outer_words(bench, 1, post, error=30)[0], 400)
+        assert found is not None, "no dropped capture"
+        restore = bench.cycle - 1
+        await bench.run(outer_words(bench, 2, 0))
+        freq = bench.last["freq"]
+        assert bench.last["slewing"] and abs(freq) > 1, f"freq {freq} in the slew, too small to clamp"
+
+        # write the limit in a stepping cycle, then let the slew end
+        bench.cfg["cdr_freq_limit"] = 1
+        written = bench.cycle
+        await bench.run(outer_words(bench, 40, 0))
+        history = bench.history
+        slewing = [c for c in range(restore, bench.cycle) if history[c]["slewing"]]
+        dut._log.info("freq %d at the write in cycle %d, slewing in cycles %d to %d, freq then %s", freq, written,
+                      slewing[0], slewing[-1], sorted({history[c]["freq"] for c in range(written + 1, bench.cycle)}))
+        assert written in slewing and slewing[-1] > written + 1, "the write did not fall in the slew"
+        assert all(abs(history[c]["freq"]) <= 1 for c in range(written + 2, bench.cycle)), "freq not clamped to 1"
+        bench.cfg["cdr_freq_limit"] = 400000
+    dut._log.info("the clamp to a limit written in a slew matches the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def first_capture_fresh(dut):
     """first_capture marks the first capture after the enable and after a restore, never a recapture"""
     bench = Bench(dut, 134)
@@ -1767,6 +1797,7 @@ CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", 
          "saturated_words", "increment_clamp", "integrator_limit", "detector_forms", "tau_in_tracking_form_only",
          "loop_gains_rounded", "detector_latency", "error_count", "fd_drive_sign_and_size", "fd_gear_changes",
          "fd_turns_with_noise", "fd_q_fraction", "fd_restarts", "form_run_and_loss", "capture_timeout_slew",
+         "freq_limit_write_in_slew",
          "first_capture_fresh", "fd_closed_loop", "tracking_without_acquisition", "capture_and_lock",
          "limit_held_by_proportional", "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "random_regression"]

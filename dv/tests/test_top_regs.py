@@ -16,6 +16,9 @@ MLSE_EN = int(os.environ.get("JW_REGS_MLSE", "0"))
 WATCHDOG_US = 200
 SWAP, TAP_SHADOW, TAP_ACTIVE, LEVEL, THR_ACTIVE = 0x020, 0x100, 0x180, 0x200, 0x280
 ADAPT_CTRL, LEVEL_UPD_CNT = 0x300, 0x31C
+SCRATCH, AGC_CODE, BL_VALUE, ADC_SAT_CNT, CDR_FREQ = 0x00C, 0x04C, 0x054, 0x058, 0x430
+OFFSET, GAIN = 0x2000, 0x2800
+GAIN_RESET = 0x100
 
 UNMAPPED = (0x01C, 0x024, 0x03C, 0x078, 0x0FC, 0x160, 0x1E0, 0x228, 0x27C, 0x2A8, 0x2FC, 0x32C, 0x3FC,
             0x420, 0x444, 0x4FC, 0x510, 0x600, 0x700, 0x77C, 0x7FC, 0x1000, 0x1FFC, 0x3800, 0x3FFC)
@@ -408,12 +411,205 @@ async def level_count_clear(dut):
     env.assert_clean()
 
 
+async def wait_reset_cycle(env, index):
+    """Wait for cycle index of the data-path reset (0 is its first cycle); return that cycle."""
+    while not env.internal_reset("rst_n"):
+        await env.cycles(1)
+    await env.cycles(index)
+    return env.cycle
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lane_access_in_reset(dut):
+    """Per-lane reads and a one-strobe GAIN write that meet the data-path reset see the lane's own value."""
+    env = await setup(dut, seed=8)
+    lane = 3
+    address = GAIN + 4 * lane
+    await env.write(address, 0x102, 0x3)
+
+    # read whose whole access phase lies in the reset
+    await env.cycles(4)
+    start = env.cycle
+    env.rst_n = 0
+    await env.cycles(1)
+    inside = env.post(False, address)
+    await env.cycles(2)
+    env.rst_n = 1
+    await inside.event.wait()
+    env.log.info("GAIN[%d] read, pin low %d to %d, access from cycle %d, done %d: %#x", lane, start, start + 2,
+                 inside.first, inside.done, inside.rdata)
+    assert inside.first >= start + 2, "the read did not start in the data-path reset"
+    assert inside.rdata == GAIN_RESET, f"GAIN[{lane}] read in the reset gave {inside.rdata:#x}, expected {GAIN_RESET:#x}"
+    assert inside.done == start + 7, f"the read completed in cycle {inside.done}, expected {start + 7}"
+
+    # read whose first access cycle comes before the reset and whose third cycle lies in it
+    await env.write(address, 0x102, 0x3)
+    await env.cycles(4)
+    start = env.cycle
+    early = env.post(False, address)
+    env.rst_n = 0
+    await env.cycles(3)
+    env.rst_n = 1
+    await early.event.wait()
+    env.log.info("GAIN[%d] read from cycle %d, pin low %d to %d, done %d: %#x", lane, early.first, start, start + 2,
+                 early.done, early.rdata)
+    assert early.first < start + 2, "the read did not start before the data-path reset"
+    assert early.rdata == GAIN_RESET, \
+        f"GAIN[{lane}] read across the reset gave {early.rdata:#x}, expected {GAIN_RESET:#x}"
+    assert early.done == start + 7, f"the read completed in cycle {early.done}, expected {start + 7}"
+
+    # one-strobe write whose first access cycle is the last cycle of the reset
+    await env.write(address, 0x102, 0x3)
+    await env.cycles(4)
+    start = env.cycle
+    env.rst_n = 0
+    await env.cycles(3)
+    env.rst_n = 1
+    merge = env.post(True, address, 0x00000005, 0x1)
+    await merge.event.wait()
+    value = (await env.read(address)).rdata
+    env.log.info("GAIN[%d] write of 5 with PSTRB 0001, pin low %d to %d, access from cycle %d, done %d: reads %#x",
+                 lane, start, start + 2, merge.first, merge.done, value)
+    assert merge.first == start + 4 and not merge.error
+    assert merge.done == start + 7, f"the write completed in cycle {merge.done}, expected {start + 7}"
+    assert value == 0x105, f"GAIN[{lane}] reads {value:#x} after the one-strobe write, expected 0x105"
+
+    # let the lane's words reach the output under the scoreboard
+    await env.cycles(OUT_LAT[env.mlse_en] + 60)
+    env.assert_clean()
+
+
+async def access_in_reset(env, write, address, data=0, strb=0xF, low_cycles=5):
+    """Post an access in the second cycle of a data-path reset; return it and the first cycle after the reset."""
+    env.rst_n = 0
+    await wait_reset_cycle(env, 1)
+    access = env.post(write, address, data, strb)
+    await env.cycles(low_cycles - 3)
+    env.rst_n = 1
+    await env.cycles(2)
+    first = env.cycle
+    assert not env.internal_reset("rst_n") and access.start < first
+    await access.event.wait()
+    kind = "write" if write else "read"
+    env.log.info("%s %#x set up in cycle %d in the reset, first cycle after it %d: done %d, PSLVERR %d, data %#x",
+                 kind, address, access.start, first, access.done, int(access.error),
+                 data if write else access.rdata)
+    return access, first
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def datapath_access_waits_for_reset(dut):
+    """Accesses to data-path state wait in PREADY through rst_n; accesses after it complete normally."""
+    env = await setup(dut, seed=9)
+    await env.cycles(30)
+
+    # AGC_CODE write of 20 in the second cycle of the reset
+    access, first = await access_in_reset(env, True, AGC_CODE, 20, 0x1)
+    assert not access.error and access.done == first, \
+        f"AGC_CODE write done in cycle {access.done}, expected {first}, the first cycle after the reset"
+    code = (await env.read(AGC_CODE)).rdata
+    env.log.info("AGC_CODE reads %d after the reset", code)
+    assert code == 20, f"AGC_CODE reads {code} after a write held across the reset, expected 20"
+
+    # per-lane write and read
+    access, first = await access_in_reset(env, True, OFFSET + 4 * 2, 0x11, 0x1)
+    assert not access.error and access.done == first, f"OFFSET[2] write done in cycle {access.done}, expected {first}"
+    value = (await env.read(OFFSET + 4 * 2)).rdata
+    assert value == 0x11, f"OFFSET[2] reads {value:#x} after a write held across the reset, expected 0x11"
+    await env.write(GAIN + 4 * 5, 0x0F0, 0x3)
+    access, first = await access_in_reset(env, False, GAIN + 4 * 5)
+    assert access.done == first + 2 and access.rdata == GAIN_RESET, \
+        f"GAIN[5] read done in cycle {access.done} with {access.rdata:#x}, expected cycle {first + 2} with 0x100"
+
+    # counter clear and data-path status reads
+    access, first = await access_in_reset(env, True, ADC_SAT_CNT, 0, 0x0)
+    assert not access.error and access.done == first, f"ADC_SAT_CNT clear done in cycle {access.done}, expected {first}"
+    for address in (BL_VALUE, CDR_FREQ):
+        access, first = await access_in_reset(env, False, address)
+        assert not access.error and access.done == first, \
+            f"read of {address:#x} done in cycle {access.done}, expected {first}"
+
+    # register-block state completes inside the reset
+    access, first = await access_in_reset(env, True, SCRATCH, 0x5A5A5A5A)
+    assert access.done < first and not access.error, "SCRATCH write waited for the data-path reset"
+    assert (await env.read(SCRATCH)).rdata == 0x5A5A5A5A
+
+    # accesses whose setup phase is in the first cycle after the reset
+    for address, write, data, strb, length in ((AGC_CODE, True, 21, 0x1, 1), (GAIN + 4 * 5, False, 0, 0, 3),
+                                               (ADC_SAT_CNT, False, 0, 0, 1)):
+        first = await reset_pulse(env, "rst_n")
+        access = env.post(write, address, data, strb)
+        await access.event.wait()
+        env.log.info("%s %#x set up in the first cycle after the reset (%d): done %d", "write" if write else "read",
+                     address, first, access.done)
+        assert access.start == first and access.done == first + length and not access.error
+    code = (await env.read(AGC_CODE)).rdata
+    assert code == 21, f"AGC_CODE reads {code} after a write in the first cycle after the reset, expected 21"
+    await env.cycles(20)
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mixed_traffic_across_reset(dut):
+    """Back-to-back accesses of every kind run across data-path resets; the scoreboard checks every response."""
+    env = await setup(dut, seed=10)
+    rng = np.random.default_rng(10)
+    addresses = [AGC_CODE, BL_VALUE, ADC_SAT_CNT, CDR_FREQ, 0x018, SCRATCH, TAP_SHADOW + 8, TAP_ACTIVE + 16,
+                 LEVEL + 4, 0x044, 0x400]
+    waited = 0
+    for pulse in range(6):
+        posted = []
+        for _ in range(30):
+            if rng.integers(0, 3) == 0:
+                base = (OFFSET, GAIN, 0x3000)[int(rng.integers(0, 3))]
+                address = base + 4 * int(rng.integers(0, N_LANES))
+            else:
+                address = int(rng.choice(addresses))
+            write = bool(rng.integers(0, 2)) and address not in (BL_VALUE, CDR_FREQ, 0x018, TAP_ACTIVE + 16)
+            data = int(rng.integers(0, 64)) if address in (AGC_CODE, 0x044, 0x400) else int(rng.integers(0, 512))
+            if address == 0x044:
+                data &= ~0x1
+            if address == 0x400:
+                data = 0
+            strb = int(rng.choice([0x1, 0x2, 0x3, 0xF]))
+            posted.append(env.post(write, address, data, strb))
+        await env.cycles(int(rng.integers(2, 20)))
+        await reset_pulse(env, "rst_n", low_cycles=int(rng.integers(1, 6)))
+        await posted[-1].event.wait()
+        waited += sum(1 for access in posted if access.resumed is not None)
+    env.log.info("180 accesses across 6 data-path resets, %d of them waited for a reset", waited)
+    assert waited > 0, "no access met a data-path reset"
+    await env.cycles(OUT_LAT[env.mlse_en] + 20)
+    env.assert_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def adaptation_short_reset(dut):
+    """With the tap adaptation updating on every word, a data-path reset of one or two cycles leaves the ports as
+    specified and fires no checker."""
+    env = await setup(dut, seed=11)
+    await env.write(ADAPT_CTRL, 0x0A01)
+    for low_cycles in (1, 2, 1, 2):
+        await env.cycles(60)
+        first = await reset_pulse(env, "rst_n", low_cycles=low_cycles)
+        env.log.info("rst_n pin low for %d cycles, first cycle after the reset %d", low_cycles, first)
+        await env.cycles(30)
+    taps = [(await env.read(TAP_ACTIVE + 4 * k)).rdata for k in range(24)]
+    env.log.info("TAP_ACTIVE after the resets: %s", [hex(value) for value in taps])
+    await env.cycles(OUT_LAT[env.mlse_en] + 20)
+    env.assert_clean()
+
+
 @pytest.mark.parametrize("case", [
     "reset_values",
     "read_write_strobes",
     "errors_and_counters",
     "back_to_back_and_waits",
     "level_count_clear",
+    "lane_access_in_reset",
+    "datapath_access_waits_for_reset",
+    "mixed_traffic_across_reset",
+    "adaptation_short_reset",
 ])
 def test_top_regs_sim(case):
     simrun.run("vtop/n16_dfe", "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_regs",

@@ -492,6 +492,62 @@ async def agc_overload_step(dut):
     env.assert_clean()
 
 
+async def agc_limit_case(dut, limit, target, quiet, most, first_words=16, cycles=400):
+    """Run the AGC with hold on full scale over words of up to most full-scale samples; return the gain trace.
+
+    The other lanes take the levels of quiet, so that the window mean stays within the tolerance of target.
+    The first words after the enable all carry most full-scale samples, because a held word there steps the
+    gain by the start-up rule.
+    """
+    env = RxEnv(dut, N_LANES, MLSE_EN, seed=limit)
+    rng = np.random.default_rng(limit)
+    levels = np.array([-quiet[1], -quiet[0], quiet[0], quiet[1]])
+    state = {"burst_until": None}
+
+    def source(cycle):
+        samples = levels[rng.integers(0, 4, N_LANES)]
+        burst = state["burst_until"] is None or cycle < state["burst_until"]
+        count = most if burst else int(rng.integers(0, most + 1))
+        lanes = rng.choice(N_LANES, count, replace=False)
+        samples[lanes] = rng.choice([-32, 31], count)
+        return samples
+
+    env.data_source = source
+    await env.start()
+    await env.write(SAT_LANE_LIMIT, limit)
+    await env.write(AGC_TARGET, target)
+    await env.write(AGC_CTRL, 0x115)
+    enabled = env.cycle
+    state["burst_until"] = enabled + first_words
+    await env.cycles(cycles)
+    codes = env.trace_gain[enabled:]
+    env.log.info("SAT_LANE_LIMIT %d, up to %d full-scale samples per word: afe_gain_code from %d to %d, %d steps",
+                 limit, most, codes[0], codes[-1], int(np.count_nonzero(np.diff(codes))))
+    env.assert_clean()
+    return codes
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_limit_wide(dut):
+    """A SAT_LANE_LIMIT above the full-scale count holds no word, whatever its bits above the count width."""
+    codes = await agc_limit_case(dut, 64, 0x0A14, (5, 7), 4)
+    assert all(code == 32 for code in codes), f"afe_gain_code stepped to {min(codes)} with the limit at 64"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_limit_202(dut):
+    """A limit of 202 holds no word of 16 lanes, so words of 11 and 12 full-scale samples are taken."""
+    codes = await agc_limit_case(dut, 202, 0x1728, (9, 11), 12)
+    assert all(code == 32 for code in codes), f"afe_gain_code stepped to {min(codes)} with the limit at 202"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def agc_limit_below_count(dut):
+    """A limit below the full-scale count of every word holds them all, so the start-up rule steps the gain down."""
+    codes = await agc_limit_case(dut, 3, 0x0A14, (5, 7), 4, first_words=400, cycles=100)
+    assert codes[-1] < 32, "afe_gain_code did not step with every word over the limit"
+
+
 def run_case(case, lanes, mlse):
     build = f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}"
     simrun.run(build, "jw_rxdsp", simrun.read_filelist("top_tb.f"), "test_top_saturation",
@@ -574,6 +630,9 @@ def test_saturation_full_mlse(case):
     "agc_clipping_start",
     "agc_long_burst",
     "agc_overload_step",
+    "agc_limit_wide",
+    "agc_limit_202",
+    "agc_limit_below_count",
 ])
 def test_saturation_reduced(case):
     run_case(case, 16, 0)
