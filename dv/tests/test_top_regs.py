@@ -543,8 +543,9 @@ async def datapath_access_waits_for_reset(dut):
         env.log.info("%s %#x set up in the first cycle after the reset (%d): done %d", "write" if write else "read",
                      address, first, access.done)
         assert access.start == first and access.done == first + length and not access.error
-    code = (await env.read(AGC_CODE)).rdata
-    assert code == 21, f"AGC_CODE reads {code} after a write in the first cycle after the reset, expected 21"
+        if address == AGC_CODE:
+            code = (await env.read(AGC_CODE)).rdata
+            assert code == 21, f"AGC_CODE reads {code} after a write in the first cycle after the reset, expected 21"
     await env.cycles(20)
     env.assert_clean()
 
