@@ -4,9 +4,9 @@
 # any detector output, any drive and any capture and slew state. The induction needs two steps,
 # from the loop input through the registered terms of the increment to the phase accumulator;
 # depth 4 leaves a margin. A second loop filter on free inputs checks that acquisition starts
-# from 0, that the integrator moves only by the drive in acquisition and not at all during a
-# slew, that a slew steps by at most 4 steps against the sign of freq and then moves at freq
-# alone through its wait, and a checker bound into both loop filters checks that the movement
+# from 0, that the integrator moves only by the drive in acquisition and during a slew only by
+# the clamp to a lowered limit, that a slew steps by at most 4 steps against the sign of freq
+# and then moves at freq alone through its wait, and a checker bound into both loop filters checks that the movement
 # past the clamp (clip) is 0 unless the clamp acted and has the sign of the limit it set. A lock
 # detector on free loop terms, outside the CDR and left uncut, checks the saturating totals of
 # clip over the window and the lock run, the frequency test of the window, the load and flags

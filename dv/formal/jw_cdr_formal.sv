@@ -166,22 +166,24 @@ module jw_cdr_formal
   end
 
   // Keep the terms of the cycle before
-  // A cycle whose freq lies within the limit of that cycle leaves freq unchanged when neither
-  // the integral term nor a drive acts, a slew step adds 4 steps against the sign of freq, and
-  // the wait after the steps adds freq alone.
+  // A cycle in which neither the integral term nor a drive acts only clamps freq to the limit of
+  // that cycle, a slew step adds 4 steps against the sign of freq, and the wait after the steps
+  // adds freq alone.
   localparam int SLEW_STEP = CDR_SLEW_STEP * (2 ** PH_FRAC);
   localparam int SLEW_LIMIT = 2 * SLEW_STEP;
 
   logic signed [FREQ_W-1:0] limit;
   logic enable_q;
   logic first;
-  logic in_limit;
+  logic signed [FREQ_W-1:0] freq_clamped;
   logic first_acq_q;
   logic held_q;
   logic slew_q;
   logic wait_q;
   logic slew_small_q;
   logic signed [FREQ_W-1:0] loop_freq_q;
+  logic signed [FREQ_W-1:0] freq_clamped_q;
+  logic slew_clamped_q;
   logic signed [PH_W-1:0] slew_inc_q;
   logic signed [PH_W-1:0] wait_inc_q;
   int slew_sum;
@@ -189,15 +191,17 @@ module jw_cdr_formal
   assign slew_sum = int'(loop_freq) + ((loop_freq >= 0) ? -SLEW_STEP : SLEW_STEP);
 
   assign first = cfg_i.cdr_enable && !enable_q;
-  assign in_limit = (loop_freq <= limit) && (loop_freq >= -limit);
+  assign freq_clamped = (loop_freq > limit) ? limit : (loop_freq < -limit) ? -limit : loop_freq;
   assign limit = FREQ_W'(cfg_i.cdr_freq_limit);
 
   always_ff @(posedge clk) begin
     enable_q <= rst_n && cfg_i.cdr_enable;
     first_acq_q <= rst_n && first && cfg_i.cdr_acq_enable && !loop_captured_i
         && !loop_drive_valid_i;
-    held_q <= rst_n && cfg_i.cdr_enable && in_limit && !loop_drive_valid_i
+    held_q <= rst_n && cfg_i.cdr_enable && !loop_drive_valid_i
         && (loop_slew_holding_i || (cfg_i.cdr_acq_enable && !loop_captured_i));
+    slew_clamped_q <= rst_n && cfg_i.cdr_enable && !loop_drive_valid_i && loop_slew_holding_i
+        && (freq_clamped != loop_freq);
     slew_q <= rst_n && cfg_i.cdr_enable && loop_slew_stepping_i;
     wait_q <= rst_n && cfg_i.cdr_enable && loop_slew_holding_i && !loop_slew_stepping_i;
     wait_inc_q <= (int'(loop_freq) > STEP_MAX) ? PH_W'(STEP_MAX) : (int'(loop_freq) < -STEP_MAX) ?
@@ -206,6 +210,7 @@ module jw_cdr_formal
     slew_inc_q <= (slew_sum > STEP_MAX) ? PH_W'(STEP_MAX) : (slew_sum < -STEP_MAX) ?
         -PH_W'(STEP_MAX) : PH_W'(slew_sum);
     loop_freq_q <= loop_freq;
+    freq_clamped_q <= freq_clamped;
   end
 
   // Start from 0, keep the integral term off in acquisition and during a slew, and bound the slew
@@ -214,7 +219,7 @@ module jw_cdr_formal
       assert (loop_freq == '0);
     end
     if (started_q && rst_n && held_q) begin
-      assert (loop_freq == loop_freq_q);
+      assert (loop_freq == freq_clamped_q);
     end
     if (started_q && rst_n && slew_q && slew_small_q) begin
       assert ((loop_inc <= PH_W'(SLEW_STEP)) && (loop_inc >= -PH_W'(SLEW_STEP)));
@@ -317,6 +322,7 @@ module jw_cdr_formal
       cover (slew_q && loop_inc != '0);
       cover (wait_q && loop_inc != '0);
       cover (held_q && loop_freq != '0);
+      cover (slew_clamped_q && loop_freq != loop_freq_q);
       cover (fd_drive_valid);
       cover (fd_gear != '0);
       cover (fd_capture);

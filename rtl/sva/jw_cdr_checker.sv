@@ -243,12 +243,18 @@ module jw_cdr_checker
   ))
   else $error("phase moved other than at freq in the wait after a slew");
 
+  // Hold freq through a slew, or clamp it to a limit written during the slew
+  logic signed [FREQ_W-1:0] limit_now;
+  logic signed [FREQ_W-1:0] freq_held;
+
+  assign limit_now = $signed({1'b0, freq_limit_i});
+  assign freq_held = (freq_i > limit_now) ? limit_now : (freq_i < -limit_now) ? -limit_now : freq_i;
+
   a_slew_holds_freq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enable_i && slew_holding |=> !enable_i || freq_i == $past(
-      freq_i
+  assert property (@(posedge clk) disable iff (!rst_n) enable_i && slew_holding |=> freq_i == $past(
+      freq_held
   ))
-  else $error("integrator moved during a slew");
+  else $error("integrator moved during a slew other than by the clamp to freq_limit");
 
   a_slew_stops_drive :
   assert property (@(posedge clk) disable iff (!rst_n) slew_holding |-> !drive_valid)
