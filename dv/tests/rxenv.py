@@ -297,7 +297,7 @@ class RxEnv:
         addr = access.addr & 0x3FFC
         name, lane = self._lane_address(addr)
 
-        # An access to data-path state waits out rst_n and then starts its access phase afresh
+        # Hold data-path accesses through rst_n, then restart the access phase
         if self.internal_reset("rst_n") and self.register_map.datapath_access(addr, access.write, self.n_lanes):
             access.resumed = cycle + 1
             return False

@@ -1212,7 +1212,7 @@ async def freq_limit_write_in_slew(dut):
     bench = Bench(dut, 137)
     await bench.start()
     for post in (4, -4):
-        # LOCK_E_MAX 0, CDR_ACQ 0x00030102 and LOCK_CTRL 0x0C040305
+        # capture with LOCK_E_MAX 0, CDR_ACQ 0x00030102 and LOCK_CTRL 0x0C040305
         await capture_acq(bench, lock_e_max=0, form_count=2, capture_timeout=1, relock_timeout=3, lock_window=5,
                           lock_count=3, loss_count=4, lock_clip_shift=12, cdr_acq_ki_shift=4)
         found = await wait_for(bench, "restore", lambda: outer_words(bench, 1, post, error=30)[0], 400)

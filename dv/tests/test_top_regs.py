@@ -427,7 +427,7 @@ async def lane_access_in_reset(dut):
     address = GAIN + 4 * lane
     await env.write(address, 0x102, 0x3)
 
-    # read whose whole access phase lies in the reset
+    # read with the whole access phase in the reset
     await env.cycles(4)
     start = env.cycle
     env.rst_n = 0
@@ -442,7 +442,7 @@ async def lane_access_in_reset(dut):
     assert inside.rdata == GAIN_RESET, f"GAIN[{lane}] read in the reset gave {inside.rdata:#x}, expected {GAIN_RESET:#x}"
     assert inside.done == start + 7, f"the read completed in cycle {inside.done}, expected {start + 7}"
 
-    # read whose first access cycle comes before the reset and whose third cycle lies in it
+    # read from before the reset into it
     await env.write(address, 0x102, 0x3)
     await env.cycles(4)
     start = env.cycle
@@ -458,7 +458,7 @@ async def lane_access_in_reset(dut):
         f"GAIN[{lane}] read across the reset gave {early.rdata:#x}, expected {GAIN_RESET:#x}"
     assert early.done == start + 7, f"the read completed in cycle {early.done}, expected {start + 7}"
 
-    # one-strobe write whose first access cycle is the last cycle of the reset
+    # merge one strobe from the last reset cycle
     await env.write(address, 0x102, 0x3)
     await env.cycles(4)
     start = env.cycle
@@ -503,7 +503,7 @@ async def datapath_access_waits_for_reset(dut):
     env = await setup(dut, seed=9)
     await env.cycles(30)
 
-    # AGC_CODE write of 20 in the second cycle of the reset
+    # write AGC_CODE in the second reset cycle
     access, first = await access_in_reset(env, True, AGC_CODE, 20, 0x1)
     assert not access.error and access.done == first, \
         f"AGC_CODE write done in cycle {access.done}, expected {first}, the first cycle after the reset"
@@ -511,7 +511,7 @@ async def datapath_access_waits_for_reset(dut):
     env.log.info("AGC_CODE reads %d after the reset", code)
     assert code == 20, f"AGC_CODE reads {code} after a write held across the reset, expected 20"
 
-    # per-lane write and read
+    # write and read lane values
     access, first = await access_in_reset(env, True, OFFSET + 4 * 2, 0x11, 0x1)
     assert not access.error and access.done == first, f"OFFSET[2] write done in cycle {access.done}, expected {first}"
     value = (await env.read(OFFSET + 4 * 2)).rdata
@@ -521,7 +521,7 @@ async def datapath_access_waits_for_reset(dut):
     assert access.done == first + 2 and access.rdata == GAIN_RESET, \
         f"GAIN[5] read done in cycle {access.done} with {access.rdata:#x}, expected cycle {first + 2} with 0x100"
 
-    # counter clear and data-path status reads
+    # clear a counter and read status
     access, first = await access_in_reset(env, True, ADC_SAT_CNT, 0, 0x0)
     assert not access.error and access.done == first, f"ADC_SAT_CNT clear done in cycle {access.done}, expected {first}"
     for address in (BL_VALUE, CDR_FREQ):
@@ -529,12 +529,12 @@ async def datapath_access_waits_for_reset(dut):
         assert not access.error and access.done == first, \
             f"read of {address:#x} done in cycle {access.done}, expected {first}"
 
-    # register-block state completes inside the reset
+    # write register-block state in the reset
     access, first = await access_in_reset(env, True, SCRATCH, 0x5A5A5A5A)
     assert access.done < first and not access.error, "SCRATCH write waited for the data-path reset"
     assert (await env.read(SCRATCH)).rdata == 0x5A5A5A5A
 
-    # accesses whose setup phase is in the first cycle after the reset
+    # start accesses right after the reset
     for address, write, data, strb, length in ((AGC_CODE, True, 21, 0x1, 1), (GAIN + 4 * 5, False, 0, 0, 3),
                                                (ADC_SAT_CNT, False, 0, 0, 1)):
         first = await reset_pulse(env, "rst_n")
