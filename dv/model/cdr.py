@@ -19,6 +19,10 @@ FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
 FD_CRUN_MAX = 15
+FD_DOUBLES_MAX = 7
+
+# Double quadrant steps that a window at the last gear may hold and still count as still
+FD_DOUBLE_MAX = PKG.get("FD_DOUBLE_MAX", 5)
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
 
@@ -152,7 +156,7 @@ class FreqDetector:
         self.sign_p = 0
         self.sign_q = 0
         self.net = 0
-        self.double = False
+        self.doubles = 0
         self.wcount = 0
         self.qpeak = 0
         self.gear = 0
@@ -286,35 +290,42 @@ class FreqDetector:
         elif delta == 3:
             self.net -= 1
         elif delta == 2:
-            self.double = True
+            self.doubles = min(self.doubles + 1, FD_DOUBLES_MAX)
         self.sign_p, self.sign_q = sign_p, sign_q
 
         # window end: gear change, the capture run and the side run, against Qpeak before this vector
         self.wcount += 1
         if self.wcount < (1 << cfg["fd_window"]):
             return
-        last = cfg["fd_last_gear"]
-        net, double = self.net, self.double
-        fast = double
-        slow = abs(net) <= cfg["fd_gear_turns"] and not double
-        still = gear == last and abs(net) < 4 and not double
+        net, doubles = self.net, self.doubles
+        last = gear == cfg["fd_last_gear"]
+        fast = doubles > FD_DOUBLE_MAX if last else doubles != 0
+        slow = abs(net) <= cfg["fd_gear_turns"] and doubles == 0
+        still = last and abs(net) < 4 and doubles <= FD_DOUBLE_MAX
         high = 16 * mq >= cfg["fd_q_frac"] * qpeak
         passed = still and high
         side = still and not high
         if fast and gear > 0:
             self.gear = gear - 1
-        elif slow and gear < last:
+        elif slow and not last:
             self.gear = gear + 1
         count = max(cfg["fd_capture_count"], 1)
         self.capture_next = passed and self.crun + 1 >= count
         self.side_next = side and self.srun + 1 >= count
-        self.crun = min(self.crun + 1, FD_CRUN_MAX) if passed else 0
+
+        # a failed window at the last gear takes one off the capture run instead of clearing it
+        if passed:
+            self.crun = min(self.crun + 1, FD_CRUN_MAX)
+        elif last:
+            self.crun = max(self.crun - 1, 0)
+        else:
+            self.crun = 0
         self.srun = min(self.srun + 1, FD_CRUN_MAX) if side else 0
         if self.trace is not None:
-            self.trace.append({"gear": gear, "net": net, "double": double, "pass": passed, "side": side, "mq": mq,
-                               "qpeak": qpeak, "crun": self.crun, "capture": self.capture_next,
-                               "side_pulse": self.side_next})
-        self.net, self.double, self.wcount = 0, False, 0
+            self.trace.append({"gear": gear, "net": net, "double": doubles != 0, "doubles": doubles, "pass": passed,
+                               "side": side, "mq": mq, "qpeak": qpeak, "crun": self.crun,
+                               "capture": self.capture_next, "side_pulse": self.side_next})
+        self.net, self.doubles, self.wcount = 0, 0, 0
 
 
 class CdrLoop:
