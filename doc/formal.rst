@@ -191,8 +191,9 @@ The same task binds a checker into the loop filter that proves the movement
 past the clamp (``clip``) is 0 unless the clamp acted and has the sign of the
 limit it set. A second loop filter on free detector terms and free slew flags
 proves that acquisition starts from 0, that the integrator holds during a
-slew, that a slew step adds 4 steps against the sign of ``freq`` and that the
-wait after the steps adds ``freq`` alone. An uncut lock detector on free loop
+slew except for the clamp to a lowered ``freq_limit``, that a slew step adds
+4 steps against the sign of ``freq`` and that the wait after the steps adds
+``freq`` alone. An uncut lock detector on free loop
 terms carries the proofs of the saturating clamp residue totals of the window
 and the lock run, of the frequency test of the window, of the load and the
 flags of the slew counter, and of a restore request winning over a capture in
