@@ -204,11 +204,16 @@ minutes, and it is asserted in every simulation by ``a_clip_ok`` of
 that a restart (a stop, a marked word or a field change) clears it and writes
 ``Qpeak`` to its floor, that the gear steps by one at a window end and never
 passes ``fd_last_gear``, that the capture and side pulses come only from still
-windows at the last gear and never together, that an unusable sub-window
-breaks the chain of vectors, that a sub-window keeps the length it started
-with, that the sub-window sums, averages and running means stay in the range
-of ``P``, so that F2 needs no clamp, and that the drive is the rounded, negated
-and saturated cross product.
+windows at the last gear and never together, that a capture follows
+``fd_capture_count`` windows of the capture run, that the run counts down by
+one on a failing window at the last gear and clears below it, that a still
+window holds at most ``FD_DOUBLE_MAX`` double steps and keeps the gear, that a
+window with more double steps at the last gear, or with any below it, steps
+the gear down from above 0, that an unusable sub-window breaks the chain of
+vectors, that a sub-window keeps the length it started with, that the
+sub-window sums, averages and running means stay in the range of ``P``, so
+that F2 needs no clamp, and that the drive is the rounded, negated and
+saturated cross product.
 
 The DFE harness checks its serial model through two lemmas on internal
 signals of ``jw_dfe``: the thresholds that the comparators use
@@ -269,6 +274,9 @@ from reset and checks every cycle.
        ``a_restore_wins_over_capture`` of ``jw_cdr_capture_checker``;
        ``a_restart_clears``, ``a_gear_never_rises_above_last``,
        ``a_gear_steps_by_one_at_window_end``, ``a_capture_at_last_gear``,
+       ``a_capture_needs_run``, ``a_capture_run_rule``,
+       ``a_still_within_doubles``, ``a_still_keeps_gear``,
+       ``a_doubles_step_down``,
        ``a_side_at_last_gear``, ``a_one_pulse``, ``a_chain_break_clears_prev``,
        ``a_length_latched``, ``a_average_fits``, ``a_mean_fits`` and
        ``a_drive_is_rounded_product`` of ``jw_cdr_freq_checker``.

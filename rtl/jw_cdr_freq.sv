@@ -57,9 +57,15 @@ module jw_cdr_freq
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic signed [NET_W-1:0] net_t;
   typedef logic [RUN_W-1:0] run_t;
+  typedef logic [FD_DOUBLE_W-1:0] double_count_t;
   typedef logic [FD_GEAR_W-1:0] gear_t;
   typedef logic signed [PEAK_TEST_W-1:0] peak_test_t;
   typedef logic signed [DRIVE_SUM_W-1:0] drive_sum_t;
+
+  // Check that the saturating double count can exceed the tolerance
+  if (FD_DOUBLE_MAX >= 2 ** FD_DOUBLE_W - 1) begin : g_double_check
+    $error("FD_DOUBLE_MAX must be below 2**FD_DOUBLE_W - 1");
+  end
 
   localparam centred_t SCALED_MAX = centred_t'(2 ** (FD_SCALED_W - 1) - 1);
   localparam drive_sum_t DRIVE_MAX = drive_sum_t'(2 ** (FREQ_W - 1) - 1);
@@ -408,7 +414,7 @@ module jw_cdr_freq
   logic sign_p_q;
   logic sign_q_q;
   net_t net_q;
-  logic double_q;
+  double_count_t double_count_q;
   window_t window_count_q;
   mean_t peak_q;
   run_t capture_run_q;
@@ -437,7 +443,7 @@ module jw_cdr_freq
   logic [1:0] quadrant_next;
   logic [1:0] delta;
   net_t net_next;
-  logic double_next;
+  double_count_t double_count_next;
 
   assign hyst = $signed({1'b0, hyst_i});
   assign scaled_p = (FD_SCALED_W + 1)'(scaled_f3.ps);
@@ -448,7 +454,8 @@ module jw_cdr_freq
   assign quadrant_next = {sign_q_next, sign_p_next ^ sign_q_next};
   assign delta = quadrant_next - quadrant;
   assign net_next = (delta == 2'd1) ? net_q + 1'b1 : (delta == 2'd3) ? net_q - 1'b1 : net_q;
-  assign double_next = double_q || (delta == 2'd2);
+  assign double_count_next = (delta == 2'd2 && double_count_q != '1) ? double_count_q + 1'b1 :
+      double_count_q;
 
   // Decide at the window end
   window_t window_next;
@@ -456,6 +463,8 @@ module jw_cdr_freq
   logic window_end;
   net_t net_size;
   logic gear_top;
+  logic double_seen;
+  logic double_tolerated;
   logic fast;
   logic slow;
   peak_test_t cursor_test;
@@ -481,8 +490,10 @@ module jw_cdr_freq
   assign window_end = step && (window_next >= window_length);
   assign net_size = net_next[NET_W-1] ? -net_next : net_next;
   assign gear_top = gear_q == last_gear_i;
-  assign fast = double_next;
-  assign slow = (net_size <= net_t'(gear_turns_i)) && !double_next;
+  assign double_seen = double_count_next != '0;
+  assign double_tolerated = double_count_next <= double_count_t'(FD_DOUBLE_MAX);
+  assign fast = gear_top ? !double_tolerated : double_seen;
+  assign slow = (net_size <= net_t'(gear_turns_i)) && !double_seen;
   assign cursor_test = peak_test_t'(scaled_f3.mq) <<< 4;
   always_comb begin
     peak_test = '0;
@@ -495,7 +506,7 @@ module jw_cdr_freq
 
   // A still window whose cursor sum is low sits at a side zero and counts toward a slew.
   assign cursor_ok = cursor_test >= peak_test;
-  assign still = gear_top && (net_size < net_t'(4)) && !double_next;
+  assign still = gear_top && (net_size < net_t'(4)) && double_tolerated;
   assign pass = still && cursor_ok;
   assign low = still && !cursor_ok;
   assign gear_down = fast && (gear_q != '0);
@@ -515,7 +526,7 @@ module jw_cdr_freq
       peak_q         <= '0;
       products_f4    <= '0;
       net_q          <= '0;
-      double_q       <= 1'b0;
+      double_count_q <= '0;
       window_count_q <= '0;
       gear_q         <= '0;
       capture_run_q  <= '0;
@@ -531,7 +542,7 @@ module jw_cdr_freq
       peak_q         <= peak_floor;
       products_f4    <= '0;
       net_q          <= '0;
-      double_q       <= 1'b0;
+      double_count_q <= '0;
       window_count_q <= '0;
       gear_q         <= '0;
       capture_run_q  <= '0;
@@ -564,15 +575,19 @@ module jw_cdr_freq
       end
       if (window_end) begin
         net_q <= '0;
-        double_q <= 1'b0;
+        double_count_q <= '0;
         window_count_q <= '0;
         if (gear_down) begin
           gear_q <= gear_q - 1'b1;
         end else if (gear_up) begin
           gear_q <= gear_q + 1'b1;
         end
+        // Count the capture run down at the last gear, so that one jittered window only delays
+        // the capture.
         if (pass) begin
           capture_run_q <= (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
+        end else if (gear_top) begin
+          capture_run_q <= (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
         end else begin
           capture_run_q <= '0;
         end
@@ -585,7 +600,7 @@ module jw_cdr_freq
         side_q <= low && (side_run_next >= capture_need);
       end else if (step) begin
         net_q <= net_next;
-        double_q <= double_next;
+        double_count_q <= double_count_next;
         window_count_q <= window_next;
       end
     end

@@ -6,16 +6,19 @@
 # depth 4 leaves a margin. A second loop filter on free inputs checks that acquisition starts
 # from 0, that the integrator moves only by the drive in acquisition and during a slew only by
 # the clamp to a lowered limit, that a slew steps by at most 4 steps against the sign of freq
-# and then moves at freq alone through its wait, and a checker bound into both loop filters checks that the movement
-# past the clamp (clip) is 0 unless the clamp acted and has the sign of the limit it set. A lock
-# detector on free loop terms, outside the CDR and left uncut, checks the saturating totals of
-# clip over the window and the lock run, the frequency test of the window, the load and flags
-# of the slew counter, and that a restore request wins over a capture. A frequency detector on
-# free inputs, also uncut, checks that a restart clears it, that the gear steps by one at a
-# window end and never above fd_last_gear, that capture comes only from a passing window at the
-# last gear, that an unusable sub-window breaks the chain of vectors, that a sub-window keeps
-# the length it started with, that the sub-window sums, averages and running means stay within
-# the range of P, and that the drive is the rounded, negated and saturated cross product.
+# and then moves at freq alone through its wait, and a checker bound into both loop filters
+# checks that the movement past the clamp (clip) is 0 unless the clamp acted and has the sign of
+# the limit it set. A lock detector on free loop terms, outside the CDR and left uncut, checks
+# the saturating totals of clip over the window and the lock run, the frequency test of the
+# window, the load and flags of the slew counter, and that a restore request wins over a
+# capture. A frequency detector on free inputs, also uncut, checks that a restart clears it,
+# that the gear steps by one at a window end and never above fd_last_gear, that capture comes
+# only from a passing window at the last gear after fd_capture_count windows of the run, that
+# the run counts down on a failing window at the last gear, that a window there tolerates
+# FD_DOUBLE_MAX double steps and keeps the gear when still, that an unusable sub-window breaks
+# the chain of vectors, that a sub-window keeps the length it started with, that the sub-window
+# sums, averages and running means stay within the range of P, and that the drive is the
+# rounded, negated and saturated cross product.
 
 [tasks]
 prove

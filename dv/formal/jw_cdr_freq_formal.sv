@@ -8,10 +8,15 @@ module jw_cdr_freq_formal
     input logic                                restart,
     input logic        [        FD_GEAR_W-1:0] last_gear_i,
     input logic        [                  4:0] gain_i,
+    input logic        [                  3:0] capture_count_i,
     input logic        [        FD_GEAR_W-1:0] gear_q,
     input logic                                window_end,
     input logic                                pass,
     input logic                                capture_q,
+    input logic        [                  3:0] capture_run_q,
+    input logic                                step,
+    input logic        [                  1:0] delta,
+    input logic        [      FD_DOUBLE_W-1:0] double_count_q,
     input logic                                side_q,
     input logic                                low,
     input logic signed [             PD_W-1:0] peak_q,
@@ -86,6 +91,38 @@ module jw_cdr_freq_formal
   assign expect_drive = (rounded > DRIVE_MAX) ? DRIVE_MAX :
       (rounded < -DRIVE_MAX) ? -DRIVE_MAX : rounded;
 
+  // Count the double steps of the window apart from the detector
+  localparam int DOUBLES_W = 4;
+
+  typedef logic [DOUBLES_W-1:0] doubles_t;
+
+  doubles_t doubles_q;
+  doubles_t doubles;
+  doubles_t doubles_held;
+  logic gear_top;
+  logic too_many;
+  logic [3:0] run_expect;
+  logic [4:0] run_need;
+
+  assign doubles = doubles_q + doubles_t'(step && delta == 2'd2 && doubles_q != '1);
+  assign doubles_held = (doubles_q > doubles_t'(2 ** FD_DOUBLE_W - 1)) ?
+      doubles_t'(2 ** FD_DOUBLE_W - 1) : doubles_q;
+  assign gear_top = gear_q == last_gear_i;
+  assign too_many = gear_top ? doubles > doubles_t'(FD_DOUBLE_MAX) : doubles != '0;
+  assign run_need = (capture_count_i == '0) ? 5'd1 : {1'b0, capture_count_i};
+
+  // Form the capture run of the window end, counting down at the last gear
+  always_comb begin
+    run_expect = capture_run_q;
+    if (window_end && pass) begin
+      run_expect = (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
+    end else if (window_end && gear_top) begin
+      run_expect = (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
+    end else if (window_end) begin
+      run_expect = '0;
+    end
+  end
+
   // Keep the state of the cycle before
   logic started_q = 1'b0;
   logic stopped_q;
@@ -98,6 +135,11 @@ module jw_cdr_freq_formal
   logic side_allowed_q;
   logic signed [PD_W-1:0] floor_q;
   logic chain_break_q;
+  logic run_known_q;
+  logic [3:0] run_expect_q;
+  logic run_met_q;
+  logic still_end_q;
+  logic step_down_q;
 
   always_ff @(posedge clk) begin
     started_q         <= 1'b1;
@@ -111,12 +153,19 @@ module jw_cdr_freq_formal
     chain_break_q     <= rst_n && chain_break;
     side_allowed_q    <= rst_n && !restart && window_end && low && (gear_q == last_gear_i);
     floor_q           <= peak_floor;
+    doubles_q         <= (!rst_n || restart || window_end) ? '0 : doubles;
+    run_known_q       <= rst_n && !restart;
+    run_expect_q      <= run_expect;
+    run_met_q         <= {1'b0, capture_run_q} + 5'd1 >= run_need;
+    still_end_q       <= rst_n && !restart && window_end && (pass || low);
+    step_down_q       <= rst_n && !restart && window_end && (gear_q != '0) && too_many;
   end
 
   // Clear on a restart, step the gear by one at a window end and never above the last gear,
-  // capture only at the last gear, break the chain on an unusable sub-window, keep the
-  // sub-window length, keep the averages and means in the range of P, and form the drive from
-  // the products
+  // capture only at the last gear after the run, count the run down at the last gear, tolerate
+  // FD_DOUBLE_MAX double steps at the last gear only, break the chain on an unusable sub-window,
+  // keep the sub-window length, keep the averages and means in the range of P, and form the
+  // drive from the products
   always_comb begin
     if (started_q && rst_n && stopped_q) begin
       assert (!in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && !end_valid
@@ -138,6 +187,28 @@ module jw_cdr_freq_formal
     end
     if (rst_n) begin
       assert (!(capture_q && side_q));
+    end
+    if (started_q && rst_n) begin
+      assert (double_count_q == FD_DOUBLE_W'(doubles_held));
+    end
+    if (rst_n && window_end && (pass || low)) begin
+      assert (doubles <= doubles_t'(FD_DOUBLE_MAX));
+    end
+    if (started_q && rst_n && still_end_q) begin
+      assert (gear_q == gear_before_q);
+    end
+    if (started_q && rst_n && step_down_q) begin
+      assert (gear_q == gear_before_q - 1'b1);
+    end
+    if (started_q && rst_n && run_known_q) begin
+      assert (capture_run_q == run_expect_q);
+    end
+    if (started_q && rst_n && capture_q) begin
+      assert (run_met_q);
+    end
+    if (started_q && rst_n) begin
+      cover (window_end && pass && doubles != '0);
+      cover (window_end && !pass && gear_top && capture_run_q != '0);
     end
     if (started_q && rst_n && drive_known_q) begin
       assert (wide_t'(drive_o) == drive_expect_q);
@@ -178,44 +249,49 @@ module jw_cdr_freq_formal
 endmodule
 
 bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .restart       (restart),
-    .last_gear_i   (last_gear_i),
-    .gain_i        (gain_i),
-    .gear_q        (gear_q),
-    .window_end    (window_end),
-    .pass          (pass),
-    .capture_q     (capture_q),
-    .side_q        (side_q),
-    .low           (low),
-    .peak_q        (peak_q),
-    .peak_floor    (peak_floor),
-    .in_run_f0     (in_run_f0),
-    .init_q        (init_q),
-    .have_prev_q   (have_prev_q),
-    .end_valid     (end_f1.valid),
-    .chain_break   (chain_break),
-    .cycle_q       (cycle_q),
-    .gs            (gs),
-    .sub_gs_q      (sub_gs_q),
-    .average_p_wide(average_p_wide),
-    .average_q_wide(average_q_wide),
-    .mean_p_wide   (mean_p_wide),
-    .mean_q_wide   (mean_q_wide),
-    .sum_p_q       (sum_p_q),
-    .sum_q_q       (sum_q_q),
-    .end_p         (end_f1.p),
-    .end_q         (end_f1.q),
-    .end_gs        (end_f1.gs),
-    .acc_p_q       (acc_p_q),
-    .acc_q_q       (acc_q_q),
-    .mean_shift_q  (fields_q.mean_shift),
-    .vector_valid  (vector_f2.valid),
-    .scaled_valid  (scaled_f3.valid),
-    .products_valid(products_f4.valid),
-    .product_a     (products_f4.a),
-    .product_b     (products_f4.b),
-    .drive_valid_o (drive_valid_o),
-    .drive_o       (drive_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .restart        (restart),
+    .last_gear_i    (last_gear_i),
+    .gain_i         (gain_i),
+    .capture_count_i(capture_count_i),
+    .gear_q         (gear_q),
+    .window_end     (window_end),
+    .pass           (pass),
+    .capture_q      (capture_q),
+    .capture_run_q  (capture_run_q),
+    .step           (step),
+    .delta          (delta),
+    .double_count_q (double_count_q),
+    .side_q         (side_q),
+    .low            (low),
+    .peak_q         (peak_q),
+    .peak_floor     (peak_floor),
+    .in_run_f0      (in_run_f0),
+    .init_q         (init_q),
+    .have_prev_q    (have_prev_q),
+    .end_valid      (end_f1.valid),
+    .chain_break    (chain_break),
+    .cycle_q        (cycle_q),
+    .gs             (gs),
+    .sub_gs_q       (sub_gs_q),
+    .average_p_wide (average_p_wide),
+    .average_q_wide (average_q_wide),
+    .mean_p_wide    (mean_p_wide),
+    .mean_q_wide    (mean_q_wide),
+    .sum_p_q        (sum_p_q),
+    .sum_q_q        (sum_q_q),
+    .end_p          (end_f1.p),
+    .end_q          (end_f1.q),
+    .end_gs         (end_f1.gs),
+    .acc_p_q        (acc_p_q),
+    .acc_q_q        (acc_q_q),
+    .mean_shift_q   (fields_q.mean_shift),
+    .vector_valid   (vector_f2.valid),
+    .scaled_valid   (scaled_f3.valid),
+    .products_valid (products_f4.valid),
+    .product_a      (products_f4.a),
+    .product_b      (products_f4.b),
+    .drive_valid_o  (drive_valid_o),
+    .drive_o        (drive_o)
 );

@@ -9,10 +9,14 @@ module jw_cdr_freq_checker
     input logic                                restart,
     input logic        [        FD_GEAR_W-1:0] last_gear_i,
     input logic        [                  4:0] gain_i,
+    input logic        [                  3:0] capture_count_i,
     input logic        [        FD_GEAR_W-1:0] gear_q,
     input logic                                window_end,
     input logic                                pass,
     input logic                                capture_q,
+    input logic        [                  3:0] capture_run_q,
+    input logic                                step,
+    input logic        [                  1:0] delta,
     input logic                                in_run_f0,
     input logic                                init_q,
     input logic                                have_prev_q,
@@ -165,46 +169,119 @@ module jw_cdr_freq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !products_valid |=> !drive_valid_o && drive_o == '0)
   else $error("drive without cross products");
+
+  // Count the double steps of the window apart from the detector
+  localparam int DOUBLES_W = 4;
+
+  typedef logic [DOUBLES_W-1:0] doubles_t;
+
+  doubles_t doubles_q;
+  doubles_t doubles;
+  logic gear_top;
+  logic [3:0] run_expect;
+  logic [4:0] run_need;
+
+  assign doubles  = doubles_q + doubles_t'(step && delta == 2'd2 && doubles_q != '1);
+  assign gear_top = gear_q == last_gear_i;
+  assign run_need = (capture_count_i == '0) ? 5'd1 : {1'b0, capture_count_i};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doubles_q <= '0;
+    end else if (restart || window_end) begin
+      doubles_q <= '0;
+    end else begin
+      doubles_q <= doubles;
+    end
+  end
+
+  // Form the capture run of the window end, counting down at the last gear
+  always_comb begin
+    run_expect = capture_run_q;
+    if (window_end && pass) begin
+      run_expect = (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
+    end else if (window_end && gear_top) begin
+      run_expect = (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
+    end else if (window_end) begin
+      run_expect = '0;
+    end
+  end
+
+  a_still_within_doubles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_end && (pass || low) |-> doubles <= doubles_t'(FD_DOUBLE_MAX))
+  else $error("still window with more than FD_DOUBLE_MAX double steps");
+
+  a_still_keeps_gear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !restart && window_end && (pass || low) |=> gear_q == $past(
+      gear_q
+  ))
+  else $error("gear changed after a still window");
+
+  a_doubles_step_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !restart && window_end && gear_q != '0
+      && (gear_top ? doubles > doubles_t'(FD_DOUBLE_MAX) : doubles != '0) |=> gear_q == $past(
+      gear_q
+  ) - 1'b1)
+  else $error("gear held after a window with too many double steps");
+
+  a_capture_run_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart |=> capture_run_q == $past(
+      run_expect
+  ))
+  else $error("capture run differs from the window rule");
+
+  a_capture_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_q |-> $past(
+      {1'b0, capture_run_q} + 5'd1 >= run_need
+  ))
+  else $error("capture pulse before fd_capture_count windows of the run");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (run),
-    .restart       (restart),
-    .last_gear_i   (last_gear_i),
-    .gain_i        (gain_i),
-    .gear_q        (gear_q),
-    .window_end    (window_end),
-    .pass          (pass),
-    .capture_q     (capture_q),
-    .in_run_f0     (in_run_f0),
-    .init_q        (init_q),
-    .have_prev_q   (have_prev_q),
-    .peak_q        (peak_q),
-    .peak_floor    (peak_floor),
-    .low           (low),
-    .side_q        (side_q),
-    .end_valid     (end_f1.valid),
-    .end_n         (end_f1.n),
-    .end_gs        (end_f1.gs),
-    .chain_break   (chain_break),
-    .cycle_q       (cycle_q),
-    .gs            (gs),
-    .sub_gs_q      (sub_gs_q),
-    .average_p_wide(average_p_wide),
-    .average_q_wide(average_q_wide),
-    .mean_p_wide   (mean_p_wide),
-    .mean_q_wide   (mean_q_wide),
-    .vector_valid  (vector_f2.valid),
-    .scaled_valid  (scaled_f3.valid),
-    .scaled_p      (scaled_f3.ps),
-    .scaled_q      (scaled_f3.qs),
-    .products_valid(products_f4.valid),
-    .product_a     (products_f4.a),
-    .product_b     (products_f4.b),
-    .drive_valid_o (drive_valid_o),
-    .drive_o       (drive_o)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .run            (run),
+    .restart        (restart),
+    .last_gear_i    (last_gear_i),
+    .gain_i         (gain_i),
+    .capture_count_i(capture_count_i),
+    .gear_q         (gear_q),
+    .window_end     (window_end),
+    .pass           (pass),
+    .capture_q      (capture_q),
+    .capture_run_q  (capture_run_q),
+    .step           (step),
+    .delta          (delta),
+    .in_run_f0      (in_run_f0),
+    .init_q         (init_q),
+    .have_prev_q    (have_prev_q),
+    .peak_q         (peak_q),
+    .peak_floor     (peak_floor),
+    .low            (low),
+    .side_q         (side_q),
+    .end_valid      (end_f1.valid),
+    .end_n          (end_f1.n),
+    .end_gs         (end_f1.gs),
+    .chain_break    (chain_break),
+    .cycle_q        (cycle_q),
+    .gs             (gs),
+    .sub_gs_q       (sub_gs_q),
+    .average_p_wide (average_p_wide),
+    .average_q_wide (average_q_wide),
+    .mean_p_wide    (mean_p_wide),
+    .mean_q_wide    (mean_q_wide),
+    .vector_valid   (vector_f2.valid),
+    .scaled_valid   (scaled_f3.valid),
+    .scaled_p       (scaled_f3.ps),
+    .scaled_q       (scaled_f3.qs),
+    .products_valid (products_f4.valid),
+    .product_a      (products_f4.a),
+    .product_b      (products_f4.b),
+    .drive_valid_o  (drive_valid_o),
+    .drive_o        (drive_o)
 );
