@@ -653,12 +653,15 @@ while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
 captured and no slew is in progress. The detector starts at gear 0 with
 empty state whenever it starts to run, and it restarts in the same way on
 every word with a tap or threshold swap or restore marker. It steps its gear up after windows
-with few turns and down after a window with a double step, and it captures
-after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
-than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
-largest seen, where the largest starts from ``fd_q_floor * 1024``. The same
-number of such windows in a row with a lower cursor sum, which shows a side
-zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
+with few turns and down after a window with a double quadrant step (at
+``fd_last_gear``, with more than five). A window at ``fd_last_gear`` passes
+when the pair turned less than one full turn, with at most five double
+steps, and the mean cursor sum is at least ``fd_q_frac/16`` of the largest
+seen, where the largest starts from ``fd_q_floor * 1024``. The detector
+captures at the ``fd_capture_count``-th passing window, and every window at
+``fd_last_gear`` that does not pass takes one passing window back. The same
+number of windows in a row that would pass but for a lower cursor sum, which
+shows a side zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
 against the learned frequency, and the detector starts again after the slew.
 A capture that is not followed by lock within ``capture_timeout`` windows is
 dropped, the banks are restored and the phase is slewed in the same way
@@ -713,8 +716,8 @@ with mixed settings. A write of the value already held changes nothing.
      - RW
      - 15:0 fd_hyst (384), the quadrant hysteresis, 19:16 fd_gear_turns (4),
        the largest net turn count of a window that steps the gear up,
-       27:24 fd_capture_count (3), the windows in a row that capture (0
-       acts as 1)
+       27:24 fd_capture_count (3), the passing windows that capture and
+       the side windows in a row that slew (0 acts as 1)
    * - 0x418
      - ``LOCK_CTRL``
      - RW

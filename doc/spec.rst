@@ -1831,25 +1831,26 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
           sq' = scl.qs > h ? 0 : scl.qs < -h ? 1 : sq
           delta = (k(sp', sq') - k(sp, sq)) mod 4
           net' = net + (delta == 1 ? 1 : delta == 3 ? -1 : 0)
-          double' = double || delta == 2
+          dc' = delta == 2 ? min(dc + 1, 7) : dc
           sp = sp';  sq = sq'
           if wcount + 1 >= 2**fd_window:
             decide (below)
-            net = 0;  double = 0;  wcount = 0
+            net = 0;  dc = 0;  wcount = 0
           else:
-            net = net';  double = double';  wcount = wcount + 1
+            net = net';  dc = dc';  wcount = wcount + 1
 
    decide:
-        fast   = double'
-        slow   = |net'| <= fd_gear_turns && !double'
-        still  = g == fd_last_gear && |net'| < 4 && !double'
+        last   = g == fd_last_gear
+        fast   = last ? dc' > FD_DOUBLE_MAX : dc' != 0
+        slow   = |net'| <= fd_gear_turns && dc' == 0
+        still  = last && |net'| < 4 && dc' <= FD_DOUBLE_MAX
         high   = 16*scl.mq >= fd_q_frac*Qpeak
         pass   = still && high
         low    = still && !high
         down   = fast && g > 0
         up     = !down && slow && g < fd_last_gear
         g      = down ? g - 1 : up ? g + 1 : g
-        crun   = pass ? min(crun + 1, 15) : 0
+        crun   = pass ? min(crun + 1, 15) : last ? max(crun - 1, 0) : 0
         srun   = low  ? min(srun + 1, 15) : 0
         need   = max(fd_capture_count, 1)
         capture = pass && crun + 1 >= need
@@ -1902,9 +1903,18 @@ a slew of the phase with no bank restore (see Capture and lock), so a start
 that the proportional term holds at a side zero moves off it. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
 slows, and steps down after a window with a double step, which shows that
-the pair turned more than a quarter between sub-windows. ``crun`` counts the
-windows in a row that pass and ``srun`` those in a row that are still and
-low, each restarts at 0 on any other window end, and both stop at 15. A
+the pair turned more than a quarter between sub-windows. ``dc`` counts the
+double steps of the window and stops at 7. At the last gear a window with
+up to ``FD_DOUBLE_MAX`` of them can be still, and only more step the gear
+down. ``FD_DOUBLE_MAX`` is a package constant, 5. Sinusoidal jitter moves
+the pair back and forth across the quadrants, which makes double steps but
+almost no net turn, while a beat too fast for the last gear makes a net
+turn or, near a half turn per sub-window, a double step on most vectors.
+``crun`` counts the windows that pass. A window at the last gear that does
+not pass takes one off it, down to 0, and a window at a lower gear clears
+it, so one failed window among passing ones delays a capture by two windows
+instead of restarting it. ``srun`` counts the windows in a row that are
+still and low and restarts at 0 on any other window end. Both stop at 15. A
 window that passes or is low never changes the gear. Because a
 write of ``fd_last_gear`` restarts the detector, the gear never exceeds it.
 
