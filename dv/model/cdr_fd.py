@@ -48,6 +48,10 @@ CURVE_PPM = tuple(sorted(set(range(-450, 451, 25)) | {-10, -5, 5, 10}))
 GEARS = range(FD_RESET["fd_last_gear"] + 1)
 TURN_PPM = (0.0, 10.0, -10.0, 15.0, -15.0, 20.0, -20.0, 30.0, -30.0)
 
+# Beats at the last gear for the capture rule, up to the alias of a half turn per sub-window
+BEAT_PPM = (10.0, -10.0, 15.0, -15.0, 20.0, -20.0, 30.0, -30.0, 40.0, -40.0, 55.0, -55.0, 80.0, -80.0, 108.0, -108.0)
+BEAT_WINDOWS = 1000
+
 # Lock-in edges on a grid of 2.5 ppm, from a phase held for 1,000 cycles by the proportional term
 LOCK_IN_STEP = 2.5
 LOCK_IN_MAX = 60.0
@@ -399,6 +403,21 @@ def turns_study(arguments):
     return result
 
 
+def beats_study(arguments):
+    """Return, for beats at the last gear, the share of still windows and the windows per 1,000 that
+    end with a capture or side pulse under the detector's own rule."""
+    table, cfg, windows, ppms = arguments
+    vectors = windows << cfg["fd_window"]
+    rng = np.random.default_rng(31)
+    result = {"table": table.name, "still": {}, "pulses": {}}
+    for ppm in ppms:
+        _, found = rotate(table, ppm, vectors, cfg, cfg["fd_last_gear"], rng)
+        found = found[1:]
+        result["still"][ppm] = float(np.mean([w["pass"] or w["side"] for w in found]))
+        result["pulses"][ppm] = 1000.0 * sum(w["capture"] or w["side_pulse"] for w in found) / len(found)
+    return result
+
+
 def lock_in_study(arguments):
     """Return the lock-in edge of one table from every phase and from a phase held by the proportional term.
 
@@ -552,6 +571,13 @@ def main():
                 print(f"{result['table']}: windows without a full turn at the last gear "
                       + ", ".join(f"{p:+.0f} ppm {v:.2f}" for p, v in result["no turn"].items())
                       + "; doubles at rest " + ", ".join(f"gear {g} {v:.2f}" for g, v in result["rest double"].items())
+                      + f" ({time.time() - started:.0f} s)", flush=True)
+        if "beats" in args.studies:
+            results["beats"] = []
+            for result in pool.imap(beats_study, [(t, cfg, BEAT_WINDOWS, BEAT_PPM) for t in tables]):
+                results["beats"].append(result)
+                print(f"{result['table']}: share of still windows and pulses per 1,000 windows at the last gear "
+                      + ", ".join(f"{p:+.0f} ppm {result['still'][p]:.2f}/{result['pulses'][p]:.0f}" for p in BEAT_PPM)
                       + f" ({time.time() - started:.0f} s)", flush=True)
         if "lockin" in args.studies:
             results["lockin"] = []

@@ -118,20 +118,24 @@ def wrapped_steps(value):
     return float((value + 64.0) % 128.0 - 64.0)
 
 
-def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
+def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0), phase=None,
+             seed=None):
     """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
 
     settings are (address, value) register writes made before the cold start, for trial values, and
-    jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter.
+    jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter. phase in UI and seed
+    replace those of the phase index for a start off the grid.
     """
     shape, amplitude, levels = PROFILES[profile]
-    phase = phase_index / PHASES
-    seed = case_seed(profile, ppm, phase_index)
+    name = case_name(profile, ppm, phase_index) if phase is None else f"{profile}_{ppm:+.1f}ppm_{phase:.3f}ui"
+    phase = phase_index / PHASES if phase is None else phase
+    seed = case_seed(profile, ppm, phase_index) if seed is None else seed
     channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
                                     snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels,
                                     sj_amp_ui=jitter[0], sj_freq_hz=jitter[1]))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
+    fd_windows = []
     writes = cold_start_writes(settings)
     limit = FIRST_VALID + LOCK_UI // N_LANES
     changes = []
@@ -149,6 +153,9 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), ji
         samples = channel.word(out["pi_code"], out["afe_gain_code"])
         slewing = model.cdr.slewing
         out = model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
+
+        # attach the window trace again, because a data-path reset builds a new CDR
+        model.cdr.fd.trace = fd_windows
         slews += int(model.cdr.slewing and not slewing)
         locks.append(out["cdr_lock"])
         if lock_cycle is None and out["cdr_lock"]:
@@ -170,7 +177,6 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), ji
     def phase_error(at):
         return wrapped_steps(channel.sample_phase[at] - channel.ideal_phase_steps(at))
 
-    name = case_name(profile, ppm, phase_index)
     if jitter[0]:
         name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
     result = {"case": name, "profile": profile, "ppm": ppm, "phase": phase, "jitter": list(jitter),
@@ -199,6 +205,7 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), ji
         result["stage"] = "capture" if result["capture_ui"] is None else (
             "form change" if result["tracking_ui"] is None else "lock")
     result["windows"] = model.window_trace
+    result["fd_windows"] = fd_windows
     result["final_freq"] = model.cdr.freq
     result["seconds"] = round(time.time() - started, 1)
     return result
@@ -281,6 +288,33 @@ def test_capture_with_jitter(ppm, freq):
         raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
 
 
+# --- cold starts with jitter at 1 MHz from random offsets and phases
+
+JITTER_UI = 0.04
+JITTER_HZ = 1.0e6
+JITTER_STARTS = 40
+
+
+def jitter_starts(count=JITTER_STARTS, seed=4711):
+    """Return (name, ppm, phase in UI, channel seed) of the cold starts with jitter: +175 ppm from
+    0.994 UI, then count starts at 100 to 180 ppm of either sign from random phases."""
+    rng = np.random.default_rng(seed)
+    starts = [("p175_0994", 175.0, 0.994, 7000)]
+    for k in range(count):
+        ppm = float(rng.uniform(100.0, 180.0)) * (1 if rng.random() < 0.5 else -1)
+        starts.append((f"random{k:02d}", round(ppm, 1), float(rng.random()), 9000 + k))
+    return starts
+
+
+@pytest.mark.parametrize("name,ppm,phase,seed", [pytest.param(*start, id=start[0]) for start in jitter_starts()])
+def test_cold_start_with_jitter(name, ppm, phase, seed):
+    """With 0.04 UI of jitter at 1 MHz a cold start locks within the budget with a fifth left and holds lock."""
+    result = run_case("testbench", ppm, 0, jitter=(JITTER_UI, JITTER_HZ), phase=phase, seed=seed)
+    print(describe(result))
+    if result["lock_ui"] is None or result["margin"] < MARGIN or not result["held"]:
+        raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
+
+
 # --- full set outside CI
 
 def phase_order(count):
@@ -290,7 +324,7 @@ def phase_order(count):
 
 
 def run_one(case):
-    return run_case(*case[:3], settings=case[3], jitter=case[4])
+    return run_case(*case[:3], settings=case[3], jitter=case[4], phase=case[5], seed=case[6])
 
 
 def main():
@@ -304,14 +338,20 @@ def main():
                         help="register writes before the cold start, in place of reset values")
     parser.add_argument("--jitter-hz", nargs="*", type=float, default=[],
                         help="run every start with 0.04 UI of jitter at each of these frequencies")
+    parser.add_argument("--jitter-starts", action="store_true",
+                        help="run the testbench starts with 0.04 UI of jitter at 1 MHz from random offsets and phases "
+                             "instead of the grid")
     args = parser.parse_args()
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
     jitters = [(P2_JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
-    cases = [(profile, ppm, k, settings, jitter) for k in order for profile in args.profiles for ppm in args.offsets
-             for jitter in jitters]
+    cases = [(profile, ppm, k, settings, jitter, None, None) for k in order for profile in args.profiles
+             for ppm in args.offsets for jitter in jitters]
+    if args.jitter_starts:
+        cases = [("testbench", ppm, 0, settings, (JITTER_UI, JITTER_HZ), phase, seed)
+                 for _, ppm, phase, seed in jitter_starts()]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)
@@ -322,6 +362,16 @@ def main():
             log.write(json.dumps(result) + "\n")
             log.flush()
             print(f"[{len(results)}/{len(cases)}] {describe(result)}", flush=True)
+
+    # summarize the random starts, whose RMS target is not judged here
+    if args.jitter_starts:
+        locked = [r for r in results if r["lock_ui"] is not None]
+        late = [r for r in results if r["lock_ui"] is None or r["margin"] < MARGIN or not r["held"]]
+        worst = max((r["lock_ui"] for r in locked), default=None)
+        rms = [r["rms"] for r in locked] or [float("nan")]
+        print(f"{len(locked)} of {len(results)} locked, worst lock {worst} UI, RMS {min(rms):.2f} to {max(rms):.2f} "
+              f"steps; {len(late)} miss the lock target")
+        return 1 if late else 0
 
     # summarize per profile and offset
     print(f"{'profile':12} {'ppm':>5} {'runs':>4} {'locked':>6} {'worst lock UI':>13} {'margin':>7} {'RMS max':>7}")
