@@ -678,11 +678,14 @@ integrator six cycles after the last word of the sub-window. The sub-window
 doubles through the gears, from ``m`` = 2 at gear 0 to 32 at gear 4 at the
 reset values, each time a window of ``2**fd_window`` vectors shows at most
 ``fd_gear_turns`` quarter turns and no double step, and a double step
-lowers the gear. Quarter turns are counted from the signs of the scaled pair
-with a hysteresis of ``fd_hyst``. Capture needs ``fd_capture_count`` windows
-in a row at the last gear with less than a full turn, no double step, and
-the mean ``Q`` of the window at least ``fd_q_frac/16`` of the largest
-sub-window ``Q`` seen from gear 1 on. During acquisition the proportional
+lowers the gear (more than ``FD_DOUBLE_MAX``, 5, at the last gear). Quarter
+turns are counted from the signs of the scaled pair with a hysteresis of
+``fd_hyst``. A window at the last gear passes with less than a full turn, at
+most ``FD_DOUBLE_MAX`` double steps, and the mean ``Q`` of the window at
+least ``fd_q_frac/16`` of the largest sub-window ``Q`` seen from gear 1 on.
+Capture comes at the ``fd_capture_count``-th passing window, and every
+window at the last gear that fails takes one passing window back (see
+Capture under jitter). During acquisition the proportional
 term of ``P`` stays on, and it holds the phase once the detector has brought
 the beat inside its hold range. That held phase is what the capture test
 sees.
@@ -1231,6 +1234,144 @@ cycle-accurate model some cold starts did the same (see below). The side run
 of the specification requests the slew after ``fd_capture_count`` such
 windows at the last gear. This case is listed in :doc:`known_issues`.
 
+Capture under jitter
+~~~~~~~~~~~~~~~~~~~~
+
+Sinusoidal jitter moves the sampling phase against the code, and in
+acquisition the proportional term follows only part of it, so the detector
+sees a phase that swings about the point where it is held. ``P`` follows the
+phase and ``Q``, near its peak, the square of it, so after the running means
+are removed the pair traces a figure of eight about the origin, with ``Q``
+at twice the jitter frequency. It crosses the quadrants back and forth and
+jumps across a diagonal when both signs change between two sub-windows. The
+net count of a window stays small, because the pair comes back, but double
+steps are common. In the cold starts with 0.04 UI of jitter below, the
+windows at the last gear held these double steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jitter
+     - Windows at the last gear
+     - Double steps per window
+   * - 1 MHz, 41 starts
+     - 158
+     - none in 124, one in 31, two in 3
+   * - 2 MHz, 2 starts
+     - 15
+     - none in 12, two, three and five in one each
+
+A beat turns the pair one way, so at the last gear it shows as a net count,
+a full turn per window at 13.5 ppm. It makes double steps only near a half
+turn per sub-window (108 ppm), where most of the 16 vectors make one. The
+detector therefore lets a window at the last gear hold up to
+``FD_DOUBLE_MAX`` (5) double steps, and a window there that fails takes one
+off the capture run instead of clearing it, so the windows in which the
+jitter peaks delay a capture without restarting it.
+
+The rule keeps beats of 15 to 30 ppm from capturing. The detector held at
+the last gear on the word tables at the reset ``fd_hyst`` of 384, with 1,000
+windows per point, gives the share of still windows and the number of
+windows that end with a capture or side pulse:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile and state
+     - +-10 ppm
+     - +-15 ppm
+     - +-20 ppm
+     - +-30 ppm
+     - +-55 ppm
+     - +-108 ppm
+   * - Testbench, cold
+     - 1.00, 0.97 (644, 687)
+     - 0.23, 0.23 (0, 0)
+     - 0.01, 0.01 (0, 0)
+     - 0.01, 0.00 (0, 0)
+     - 0.36, 0.33 (1, 3)
+     - 0.97, 0.97 (909, 901)
+   * - Long reach, cold
+     - 0.99, 1.00 (957, 987)
+     - 0.13, 0.12 (0, 0)
+     - 0.02, 0.01 (0, 0)
+     - 0.10, 0.02 (1, 0)
+     - 0.85, 0.85 (601, 601)
+     - 1.00, 1.00 (999, 999)
+   * - Optical, cold
+     - 0.98, 0.98 (853, 846)
+     - 0.04, 0.08 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.24, 0.08 (0, 0)
+     - 0.97, 0.98 (900, 916)
+   * - Testbench, adapted
+     - 0.91, 0.96 (911, 962)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.38, 0.38 (131, 164)
+   * - Long reach, adapted
+     - 0.88, 0.95 (882, 946)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.43, 0.42 (166, 199)
+   * - Optical, adapted
+     - 0.92, 0.98 (924, 976)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.00, 0.00 (0, 0)
+     - 0.35, 0.34 (117, 118)
+
+.. code-block:: text
+
+   python3 -m model.cdr_fd --studies beats --set fd_hyst=384
+
+As with the turn test, 10 ppm cannot be told from rest. Beats of 40 to 108
+ppm pass on the cold eyes, and near 108 ppm also on the adapted eyes,
+because the last gear aliases them. The gear climb keeps them away from the
+last gear, because gear 3 counts 8 to 16 quarter turns per window at those
+errors and never steps up, and on the cold eyes a uniform slip fails the Q
+test, so such a run ends in a side slew rather than a capture.
+
+Cold starts on the testbench profile with 0.04 UI of jitter, at the reset
+values and in the cold-start order of ``test_top_loop_model.py``, lock with
+a single capture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Starts
+     - Locked
+     - Worst lock
+     - Left
+     - RMS after lock
+   * - 1 MHz, +175 ppm from 0.994 UI and 40 random starts at 100 to 180 ppm
+       of either sign from random phases
+     - 41 of 41
+     - 929,232 UI
+     - 53.5 %
+     - 2.92 to 3.10 steps
+   * - 1.04, 1.1 and 2 MHz at -200 and +200 ppm from phase 0
+     - 6 of 6
+     - 1,224,144 UI (-200 ppm, 2 MHz, after one side slew)
+     - 38.8 %
+     - 3.15 to 3.32 steps, 4.73 and 4.74 steps at 2 MHz
+
+.. code-block:: text
+
+   python dv/tests/test_top_loop_model.py --jitter-starts --jobs 3
+   python dv/tests/test_top_loop_model.py --profiles testbench --offsets -200 200 --phases 1 --jitter-hz 1.04e6 1.1e6 2e6 --jobs 3
+
+Both runs write the window records of the detector to their results file,
+from which the double steps above are counted. The RMS phase error after
+lock exceeds the target of 2 steps at this amplitude, because the tracking
+loop passes most of the jitter (see RMS phase error under jitter).
+
 Cold starts on the cycle-accurate model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1474,8 +1615,9 @@ phase at every offset, and ``--json`` keeps them. It took 311 seconds with
 one worker process, 75 of them for the tables. It runs at the reset values
 of this analysis, which ``--set`` replaces (for example ``--set
 fd_hyst=256``). ``--studies`` picks among ``curves``, ``turns``, ``lockin``
-and ``starts``, and ``--symbols``, ``--vectors``, ``--phases``,
-``--offsets`` and ``--cycles`` size them.
+and ``starts``, which run by default, and ``beats``, the beats at the last
+gear under the capture rule (see Capture under jitter), and ``--symbols``,
+``--vectors``, ``--phases``, ``--offsets`` and ``--cycles`` size them.
 
 ``dv/tests/test_cdr_sweep.py`` checks the CTLE rule and amplitudes, the
 long-reach ``alpha`` and the BER at each error-rate SNR. On the sweeps it

@@ -2194,16 +2194,19 @@ filter) before the frequency detector restarts, and a slew off a side zero
 costs ``fd_capture_count`` windows at the last gear and the same slew. Such
 starts took 0.8 to 1.0 million UI more in the same runs.
 
-At the reset values, with the side run and the ``Qpeak`` floor, every one of
-the 240 starts locks, holds lock for 2,048 cycles and tracks within 0.50
-steps RMS. The worst lock comes at 1,371,600 UI (testbench, 0 ppm), which
-leaves 31.4 % of the budget, against the fifth that the target asks. The
-worst per profile is 1,371,600 UI on the testbench, 1,279,440 UI on the long
-reach and 1,131,984 UI on the optical profile:
+At the reset values every one of the 240 starts locks with a single
+capture, holds lock for 2,048 cycles and tracks within 0.50 steps RMS. The
+worst lock comes at 1,334,736 UI (long reach, 0 ppm), which leaves 33.3 % of
+the budget, against the fifth that the target asks. The worst per profile
+is 1,168,848 UI on the testbench, 1,334,736 UI on the long reach and
+1,095,120 UI on the optical profile, and the median is 542,160 UI:
 
 .. code-block:: text
 
-   python dv/tests/test_top_loop_model.py --phases 16 --jobs 2
+   python dv/tests/test_top_loop_model.py --phases 16 --jobs 3
+
+With 0.04 UI of sinusoidal jitter the starts lock within the budget as well
+(see :doc:`cdr`, Capture under jitter).
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
