@@ -693,7 +693,9 @@ sees.
 The figures of this section were measured on the model before it took the
 side run, the ``Qpeak`` floor and the slew length of the specification
 (``fd_q_floor``, ``fd_slew_cycles``), which end a rest at a side zero (see
-Side zeros). The analysis on this page sets these reset values:
+Side zeros), and the double steps and the run of the capture rule at the
+last gear (see Capture under jitter), except where Capture under jitter
+gives them. The analysis on this page sets these reset values:
 
 .. list-table::
    :header-rows: 1
@@ -1381,8 +1383,9 @@ lanes and ``MLSE_EN`` = 0, from 16 phases (0 to 0.9375 UI in steps of
 all. The AGC is enabled at cycle 6, ``CDR_CTRL`` is written with 2 and 3 at
 cycles 318 and 320 and the adaptation is enabled at cycle 322, and the first
 valid word comes at cycle 12, so the lock time counts the 308 cycles of the
-AGC. The register model does not yet reset the fields to the values of this
-analysis, so the run writes them first:
+AGC. These runs used the trial values of this analysis, which the run
+writes first, and the earlier capture rule. The starts at the reset values
+with the present rule are given in Start-up budget of :doc:`spec`.
 
 .. code-block:: text
 
