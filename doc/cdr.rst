@@ -678,10 +678,11 @@ integrator six cycles after the last word of the sub-window. The sub-window
 doubles through the gears, from ``m`` = 2 at gear 0 to 32 at gear 4 at the
 reset values, each time a window of ``2**fd_window`` vectors shows at most
 ``fd_gear_turns`` quarter turns and no double step, and a double step
-lowers the gear (more than ``FD_DOUBLE_MAX``, 5, at the last gear). Quarter
+lowers the gear (at the last gear, more than ``FD_DOUBLE_FRAC/16`` of the
+vectors, 5 of 16 at the reset values). Quarter
 turns are counted from the signs of the scaled pair with a hysteresis of
 ``fd_hyst``. A window at the last gear passes with less than a full turn, at
-most ``FD_DOUBLE_MAX`` double steps, and the mean ``Q`` of the window at
+most that many double steps, and the mean ``Q`` of the window at
 least ``fd_q_frac/16`` of the largest sub-window ``Q`` seen from gear 1 on.
 Capture comes at the ``fd_capture_count``-th passing window, and every
 window at the last gear that fails takes one passing window back (see
@@ -1266,10 +1267,11 @@ windows at the last gear held these double steps:
 A beat turns the pair one way, so at the last gear it shows as a net count,
 a full turn per window at 13.5 ppm. It makes double steps only near a half
 turn per sub-window (108 ppm), where most of the 16 vectors make one. The
-detector therefore lets a window at the last gear hold up to
-``FD_DOUBLE_MAX`` (5) double steps, and a window there that fails takes one
-off the capture run instead of clearing it, so the windows in which the
-jitter peaks delay a capture without restarting it.
+detector therefore lets double steps come on up to ``FD_DOUBLE_FRAC/16`` of
+the vectors of a window at the last gear (5 of 16 at the reset values), and
+a window there that fails takes one off the capture run instead of clearing
+it, so the windows in which the jitter peaks delay a capture without
+restarting it.
 
 The rule keeps beats of 15 to 30 ppm from capturing. The detector held at
 the last gear on the word tables at the reset ``fd_hyst`` of 384, with 1,000

@@ -654,9 +654,9 @@ captured and no slew is in progress. The detector starts at gear 0 with
 empty state whenever it starts to run, and it restarts in the same way on
 every word with a tap or threshold swap or restore marker. It steps its gear up after windows
 with few turns and down after a window with a double quadrant step (at
-``fd_last_gear``, with more than five). A window at ``fd_last_gear`` passes
-when the pair turned less than one full turn, with at most five double
-steps, and the mean cursor sum is at least ``fd_q_frac/16`` of the largest
+``fd_last_gear``, with more than 5/16 of the vectors of the window). A
+window at ``fd_last_gear`` passes when the pair turned less than one full
+turn, with double steps on at most 5/16 of the vectors, and the mean cursor sum is at least ``fd_q_frac/16`` of the largest
 seen, where the largest starts from ``fd_q_floor * 1024``. The detector
 captures at the ``fd_capture_count``-th passing window, and every window at
 ``fd_last_gear`` that does not pass takes one passing window back. The same

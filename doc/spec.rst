@@ -1831,7 +1831,7 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
           sq' = scl.qs > h ? 0 : scl.qs < -h ? 1 : sq
           delta = (k(sp', sq') - k(sp, sq)) mod 4
           net' = net + (delta == 1 ? 1 : delta == 3 ? -1 : 0)
-          dc' = delta == 2 ? min(dc + 1, 7) : dc
+          dc' = dc + (delta == 2 ? 1 : 0)
           sp = sp';  sq = sq'
           if wcount + 1 >= 2**fd_window:
             decide (below)
@@ -1841,9 +1841,10 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
 
    decide:
         last   = g == fd_last_gear
-        fast   = last ? dc' > FD_DOUBLE_MAX : dc' != 0
+        dmax   = (FD_DOUBLE_FRAC << fd_window) >> 4
+        fast   = last ? dc' > dmax : dc' != 0
         slow   = |net'| <= fd_gear_turns && dc' == 0
-        still  = last && |net'| < 4 && dc' <= FD_DOUBLE_MAX
+        still  = last && |net'| < 4 && dc' <= dmax
         high   = 16*scl.mq >= fd_q_frac*Qpeak
         pass   = still && high
         low    = still && !high
@@ -1904,9 +1905,12 @@ that the proportional term holds at a side zero moves off it. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
 slows, and steps down after a window with a double step, which shows that
 the pair turned more than a quarter between sub-windows. ``dc`` counts the
-double steps of the window and stops at 7. At the last gear a window with
-up to ``FD_DOUBLE_MAX`` of them can be still, and only more step the gear
-down. ``FD_DOUBLE_MAX`` is a package constant, 5. Sinusoidal jitter moves
+double steps of the window. It has the width of ``wcount``, because a
+window holds at most ``2**fd_window`` vectors. At the last gear a window in
+which up to ``FD_DOUBLE_FRAC/16`` of the vectors made a double step can be
+still, and only more step the gear down. ``FD_DOUBLE_FRAC`` is a package
+constant, 5, so ``dmax`` is 5 at the reset ``fd_window`` of 4, and 0 for a
+window of 2 vectors or fewer. Sinusoidal jitter moves
 the pair back and forth across the quadrants, which makes double steps but
 almost no net turn, while a beat too fast for the last gear makes a net
 turn or, near a half turn per sub-window, a double step on most vectors.

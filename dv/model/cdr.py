@@ -19,10 +19,9 @@ FD_SCALED_MAX = (1 << 15) - 1
 FD_DRIVE_MAX = (1 << (FREQ_W - 1)) - 1
 FD_GS_MAX = 7
 FD_CRUN_MAX = 15
-FD_DOUBLES_MAX = 7
 
-# Double quadrant steps that a window at the last gear may hold and still count as still
-FD_DOUBLE_MAX = PKG.get("FD_DOUBLE_MAX", 5)
+# Share of the vectors of a window at the last gear, in sixteenths, that may make a double step in a still window
+FD_DOUBLE_FRAC = PKG.get("FD_DOUBLE_FRAC", 5)
 
 NO_TERMS = {"ok": False, "ne": 0, "freq": 0, "clip": 0}
 
@@ -290,7 +289,7 @@ class FreqDetector:
         elif delta == 3:
             self.net -= 1
         elif delta == 2:
-            self.doubles = min(self.doubles + 1, FD_DOUBLES_MAX)
+            self.doubles += 1
         self.sign_p, self.sign_q = sign_p, sign_q
 
         # window end: gear change, the capture run and the side run, against Qpeak before this vector
@@ -299,9 +298,10 @@ class FreqDetector:
             return
         net, doubles = self.net, self.doubles
         last = gear == cfg["fd_last_gear"]
-        fast = doubles > FD_DOUBLE_MAX if last else doubles != 0
+        allowed = (FD_DOUBLE_FRAC << cfg["fd_window"]) >> 4
+        fast = doubles > allowed if last else doubles != 0
         slow = abs(net) <= cfg["fd_gear_turns"] and doubles == 0
-        still = last and abs(net) < 4 and doubles <= FD_DOUBLE_MAX
+        still = last and abs(net) < 4 and doubles <= allowed
         high = 16 * mq >= cfg["fd_q_frac"] * qpeak
         passed = still and high
         side = still and not high

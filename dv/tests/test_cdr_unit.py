@@ -15,7 +15,7 @@ import simrun
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import regs  # noqa: E402
-from model.cdr import CDR_SLEW_STEP, CDR_SLEW_WAIT, CdrLoop, phase_detector  # noqa: E402
+from model.cdr import CDR_SLEW_STEP, CDR_SLEW_WAIT, FD_DOUBLE_FRAC, CdrLoop, phase_detector  # noqa: E402
 from model.tables import DEFAULT_LEVELS  # noqa: E402
 
 PH_W = 23
@@ -1022,11 +1022,16 @@ async def fd_turns_with_noise(dut):
     window = 8 * 2
     fd = bench.model.loop.fd
 
+    # a pair that changes quadrant at random has no net turn, so the rule may capture it
     dut._log.info("noise alone without hysteresis")
     await restart(bench, **dict(fields, fd_hyst=0))
     rotation = Rotation(bench, amplitude=0, q_mean=20, noise=4)
-    results = await bench.run(rotation.words(60 * window, 0))
-    assert not any(r["captured"] for r in results), "captured on quadrant changes of noise"
+    fd.trace = []
+    await bench.run(rotation.words(20 * window, 0))
+    changes = sum(abs(entry["net"]) + entry["doubles"] for entry in fd.trace)
+    dut._log.info("%d quarter turns and double steps in %d windows", changes, len(fd.trace))
+    assert changes > len(fd.trace), "noise without hysteresis changed no quadrant"
+    fd.trace = None
 
     dut._log.info("the same noise within the hysteresis")
     await restart(bench, **dict(fields, fd_hyst=2048))
@@ -1053,6 +1058,70 @@ async def fd_turns_with_noise(dut):
         dut._log.info("captured after %d cycles", cycles)
         fd.trace = None
     dut._log.info("turn counts match the model")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fd_double_steps(dut):
+    """At the last gear a swinging pair with a few double steps in a window captures, double steps on more than
+    FD_DOUBLE_FRAC sixteenths of the vectors step the gear down, and a failed window takes one off the run"""
+    bench = Bench(dut, 134)
+    await bench.start()
+    fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=1, fd_window=4, fd_gear_turns=4, fd_capture_count=4,
+                  fd_q_frac=0, fd_hyst=16)
+    allowed = (FD_DOUBLE_FRAC << fields["fd_window"]) >> 4
+    window = 16 * 4
+    fd = bench.model.loop.fd
+    rotation = Rotation(bench, amplitude=20, q_mean=0, noise=1)
+
+    # swing the phase back and forth by 0.3 turns every 23 cycles, as sinusoidal jitter does
+    dut._log.info("a swinging pair")
+    await restart(bench, **fields)
+    fd.trace = []
+    cycle = 0
+
+    def swing():
+        nonlocal cycle
+        rotation.angle = 2 * math.pi * 0.3 * math.sin(2 * math.pi * cycle / 23)
+        cycle += 1
+        return rotation.word(0)
+
+    cycles = await wait_for(bench, "captured", swing, 60 * window)
+    last = [entry for entry in fd.trace if entry["gear"] == 1]
+    dut._log.info("windows at the last gear (net, double steps, run): %s",
+                  [(entry["net"], entry["doubles"], entry["crun"]) for entry in last])
+    assert cycles is not None, "no capture on a swinging pair"
+    assert any(0 < entry["doubles"] <= allowed and entry["pass"] for entry in last),         "no passing window with double steps"
+
+    # climb to the last gear on a still pair, then nearly half a turn per sub-window
+    dut._log.info("a still pair to the last gear, then a turn in 9 cycles")
+    await restart(bench)
+    rotation.angle = 0.0
+    climbed = await wait_for(bench, "fd_gear", lambda: rotation.word(0), 20 * window)
+    assert climbed is not None, "the gear did not reach fd_last_gear"
+    fd.trace = []
+    results = await bench.run(rotation.words(20 * window, 1 / 9))
+    gears = [r["fd_gear"] for r in results]
+    dut._log.info("gears %s", run_lengths(gears))
+    assert not any(r["captured"] for r in results), "captured at nearly half a turn per sub-window"
+    assert any(entry["gear"] == 1 and entry["doubles"] > allowed for entry in fd.trace), "no window over the share"
+    assert 0 in gears, "the last gear did not step down"
+
+    # one window of fast turns after two passing windows at the last gear
+    dut._log.info("a still pair, one window of fast turns, then still again")
+    await restart(bench, **dict(fields, fd_last_gear=0))
+    fd.trace = []
+    for _ in range(20 * 32):
+        if any(entry["crun"] == 2 for entry in fd.trace):
+            break
+        await bench.step(rotation.word(0))
+    await bench.run(rotation.words(24, 1 / 8))
+    cycles = await wait_for(bench, "captured", lambda: rotation.word(0), 10 * 32)
+    runs = [(entry["crun"], entry["pass"]) for entry in fd.trace]
+    dut._log.info("capture runs and passes of the windows: %s", runs)
+    assert ((2, True), (1, False)) in list(zip(runs, runs[1:])), "the failed window did not take one off the run"
+    assert cycles is not None, "no capture after the failed window"
+    fd.trace = None
+    dut._log.info("double steps and the capture run match the model")
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -1766,7 +1835,7 @@ async def random_regression(dut):
 CASES = ["detector_sum_random", "detector_lane_zero", "detector_normalization", "held_words",
          "saturated_words", "increment_clamp", "integrator_limit", "detector_forms", "tau_in_tracking_form_only",
          "loop_gains_rounded", "detector_latency", "error_count", "fd_drive_sign_and_size", "fd_gear_changes",
-         "fd_turns_with_noise", "fd_q_fraction", "fd_restarts", "form_run_and_loss", "capture_timeout_slew",
+         "fd_turns_with_noise", "fd_double_steps", "fd_q_fraction", "fd_restarts", "form_run_and_loss", "capture_timeout_slew",
          "first_capture_fresh", "fd_closed_loop", "tracking_without_acquisition", "capture_and_lock",
          "limit_held_by_proportional", "limit_with_moving_input", "datapath_reset_holds_phase",
          "table_swap_on_marked_word", "at_limit_in_reset", "random_regression"]
