@@ -1831,25 +1831,27 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
           sq' = scl.qs > h ? 0 : scl.qs < -h ? 1 : sq
           delta = (k(sp', sq') - k(sp, sq)) mod 4
           net' = net + (delta == 1 ? 1 : delta == 3 ? -1 : 0)
-          double' = double || delta == 2
+          dc' = dc + (delta == 2 ? 1 : 0)
           sp = sp';  sq = sq'
           if wcount + 1 >= 2**fd_window:
             decide (below)
-            net = 0;  double = 0;  wcount = 0
+            net = 0;  dc = 0;  wcount = 0
           else:
-            net = net';  double = double';  wcount = wcount + 1
+            net = net';  dc = dc';  wcount = wcount + 1
 
    decide:
-        fast   = double'
-        slow   = |net'| <= fd_gear_turns && !double'
-        still  = g == fd_last_gear && |net'| < 4 && !double'
+        last   = g == fd_last_gear
+        dmax   = (FD_DOUBLE_FRAC << fd_window) >> 4
+        fast   = last ? dc' > dmax : dc' != 0
+        slow   = |net'| <= fd_gear_turns && dc' == 0
+        still  = last && |net'| < 4 && dc' <= dmax
         high   = 16*scl.mq >= fd_q_frac*Qpeak
         pass   = still && high
         low    = still && !high
         down   = fast && g > 0
         up     = !down && slow && g < fd_last_gear
         g      = down ? g - 1 : up ? g + 1 : g
-        crun   = pass ? min(crun + 1, 15) : 0
+        crun   = pass ? min(crun + 1, 15) : last ? max(crun - 1, 0) : 0
         srun   = low  ? min(srun + 1, 15) : 0
         need   = max(fd_capture_count, 1)
         capture = pass && crun + 1 >= need
@@ -1902,9 +1904,21 @@ a slew of the phase with no bank restore (see Capture and lock), so a start
 that the proportional term holds at a side zero moves off it. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
 slows, and steps down after a window with a double step, which shows that
-the pair turned more than a quarter between sub-windows. ``crun`` counts the
-windows in a row that pass and ``srun`` those in a row that are still and
-low, each restarts at 0 on any other window end, and both stop at 15. A
+the pair turned more than a quarter between sub-windows. ``dc`` counts the
+double steps of the window. It has the width of ``wcount``, because a
+window holds at most ``2**fd_window`` vectors. At the last gear a window in
+which up to ``FD_DOUBLE_FRAC/16`` of the vectors made a double step can be
+still, and only more step the gear down. ``FD_DOUBLE_FRAC`` is a package
+constant, 5, so ``dmax`` is 5 at the reset ``fd_window`` of 4, and 0 for a
+window of 2 vectors or fewer. Sinusoidal jitter moves
+the pair back and forth across the quadrants, which makes double steps but
+almost no net turn, while a beat too fast for the last gear makes a net
+turn or, near a half turn per sub-window, a double step on most vectors.
+``crun`` counts the windows that pass. A window at the last gear that does
+not pass takes one off it, down to 0, and a window at a lower gear clears
+it, so one failed window among passing ones delays a capture by two windows
+instead of restarting it. ``srun`` counts the windows in a row that are
+still and low and restarts at 0 on any other window end. Both stop at 15. A
 window that passes or is low never changes the gear. Because a
 write of ``fd_last_gear`` restarts the detector, the gear never exceeds it.
 
@@ -2184,16 +2198,19 @@ filter) before the frequency detector restarts, and a slew off a side zero
 costs ``fd_capture_count`` windows at the last gear and the same slew. Such
 starts took 0.8 to 1.0 million UI more in the same runs.
 
-At the reset values, with the side run and the ``Qpeak`` floor, every one of
-the 240 starts locks, holds lock for 2,048 cycles and tracks within 0.50
-steps RMS. The worst lock comes at 1,371,600 UI (testbench, 0 ppm), which
-leaves 31.4 % of the budget, against the fifth that the target asks. The
-worst per profile is 1,371,600 UI on the testbench, 1,279,440 UI on the long
-reach and 1,131,984 UI on the optical profile:
+At the reset values every one of the 240 starts locks with a single
+capture, holds lock for 2,048 cycles and tracks within 0.50 steps RMS. The
+worst lock comes at 1,334,736 UI (long reach, 0 ppm), which leaves 33.3 % of
+the budget, against the fifth that the target asks. The worst per profile
+is 1,168,848 UI on the testbench, 1,334,736 UI on the long reach and
+1,095,120 UI on the optical profile, and the median is 542,160 UI:
 
 .. code-block:: text
 
-   python dv/tests/test_top_loop_model.py --phases 16 --jobs 2
+   python dv/tests/test_top_loop_model.py --phases 16 --jobs 3
+
+With 0.04 UI of sinusoidal jitter the starts lock within the budget as well
+(see :doc:`cdr`, Capture under jitter).
 
 The loop gains of both forms follow from the linearized loop with the whole
 loop delay of 18 cycles (``python3 -m model.cdr_linear``). At the reset
