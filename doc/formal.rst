@@ -205,12 +205,14 @@ that a restart (a stop, a marked word or a field change) clears it and writes
 ``Qpeak`` to its floor, that the gear steps by one at a window end and never
 passes ``fd_last_gear``, that the capture and side pulses come only from still
 windows at the last gear and never together, that a capture follows
-``fd_capture_count`` windows of the capture run, that the run counts down by
-one on a failing window at the last gear and clears below it, that a still
-window holds at most ``FD_DOUBLE_MAX`` double steps and keeps the gear, that a
-window with more double steps at the last gear, or with any below it, steps
-the gear down from above 0, that an unusable sub-window breaks the chain of
-vectors, that a sub-window keeps the length it started with, that the
+``fd_capture_count`` windows of its run and a side pulse
+``fd_capture_count`` windows of the side run, that the capture run counts down
+by one on a failing window at the last gear and clears below it, that the
+side run restarts on any window that is not low, that a still window holds
+at most ``dmax`` double steps (``(FD_DOUBLE_FRAC << fd_window) >> 4``) and
+keeps the gear, that a window with more double steps at the last gear, or
+with any below it, steps the gear down from above 0, that an unusable
+sub-window breaks the chain of vectors, that a sub-window keeps the length it started with, that the
 sub-window sums, averages and running means stay in the range of ``P``, so
 that F2 needs no clamp, and that the drive is the rounded, negated and
 saturated cross product.

@@ -44,6 +44,7 @@ module jw_cdr_freq
   localparam int RUN_W = 4;
   localparam int PEAK_TEST_W = PD_W + 6;
   localparam int DRIVE_SUM_W = FD_PRODUCT_W + 2;
+  localparam int BOUND_W = $clog2(FD_DOUBLE_FRAC + 1) + WINDOW_W - 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -57,15 +58,11 @@ module jw_cdr_freq
   typedef logic [WINDOW_W-1:0] window_t;
   typedef logic signed [NET_W-1:0] net_t;
   typedef logic [RUN_W-1:0] run_t;
-  typedef logic [FD_DOUBLE_W-1:0] double_count_t;
+  typedef logic [WINDOW_W-1:0] double_count_t;
+  typedef logic [BOUND_W-1:0] bound_t;
   typedef logic [FD_GEAR_W-1:0] gear_t;
   typedef logic signed [PEAK_TEST_W-1:0] peak_test_t;
   typedef logic signed [DRIVE_SUM_W-1:0] drive_sum_t;
-
-  // Check that the saturating double count can exceed the tolerance
-  if (FD_DOUBLE_MAX >= 2 ** FD_DOUBLE_W - 1) begin : g_double_check
-    $error("FD_DOUBLE_MAX must be below 2**FD_DOUBLE_W - 1");
-  end
 
   localparam centred_t SCALED_MAX = centred_t'(2 ** (FD_SCALED_W - 1) - 1);
   localparam drive_sum_t DRIVE_MAX = drive_sum_t'(2 ** (FREQ_W - 1) - 1);
@@ -148,6 +145,17 @@ module jw_cdr_freq
     for (int stage = 0; stage < 5; stage++) begin
       if (amount[stage]) begin
         result = result >>> (2 ** stage);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic bound_t shift_bound_left(input bound_t value, input logic [3:0] amount);
+    bound_t result;
+    result = value;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (amount[stage]) begin
+        result = result << (2 ** stage);
       end
     end
     return result;
@@ -454,8 +462,7 @@ module jw_cdr_freq
   assign quadrant_next = {sign_q_next, sign_p_next ^ sign_q_next};
   assign delta = quadrant_next - quadrant;
   assign net_next = (delta == 2'd1) ? net_q + 1'b1 : (delta == 2'd3) ? net_q - 1'b1 : net_q;
-  assign double_count_next = (delta == 2'd2 && double_count_q != '1) ? double_count_q + 1'b1 :
-      double_count_q;
+  assign double_count_next = double_count_q + double_count_t'(delta == 2'd2);
 
   // Decide at the window end
   window_t window_next;
@@ -464,6 +471,7 @@ module jw_cdr_freq
   net_t net_size;
   logic gear_top;
   logic double_seen;
+  bound_t double_bound;
   logic double_tolerated;
   logic fast;
   logic slow;
@@ -491,7 +499,11 @@ module jw_cdr_freq
   assign net_size = net_next[NET_W-1] ? -net_next : net_next;
   assign gear_top = gear_q == last_gear_i;
   assign double_seen = double_count_next != '0;
-  assign double_tolerated = double_count_next <= double_count_t'(FD_DOUBLE_MAX);
+
+  // Scale the double bound with the window
+  assign double_bound = shift_bound_left(bound_t'(FD_DOUBLE_FRAC), window_i) >> 4;
+  assign double_tolerated = bound_t'(double_count_next) <= double_bound;
+
   assign fast = gear_top ? !double_tolerated : double_seen;
   assign slow = (net_size <= net_t'(gear_turns_i)) && !double_seen;
   assign cursor_test = peak_test_t'(scaled_f3.mq) <<< 4;

@@ -82,12 +82,10 @@ package jw_rxdsp_pkg;
   localparam int FD_FLOOR_W = 8;
   localparam int FD_FLOOR_SHIFT = 10;
 
-  // Double quadrant steps tolerated in a window at the last gear
+  // Double quadrant steps tolerated in a window at the last gear, in sixteenths of its vectors
   // Sinusoidal jitter swings the pair on a figure of eight, whose diagonal jumps give a few double
-  // steps in a window without a beat. The count saturates at 2**FD_DOUBLE_W - 1, which must
-  // exceed FD_DOUBLE_MAX.
-  localparam int FD_DOUBLE_W = 3;
-  localparam int FD_DOUBLE_MAX = 5;
+  // steps in a window without a beat.
+  localparam int FD_DOUBLE_FRAC = 5;
 
   // Phase slew, steps of 4 and a wait
   // The wait lets the words sampled during the slew leave the detector before the frequency

@@ -12,13 +12,14 @@
 # the saturating totals of clip over the window and the lock run, the frequency test of the
 # window, the load and flags of the slew counter, and that a restore request wins over a
 # capture. A frequency detector on free inputs, also uncut, checks that a restart clears it,
-# that the gear steps by one at a window end and never above fd_last_gear, that capture comes
-# only from a passing window at the last gear after fd_capture_count windows of the run, that
-# the run counts down on a failing window at the last gear, that a window there tolerates
-# FD_DOUBLE_MAX double steps and keeps the gear when still, that an unusable sub-window breaks
-# the chain of vectors, that a sub-window keeps the length it started with, that the sub-window
-# sums, averages and running means stay within the range of P, and that the drive is the
-# rounded, negated and saturated cross product.
+# that the gear steps by one at a window end and never above fd_last_gear, that the capture and
+# side pulses come only from a passing or low window at the last gear after fd_capture_count
+# windows of their run, that the capture run counts down on any other window at the last gear
+# and the side run restarts, that a window there tolerates double steps on FD_DOUBLE_FRAC/16 of
+# its products and keeps the gear when still, that an unusable sub-window breaks the chain of
+# vectors, that a sub-window keeps the length it started with, that the sub-window sums, averages
+# and running means stay within the range of P, and that the drive is the rounded, negated and
+# saturated cross product.
 
 [tasks]
 prove

@@ -7,6 +7,7 @@ module jw_cdr_freq_formal
     input logic                                rst_n,
     input logic                                restart,
     input logic        [        FD_GEAR_W-1:0] last_gear_i,
+    input logic        [                  3:0] window_i,
     input logic        [                  4:0] gain_i,
     input logic        [                  3:0] capture_count_i,
     input logic        [        FD_GEAR_W-1:0] gear_q,
@@ -16,8 +17,9 @@ module jw_cdr_freq_formal
     input logic        [                  3:0] capture_run_q,
     input logic                                step,
     input logic        [                  1:0] delta,
-    input logic        [      FD_DOUBLE_W-1:0] double_count_q,
+    input logic        [                 15:0] double_count_q,
     input logic                                side_q,
+    input logic        [                  3:0] side_run_q,
     input logic                                low,
     input logic signed [             PD_W-1:0] peak_q,
     input logic signed [             PD_W-1:0] peak_floor,
@@ -92,23 +94,25 @@ module jw_cdr_freq_formal
       (rounded < -DRIVE_MAX) ? -DRIVE_MAX : rounded;
 
   // Count the double steps of the window apart from the detector
-  localparam int DOUBLES_W = 4;
+  localparam int DOUBLES_W = 16;
 
   typedef logic [DOUBLES_W-1:0] doubles_t;
 
   doubles_t doubles_q;
   doubles_t doubles;
-  doubles_t doubles_held;
   logic gear_top;
+  logic doubles_within;
   logic too_many;
   logic [3:0] run_expect;
+  logic [3:0] side_expect;
   logic [4:0] run_need;
 
-  assign doubles = doubles_q + doubles_t'(step && delta == 2'd2 && doubles_q != '1);
-  assign doubles_held = (doubles_q > doubles_t'(2 ** FD_DOUBLE_W - 1)) ?
-      doubles_t'(2 ** FD_DOUBLE_W - 1) : doubles_q;
+  assign doubles = doubles_q + doubles_t'(step && delta == 2'd2);
   assign gear_top = gear_q == last_gear_i;
-  assign too_many = gear_top ? doubles > doubles_t'(FD_DOUBLE_MAX) : doubles != '0;
+
+  // Allow double steps on FD_DOUBLE_FRAC sixteenths of the products of the window
+  assign doubles_within = 16 * int'(doubles) <= FD_DOUBLE_FRAC * (1 << window_i);
+  assign too_many = gear_top ? !doubles_within : doubles != '0;
   assign run_need = (capture_count_i == '0) ? 5'd1 : {1'b0, capture_count_i};
 
   // Form the capture run of the window end, counting down at the last gear
@@ -120,6 +124,16 @@ module jw_cdr_freq_formal
       run_expect = (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
     end else if (window_end) begin
       run_expect = '0;
+    end
+  end
+
+  // Form the side run of the window end, restarting on any window that is not low
+  always_comb begin
+    side_expect = side_run_q;
+    if (window_end && low) begin
+      side_expect = (side_run_q == '1) ? side_run_q : side_run_q + 1'b1;
+    end else if (window_end) begin
+      side_expect = '0;
     end
   end
 
@@ -138,6 +152,8 @@ module jw_cdr_freq_formal
   logic run_known_q;
   logic [3:0] run_expect_q;
   logic run_met_q;
+  logic [3:0] side_expect_q;
+  logic side_met_q;
   logic still_end_q;
   logic step_down_q;
 
@@ -157,15 +173,17 @@ module jw_cdr_freq_formal
     run_known_q       <= rst_n && !restart;
     run_expect_q      <= run_expect;
     run_met_q         <= {1'b0, capture_run_q} + 5'd1 >= run_need;
+    side_expect_q     <= side_expect;
+    side_met_q        <= {1'b0, side_run_q} + 5'd1 >= run_need;
     still_end_q       <= rst_n && !restart && window_end && (pass || low);
     step_down_q       <= rst_n && !restart && window_end && (gear_q != '0) && too_many;
   end
 
   // Clear on a restart, step the gear by one at a window end and never above the last gear,
-  // capture only at the last gear after the run, count the run down at the last gear, tolerate
-  // FD_DOUBLE_MAX double steps at the last gear only, break the chain on an unusable sub-window,
-  // keep the sub-window length, keep the averages and means in the range of P, and form the
-  // drive from the products
+  // capture or slew only at the last gear after the run, count the capture run down and restart
+  // the side run at the last gear, tolerate double steps on FD_DOUBLE_FRAC/16 of the products at
+  // the last gear only, break the chain on an unusable sub-window, keep the sub-window length,
+  // keep the averages and means in the range of P, and form the drive from the products
   always_comb begin
     if (started_q && rst_n && stopped_q) begin
       assert (!in_run_f0 && !init_q && !have_prev_q && gear_q == '0 && !end_valid
@@ -189,10 +207,10 @@ module jw_cdr_freq_formal
       assert (!(capture_q && side_q));
     end
     if (started_q && rst_n) begin
-      assert (double_count_q == FD_DOUBLE_W'(doubles_held));
+      assert (double_count_q == doubles_q);
     end
     if (rst_n && window_end && (pass || low)) begin
-      assert (doubles <= doubles_t'(FD_DOUBLE_MAX));
+      assert (doubles_within);
     end
     if (started_q && rst_n && still_end_q) begin
       assert (gear_q == gear_before_q);
@@ -206,9 +224,16 @@ module jw_cdr_freq_formal
     if (started_q && rst_n && capture_q) begin
       assert (run_met_q);
     end
+    if (started_q && rst_n && run_known_q) begin
+      assert (side_run_q == side_expect_q);
+    end
+    if (started_q && rst_n && side_q) begin
+      assert (side_met_q);
+    end
     if (started_q && rst_n) begin
       cover (window_end && pass && doubles != '0);
       cover (window_end && !pass && gear_top && capture_run_q != '0);
+      cover (window_end && low && side_run_q != '0);
     end
     if (started_q && rst_n && drive_known_q) begin
       assert (wide_t'(drive_o) == drive_expect_q);
@@ -253,6 +278,7 @@ bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
     .rst_n          (rst_n),
     .restart        (restart),
     .last_gear_i    (last_gear_i),
+    .window_i       (window_i),
     .gain_i         (gain_i),
     .capture_count_i(capture_count_i),
     .gear_q         (gear_q),
@@ -264,6 +290,7 @@ bind jw_cdr_freq jw_cdr_freq_formal u_freq_formal (
     .delta          (delta),
     .double_count_q (double_count_q),
     .side_q         (side_q),
+    .side_run_q     (side_run_q),
     .low            (low),
     .peak_q         (peak_q),
     .peak_floor     (peak_floor),

@@ -8,6 +8,7 @@ module jw_cdr_freq_checker
     input logic                                run,
     input logic                                restart,
     input logic        [        FD_GEAR_W-1:0] last_gear_i,
+    input logic        [                  3:0] window_i,
     input logic        [                  4:0] gain_i,
     input logic        [                  3:0] capture_count_i,
     input logic        [        FD_GEAR_W-1:0] gear_q,
@@ -24,6 +25,7 @@ module jw_cdr_freq_checker
     input logic signed [             PD_W-1:0] peak_floor,
     input logic                                low,
     input logic                                side_q,
+    input logic        [                  3:0] side_run_q,
     input logic                                end_valid,
     input logic        [       FD_SHIFT_MAX:0] end_n,
     input logic        [                  2:0] end_gs,
@@ -171,19 +173,24 @@ module jw_cdr_freq_checker
   else $error("drive without cross products");
 
   // Count the double steps of the window apart from the detector
-  localparam int DOUBLES_W = 4;
+  localparam int DOUBLES_W = 16;
 
   typedef logic [DOUBLES_W-1:0] doubles_t;
 
   doubles_t doubles_q;
   doubles_t doubles;
   logic gear_top;
+  logic doubles_within;
   logic [3:0] run_expect;
+  logic [3:0] side_expect;
   logic [4:0] run_need;
 
-  assign doubles  = doubles_q + doubles_t'(step && delta == 2'd2 && doubles_q != '1);
+  assign doubles = doubles_q + doubles_t'(step && delta == 2'd2);
   assign gear_top = gear_q == last_gear_i;
   assign run_need = (capture_count_i == '0) ? 5'd1 : {1'b0, capture_count_i};
+
+  // Allow double steps on FD_DOUBLE_FRAC sixteenths of the products of the window
+  assign doubles_within = 16 * int'(doubles) <= FD_DOUBLE_FRAC * (1 << window_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,10 +214,20 @@ module jw_cdr_freq_checker
     end
   end
 
+  // Form the side run of the window end, restarting on any window that is not low
+  always_comb begin
+    side_expect = side_run_q;
+    if (window_end && low) begin
+      side_expect = (side_run_q == '1) ? side_run_q : side_run_q + 1'b1;
+    end else if (window_end) begin
+      side_expect = '0;
+    end
+  end
+
   a_still_within_doubles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_end && (pass || low) |-> doubles <= doubles_t'(FD_DOUBLE_MAX))
-  else $error("still window with more than FD_DOUBLE_MAX double steps");
+      window_end && (pass || low) |-> doubles_within)
+  else $error("still window with double steps on more than FD_DOUBLE_FRAC/16 of its products");
 
   a_still_keeps_gear :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,7 +239,7 @@ module jw_cdr_freq_checker
   a_doubles_step_down :
   assert property (@(posedge clk) disable iff (!rst_n)
       !restart && window_end && gear_q != '0
-      && (gear_top ? doubles > doubles_t'(FD_DOUBLE_MAX) : doubles != '0) |=> gear_q == $past(
+      && (gear_top ? !doubles_within : doubles != '0) |=> gear_q == $past(
       gear_q
   ) - 1'b1)
   else $error("gear held after a window with too many double steps");
@@ -238,6 +255,18 @@ module jw_cdr_freq_checker
       {1'b0, capture_run_q} + 5'd1 >= run_need
   ))
   else $error("capture pulse before fd_capture_count windows of the run");
+
+  a_side_run_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart |=> side_run_q == $past(
+      side_expect
+  ))
+  else $error("side run differs from the window rule");
+
+  a_side_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n) side_q |-> $past(
+      {1'b0, side_run_q} + 5'd1 >= run_need
+  ))
+  else $error("side pulse before fd_capture_count windows of the side run");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -248,6 +277,7 @@ bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
     .run            (run),
     .restart        (restart),
     .last_gear_i    (last_gear_i),
+    .window_i       (window_i),
     .gain_i         (gain_i),
     .capture_count_i(capture_count_i),
     .gear_q         (gear_q),
@@ -264,6 +294,7 @@ bind jw_cdr_freq jw_cdr_freq_checker u_freq_checker (
     .peak_floor     (peak_floor),
     .low            (low),
     .side_q         (side_q),
+    .side_run_q     (side_run_q),
     .end_valid      (end_f1.valid),
     .end_n          (end_f1.n),
     .end_gs         (end_f1.gs),
