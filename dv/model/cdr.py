@@ -313,10 +313,10 @@ class FreqDetector:
         self.capture_next = passed and self.crun + 1 >= count
         self.side_next = side and self.srun + 1 >= count
 
-        # a failed window at the last gear takes one off the capture run instead of clearing it
+        # count the run down on a window at the last gear that is not still; a low window clears it
         if passed:
             self.crun = min(self.crun + 1, FD_CRUN_MAX)
-        elif last:
+        elif last and not side:
             self.crun = max(self.crun - 1, 0)
         else:
             self.crun = 0
