@@ -207,8 +207,9 @@ passes ``fd_last_gear``, that the capture and side pulses come only from still
 windows at the last gear and never together, that a capture follows
 ``fd_capture_count`` windows of its run and a side pulse
 ``fd_capture_count`` windows of the side run, that the capture run counts down
-by one on a failing window at the last gear and clears below it, that the
-side run restarts on any window that is not low, that a still window holds
+by one on a window at the last gear that is not still and clears on a low
+window and below the last gear, that the side run restarts on any window that
+is not low, that a still window holds
 at most ``dmax`` double steps (``(FD_DOUBLE_FRAC << fd_window) >> 4``) and
 keeps the gear, that a window with more double steps at the last gear, or
 with any below it, steps the gear down from above 0, that an unusable

@@ -594,11 +594,11 @@ module jw_cdr_freq
         end else if (gear_up) begin
           gear_q <= gear_q + 1'b1;
         end
-        // Count the capture run down at the last gear, so that one jittered window only delays
-        // the capture.
+        // Count the capture run down on a window at the last gear that is not still, so that one
+        // jittered window only delays the capture. A low window restarts it.
         if (pass) begin
           capture_run_q <= (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
-        end else if (gear_top) begin
+        end else if (gear_top && !low) begin
           capture_run_q <= (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
         end else begin
           capture_run_q <= '0;

@@ -14,12 +14,13 @@
 # capture. A frequency detector on free inputs, also uncut, checks that a restart clears it,
 # that the gear steps by one at a window end and never above fd_last_gear, that the capture and
 # side pulses come only from a passing or low window at the last gear after fd_capture_count
-# windows of their run, that the capture run counts down on any other window at the last gear
-# and the side run restarts, that a window there tolerates double steps on FD_DOUBLE_FRAC/16 of
-# its products and keeps the gear when still, that an unusable sub-window breaks the chain of
-# vectors, that a sub-window keeps the length it started with, that the sub-window sums, averages
-# and running means stay within the range of P, and that the drive is the rounded, negated and
-# saturated cross product.
+# windows of their run, that the capture run counts down on a window at the last gear that is
+# not still and clears on a low one, that the side run restarts on any window that is not low,
+# that a window at the last gear tolerates double steps on FD_DOUBLE_FRAC/16 of its products and
+# keeps the gear when still, that an unusable sub-window breaks the chain of vectors, that a
+# sub-window keeps the length it started with, that the sub-window sums, averages and running
+# means stay within the range of P, and that the drive is the rounded, negated and saturated
+# cross product.
 
 [tasks]
 prove

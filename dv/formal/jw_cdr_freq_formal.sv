@@ -115,12 +115,12 @@ module jw_cdr_freq_formal
   assign too_many = gear_top ? !doubles_within : doubles != '0;
   assign run_need = (capture_count_i == '0) ? 5'd1 : {1'b0, capture_count_i};
 
-  // Form the capture run of the window end, counting down at the last gear
+  // Form the capture run of the window end, counting down at the last gear unless low
   always_comb begin
     run_expect = capture_run_q;
     if (window_end && pass) begin
       run_expect = (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
-    end else if (window_end && gear_top) begin
+    end else if (window_end && gear_top && !low) begin
       run_expect = (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
     end else if (window_end) begin
       run_expect = '0;
@@ -234,6 +234,7 @@ module jw_cdr_freq_formal
       cover (window_end && pass && doubles != '0);
       cover (window_end && !pass && gear_top && capture_run_q != '0);
       cover (window_end && low && side_run_q != '0);
+      cover (window_end && low && capture_run_q != '0);
     end
     if (started_q && rst_n && drive_known_q) begin
       assert (wide_t'(drive_o) == drive_expect_q);

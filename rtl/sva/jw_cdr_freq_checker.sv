@@ -202,12 +202,12 @@ module jw_cdr_freq_checker
     end
   end
 
-  // Form the capture run of the window end, counting down at the last gear
+  // Form the capture run of the window end, counting down at the last gear unless low
   always_comb begin
     run_expect = capture_run_q;
     if (window_end && pass) begin
       run_expect = (capture_run_q == '1) ? capture_run_q : capture_run_q + 1'b1;
-    end else if (window_end && gear_top) begin
+    end else if (window_end && gear_top && !low) begin
       run_expect = (capture_run_q == '0) ? capture_run_q : capture_run_q - 1'b1;
     end else if (window_end) begin
       run_expect = '0;
