@@ -194,8 +194,9 @@ The same task binds a checker into the loop filter that proves the movement
 past the clamp (``clip``) is 0 unless the clamp acted and has the sign of the
 limit it set. A second loop filter on free detector terms and free slew flags
 proves that acquisition starts from 0, that the integrator holds during a
-slew, that a slew step adds 4 steps against the sign of ``freq`` and that the
-wait after the steps adds ``freq`` alone. An uncut lock detector on free loop
+slew except for the clamp to a lowered ``freq_limit``, that a slew step adds
+4 steps against the sign of ``freq`` and that the wait after the steps adds
+``freq`` alone. An uncut lock detector on free loop
 terms carries the proofs of the saturating clamp residue totals of the window
 and the lock run, of the frequency test of the window, of the load and the
 flags of the slew counter, and of a restore request winning over a capture in
@@ -206,11 +207,19 @@ minutes, and it is asserted in every simulation by ``a_clip_ok`` of
 that a restart (a stop, a marked word or a field change) clears it and writes
 ``Qpeak`` to its floor, that the gear steps by one at a window end and never
 passes ``fd_last_gear``, that the capture and side pulses come only from still
-windows at the last gear and never together, that an unusable sub-window
-breaks the chain of vectors, that a sub-window keeps the length it started
-with, that the sub-window sums, averages and running means stay in the range
-of ``P``, so that F2 needs no clamp, and that the drive is the rounded, negated
-and saturated cross product.
+windows at the last gear and never together, that a capture follows
+``fd_capture_count`` windows of its run and a side pulse
+``fd_capture_count`` windows of the side run, that the capture run counts down
+by one on a window at the last gear that is not still and clears on a low
+window and below the last gear, that the side run restarts on any window that
+is not low, that a still window holds
+at most ``dmax`` double steps (``(FD_DOUBLE_FRAC << fd_window) >> 4``) and
+keeps the gear, that a window with more double steps at the last gear, or
+with any below it, steps the gear down from above 0, that an unusable
+sub-window breaks the chain of vectors, that a sub-window keeps the length it started with, that the
+sub-window sums, averages and running means stay in the range of ``P``, so
+that F2 needs no clamp, and that the drive is the rounded, negated and
+saturated cross product.
 
 The DFE harness checks its serial model through two lemmas on internal
 signals of ``jw_dfe``: the thresholds that the comparators use
@@ -273,6 +282,9 @@ from reset and checks every cycle.
        ``a_restore_wins_over_capture`` of ``jw_cdr_capture_checker``;
        ``a_restart_clears``, ``a_gear_never_rises_above_last``,
        ``a_gear_steps_by_one_at_window_end``, ``a_capture_at_last_gear``,
+       ``a_capture_needs_run``, ``a_capture_run_rule``,
+       ``a_still_within_doubles``, ``a_still_keeps_gear``,
+       ``a_doubles_step_down``,
        ``a_side_at_last_gear``, ``a_one_pulse``, ``a_chain_break_clears_prev``,
        ``a_length_latched``, ``a_average_fits``, ``a_mean_fits`` and
        ``a_drive_is_rounded_product`` of ``jw_cdr_freq_checker``.
