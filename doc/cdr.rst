@@ -684,9 +684,10 @@ turns are counted from the signs of the scaled pair with a hysteresis of
 ``fd_hyst``. A window at the last gear passes with less than a full turn, at
 most that many double steps, and the mean ``Q`` of the window at
 least ``fd_q_frac/16`` of the largest sub-window ``Q`` seen from gear 1 on.
-Capture comes at the ``fd_capture_count``-th passing window, and every
-window at the last gear that fails takes one passing window back (see
-Capture under jitter). During acquisition the proportional
+Capture comes at the ``fd_capture_count``-th passing window. Every window
+at the last gear that fails the turn test takes one passing window back,
+and one that fails the Q test alone clears the count (see Capture under
+jitter). During acquisition the proportional
 term of ``P`` stays on, and it holds the phase once the detector has brought
 the beat inside its hold range. That held phase is what the capture test
 sees.
@@ -1269,9 +1270,10 @@ a full turn per window at 13.5 ppm. It makes double steps only near a half
 turn per sub-window (108 ppm), where most of the 16 vectors make one. The
 detector therefore lets double steps come on up to ``FD_DOUBLE_FRAC/16`` of
 the vectors of a window at the last gear (5 of 16 at the reset values), and
-a window there that fails takes one off the capture run instead of clearing
-it, so the windows in which the jitter peaks delay a capture without
-restarting it.
+a window there that fails the turn test takes one off the capture run
+instead of clearing it, so the windows in which the jitter peaks delay a
+capture without restarting it. A window that fails the Q test alone still
+clears the capture run, because the Q test keeps capture off a side zero.
 
 The rule keeps beats of 15 to 30 ppm from capturing. The detector held at
 the last gear on the word tables at the reset ``fd_hyst`` of 384, with 1,000

@@ -658,8 +658,10 @@ with few turns and down after a window with a double quadrant step (at
 window at ``fd_last_gear`` passes when the pair turned less than one full
 turn, with double steps on at most 5/16 of the vectors, and the mean cursor sum is at least ``fd_q_frac/16`` of the largest
 seen, where the largest starts from ``fd_q_floor * 1024``. The detector
-captures at the ``fd_capture_count``-th passing window, and every window at
-``fd_last_gear`` that does not pass takes one passing window back. The same
+captures at the ``fd_capture_count``-th passing window. Every window at
+``fd_last_gear`` with a full turn or too many double steps takes one passing
+window back, and a window that fails the cursor sum alone clears the count
+of passing windows. The same
 number of windows in a row that would pass but for a lower cursor sum, which
 shows a side zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
 against the learned frequency, and the detector starts again after the slew.

@@ -1851,7 +1851,7 @@ value formed in that cycle. ``ms`` is ``fd_mean_shift`` and ``h`` is
         down   = fast && g > 0
         up     = !down && slow && g < fd_last_gear
         g      = down ? g - 1 : up ? g + 1 : g
-        crun   = pass ? min(crun + 1, 15) : last ? max(crun - 1, 0) : 0
+        crun   = pass ? min(crun + 1, 15) : (low || !last) ? 0 : max(crun - 1, 0)
         srun   = low  ? min(srun + 1, 15) : 0
         need   = max(fd_capture_count, 1)
         capture = pass && crun + 1 >= need
@@ -1903,22 +1903,25 @@ The side pulse, after ``fd_capture_count`` such windows in a row, requests
 a slew of the phase with no bank restore (see Capture and lock), so a start
 that the proportional term holds at a side zero moves off it. The gear
 steps up after a window with few turns, so the sub-windows grow as the beat
-slows, and steps down after a window with a double step, which shows that
-the pair turned more than a quarter between sub-windows. ``dc`` counts the
-double steps of the window. It has the width of ``wcount``, because a
-window holds at most ``2**fd_window`` vectors. At the last gear a window in
-which up to ``FD_DOUBLE_FRAC/16`` of the vectors made a double step can be
-still, and only more step the gear down. ``FD_DOUBLE_FRAC`` is a package
-constant, 5, so ``dmax`` is 5 at the reset ``fd_window`` of 4, and 0 for a
-window of 2 vectors or fewer. Sinusoidal jitter moves
-the pair back and forth across the quadrants, which makes double steps but
-almost no net turn, while a beat too fast for the last gear makes a net
-turn or, near a half turn per sub-window, a double step on most vectors.
-``crun`` counts the windows that pass. A window at the last gear that does
-not pass takes one off it, down to 0, and a window at a lower gear clears
-it, so one failed window among passing ones delays a capture by two windows
-instead of restarting it. ``srun`` counts the windows in a row that are
-still and low and restarts at 0 on any other window end. Both stop at 15. A
+slows. Below the last gear it steps down after a window with a double step,
+which shows that the pair turned more than a quarter between sub-windows.
+At the last gear it steps down only on more than ``dmax`` double steps,
+which is ``FD_DOUBLE_FRAC/16`` of the vectors of a window rounded down, and
+a window with fewer turns can be still. ``dc`` counts the double steps of the
+window. It has the width of ``wcount``, because a window holds at most
+``2**fd_window`` vectors, and it never saturates. ``FD_DOUBLE_FRAC`` is a
+package constant, 5, so ``dmax`` is 5 at the reset ``fd_window`` of 4, and
+0 for a window of 2 vectors or fewer. Sinusoidal jitter moves the pair back
+and forth across the quadrants, which makes double steps but almost no net
+turn, while a beat too fast for the last gear makes a net turn or, near a
+half turn per sub-window, a double step on most vectors.
+
+``crun`` counts the windows that pass, and the capture pulse comes with the
+pass that brings it to ``fd_capture_count``. A window at the last gear that is not
+still takes one off the count, down to 0, so a failed window among passing
+ones delays a capture by two windows instead of restarting it. A low window
+and a window at a lower gear clear it. ``srun`` counts the low windows in a
+row and restarts at 0 on any other window end. Both stop at 15. A
 window that passes or is low never changes the gear. Because a
 write of ``fd_last_gear`` restarts the detector, the gear never exceeds it.
 

@@ -289,8 +289,6 @@ def lock_in_edges(state, name):
 KNOWN_CAPTURES = {
     ("cold", "testbench"): "with the side run and the Qpeak floor of the model, the 0 ppm start from half a UI has "
                            "no capture within 8,000 cycles",
-    ("adapted", "long reach"): "with the side run and the Qpeak floor of the model, the 0 ppm start from the main "
-                               "zero has no capture within 8,000 cycles",
 }
 
 

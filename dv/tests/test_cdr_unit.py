@@ -1063,7 +1063,8 @@ async def fd_turns_with_noise(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def fd_double_steps(dut):
     """At the last gear a swinging pair with a few double steps in a window captures, double steps on more than
-    FD_DOUBLE_FRAC sixteenths of the vectors step the gear down, and a failed window takes one off the run"""
+    FD_DOUBLE_FRAC sixteenths of the vectors step the gear down, a window with a turn takes one off the capture
+    run, and a low window clears it"""
     bench = Bench(dut, 134)
     await bench.start()
     fields = dict(FD_OPEN, fd_m_shift=1, fd_last_gear=1, fd_window=4, fd_gear_turns=4, fd_capture_count=4,
@@ -1120,6 +1121,24 @@ async def fd_double_steps(dut):
     dut._log.info("capture runs and passes of the windows: %s", runs)
     assert ((2, True), (1, False)) in list(zip(runs, runs[1:])), "the failed window did not take one off the run"
     assert cycles is not None, "no capture after the failed window"
+
+    # a low window after two passing windows clears the run
+    dut._log.info("a still pair, a low cursor sum for a window, then high again")
+    await restart(bench, **dict(fields, fd_last_gear=0, fd_q_frac=12, fd_q_floor=20))
+    still = Rotation(bench, amplitude=0, q_mean=20, noise=1)
+    fd.trace = []
+    for _ in range(20 * 32):
+        if any(entry["crun"] == 2 for entry in fd.trace):
+            break
+        await bench.step(still.word(0))
+    still.q_mean = 2
+    await bench.run(still.words(40, 0))
+    still.q_mean = 20
+    cycles = await wait_for(bench, "captured", lambda: still.word(0), 10 * 32)
+    runs = [(entry["crun"], entry["pass"], entry["side"]) for entry in fd.trace]
+    dut._log.info("capture runs, passes and low windows: %s", runs)
+    assert ((2, True, False), (0, False, True)) in list(zip(runs, runs[1:])), "the low window did not clear the run"
+    assert cycles is not None, "no capture after the low window"
     fd.trace = None
     dut._log.info("double steps and the capture run match the model")
 
