@@ -318,6 +318,41 @@ async def cold_start_mlse(dut):
     await cold_start_set(dut, [(ppm, 0.35, 130 + index) for index, ppm in enumerate(offsets)])
 
 
+# --- cold starts with jitter at 1 MHz from the start
+
+# Starts by name as offset in ppm, phase in UI and channel seed: one from 0.994 UI at +175 ppm, and those of
+# the random set of test_top_loop_model.py (by index) that miss the budget here on MLSE_EN = 0. The model
+# test writes the cold-start registers a few cycles earlier, and the capture under jitter hangs on such
+# shifts, so other starts of that set miss there.
+JITTER_STARTS = {
+    "late_phase": (175.0, 0.994, 195),
+    "random01": (-150.1, 0.817, 9001),
+    "random02": (174.0, 0.304, 9002),
+    "random25": (-142.2, 0.631, 9025),
+    "random33": (-139.8, 0.706, 9033),
+}
+JITTER_START = os.environ.get("JW_CDR_START", "late_phase")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_jitter(dut):
+    """With 0.04 UI of jitter at 1 MHz from the start, lock within two million UI and hold it (JW_CDR_START
+    picks the start)."""
+    ppm, phase, seed = JITTER_STARTS[JITTER_START]
+    label = f"{JITTER_START}: {ppm:+.1f} ppm, phase {phase:.3f} UI, 0.04 UI of jitter at 1 MHz"
+    env = await cold_start(dut, seed, phase0_ui=phase, ppm=ppm, sj_amp_ui=0.04, sj_freq_hz=JITTER_HZ)
+    result = await lock_budget(env, label)
+    fd_status = (await env.read(CDR_FD_STATUS)).rdata
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("%s: CDR_FD_STATUS %#x, CDR_FREQ %d (%+.1f ppm) in cycle %d", label, fd_status, freq,
+                 freq / FREQ_PER_PPM, env.cycle - env.cdr_start)
+
+    # The loop passes 0.76 of a 1 MHz jitter, so the RMS phase error at 0.04 UI is logged but held to no
+    # target here, and form_change_jitter checks it.
+    assert result["lock_ui"] is not None, f"{label}: no lock within {LOCK_UI} UI"
+    assert result["held"], f"{label}: lock not held for {HOLD_CYCLES} cycles"
+
+
 # --- the integrator limit at the offset (D1)
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -923,10 +958,12 @@ CASES_16 = ["exact_acquisition", "exact_fd_writes_and_swaps", "exact_restore_aga
 TWO_PHASES = (0, 4)
 
 
-def run_case(case, lanes, mlse, phases=None):
+def run_case(case, lanes, mlse, phases=None, start=None):
     extra_env = {"JW_CDR_LANES": str(lanes), "JW_CDR_MLSE": str(mlse)}
     if phases is not None:
         extra_env["JW_CDR_PHASES"] = ",".join(str(k) for k in phases)
+    if start is not None:
+        extra_env["JW_CDR_START"] = start
     simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
                "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case, extra_env=extra_env)
 
@@ -977,3 +1014,14 @@ def test_top_cdr_two_phases_sim(build, case):
 @pytest.mark.parametrize("build, case", simrun.full_size_params(["cold_start_mlse"], builds=("mlse",)))
 def test_top_cdr_mlse_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build])
+
+
+# Every start with jitter runs on the MLSE_EN = 0 build in make test and on both builds in make test-full
+NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector still at gear 4"
+JITTER_KNOWN = {("dfe", start): NO_CAPTURE for start in ("random01", "random02", "random25", "random33")}
+
+
+@pytest.mark.parametrize("build, start", simrun.full_size_params(
+    list(JITTER_STARTS), JITTER_KNOWN, {("dfe", start) for start in JITTER_STARTS}))
+def test_top_cdr_jitter_sim(build, start):
+    run_case("cold_start_jitter", 144, simrun.FULL_BUILDS[build], start=start)

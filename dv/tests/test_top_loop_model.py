@@ -119,14 +119,21 @@ def wrapped_steps(value):
 
 
 def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
-    """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
+    """Cold start on one profile, offset and phase of the grid; returns the lock figures and the window trace.
 
     settings are (address, value) register writes made before the cold start, for trial values, and
     jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter.
     """
+    name = case_name(profile, ppm, phase_index)
+    if jitter[0]:
+        name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
+    return run_start(name, profile, ppm, phase_index / PHASES, case_seed(profile, ppm, phase_index),
+                     hold_cycles, settings, jitter)
+
+
+def run_start(name, profile, ppm, phase, seed, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
+    """Cold start from any phase in UI and channel seed, with the arguments of run_case."""
     shape, amplitude, levels = PROFILES[profile]
-    phase = phase_index / PHASES
-    seed = case_seed(profile, ppm, phase_index)
     channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
                                     snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels,
                                     sj_amp_ui=jitter[0], sj_freq_hz=jitter[1]))
@@ -170,9 +177,6 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), ji
     def phase_error(at):
         return wrapped_steps(channel.sample_phase[at] - channel.ideal_phase_steps(at))
 
-    name = case_name(profile, ppm, phase_index)
-    if jitter[0]:
-        name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
     result = {"case": name, "profile": profile, "ppm": ppm, "phase": phase, "jitter": list(jitter),
               "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
               "changes": [(ui(at), state) for at, state in changes]}
@@ -204,15 +208,15 @@ def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), ji
     return result
 
 
-def failures(result):
-    """Targets missed by one case."""
+def failures(result, rms=True):
+    """Targets missed by one case, the RMS phase error only when rms is set."""
     missed = []
     if result["lock_ui"] is None:
         missed.append(f"no lock within {LOCK_UI} UI, stopped at {result['stage']}")
     else:
         if result["margin"] < MARGIN:
             missed.append(f"lock at {result['lock_ui']} UI leaves {100 * result['margin']:.1f} % of the budget")
-        if result["rms"] > RMS_TARGET:
+        if rms and result["rms"] > RMS_TARGET:
             missed.append(f"RMS phase error {result['rms']:.2f} steps")
         if not result["held"]:
             missed.append("lock not held")
@@ -223,7 +227,7 @@ def describe(result):
     captures = f"{result['captures']} captures settling at {result['capture_phases']} steps, {result['slews']} slews"
     if result["lock_ui"] is None:
         return (f"{result['case']}: no lock, capture at {result['capture_ui']} UI, form change at "
-                f"{result['tracking_ui']} UI, {captures}, stopped at {result['stage']}")
+                f"{result['tracking_ui']} UI, {captures}, stopped at {result['stage']}, {result['seconds']} s")
     return (f"{result['case']}: capture {result['capture_ui']} UI, form change {result['tracking_ui']} UI, "
             f"lock {result['lock_ui']} UI ({100 * result['margin']:.1f} % left) at {result['lock_phase']:+.1f} steps, "
             f"RMS {result['rms']:.2f} steps, held {result['held']}, {captures}, {result['seconds']} s")
@@ -259,26 +263,89 @@ def test_cold_start_lock(profile, ppm, phase_index):
         raise simrun.CheckFailed("; ".join(missed))
 
 
-# --- capture with jitter near the frequencies of review finding P2
+# --- cold starts with sinusoidal jitter
 
-P2_JITTER_UI = 0.04
+# The starts with 0.04 UI of jitter check lock within the budget only, because the tracking loop passes
+# 0.76 of a 1 MHz jitter and cannot hold the RMS phase error to 2 steps at that amplitude.
+JITTER_UI = 0.04
+JITTER_HZ = 1.0e6
+
+
+def check_jitter_start(result):
+    print(describe(result))
+    missed = failures(result, rms=False)
+    if missed:
+        raise simrun.CheckFailed("; ".join(missed))
+
+
+# Starts at phase 0 of the testbench profile near the frequencies of review finding P2
 P2_JITTER_HZ = (1.04e6, 1.1e6, 2.0e6)
-P2_KNOWN = {(-200.0, 2.0e6): "0.04 UI of jitter at 2 MHz makes a double step at the last gear in most windows, so "
-                            "the gear swings between 3 and 4 and the capture run never completes"}
+P2_KNOWN = {(-200.0, 1.1e6): "no capture and no lock within 2,000,000 UI",
+            (200.0, 1.1e6): "no capture and no lock within 2,000,000 UI",
+            (-200.0, 2.0e6): "one slew, then no capture and no lock within 2,000,000 UI"}
 P2_CASES = [pytest.param(ppm, freq, id=f"{ppm:+.0f}ppm_{freq / 1e6:.2f}mhz",
                          marks=[simrun.known_failure(P2_KNOWN[(ppm, freq)])] if (ppm, freq) in P2_KNOWN else [])
             for ppm in (-200.0, 200.0) for freq in P2_JITTER_HZ]
 
 
-@pytest.mark.skipif(not FULL, reason="runs with JW_LOCK_FULL=1")
 @pytest.mark.parametrize("ppm,freq", P2_CASES)
 def test_capture_with_jitter(ppm, freq):
     """With 0.04 UI of jitter near 1.04, 1.1 and 2 MHz the frequency detector captures and the loop locks
     within the budget with a fifth left."""
-    result = run_case("testbench", ppm, 0, jitter=(P2_JITTER_UI, freq))
-    print(describe(result))
-    if result["lock_ui"] is None or result["margin"] < MARGIN or not result["held"]:
-        raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
+    check_jitter_start(run_case("testbench", ppm, 0, jitter=(JITTER_UI, freq)))
+
+
+# The start from 0.994 UI at +175 ppm, on the channel seed of the top-level case test_top_cdr.py
+# cold_start_jitter
+LATE_PHASE_START = (175.0, 0.994, 195)
+
+
+def test_jitter_late_phase():
+    """From 0.994 UI at +175 ppm with 0.04 UI of jitter at 1 MHz the loop locks within the budget."""
+    ppm, phase, seed = LATE_PHASE_START
+    name = f"testbench_{ppm:+.0f}ppm_phase{phase:.3f}_jitter{JITTER_UI:.2f}ui_{JITTER_HZ / 1e6:.2f}mhz"
+    check_jitter_start(run_start(name, "testbench", ppm, phase, seed, jitter=(JITTER_UI, JITTER_HZ)))
+
+
+# Random starts at 100 to 180 ppm from random phases, the sign alternating. Each start draws from its own
+# seed, so a longer run of main() with --random begins with the starts of make test.
+RANDOM_BASE_SEED = 9000
+RANDOM_STARTS = 40
+RANDOM_KNOWN = {3: "lock at 1,684,944 UI leaves 15.8 % of the budget",
+                20: "lock at 1,721,808 UI leaves 13.9 % of the budget",
+                26: "one slew, capture at 1,873,872 UI, form change at 1,961,424 UI and no lock within 2,000,000 UI",
+                29: "no capture and no lock within 2,000,000 UI",
+                36: "no capture and no lock within 2,000,000 UI",
+                38: "lock at 1,942,992 UI leaves 2.9 % of the budget"}
+
+
+def random_start(index):
+    """Offset in ppm, phase in UI and channel seed of random start index."""
+    seed = RANDOM_BASE_SEED + index
+    rng = np.random.default_rng(seed)
+    ppm = round((-1.0) ** index * rng.uniform(100.0, 180.0), 1)
+    phase = round(rng.uniform(0.0, 1.0), 3)
+    return ppm, phase, seed
+
+
+def random_name(index):
+    ppm, phase, _ = random_start(index)
+    return f"random{index:02d}_{ppm:+.1f}ppm_phase{phase:.3f}"
+
+
+def run_random(index):
+    ppm, phase, seed = random_start(index)
+    name = f"testbench_{random_name(index)}_jitter{JITTER_UI:.2f}ui_{JITTER_HZ / 1e6:.2f}mhz"
+    return run_start(name, "testbench", ppm, phase, seed, jitter=(JITTER_UI, JITTER_HZ))
+
+
+@pytest.mark.parametrize("index", [
+    pytest.param(index, id=random_name(index),
+                 marks=[simrun.known_failure(RANDOM_KNOWN[index])] if index in RANDOM_KNOWN else [])
+    for index in range(RANDOM_STARTS)])
+def test_random_jitter_start(index):
+    """A random start at 100 to 180 ppm with 0.04 UI of jitter at 1 MHz locks within the budget."""
+    check_jitter_start(run_random(index))
 
 
 # --- full set outside CI
@@ -290,7 +357,13 @@ def phase_order(count):
 
 
 def run_one(case):
+    if case[0] == "random":
+        return run_random(case[1])
     return run_case(*case[:3], settings=case[3], jitter=case[4])
+
+
+def missed_targets(result):
+    return failures(result, rms=not result["jitter"][0])
 
 
 def main():
@@ -304,14 +377,19 @@ def main():
                         help="register writes before the cold start, in place of reset values")
     parser.add_argument("--jitter-hz", nargs="*", type=float, default=[],
                         help="run every start with 0.04 UI of jitter at each of these frequencies")
+    parser.add_argument("--random", type=int, metavar="COUNT",
+                        help=f"run the first COUNT random starts with jitter instead of the grid (make test runs "
+                             f"{RANDOM_STARTS})")
     args = parser.parse_args()
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
-    jitters = [(P2_JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
+    jitters = [(JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
     cases = [(profile, ppm, k, settings, jitter) for k in order for profile in args.profiles for ppm in args.offsets
              for jitter in jitters]
+    if args.random is not None:
+        cases = [("random", index) for index in range(args.random)]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)
@@ -323,7 +401,9 @@ def main():
             log.flush()
             print(f"[{len(results)}/{len(cases)}] {describe(result)}", flush=True)
 
-    # summarize per profile and offset
+    # summarize the random starts, or the grid per profile and offset
+    if args.random is not None:
+        return summarize_random(results)
     print(f"{'profile':12} {'ppm':>5} {'runs':>4} {'locked':>6} {'worst lock UI':>13} {'margin':>7} {'RMS max':>7}")
     for profile in args.profiles:
         for ppm in args.offsets:
@@ -333,8 +413,19 @@ def main():
             rms = max((r["rms"] for r in locked), default=float("nan"))
             margin = "-" if worst is None or len(locked) < len(group) else f"{100 * (1 - worst / LOCK_UI):.1f} %"
             print(f"{profile:12} {ppm:+5.0f} {len(group):4d} {len(locked):6d} {str(worst):>13} {margin:>7} {rms:7.2f}")
-    missed = [r for r in results if failures(r)]
+    missed = [r for r in results if missed_targets(r)]
     print(f"{len(missed)} of {len(results)} cases miss a target")
+    return 1 if missed else 0
+
+
+def summarize_random(results):
+    locked = sorted(r["lock_ui"] for r in results if r["lock_ui"] is not None)
+    missed = sorted((r for r in results if missed_targets(r)), key=lambda r: r["case"])
+    print(f"{len(locked)} of {len(results)} random starts lock within {LOCK_UI} UI, "
+          f"lock at {locked[0] if locked else '-'} to {locked[-1] if locked else '-'} UI")
+    for result in missed:
+        print(f"  {result['case']}: {'; '.join(missed_targets(result))}")
+    print(f"{len(missed)} of {len(results)} random starts miss the budget with a fifth left")
     return 1 if missed else 0
 
 
