@@ -14,6 +14,7 @@ from scipy.optimize import brentq
 from model import cdr_linear, floatrx
 from model.channel import (BAUD_HZ, STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel,
                            ChannelConfig, Pulse)
+from test_top_loop_model import RANDOM_STARTS, random_start
 
 N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
@@ -320,17 +321,10 @@ async def cold_start_mlse(dut):
 
 # --- cold starts with jitter at 1 MHz from the start
 
-# Starts by name as offset in ppm, phase in UI and channel seed: one from 0.994 UI at +175 ppm, and those of
-# the random set of test_top_loop_model.py (by index) that miss the budget here on MLSE_EN = 0. The model
-# test writes the cold-start registers a few cycles earlier, and the capture under jitter hangs on such
-# shifts, so other starts of that set miss there.
-JITTER_STARTS = {
-    "late_phase": (175.0, 0.994, 195),
-    "random01": (-150.1, 0.817, 9001),
-    "random02": (174.0, 0.304, 9002),
-    "random25": (-142.2, 0.631, 9025),
-    "random33": (-139.8, 0.706, 9033),
-}
+# Starts by name as offset in ppm, phase in UI and channel seed: one from 0.994 UI at +175 ppm, and the random
+# set of test_top_loop_model.py
+JITTER_STARTS = {"late_phase": (175.0, 0.994, 195),
+                 **{f"random{index:02d}": random_start(index) for index in range(RANDOM_STARTS)}}
 JITTER_START = os.environ.get("JW_CDR_START", "late_phase")
 
 
@@ -1016,12 +1010,16 @@ def test_top_cdr_mlse_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build])
 
 
-# Every start with jitter runs on the MLSE_EN = 0 build in make test and on both builds in make test-full
+# Every start with jitter runs on both builds in make test-full. make test runs the start at +175 ppm and the
+# starts of the random set that miss the budget on the RTL. The model test writes the cold-start registers a
+# few cycles earlier, and the capture under jitter depends on such shifts, so other starts of that set miss
+# there.
+MISSED_STARTS = ("random01", "random02", "random25", "random33")
 NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector still at gear 4"
-JITTER_KNOWN = {("dfe", start): NO_CAPTURE for start in ("random01", "random02", "random25", "random33")}
+JITTER_KNOWN = {(build, start): NO_CAPTURE for build in simrun.FULL_BUILDS for start in MISSED_STARTS}
+JITTER_IN_TEST = {("dfe", start) for start in ("late_phase",) + MISSED_STARTS}
 
 
-@pytest.mark.parametrize("build, start", simrun.full_size_params(
-    list(JITTER_STARTS), JITTER_KNOWN, {("dfe", start) for start in JITTER_STARTS}))
+@pytest.mark.parametrize("build, start", simrun.full_size_params(list(JITTER_STARTS), JITTER_KNOWN, JITTER_IN_TEST))
 def test_top_cdr_jitter_sim(build, start):
     run_case("cold_start_jitter", 144, simrun.FULL_BUILDS[build], start=start)
