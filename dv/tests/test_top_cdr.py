@@ -14,7 +14,7 @@ from scipy.optimize import brentq
 from model import cdr_linear, floatrx
 from model.channel import (BAUD_HZ, STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel,
                            ChannelConfig, Pulse)
-from test_top_loop_model import RANDOM_STARTS, random_start
+from test_top_loop_model import jitter_starts
 
 N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
@@ -321,11 +321,10 @@ async def cold_start_mlse(dut):
 
 # --- cold starts with jitter at 1 MHz from the start
 
-# Starts by name as offset in ppm, phase in UI and channel seed: one from 0.994 UI at +175 ppm, and the random
-# set of test_top_loop_model.py
-JITTER_STARTS = {"late_phase": (175.0, 0.994, 195),
-                 **{f"random{index:02d}": random_start(index) for index in range(RANDOM_STARTS)}}
-JITTER_START = os.environ.get("JW_CDR_START", "late_phase")
+# The starts of test_cold_start_with_jitter in test_top_loop_model.py by name, as offset in ppm, phase in UI
+# and channel seed: +175 ppm from 0.994 UI, then 40 random starts
+JITTER_STARTS = {name: (ppm, phase, seed) for name, ppm, phase, seed in jitter_starts()}
+JITTER_START = os.environ.get("JW_CDR_START", "p175_0994")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
@@ -1010,14 +1009,12 @@ def test_top_cdr_mlse_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build])
 
 
-# Every start with jitter runs on both builds in make test-full. make test runs the start at +175 ppm and the
-# starts of the random set that miss the budget on the RTL. The model test writes the cold-start registers a
-# few cycles earlier, and the capture under jitter depends on such shifts, so other starts of that set miss
-# there.
-MISSED_STARTS = ("random01", "random02", "random25", "random33")
-NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector still at gear 4"
-JITTER_KNOWN = {(build, start): NO_CAPTURE for build in simrun.FULL_BUILDS for start in MISSED_STARTS}
-JITTER_IN_TEST = {("dfe", start) for start in ("late_phase",) + MISSED_STARTS}
+# Every start with jitter runs on both builds in make test-full, and make test runs on MLSE_EN = 0 the three
+# that miss the budget here. The reasons give the gear of the frequency detector at the end of the budget.
+NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector at gear {}"
+JITTER_KNOWN = {(build, start): NO_CAPTURE.format(gear) for build in simrun.FULL_BUILDS
+                for start, gear in (("p175_0994", 3), ("random08", 4), ("random13", 3))}
+JITTER_IN_TEST = {("dfe", start) for start in ("p175_0994", "random08", "random13")}
 
 
 @pytest.mark.parametrize("build, start", simrun.full_size_params(list(JITTER_STARTS), JITTER_KNOWN, JITTER_IN_TEST))

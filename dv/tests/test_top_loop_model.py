@@ -118,27 +118,24 @@ def wrapped_steps(value):
     return float((value + 64.0) % 128.0 - 64.0)
 
 
-def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
-    """Cold start on one profile, offset and phase of the grid; returns the lock figures and the window trace.
+def run_case(profile, ppm, phase_index, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0), phase=None,
+             seed=None):
+    """Cold start on one profile, offset and phase; returns the lock figures and the window trace.
 
     settings are (address, value) register writes made before the cold start, for trial values, and
-    jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter.
+    jitter the amplitude in UI and frequency in Hz of a sinusoidal jitter. phase in UI and seed
+    replace those of the phase index for a start off the grid.
     """
-    name = case_name(profile, ppm, phase_index)
-    if jitter[0]:
-        name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
-    return run_start(name, profile, ppm, phase_index / PHASES, case_seed(profile, ppm, phase_index),
-                     hold_cycles, settings, jitter)
-
-
-def run_start(name, profile, ppm, phase, seed, hold_cycles=HOLD_CYCLES, settings=(), jitter=(0.0, 0.0)):
-    """Cold start from any phase in UI and channel seed, with the arguments of run_case."""
     shape, amplitude, levels = PROFILES[profile]
+    name = case_name(profile, ppm, phase_index) if phase is None else f"{profile}_{ppm:+.1f}ppm_{phase:.3f}ui"
+    phase = phase_index / PHASES if phase is None else phase
+    seed = case_seed(profile, ppm, phase_index) if seed is None else seed
     channel = Channel(ChannelConfig(n_lanes=N_LANES, seed=seed, shape=shape, amplitude=amplitude,
                                     snr_db=SNR_DB, ppm=ppm, phase0_ui=phase, tx_levels=levels,
                                     sj_amp_ui=jitter[0], sj_freq_hz=jitter[1]))
     model = TopModel(n_lanes=N_LANES, mlse_en=False)
     model.window_trace = []
+    fd_windows = []
     writes = cold_start_writes(settings)
     limit = FIRST_VALID + LOCK_UI // N_LANES
     changes = []
@@ -156,6 +153,9 @@ def run_start(name, profile, ppm, phase, seed, hold_cycles=HOLD_CYCLES, settings
         samples = channel.word(out["pi_code"], out["afe_gain_code"])
         slewing = model.cdr.slewing
         out = model.step(reset, reset, int(cycle >= FIRST_VALID), samples, writes.get(cycle))
+
+        # attach the window trace again, because a data-path reset builds a new CDR
+        model.cdr.fd.trace = fd_windows
         slews += int(model.cdr.slewing and not slewing)
         locks.append(out["cdr_lock"])
         if lock_cycle is None and out["cdr_lock"]:
@@ -177,6 +177,8 @@ def run_start(name, profile, ppm, phase, seed, hold_cycles=HOLD_CYCLES, settings
     def phase_error(at):
         return wrapped_steps(channel.sample_phase[at] - channel.ideal_phase_steps(at))
 
+    if jitter[0]:
+        name += f"_jitter{jitter[0]:.2f}ui_{jitter[1] / 1e6:.2f}mhz"
     result = {"case": name, "profile": profile, "ppm": ppm, "phase": phase, "jitter": list(jitter),
               "seed": seed, "lock_ui": ui(lock_cycle), "capture_ui": ui(first(0)), "tracking_ui": ui(first(1)),
               "changes": [(ui(at), state) for at, state in changes]}
@@ -203,20 +205,21 @@ def run_start(name, profile, ppm, phase, seed, hold_cycles=HOLD_CYCLES, settings
         result["stage"] = "capture" if result["capture_ui"] is None else (
             "form change" if result["tracking_ui"] is None else "lock")
     result["windows"] = model.window_trace
+    result["fd_windows"] = fd_windows
     result["final_freq"] = model.cdr.freq
     result["seconds"] = round(time.time() - started, 1)
     return result
 
 
-def failures(result, rms=True):
-    """Targets missed by one case, the RMS phase error only when rms is set."""
+def failures(result):
+    """Targets missed by one case."""
     missed = []
     if result["lock_ui"] is None:
         missed.append(f"no lock within {LOCK_UI} UI, stopped at {result['stage']}")
     else:
         if result["margin"] < MARGIN:
             missed.append(f"lock at {result['lock_ui']} UI leaves {100 * result['margin']:.1f} % of the budget")
-        if rms and result["rms"] > RMS_TARGET:
+        if result["rms"] > RMS_TARGET:
             missed.append(f"RMS phase error {result['rms']:.2f} steps")
         if not result["held"]:
             missed.append("lock not held")
@@ -227,7 +230,7 @@ def describe(result):
     captures = f"{result['captures']} captures settling at {result['capture_phases']} steps, {result['slews']} slews"
     if result["lock_ui"] is None:
         return (f"{result['case']}: no lock, capture at {result['capture_ui']} UI, form change at "
-                f"{result['tracking_ui']} UI, {captures}, stopped at {result['stage']}, {result['seconds']} s")
+                f"{result['tracking_ui']} UI, {captures}, stopped at {result['stage']}")
     return (f"{result['case']}: capture {result['capture_ui']} UI, form change {result['tracking_ui']} UI, "
             f"lock {result['lock_ui']} UI ({100 * result['margin']:.1f} % left) at {result['lock_phase']:+.1f} steps, "
             f"RMS {result['rms']:.2f} steps, held {result['held']}, {captures}, {result['seconds']} s")
@@ -263,28 +266,11 @@ def test_cold_start_lock(profile, ppm, phase_index):
         raise simrun.CheckFailed("; ".join(missed))
 
 
-# --- cold starts with sinusoidal jitter
+# --- capture with jitter near the frequencies of review finding P2
 
-# The starts with 0.04 UI of jitter check lock within the budget only, because the tracking loop passes
-# 0.76 of a 1 MHz jitter and cannot hold the RMS phase error to 2 steps at that amplitude.
-JITTER_UI = 0.04
-JITTER_HZ = 1.0e6
-
-
-def check_jitter_start(result):
-    print(describe(result))
-    missed = failures(result, rms=False)
-    if missed:
-        raise simrun.CheckFailed("; ".join(missed))
-
-
-# Starts at phase 0 of the testbench profile near the frequencies of review finding P2
+P2_JITTER_UI = 0.04
 P2_JITTER_HZ = (1.04e6, 1.1e6, 2.0e6)
-P2_KNOWN = {(-200.0, 1.1e6): "no capture and no lock within 2,000,000 UI",
-            (200.0, 1.1e6): "no capture and no lock within 2,000,000 UI",
-            (-200.0, 2.0e6): "one slew, then no capture and no lock within 2,000,000 UI"}
-P2_CASES = [pytest.param(ppm, freq, id=f"{ppm:+.0f}ppm_{freq / 1e6:.2f}mhz",
-                         marks=[simrun.known_failure(P2_KNOWN[(ppm, freq)])] if (ppm, freq) in P2_KNOWN else [])
+P2_CASES = [pytest.param(ppm, freq, id=f"{ppm:+.0f}ppm_{freq / 1e6:.2f}mhz")
             for ppm in (-200.0, 200.0) for freq in P2_JITTER_HZ]
 
 
@@ -292,60 +278,37 @@ P2_CASES = [pytest.param(ppm, freq, id=f"{ppm:+.0f}ppm_{freq / 1e6:.2f}mhz",
 def test_capture_with_jitter(ppm, freq):
     """With 0.04 UI of jitter near 1.04, 1.1 and 2 MHz the frequency detector captures and the loop locks
     within the budget with a fifth left."""
-    check_jitter_start(run_case("testbench", ppm, 0, jitter=(JITTER_UI, freq)))
+    result = run_case("testbench", ppm, 0, jitter=(P2_JITTER_UI, freq))
+    print(describe(result))
+    if result["lock_ui"] is None or result["margin"] < MARGIN or not result["held"]:
+        raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
 
 
-# The start from 0.994 UI at +175 ppm, on the channel seed of the top-level case test_top_cdr.py
-# cold_start_jitter
-LATE_PHASE_START = (175.0, 0.994, 195)
+# --- cold starts with jitter at 1 MHz from random offsets and phases
+
+JITTER_UI = 0.04
+JITTER_HZ = 1.0e6
+JITTER_STARTS = 40
 
 
-def test_jitter_late_phase():
-    """From 0.994 UI at +175 ppm with 0.04 UI of jitter at 1 MHz the loop locks within the budget."""
-    ppm, phase, seed = LATE_PHASE_START
-    name = f"testbench_{ppm:+.0f}ppm_phase{phase:.3f}_jitter{JITTER_UI:.2f}ui_{JITTER_HZ / 1e6:.2f}mhz"
-    check_jitter_start(run_start(name, "testbench", ppm, phase, seed, jitter=(JITTER_UI, JITTER_HZ)))
-
-
-# Random starts at 100 to 180 ppm from random phases, the sign alternating. Each start draws from its own
-# seed, so a longer run of main() with --random begins with the starts of make test.
-RANDOM_BASE_SEED = 9000
-RANDOM_STARTS = 40
-RANDOM_KNOWN = {3: "lock at 1,684,944 UI leaves 15.8 % of the budget",
-                20: "lock at 1,721,808 UI leaves 13.9 % of the budget",
-                26: "one slew, capture at 1,873,872 UI, form change at 1,961,424 UI and no lock within 2,000,000 UI",
-                29: "no capture and no lock within 2,000,000 UI",
-                36: "no capture and no lock within 2,000,000 UI",
-                38: "lock at 1,942,992 UI leaves 2.9 % of the budget"}
-
-
-def random_start(index):
-    """Offset in ppm, phase in UI and channel seed of random start index."""
-    seed = RANDOM_BASE_SEED + index
+def jitter_starts(count=JITTER_STARTS, seed=4711):
+    """Return (name, ppm, phase in UI, channel seed) of the cold starts with jitter: +175 ppm from
+    0.994 UI, then count starts at 100 to 180 ppm of either sign from random phases."""
     rng = np.random.default_rng(seed)
-    ppm = round((-1.0) ** index * rng.uniform(100.0, 180.0), 1)
-    phase = round(rng.uniform(0.0, 1.0), 3)
-    return ppm, phase, seed
+    starts = [("p175_0994", 175.0, 0.994, 7000)]
+    for k in range(count):
+        ppm = float(rng.uniform(100.0, 180.0)) * (1 if rng.random() < 0.5 else -1)
+        starts.append((f"random{k:02d}", round(ppm, 1), float(rng.random()), 9000 + k))
+    return starts
 
 
-def random_name(index):
-    ppm, phase, _ = random_start(index)
-    return f"random{index:02d}_{ppm:+.1f}ppm_phase{phase:.3f}"
-
-
-def run_random(index):
-    ppm, phase, seed = random_start(index)
-    name = f"testbench_{random_name(index)}_jitter{JITTER_UI:.2f}ui_{JITTER_HZ / 1e6:.2f}mhz"
-    return run_start(name, "testbench", ppm, phase, seed, jitter=(JITTER_UI, JITTER_HZ))
-
-
-@pytest.mark.parametrize("index", [
-    pytest.param(index, id=random_name(index),
-                 marks=[simrun.known_failure(RANDOM_KNOWN[index])] if index in RANDOM_KNOWN else [])
-    for index in range(RANDOM_STARTS)])
-def test_random_jitter_start(index):
-    """A random start at 100 to 180 ppm with 0.04 UI of jitter at 1 MHz locks within the budget."""
-    check_jitter_start(run_random(index))
+@pytest.mark.parametrize("name,ppm,phase,seed", [pytest.param(*start, id=start[0]) for start in jitter_starts()])
+def test_cold_start_with_jitter(name, ppm, phase, seed):
+    """With 0.04 UI of jitter at 1 MHz a cold start locks within the budget with a fifth left and holds lock."""
+    result = run_case("testbench", ppm, 0, jitter=(JITTER_UI, JITTER_HZ), phase=phase, seed=seed)
+    print(describe(result))
+    if result["lock_ui"] is None or result["margin"] < MARGIN or not result["held"]:
+        raise simrun.CheckFailed(f"capture {result['capture_ui']} UI, lock {result['lock_ui']} UI")
 
 
 # --- full set outside CI
@@ -357,13 +320,7 @@ def phase_order(count):
 
 
 def run_one(case):
-    if case[0] == "random":
-        return run_random(case[1])
-    return run_case(*case[:3], settings=case[3], jitter=case[4])
-
-
-def missed_targets(result):
-    return failures(result, rms=not result["jitter"][0])
+    return run_case(*case[:3], settings=case[3], jitter=case[4], phase=case[5], seed=case[6])
 
 
 def main():
@@ -377,19 +334,20 @@ def main():
                         help="register writes before the cold start, in place of reset values")
     parser.add_argument("--jitter-hz", nargs="*", type=float, default=[],
                         help="run every start with 0.04 UI of jitter at each of these frequencies")
-    parser.add_argument("--random", type=int, metavar="COUNT",
-                        help=f"run the first COUNT random starts with jitter instead of the grid (make test runs "
-                             f"{RANDOM_STARTS})")
+    parser.add_argument("--jitter-starts", action="store_true",
+                        help="run the testbench starts with 0.04 UI of jitter at 1 MHz from random offsets and phases "
+                             "instead of the grid")
     args = parser.parse_args()
     settings = tuple((int(addr, 0), int(value, 0)) for addr, value in (item.split("=") for item in args.write))
 
     # run the cases, spreading the phases first
     order = phase_order(PHASES)[:args.phases]
-    jitters = [(JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
-    cases = [(profile, ppm, k, settings, jitter) for k in order for profile in args.profiles for ppm in args.offsets
-             for jitter in jitters]
-    if args.random is not None:
-        cases = [("random", index) for index in range(args.random)]
+    jitters = [(P2_JITTER_UI, freq) for freq in args.jitter_hz] or [(0.0, 0.0)]
+    cases = [(profile, ppm, k, settings, jitter, None, None) for k in order for profile in args.profiles
+             for ppm in args.offsets for jitter in jitters]
+    if args.jitter_starts:
+        cases = [("testbench", ppm, 0, settings, (JITTER_UI, JITTER_HZ), phase, seed)
+                 for _, ppm, phase, seed in jitter_starts()]
     output = Path(args.output)
     output.parent.mkdir(parents=True, exist_ok=True)
     print(f"{len(cases)} cold starts on {args.jobs} processes, writes {args.write}, results in {output}", flush=True)
@@ -401,9 +359,17 @@ def main():
             log.flush()
             print(f"[{len(results)}/{len(cases)}] {describe(result)}", flush=True)
 
-    # summarize the random starts, or the grid per profile and offset
-    if args.random is not None:
-        return summarize_random(results)
+    # summarize the random starts, whose RMS target is not judged here
+    if args.jitter_starts:
+        locked = [r for r in results if r["lock_ui"] is not None]
+        late = [r for r in results if r["lock_ui"] is None or r["margin"] < MARGIN or not r["held"]]
+        worst = max((r["lock_ui"] for r in locked), default=None)
+        rms = [r["rms"] for r in locked] or [float("nan")]
+        print(f"{len(locked)} of {len(results)} locked, worst lock {worst} UI, RMS {min(rms):.2f} to {max(rms):.2f} "
+              f"steps; {len(late)} miss the lock target")
+        return 1 if late else 0
+
+    # summarize per profile and offset
     print(f"{'profile':12} {'ppm':>5} {'runs':>4} {'locked':>6} {'worst lock UI':>13} {'margin':>7} {'RMS max':>7}")
     for profile in args.profiles:
         for ppm in args.offsets:
@@ -413,19 +379,8 @@ def main():
             rms = max((r["rms"] for r in locked), default=float("nan"))
             margin = "-" if worst is None or len(locked) < len(group) else f"{100 * (1 - worst / LOCK_UI):.1f} %"
             print(f"{profile:12} {ppm:+5.0f} {len(group):4d} {len(locked):6d} {str(worst):>13} {margin:>7} {rms:7.2f}")
-    missed = [r for r in results if missed_targets(r)]
+    missed = [r for r in results if failures(r)]
     print(f"{len(missed)} of {len(results)} cases miss a target")
-    return 1 if missed else 0
-
-
-def summarize_random(results):
-    locked = sorted(r["lock_ui"] for r in results if r["lock_ui"] is not None)
-    missed = sorted((r for r in results if missed_targets(r)), key=lambda r: r["case"])
-    print(f"{len(locked)} of {len(results)} random starts lock within {LOCK_UI} UI, "
-          f"lock at {locked[0] if locked else '-'} to {locked[-1] if locked else '-'} UI")
-    for result in missed:
-        print(f"  {result['case']}: {'; '.join(missed_targets(result))}")
-    print(f"{len(missed)} of {len(results)} random starts miss the budget with a fifth left")
     return 1 if missed else 0
 
 
