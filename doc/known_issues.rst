@@ -54,6 +54,22 @@ Targets not met or not measured
        S11 group sums were put in carry-save form (same pipeline), the eight
        phases locked on ``MLSE_EN`` = 0 at 487,296 to 819,072 UI, RMS 0.33
        to 0.38 steps
+   * - Lock with sinusoidal jitter on the RTL (``test_top_cdr.py``
+       ``test_top_cdr_jitter_sim``, expected failures)
+     - the lock target is not met on the 144-lane RTL with 0.04 UI of
+       jitter at 1 MHz. Of the 41 cold starts of ``test_top_loop_model.py``
+       ``test_cold_start_with_jitter``, three never capture within two
+       million UI on either build, and the frequency detector is still at
+       gear 3 or 4 when the budget ends. They are the start at +175 ppm from
+       0.994 UI (``p175_0994``), ``random08`` (-163.1 ppm) and ``random13``
+       (+140.5 ppm). The other 38 lock (``make test-full``), and ``make
+       test`` runs the three on ``MLSE_EN`` = 0. The RTL steps the gear down
+       and clears the capture run on a single double quadrant step, whereas
+       the capture rule of :doc:`spec` (Frequency detector) lets a window at
+       the last gear hold a few double steps and takes one off the run for a
+       failing window. The cycle-accurate model follows the specification,
+       and on it all 41 starts and the six starts at 1.04, 1.1 and 2 MHz lock
+       (see :doc:`cdr`, Capture under jitter)
    * - Error rate after a cold start on the optical eye and the long-reach
        profile with ``MLSE_EN`` = 1 (``test_top_adapt.py`` ``optical_eye`` and
        ``error_rate_long_reach``, expected failures in ``make test-full``)
@@ -169,27 +185,13 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
-   * - Capture with jitter near 1.1 and 2 MHz (review finding P2,
-       ``test_top_loop_model.py`` ``test_capture_with_jitter``, expected
-       failures)
-     - on the cycle-accurate model (testbench profile, phase 0) with 0.04 UI
-       of jitter, before the side run and the ``Qpeak`` floor, every start at
-       1.04 and 1.1 MHz captured and locked (59.1 % to 70.1 % of the budget
-       left) and at 2.0 MHz only the +200 ppm start locked. At the reset
-       values of this revision (``JW_LOCK_FULL=1 python -m pytest
-       dv/tests/test_top_loop_model.py -k capture_with_jitter``) both starts
-       at 1.04 MHz and the +200 ppm start at 2 MHz lock, and the -200 ppm start
-       at 2 MHz and both starts at 1.1 MHz never capture. The jitter makes a
-       double quadrant step or a count of 4 quarter turns in about half of the
-       windows at gear 4, whose sub-windows of 32 cycles are long against the
-       jitter period, so the capture run stops at 2 of 3 windows
    * - Cold starts at the ``fd_hyst`` of the analysis
      - ``fd_hyst`` resets to 384, where the analysis of :doc:`cdr` gives 320
        (``test_cdr_sweep.py`` ``test_fd_reset_values`` is an expected
-       failure). With the side run, all 240 cold starts of the
-       cycle-accurate model lock at 384 (worst 1,371,600 UI, 31.4 % of the
-       budget left, ``python dv/tests/test_top_loop_model.py --phases 16
-       --jobs 2``). The starts have not been run at 320
+       failure). All 240 cold starts of the cycle-accurate model lock at 384
+       (worst 1,334,736 UI, 33.3 % of the budget left, ``python
+       dv/tests/test_top_loop_model.py --phases 16 --jobs 3``). The starts
+       have not been run at 320
    * - Limit just below the offset
      - a loop held beyond its frequency limit by the proportional term locks
        only while its clamp residue over the lock run stays below
