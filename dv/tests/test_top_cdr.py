@@ -14,6 +14,7 @@ from scipy.optimize import brentq
 from model import cdr_linear, floatrx
 from model.channel import (BAUD_HZ, STEPS_PER_UI, TESTBENCH_CTLE_AMPLITUDE, TESTBENCH_CTLE_SHAPE, Channel,
                            ChannelConfig, Pulse)
+from test_top_loop_model import jitter_starts
 
 N_LANES = int(os.environ.get("JW_CDR_LANES", "144"))
 MLSE_EN = int(os.environ.get("JW_CDR_MLSE", "0"))
@@ -316,6 +317,33 @@ async def cold_start_mlse(dut):
     """One phase at each offset locks within two million UI on the MLSE build."""
     offsets = (-200.0, -100.0, 0.0, 100.0, 200.0)
     await cold_start_set(dut, [(ppm, 0.35, 130 + index) for index, ppm in enumerate(offsets)])
+
+
+# --- cold starts with jitter at 1 MHz from the start
+
+# The starts of test_cold_start_with_jitter in test_top_loop_model.py by name, as offset in ppm, phase in UI
+# and channel seed: +175 ppm from 0.994 UI, then 40 random starts
+JITTER_STARTS = {name: (ppm, phase, seed) for name, ppm, phase, seed in jitter_starts()}
+JITTER_START = os.environ.get("JW_CDR_START", "p175_0994")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", skip=KNOWN)
+async def cold_start_jitter(dut):
+    """With 0.04 UI of jitter at 1 MHz from the start, lock within two million UI and hold it (JW_CDR_START
+    picks the start)."""
+    ppm, phase, seed = JITTER_STARTS[JITTER_START]
+    label = f"{JITTER_START}: {ppm:+.1f} ppm, phase {phase:.3f} UI, 0.04 UI of jitter at 1 MHz"
+    env = await cold_start(dut, seed, phase0_ui=phase, ppm=ppm, sj_amp_ui=0.04, sj_freq_hz=JITTER_HZ)
+    result = await lock_budget(env, label)
+    fd_status = (await env.read(CDR_FD_STATUS)).rdata
+    freq = signed((await env.read(CDR_FREQ)).rdata)
+    env.log.info("%s: CDR_FD_STATUS %#x, CDR_FREQ %d (%+.1f ppm) in cycle %d", label, fd_status, freq,
+                 freq / FREQ_PER_PPM, env.cycle - env.cdr_start)
+
+    # The loop passes 0.76 of a 1 MHz jitter, so the RMS phase error at 0.04 UI is logged but held to no
+    # target here, and form_change_jitter checks it.
+    assert result["lock_ui"] is not None, f"{label}: no lock within {LOCK_UI} UI"
+    assert result["held"], f"{label}: lock not held for {HOLD_CYCLES} cycles"
 
 
 # --- the integrator limit at the offset (D1)
@@ -923,10 +951,12 @@ CASES_16 = ["exact_acquisition", "exact_fd_writes_and_swaps", "exact_restore_aga
 TWO_PHASES = (0, 4)
 
 
-def run_case(case, lanes, mlse, phases=None):
+def run_case(case, lanes, mlse, phases=None, start=None):
     extra_env = {"JW_CDR_LANES": str(lanes), "JW_CDR_MLSE": str(mlse)}
     if phases is not None:
         extra_env["JW_CDR_PHASES"] = ",".join(str(k) for k in phases)
+    if start is not None:
+        extra_env["JW_CDR_START"] = start
     simrun.run(f"vtop/n{lanes}_{'mlse' if mlse else 'dfe'}", "jw_rxdsp", simrun.read_filelist("top_tb.f"),
                "test_top_cdr", parameters={"N_LANES": lanes, "MLSE_EN": mlse}, testcase=case, extra_env=extra_env)
 
@@ -977,3 +1007,16 @@ def test_top_cdr_two_phases_sim(build, case):
 @pytest.mark.parametrize("build, case", simrun.full_size_params(["cold_start_mlse"], builds=("mlse",)))
 def test_top_cdr_mlse_sim(build, case):
     run_case(case, 144, simrun.FULL_BUILDS[build])
+
+
+# Every start with jitter runs on both builds in make test-full, and make test runs on MLSE_EN = 0 the three
+# that miss the budget here. The reasons give the gear of the frequency detector at the end of the budget.
+NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector at gear {}"
+JITTER_KNOWN = {(build, start): NO_CAPTURE.format(gear) for build in simrun.FULL_BUILDS
+                for start, gear in (("p175_0994", 3), ("random08", 4), ("random13", 3))}
+JITTER_IN_TEST = {("dfe", start) for start in ("p175_0994", "random08", "random13")}
+
+
+@pytest.mark.parametrize("build, start", simrun.full_size_params(list(JITTER_STARTS), JITTER_KNOWN, JITTER_IN_TEST))
+def test_top_cdr_jitter_sim(build, start):
+    run_case("cold_start_jitter", 144, simrun.FULL_BUILDS[build], start=start)
