@@ -30,6 +30,11 @@ the search by the lag-1 figure (rows U1 to U5). Earlier rows that were
 written for the sweep now say what answers them, or that their mechanism is
 gone.
 
+The capture rule of the frequency detector was then changed so that cold
+starts with sinusoidal jitter capture, and the plan of that change was
+reviewed from the rule and the specification of the detector (rows V1 to
+V4).
+
 The table keeps every finding that held, its severity, the change made or
 the reason for none, and the test or run that covers it. Where no test
 covers a finding, the last column says so. The table does not say whether a
@@ -1064,3 +1069,39 @@ test passes. The failing tests are listed in :doc:`known_issues`.
        the previous S10 word, whose errors and marks are kept one word
      - ``test_alpha_search_unit.py`` ``marks_across_words``;
        ``test_adapt_model.py`` ``test_search_figure_terms``
+   * - V1. Nothing bounds acquisition when no window reaches the last gear:
+       with 0.04 UI of jitter at 2.5 to 4 MHz the windows at gear 3 hold 3
+       or 4 double steps, which step the gear down below the last gear, so
+       neither a capture nor a side pulse comes and no timer runs (10 of 12
+       phases in 4 million UI on the review's own loop model)
+     - high
+     - none in this change, because the rule below the last gear is
+       unchanged and a timer of acquisition is a new mechanism; listed in
+       :doc:`known_issues`
+     - none; no test runs jitter above 2 MHz
+   * - V2. A capture run that counts down on every failing window captures
+       through a window that fails the cursor test (pass, pass, low, pass
+       captures at three), which weakens the guard against side zeros
+     - medium
+     - only a last-gear window that is not still counts the capture run
+       down; a low window clears it, as before. The side run keeps its rule,
+       so a repeating low, low, pass pattern fires neither pulse, as it did
+       before this change (listed in :doc:`known_issues`)
+     - ``test_cdr_unit.py`` ``fd_double_steps``; ``jw_cdr_freq_checker``
+       ``a_capture_run_rule`` in ``cdr_loop_prove``
+   * - V3. The text of the detector still said "windows in a row" and "down
+       after a window with a double step", so a model written from it
+       captures a window later than the rule
+     - medium
+     - the specification, :doc:`interface` and :doc:`cdr` state the count
+       of passing windows, the take-back and the double bound
+     - ``test_cdr_unit.py`` compares the RTL with the model written from
+       the specification, cycle by cycle
+   * - V4. A fixed bound of 5 double steps per window ignores
+       ``fd_window``: at ``fd_window`` 2 the last gear can never step down,
+       and a clean 108 ppm beat reads as still
+     - low
+     - the bound is ``(5 << fd_window) >> 4`` double steps, 5 at the reset
+       ``fd_window`` of 4, and the count has the width of the window count
+     - ``test_cdr_unit.py`` ``fd_gear_changes`` and ``fd_double_steps``;
+       ``jw_cdr_freq_checker`` ``a_still_within_doubles``
