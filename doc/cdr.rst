@@ -1259,11 +1259,14 @@ windows at the last gear held these double steps:
      - Windows at the last gear
      - Double steps per window
    * - 1 MHz, 41 starts
-     - 158
-     - none in 124, one in 31, two in 3
+     - 159
+     - none in 125, one in 31, two in 3
    * - 2 MHz, 2 starts
-     - 15
-     - none in 12, two, three and five in one each
+     - 20
+     - none in 12, one in 1, two in 3, three in 2, four and five in 1 each
+   * - 3 MHz, 3 starts
+     - 21
+     - none in 10, one in 2, two in 6, three, four and six in 1 each
 
 A beat turns the pair one way, so at the last gear it shows as a net count,
 a full turn per window at 13.5 ppm. It makes double steps only near a half
@@ -1291,7 +1294,7 @@ windows that end with a capture or side pulse:
      - +-55 ppm
      - +-108 ppm
    * - Testbench, cold
-     - 1.00, 0.97 (644, 687)
+     - 1.00, 0.97 (559, 512)
      - 0.23, 0.23 (0, 0)
      - 0.01, 0.01 (0, 0)
      - 0.01, 0.00 (0, 0)
@@ -1305,7 +1308,7 @@ windows that end with a capture or side pulse:
      - 0.85, 0.85 (601, 601)
      - 1.00, 1.00 (999, 999)
    * - Optical, cold
-     - 0.98, 0.98 (853, 846)
+     - 0.98, 0.98 (814, 828)
      - 0.04, 0.08 (0, 0)
      - 0.00, 0.00 (0, 0)
      - 0.00, 0.00 (0, 0)
@@ -1364,14 +1367,28 @@ a single capture:
      - 2.92 to 3.10 steps
    * - 1.04, 1.1 and 2 MHz at -200 and +200 ppm from phase 0
      - 6 of 6
-     - 1,224,144 UI (-200 ppm, 2 MHz, after one side slew)
-     - 38.8 %
-     - 3.15 to 3.32 steps, 4.73 and 4.74 steps at 2 MHz
+     - 1,592,784 UI (-200 ppm, 2 MHz, after one side slew)
+     - 20.4 %
+     - 3.15 to 3.32 steps, 4.74 and 4.79 steps at 2 MHz
+   * - 3 MHz at -200, +100 and +200 ppm from phase 0
+     - 3 of 3
+     - 1,076,688 UI
+     - 46.2 %
+     - 5.20 to 5.30 steps
 
 .. code-block:: text
 
    python dv/tests/test_top_loop_model.py --jitter-starts --jobs 3
    python dv/tests/test_top_loop_model.py --profiles testbench --offsets -200 200 --phases 1 --jitter-hz 1.04e6 1.1e6 2e6 --jobs 3
+   python dv/tests/test_top_loop_model.py --profiles testbench --offsets -200 100 200 --phases 1 --jitter-hz 3e6 --jobs 3
+
+The start at -200 ppm with 2 MHz leaves only just the fifth of the budget.
+After its side slew, windows with a full turn take passes back, and one
+window that fails the Q test, while the jitter lowers the mean ``Q``, clears
+a run of two passes. Nothing bounds the
+acquisition itself. A start whose windows at the last gear never complete
+either run (for example low, low and passing windows in turn) raises no
+capture, no side pulse and no timeout, and stays in acquisition.
 
 Both runs write the window records of the detector to their results file,
 from which the double steps above are counted. The RMS phase error after
