@@ -133,13 +133,12 @@ Targets not met or not measured
      - the register model resets ``fd_hyst`` to 384, and the analysis of
        :doc:`cdr` sets 320, because at 384 the long-reach cold eye passes the
        turn test at 30 ppm on 9 % to 15 % of the windows
-   * - Acquisitions on the word tables (``test_cdr_sweep.py``
-       ``test_fd_captures``, cold testbench and adapted long reach, expected
-       failures)
-     - with the side run and the ``Qpeak`` floor in the model, one start at
-       0 ppm of each (from half a UI on the cold testbench, from the main zero
-       on the adapted long reach) has no capture within 8,000 cycles; the
-       figures of :doc:`cdr` were measured before the side run
+   * - Acquisition on the cold testbench word table (``test_cdr_sweep.py``
+       ``test_fd_captures``, expected failure)
+     - with the side run and the ``Qpeak`` floor in the model, the start at
+       0 ppm from half a UI has no capture within 8,000 cycles; the adapted
+       long-reach table, which failed in the same way, captures from every
+       start with the capture rule of :doc:`spec`
    * - Residual sub-ADC timing (``test_top_front_est.py``
        ``mismatch_after_lock``, ``skew_trim_closed``, ``skew_trim_common``
        and ``skew_trim_long_window``)
