@@ -54,22 +54,21 @@ Targets not met or not measured
        S11 group sums were put in carry-save form (same pipeline), the eight
        phases locked on ``MLSE_EN`` = 0 at 487,296 to 819,072 UI, RMS 0.33
        to 0.38 steps
-   * - Lock with sinusoidal jitter on the RTL (``test_top_cdr.py``
-       ``test_top_cdr_jitter_sim``, expected failures)
-     - the lock target is not met on the 144-lane RTL with 0.04 UI of
-       jitter at 1 MHz. Of the 41 cold starts of ``test_top_loop_model.py``
-       ``test_cold_start_with_jitter``, three never capture within two
-       million UI on either build, and the frequency detector is still at
-       gear 3 or 4 when the budget ends. They are the start at +175 ppm from
-       0.994 UI (``p175_0994``), ``random08`` (-163.1 ppm) and ``random13``
-       (+140.5 ppm). The other 38 lock (``make test-full``), and ``make
-       test`` runs the three on ``MLSE_EN`` = 0. The RTL steps the gear down
-       and clears the capture run on a single double quadrant step, whereas
-       the capture rule of :doc:`spec` (Frequency detector) lets a window at
-       the last gear hold a few double steps and takes one off the run for a
-       failing window. The cycle-accurate model follows the specification,
-       and on it all 41 starts and the six starts at 1.04, 1.1 and 2 MHz lock
-       (see :doc:`cdr`, Capture under jitter)
+   * - Cold starts with sinusoidal jitter on the RTL with ``MLSE_EN`` = 1
+       (``test_top_cdr.py`` ``test_top_cdr_jitter_sim``, ``make test-full``)
+     - with 0.04 UI of jitter at 1 MHz, all 41 starts lock on ``MLSE_EN`` = 0
+       and the 17 starts run on ``MLSE_EN`` = 1 lock (``p175_0994``,
+       ``random00`` to ``random16``); the other 24 starts on ``MLSE_EN`` = 1
+       have not been run with the present capture rule
+   * - RMS phase error after a cold start with 0.04 UI of jitter
+       (``test_top_loop_model.py`` ``test_cold_start_with_jitter`` and
+       ``test_capture_with_jitter``)
+     - the starts lock within the budget, and these cases check lock only,
+       because the tracking loop passes most of the jitter. On the
+       cycle-accurate model the RMS phase error after lock is 2.92 to 3.10
+       steps at 1 MHz, 3.15 to 3.32 steps at 1.04 and 1.1 MHz, 4.74 and 4.79
+       steps at 2 MHz and 5.20 to 5.30 steps at 3 MHz, against 2 (see
+       :doc:`cdr`, Capture under jitter)
    * - Error rate after a cold start on the optical eye and the long-reach
        profile with ``MLSE_EN`` = 1 (``test_top_adapt.py`` ``optical_eye`` and
        ``error_rate_long_reach``, expected failures in ``make test-full``)
@@ -184,6 +183,26 @@ Weaknesses found by review or by the tests
 
    * - Item
      - Reason
+   * - Acquisition time with jitter above 2 MHz (review finding V1)
+     - below the last gear a window with one double quadrant step steps the
+       gear down, and acquisition has no timer of its own, so a jitter that
+       puts double steps into most windows at gear 3 keeps the detector below
+       its last gear with neither a capture nor a side pulse. The review's
+       own loop model found this for 10 of 12 phases with 0.04 UI at 2.5 to
+       4 MHz. The cycle-accurate model locks the three starts run at 3 MHz
+       (-200, +100 and +200 ppm, worst 1,076,688 UI), and no test runs jitter
+       above 2 MHz
+   * - Windows that alternate between the capture and side tests (review
+       finding V2)
+     - a low window clears the capture run and any other window clears the
+       side run, so a repeating pattern of two low windows and one passing
+       window at the last gear fires neither a capture nor a side pulse, as
+       it did before the capture run counted down. No start of the test
+       suite has shown the pattern
+   * - Lock margin at -200 ppm with 2 MHz jitter
+     - the start of ``test_capture_with_jitter`` at -200 ppm with 0.04 UI at
+       2 MHz locks at 1,592,784 UI on the cycle-accurate model, leaving 20.4 %
+       of the budget against the fifth that the test requires
    * - Cold starts at the ``fd_hyst`` of the analysis
      - ``fd_hyst`` resets to 384, where the analysis of :doc:`cdr` gives 320
        (``test_cdr_sweep.py`` ``test_fd_reset_values`` is an expected

@@ -1010,10 +1010,8 @@ def test_top_cdr_mlse_sim(build, case):
 
 
 # Every start with jitter runs on both builds in make test-full, and make test runs on MLSE_EN = 0 the three
-# that miss the budget here. The reasons give the gear of the frequency detector at the end of the budget.
-NO_CAPTURE = "no capture and no lock within 2,000,000 UI, the frequency detector at gear {}"
-JITTER_KNOWN = {(build, start): NO_CAPTURE.format(gear) for build in simrun.FULL_BUILDS
-                for start, gear in (("p175_0994", 3), ("random08", 4), ("random13", 3))}
+# that never captured while a single double quadrant step cleared the capture run
+JITTER_KNOWN = {}
 JITTER_IN_TEST = {("dfe", start) for start in ("p175_0994", "random08", "random13")}
 
 

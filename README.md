@@ -70,8 +70,8 @@ suite as expected failures and are listed in `doc/known_issues.rst`.
 `make test` runs the 144-lane cold starts from two phases at -200 and
 +200 ppm on both builds, the adaptation target, the error rate after a cold
 start and the long run on the default `MLSE_EN` = 1 build, and the optical
-eye, the long-reach profile, the designed-tap and corner cases and the cold
-starts with jitter that miss the lock budget on the `MLSE_EN` = 0 build.
+eye, the long-reach profile, the designed-tap and corner cases and three
+cold starts with 1 MHz jitter on the `MLSE_EN` = 0 build.
 `make test-full` (not run in CI) runs every 144-lane case on both builds and
 prints the outcome of each case per build.
 
@@ -117,7 +117,7 @@ this revision, are listed in `doc/known_issues.rst`.
 | Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at `alpha` 48/64 and 32/64 (`test_mlse_windows.py`) | `make test` |
 | Error rate after a cold start | within 1.5 times the floating-point receiver | met on `MLSE_EN` = 1 on the testbench channel (`error_rate_adapting`) and on `MLSE_EN` = 0 on the optical eye and the long-reach profile (`optical_eye`, `error_rate_long_reach`), counted over two million symbols or more after the alpha search holds; the `MLSE_EN` = 1 optical and long-reach cases were not run with the search | `make test` |
 | Error rate with designed taps | within 1.5 times the floating-point receiver | met (`test_top_full.py` `error_rate`) | `make test` |
-| Lock from any phase at up to 200 ppm | within two million UI with a fifth left, RMS phase error 2 steps or less | not met with jitter. With 0.04 UI of sinusoidal jitter at 1 MHz the 144-lane RTL locks from 38 of the 41 cold starts of `test_cold_start_with_jitter` (+175 ppm from 0.994 UI and 40 random starts at 100 to 180 ppm) on both builds, and the other three never capture (`test_top_cdr_jitter_sim`, `doc/known_issues.rst`). The cycle-accurate model locks from all 41, worst 929,232 UI (53.5 % left, `python dv/tests/test_top_loop_model.py --jitter-starts --jobs 3`), because it has the capture rule of the specification that the RTL lacks. Without jitter the model locks from 240 of 240 cold starts (16 phases at -200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical profiles), worst 1,334,736 UI (33.3 % left), RMS 0.50 steps or less (`python dv/tests/test_top_loop_model.py --phases 16 --jobs 3`), and the RTL from two phases at each of -200 and +200 ppm on both builds (`test_top_cdr.py`) | `make test`, `make test-full` and the model commands |
+| Lock from any phase at up to 200 ppm | within two million UI with a fifth left, RMS phase error 2 steps or less | cycle-accurate model without jitter: 240 of 240 cold starts (16 phases at -200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical profiles) lock, worst 1,334,736 UI (33.3 % left), RMS 0.50 steps or less (`python dv/tests/test_top_loop_model.py --phases 16 --jobs 3`). With 0.04 UI of sinusoidal jitter: the model locks from the 41 starts at 1 MHz (+175 ppm from 0.994 UI and 40 random starts at 100 to 180 ppm, worst 929,232 UI, 53.5 % left) and from the six starts at 1.04, 1.1 and 2 MHz and -200 and +200 ppm (worst 1,592,784 UI, 20.4 % left), but the RMS phase error after lock is 2.9 to 4.8 steps (`test_cold_start_with_jitter`, `test_capture_with_jitter`). 144-lane RTL: two phases at each of -200 and +200 ppm on both builds lock (`test_top_cdr.py`), and with the 1 MHz jitter the 41 starts lock on `MLSE_EN` = 0 and the 17 run on `MLSE_EN` = 1 lock (`test_top_cdr_jitter_sim`, three in `make test`, all in `make test-full`) | `make test`, `make test-full` and the model command |
 | Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE one million UI after the first capture | met on `MLSE_EN` = 1 (`test_top_adapt.py` `adaptation_target`) | `make test` |
 | RMS phase error after lock | 2 steps or less | met over 2,000,000 UI at +150 ppm with every loop adapting (`long_run_loops`) | `make test` |
 | RMS phase error with 1 MHz jitter | 2 steps or less | met at 0.02 UI; not met at 0.04 UI, where the linearized loop predicts 2.8 steps because the loop passes 0.76 of a 1 MHz jitter (`form_change_jitter`, `limit_with_jitter`) | `make test` |
