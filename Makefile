@@ -38,27 +38,40 @@ synth:
 
 # Lay out each unit with the stock flow, one at a time (not run in CI)
 # A word of PNR_UNITS is a module and its parameters, joined by colons.
-PNR_UNITS ?= jw_dfe:N_LANES=16 jw_agc_baseline:N_LANES=16 jw_level_est:N_LANES=16 \
-	jw_front_est:N_LANES=16 jw_cdr:N_LANES=16 jw_output:N_LANES=144 \
-	jw_apb_regs:N_LANES=144:MON_EN=1 jw_ffe_subfilter_wrap jw_mlse_acs_wrap \
-	jw_mon_hist:N_LANES=16 jw_monitor:N_LANES=16:MLSE_EN=1:HIST_EN=0
+PNR_UNITS ?= jw_output:N_LANES=144 jw_front_est:N_LANES=16 jw_mlse_acs_wrap \
+	jw_agc_baseline:N_LANES=16 jw_apb_regs:N_LANES=144:MON_EN=1 jw_level_est:N_LANES=16 \
+	jw_dfe:N_LANES=16 jw_ffe_subfilter_wrap jw_mon_hist:N_LANES=16 \
+	jw_monitor:N_LANES=16:MLSE_EN=1:HIST_EN=0 jw_cdr:N_LANES=16 jw_adc_front:N_LANES=16 \
+	jw_ffe_adapt:N_LANES=16
 PNR_CORES ?= 2
 PNR_HOME ?= $(CURDIR)/build/pnr
+PNR_RESUME ?= 0
 
+# Clear the folders of each unit before its flow starts, so that no report of an earlier run is
+# read, unless PNR_RESUME=1 continues a stopped run of the same revision. Every unit runs even
+# after a failure, and the target fails at the end.
 pnr:
-	@set -e; mkdir -p $(PNR_HOME); \
+	@mkdir -p $(PNR_HOME); failed=; \
 	for job in $(PNR_UNITS); do \
 	  unit=$${job%%:*}; params=$$(echo "$${job#$$unit}" | tr ':' ' '); \
 	  variant=$$(echo "$$params" | tr -d ' =_' | tr 'A-Z' 'a-z'); variant=$${variant:-base}; \
+	  stamp=$(PNR_HOME)/$$unit-$$variant.start; \
+	  if [ "$(PNR_RESUME)" != 1 ] || [ ! -f $$stamp ]; then \
+	    for folder in logs reports results objects; do rm -rf $(PNR_HOME)/$$folder/asap7/$$unit/$$variant; done; \
+	    date >$$stamp; \
+	  fi; \
 	  echo "pnr: $$unit $$params -> $(PNR_HOME)/logs/asap7/$$unit/$$variant"; \
-	  $(MAKE) -C $(PNR_HOME) -f $$FLOW_HOME/Makefile --no-print-directory \
+	  if ! $(MAKE) -C $(PNR_HOME) -f $$FLOW_HOME/Makefile --no-print-directory \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit PNR_PARAMS="$$params" \
 	    FLOW_VARIANT=$$variant NUM_CORES=$(PNR_CORES) \
 	    YOSYS_EXE=$$(command -v yosys) OPENROAD_EXE=$$(command -v openroad) \
-	    OPENSTA_EXE=$$(command -v sta) >$(PNR_HOME)/$$unit-$$variant.log 2>&1 \
-	    || echo "pnr: $$unit $$params failed, see $(PNR_HOME)/$$unit-$$variant.log"; \
-	done
-	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS)
+	    OPENSTA_EXE=$$(command -v sta) >$(PNR_HOME)/$$unit-$$variant.log 2>&1; then \
+	    echo "pnr: $$unit $$params failed, see $(PNR_HOME)/$$unit-$$variant.log"; \
+	    failed="$$failed $$job"; \
+	  fi; \
+	done; \
+	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS)

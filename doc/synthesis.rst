@@ -48,7 +48,11 @@ does the following after Yosys:
 #. Each of the three kinds of sub-filter (odd, even and cross) is linked on
    its own, repaired with ``repair_design`` and written as a timing model
    with ``write_timing_model`` (``syn/model.tcl``). Its ports are left
-   unbuffered, so the model keeps the real load of every input pin.
+   unbuffered, so the model keeps the real load of every input pin. A
+   module with a ``clk`` port gets its clock on that port, so its model
+   keeps the setup and hold checks of the inputs, the clock-to-output arcs
+   and a clock pin. With a virtual clock the model keeps only the
+   combinational arcs. The sub-filters have no flops and no clock.
 #. The FFE without the sub-filters is linked with the three models as
    cells, buffered and timed as above (``syn/repair.tcl``). The buffer trees
    of the tap digits and the sample multiples, which reach every sub-filter,
@@ -111,8 +115,20 @@ Constraints
 
 The clock ``clk`` has a period of 2.71 ns. Every data input and output of a
 unit has 540 ps outside the unit, a fifth of the cycle, and inputs are driven
-by a ``BUFx2`` cell. The resets are untimed, because their trees are built in
-layout.
+by a ``BUFx2`` cell. A unit reset port (``rst_n``, ``rst_dp_n``,
+``rst_apb_n`` or ``rst_phase_n``) is driven straight from a synchronizer flop
+of the top, so it arrives at 100 ps, the clock-to-Q of that flop and its
+output inverter at the slow corner (98 ps, rounded up). The block pins
+``rst_n`` and ``presetn`` reach only the synchronizers, which take them
+asynchronously, so they are not timed.
+
+OpenSTA searches the paths through the preset and clear arcs of the flops
+(``sta_preset_clear_arcs_enabled``, set in ``syn/repair.tcl`` and
+``syn/model.tcl``). A reset that is asserted alone clears its flops within the
+cycle, and the logic after them reaches flops of the other reset domain, so
+such a path is timed like a data path, beside the recovery and removal checks
+at the reset pins. Without the setting, OpenSTA reports no path through a
+clear arc at all.
 
 Results
 -------
@@ -445,18 +461,29 @@ Then run:
 The target runs the flow on every word of ``PNR_UNITS`` in turn. A word is a
 module and its top-level parameters joined by colons, for example
 ``jw_cdr:N_LANES=16``, and you can pass your own list on the command line.
-The flow works in ``build/pnr/``, with one folder per unit and size under
-``logs/``, ``reports/`` and ``results/``, and one log per unit
-(``build/pnr/jw_cdr-nlanes16.log``). ``PNR_CORES`` sets the threads of each
-step (default 2), and ``PNR_HOME`` sets another work folder. Two runs of
-``make pnr`` with different units can share one folder, because every unit
-and size has folders of its own. A run that stops partway resumes at the
-first step without a result. At the end ``syn/pnr/report.py`` prints one line
-per unit, with the run time and peak memory of the flow steps, and fails when
-a unit has a missing report, a line it cannot read, a router DRC violation,
-an unrouted net or a negative slack. ``make pnr-report`` prints the table
-again from the reports on disk. The target is not part of CI, because a unit
-takes 20 to 80 minutes (see Results below).
+The default list holds every unit that a release lays out, at the sizes of
+Unit sizes below. The flow works in ``build/pnr/``, with one folder per unit
+and size under ``logs/``, ``reports/``, ``results/`` and ``objects/``, and
+one log per unit (``build/pnr/jw_cdr-nlanes16.log``). ``PNR_CORES`` sets the
+threads of each step (default 2), and ``PNR_HOME`` sets another work folder.
+Two runs of ``make pnr`` with different units can share one folder, because
+every unit and size has folders of its own.
+
+Before the flow of a unit starts, the target deletes the four folders of that
+unit and size and writes a start stamp (``build/pnr/jw_cdr-nlanes16.start``).
+With ``PNR_RESUME=1`` it keeps the folders and the stamp of a run that
+stopped, and the flow goes on from the first step without a result. Use it
+only on the revision and flow files of the stopped run, because the flow does
+not redo a step when its scripts change. A unit whose flow fails is reported
+as failed, the next unit still runs, and the target fails at the end.
+
+At the end ``syn/pnr/report.py`` prints one line per unit, with the run time
+and peak memory of the flow steps. It fails when a unit has a missing report,
+a report or step log older than its start stamp, a line it cannot read,
+corner figures timed without the preset and clear arcs, a router DRC
+violation, an unrouted net or a negative slack. ``make pnr-report`` prints
+the table again from the reports on disk. The target is not part of CI,
+because a unit takes 20 to 80 minutes (see Results below).
 
 The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
@@ -484,9 +511,15 @@ against 20% in the stock flow. ``jw_front_est`` at 16 lanes has 3,447 cells
 and 449 hold endpoints at ports wired straight to flops, and its hold repair
 stopped at the default limit during CTS with -8.3 ps of slack left. With the
 higher limit it inserted 1,390 buffers and met the margin.
-After the final report, ``syn/pnr/corners.tcl`` writes
-``6_corners.rpt`` with the worst setup and hold slack of each corner on the
-extracted parasitics and the number of signal nets without a routed wire.
+Every step that repairs or reports timing (floorplan, global placement,
+resizing, detailed placement, CTS, global routing and the final report)
+first sources ``syn/pnr/reset_arcs.tcl``, through the ``PRE_*_TCL`` hooks of
+the flow, which makes OpenSTA search the preset and clear arcs of the flops.
+The repair of each step therefore sees the paths from a reset through a clear
+arc into the logic after it. After the final report,
+``syn/pnr/corners.tcl`` writes ``6_corners.rpt`` with the worst setup and
+hold slack of each corner on the extracted parasitics, the number of signal
+nets without a routed wire, and the state of the arc setting.
 The DRC count is the number of violations in the router's
 ``5_route_drc.rpt``, checked against the router's own metric.
 
@@ -494,9 +527,11 @@ Unit constraints
 ~~~~~~~~~~~~~~~~
 
 The clock ``clk`` has a period of 2,710 ps. Every other port has a maximum
-and a minimum delay, and no path has a timing exception. The resets come
-from the synchronizer flops of the top, so they are timed as data, with
-recovery and removal checks.
+and a minimum delay, and no path has a timing exception. A reset port comes
+straight from a synchronizer flop of the top, so its maximum delay is the
+arrival of that flop rather than the data budget. The flow times the reset
+through the recovery and removal checks of the reset pins and through the
+clear and preset arcs into the logic after them.
 
 Each side of a unit boundary gets a fifth of the cycle (540 ps), as in the
 synthesis runs. The neighbouring unit launches and captures on its own clock
@@ -515,10 +550,14 @@ stopped at its buffer limit.
      - Maximum delay (ps)
      - Minimum delay (ps)
      - Reason for the minimum
-   * - Inputs, resets included
+   * - Data inputs
      - 640 (540 + 100)
      - 100
      - a neighbour flop with no logic after it
+   * - Resets (``rst_n``, ``rst_dp_n``, ``rst_apb_n``, ``rst_phase_n``)
+     - 200 (100 + 100 for the synchronizer flop and its output inverter)
+     - 100
+     - the synchronizer flop
    * - Outputs
      - 440 (540 - 100)
      - -150 (-50 - 100)

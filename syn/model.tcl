@@ -14,8 +14,19 @@ source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Time the module as it sits between flops of the parent
-create_clock -name clk -period 2710
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+# The clock must be on the clk port, or the model keeps only the combinational arcs and drops
+# the setup and hold checks of the inputs and the clock-to-output arcs. A module without flops
+# has no clk port and gets a virtual clock.
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period 2710 $clock_ports
+} else {
+  create_clock -name clk -period 2710
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+
+# Search the preset and clear arcs, as the parent timing does
+set sta_preset_clear_arcs_enabled 1
 
 # Repair fanout, slew and load inside the module only.
 # The ports stay unbuffered, so the model keeps the real input load and the parent buffers
@@ -33,7 +44,7 @@ foreach instance [get_cells *] {
 }
 
 # Report the longest path through the module
-set_input_delay -clock clk 0 [all_inputs]
+set_input_delay -clock clk 0 [all_inputs -no_clocks]
 set_output_delay -clock clk 0 [all_outputs]
 report_checks -path_delay max -fields {fanout cap slew} -digits 1
 set channel [open $models/$cell.figures w]

@@ -50,6 +50,12 @@ if {[info exists ::env(SYN_NETLIST)]} {
 }
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_SDC)
+
+# Time the paths from a reset through the clear or preset arc of a flop into the logic after it,
+# which OpenSTA skips by default, because a reset asserted alone must reach the flops of the
+# other reset domain within the cycle
+set sta_preset_clear_arcs_enabled 1
+
 source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

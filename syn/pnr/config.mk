@@ -1,6 +1,6 @@
 # Jaworzno-RXDSP unit layout for ASAP7
-PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-RTL_HOME := $(abspath $(PNR_HOME)/../../rtl)
+PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+PNR_RTL_DIR := $(abspath $(PNR_CONFIG_DIR)/../../rtl)
 
 # Take the unit and its parameters from the pnr target of the top Makefile
 export PLATFORM = asap7
@@ -8,14 +8,14 @@ export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Read the sources in the order of the block file list
-export VERILOG_FILES = $(addprefix $(RTL_HOME)/,$(shell sed -e 's://.*$$::' $(RTL_HOME)/jw_rxdsp.f))
+export VERILOG_FILES = $(addprefix $(PNR_RTL_DIR)/,$(shell sed -e 's://.*$$::' $(PNR_RTL_DIR)/jw_rxdsp.f))
 
 # Add the register wrapper of a sub-block that has no flops of its own
 ifneq ($(filter %_wrap,$(PNR_UNIT)),)
-export VERILOG_FILES += $(PNR_HOME)/$(PNR_UNIT).sv
+export VERILOG_FILES += $(PNR_CONFIG_DIR)/$(PNR_UNIT).sv
 endif
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
-export SDC_FILE = $(PNR_HOME)/constraints.sdc
+export SDC_FILE = $(PNR_CONFIG_DIR)/constraints.sdc
 
 # Read with slang and map without the coarse abc pass
 export SYNTH_HDL_FRONTEND = slang
@@ -36,9 +36,17 @@ export GDS_ALLOW_EMPTY = fake.*
 # slack of a unit output by 20 ps against the estimate of global routing
 export HOLD_SLACK_MARGIN = 30
 
+# Time through preset and clear arcs in every step that repairs or reports timing
+export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_DETAIL_PLACE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+
 # Raise the buffer limit of timing repair after CTS and global routing
-export PRE_CTS_TCL = $(PNR_HOME)/hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)/hold.tcl
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/hold.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40
@@ -47,4 +55,4 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # Write the slack of each corner and the unrouted nets after the final report
-export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corners.tcl

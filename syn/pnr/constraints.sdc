@@ -23,11 +23,19 @@ set input_min $clock_tree
 # 10 ps in the ASAP7 FF library) plus 40 ps of clock skew between units.
 set output_min [expr {-50 - $clock_tree}]
 
-# The resets enter through the synchronizer flops of the top, so they are timed like data
-# (recovery and removal) and carry no exception.
+# A unit reset is driven straight from a synchronizer flop of the top, so it arrives at the
+# neighbour clock tree plus the clock-to-Q of that flop and its output inverter (98 ps at the
+# slow corner, rounded up), not at the data budget.
+set reset_max [expr {$clock_tree + 100}]
+set resets [get_ports -quiet {rst_n rst_dp_n rst_apb_n rst_phase_n}]
+
+# Ports
 set inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $inputs
 set_input_delay -clock clk -min $input_min $inputs
+if {[llength $resets] > 0} {
+  set_input_delay -clock clk -max $reset_max $resets
+}
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 

@@ -1,5 +1,7 @@
 # Final figures per corner
+source [file join [file dirname [info script]] reset_arcs.tcl]
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+puts $report "preset_clear_arcs $::sta_preset_clear_arcs_enabled"
 
 # Write the worst setup and hold slack of each corner
 foreach corner $::env(CORNERS) {

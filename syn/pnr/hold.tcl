@@ -1,4 +1,5 @@
 # Timing repair budget
+source [file join [file dirname [info script]] reset_arcs.tcl]
 
 # Allow timing repair up to 60% new buffers, against 20% by default. A small unit with many
 # ports wired straight to flops needs a hold buffer or two on each of them, and jw_front_est at

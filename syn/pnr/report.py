@@ -9,6 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"slack (WC|BC) (setup|hold) (-?\d+\.\d) (\S+) (\S+)$")
 NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
+ARCS = re.compile(r"preset_clear_arcs ([01])$")
 STEP = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
@@ -22,9 +23,24 @@ def variant(params):
     return text or "base"
 
 
-def metrics(path):
+def started(home, unit, name):
+    """Take the start time of the unit's last run from the stamp that make pnr writes."""
+    stamp = home / f"{unit}-{name}.start"
+    if not stamp.is_file():
+        raise ReportError(f"missing {stamp}, so the reports cannot be dated")
+    return stamp.stat().st_mtime
+
+
+def fresh(path, start):
+    """Refuse a file that is missing or older than the start of the run."""
     if not path.is_file():
         raise ReportError(f"missing {path}")
+    if path.stat().st_mtime < start:
+        raise ReportError(f"{path} is older than the start of the run")
+    return path
+
+
+def metrics(path):
     return json.loads(path.read_text())
 
 
@@ -36,11 +52,14 @@ def metric(values, key, path):
 
 def corners(path):
     """Read the slack of each corner and the unrouted nets that the final hook wrote."""
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
     slacks = {}
     nets = None
+    arcs = None
     for line in path.read_text().splitlines():
+        found = ARCS.match(line)
+        if found:
+            arcs = found.group(1)
+            continue
         found = SLACK.match(line)
         if found:
             slacks[(found.group(1), found.group(2))] = (float(found.group(3)), found.group(4), found.group(5))
@@ -53,13 +72,13 @@ def corners(path):
     missing = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold") if (corner, check) not in slacks]
     if missing or nets is None:
         raise ReportError(f"{path}: no figure for {', '.join(missing) or 'the nets'}")
+    if arcs != "1":
+        raise ReportError(f"{path}: timed without the preset and clear arcs")
     return slacks, nets
 
 
 def drc_count(path):
     """Count the violations in the detailed router's DRC report, which is empty when there are none."""
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
     text = path.read_text()
     count = sum(1 for line in text.splitlines() if line.strip().startswith("violation type:"))
     if text.strip() and count == 0:
@@ -67,7 +86,7 @@ def drc_count(path):
     return count
 
 
-def effort(logs):
+def effort(logs, start):
     """Add up the wall time of the flow steps and take the largest peak memory of any step."""
     seconds = 0.0
     peak = 0
@@ -75,6 +94,7 @@ def effort(logs):
     for log in sorted(logs.glob("*.log")):
         if log.name.endswith(".tmp.log"):
             continue
+        fresh(log, start)
         for line in log.read_text(errors="replace").splitlines():
             found = STEP.search(line)
             if not found:
@@ -93,11 +113,12 @@ def unit_figures(home, job):
     name = variant(params)
     logs = home / "logs" / "asap7" / unit / name
     reports = home / "reports" / "asap7" / unit / name
-    final = metrics(logs / "6_report.json")
-    route = metrics(logs / "5_2_route.json")
-    slacks, (nets, unrouted) = corners(reports / "6_corners.rpt")
-    minutes, memory = effort(logs)
-    drc = drc_count(reports / "5_route_drc.rpt")
+    start = started(home, unit, name)
+    final = metrics(fresh(logs / "6_report.json", start))
+    route = metrics(fresh(logs / "5_2_route.json", start))
+    slacks, (nets, unrouted) = corners(fresh(reports / "6_corners.rpt", start))
+    minutes, memory = effort(logs, start)
+    drc = drc_count(fresh(reports / "5_route_drc.rpt", start))
     router_drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
     if router_drc != drc:
         raise ReportError(f"{unit}: router metric gives {router_drc} DRC violations, its report {drc}")
