@@ -5,7 +5,7 @@ MUTANT_JOBS ?= 4
 TEST_JOBS ?= auto
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab formal test test-full coverage synth pnr pnr-report gate mutants mutant-proofs clean
+.PHONY: all lint elab formal test test-full coverage synth pnr pnr-report pnr-retime gate mutants mutant-proofs clean
 
 all: lint elab test
 
@@ -75,6 +75,23 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_HOME) $(PNR_UNITS)
+
+# Time the final layouts of PNR_UNITS again with the current constraints, both corners
+pnr-retime:
+	@failed=; \
+	for job in $(PNR_UNITS); do \
+	  unit=$${job%%:*}; params=$$(echo "$${job#$$unit}" | tr ':' ' '); \
+	  variant=$$(echo "$$params" | tr -d ' =_' | tr 'A-Z' 'a-z'); variant=$${variant:-base}; \
+	  echo "pnr-retime: $$unit $$params"; \
+	  rm -f $(PNR_HOME)/reports/asap7/$$unit/$$variant/6_retime.rpt; \
+	  $(MAKE) -C $(PNR_HOME) -f $$FLOW_HOME/Makefile --no-print-directory \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit PNR_PARAMS="$$params" \
+	    FLOW_VARIANT=$$variant OPENROAD_EXE=$$(command -v openroad) \
+	    RUN_SCRIPT=$(CURDIR)/syn/pnr/retime.tcl RUN_LOG_NAME_STEM=6_retime run \
+	    >$(PNR_HOME)/$$unit-$$variant-retime.log 2>&1 || failed="$$failed $$job"; \
+	done; \
+	$(PYTHON) syn/pnr/report.py --retime $(PNR_HOME) $(PNR_UNITS) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr-retime: failed:$$failed"; exit 1; fi
 
 # Synthesize the 16-lane block and simulate the netlist in Icarus (not run in CI)
 gate:

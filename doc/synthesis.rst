@@ -485,6 +485,16 @@ violation, an unrouted net or a negative slack. ``make pnr-report`` prints
 the table again from the reports on disk. The target is not part of CI,
 because a unit takes 20 to 80 minutes (see Results below).
 
+``make pnr-retime`` times the final layouts of ``PNR_UNITS`` again with the
+current ``syn/pnr/constraints.sdc`` and the preset and clear arcs
+(``syn/pnr/retime.tcl``). It reads ``6_final.odb`` and the extracted
+``6_final.spef`` of each unit, propagates the clock as the final report does,
+writes ``6_retime.rpt`` beside ``6_corners.rpt`` and prints the table of
+``syn/pnr/report.py --retime``, which takes the corner figures from
+``6_retime.rpt`` and fails as above. On a layout made with the current flow
+files it gives the figures of the final report, for example those of
+``jw_front_est`` at 16 lanes to the tenth of a picosecond.
+
 The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
 and maps them at the slow corner. Every step then times both corners:

@@ -1,6 +1,9 @@
 # Final figures per corner
 source [file join [file dirname [info script]] reset_arcs.tcl]
-set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+if {![info exists corners_report]} {
+  set corners_report 6_corners.rpt
+}
+set report [open $::env(REPORTS_DIR)/$corners_report w]
 puts $report "preset_clear_arcs $::sta_preset_clear_arcs_enabled"
 
 # Write the worst setup and hold slack of each corner

@@ -108,7 +108,7 @@ def effort(logs, start):
     return seconds / 60, peak / 1024 ** 2
 
 
-def unit_figures(home, job):
+def unit_figures(home, job, retime):
     unit, *params = job.split(":")
     name = variant(params)
     logs = home / "logs" / "asap7" / unit / name
@@ -116,7 +116,12 @@ def unit_figures(home, job):
     start = started(home, unit, name)
     final = metrics(fresh(logs / "6_report.json", start))
     route = metrics(fresh(logs / "5_2_route.json", start))
-    slacks, (nets, unrouted) = corners(fresh(reports / "6_corners.rpt", start))
+    if retime:
+        # Take the corners of make pnr-retime, which must be newer than the parasitics it read
+        spef = fresh(home / "results" / "asap7" / unit / name / "6_final.spef", start)
+        slacks, (nets, unrouted) = corners(fresh(reports / "6_retime.rpt", spef.stat().st_mtime))
+    else:
+        slacks, (nets, unrouted) = corners(fresh(reports / "6_corners.rpt", start))
     minutes, memory = effort(logs, start)
     drc = drc_count(fresh(reports / "5_route_drc.rpt", start))
     router_drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
@@ -137,15 +142,20 @@ def unit_figures(home, job):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: report.py PNR_HOME UNIT[:NAME=VALUE...] ...")
-    home = Path(sys.argv[1])
+    args = sys.argv[1:]
+    retime = args[:1] == ["--retime"]
+    if retime:
+        args = args[1:]
+    if len(args) < 2:
+        sys.exit("usage: report.py [--retime] PNR_HOME UNIT[:NAME=VALUE...] ...")
+    home = Path(args[0])
+    jobs = args[1:]
     failed = 0
     print(f"{'unit':21} {'size':22} {'cells':>7} {'area_um2':>9} {'WC_setup':>9} {'WC_hold':>8} "
           f"{'BC_setup':>9} {'BC_hold':>8} {'DRC':>4} {'unrouted':>8} {'min':>5} {'GB':>5}  result")
-    for job in sys.argv[2:]:
+    for job in jobs:
         try:
-            row = unit_figures(home, job)
+            row = unit_figures(home, job, retime)
         except (ReportError, json.JSONDecodeError) as error:
             print(f"{job.split(':')[0]:21} {' '.join(job.split(':')[1:]):22} no result: {error}")
             failed += 1
@@ -163,8 +173,8 @@ def main():
                 print(f"  {corner} {check} {slack:.1f} ps from {start} to {end}")
         failed += not clean
     if failed:
-        sys.exit(f"report: {failed} of {len(sys.argv) - 2} units without a clean layout")
-    print(f"report: all {len(sys.argv) - 2} units routed with no DRC violation and no negative slack")
+        sys.exit(f"report: {failed} of {len(jobs)} units without a clean layout")
+    print(f"report: all {len(jobs)} units routed with no DRC violation and no negative slack")
 
 
 if __name__ == "__main__":
