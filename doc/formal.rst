@@ -75,12 +75,14 @@ the 32-lane one has four Kogge-Stone levels.
      - PREADY rises in the first access cycle, in the third for a per-lane
        read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
        the first cycle in which no requested bank is in flight. It stays low
-       while ``presetn`` acts. PSLVERR is asserted with PREADY exactly for an
+       while ``presetn`` acts, and while ``rst_n`` acts for an access to
+       data-path state. PSLVERR is asserted with PREADY exactly for an
        unmapped address, a write to a read-only register and a ``SWAP`` write
        that met ``presetn``, and PRDATA is 0 except in a completing read that
        is not an error. An errored access
        and ``presetn`` send no lane, monitor or command pulse and leave the
-       configuration unchanged. No swap mark leaves while ``rst_n`` acts.
+       configuration unchanged. No swap mark, lane access, data-path command
+       or monitor state access leaves while ``rst_n`` acts.
      - 6 (4)
      - 5 and 5
    * - ``shadow_swap_prove``
@@ -157,8 +159,9 @@ every cover statement within their depth.
      - 1
    * - ``apb_access_cover_mon0``
      - a per-lane read, a one-strobe ``GAIN`` write, a ``SWAP`` write that
-       waited, an errored write, a per-lane read held across ``presetn``, and
-       a ``SWAP`` write that met ``presetn``, each completing
+       waited, an errored write, a per-lane read held across ``presetn``, a
+       ``SWAP`` write that met ``presetn``, and a per-lane read, a one-strobe
+       ``GAIN`` write and another write held across ``rst_n``, each completing
      - 12
      - 2
    * - ``shadow_swap_cover``
@@ -191,8 +194,9 @@ The same task binds a checker into the loop filter that proves the movement
 past the clamp (``clip``) is 0 unless the clamp acted and has the sign of the
 limit it set. A second loop filter on free detector terms and free slew flags
 proves that acquisition starts from 0, that the integrator holds during a
-slew, that a slew step adds 4 steps against the sign of ``freq`` and that the
-wait after the steps adds ``freq`` alone. An uncut lock detector on free loop
+slew except for the clamp to a lowered ``freq_limit``, that a slew step adds
+4 steps against the sign of ``freq`` and that the wait after the steps adds
+``freq`` alone. An uncut lock detector on free loop
 terms carries the proofs of the saturating clamp residue totals of the window
 and the lock run, of the frequency test of the window, of the load and the
 flags of the slew counter, and of a restore request winning over a capture in
@@ -203,11 +207,19 @@ minutes, and it is asserted in every simulation by ``a_clip_ok`` of
 that a restart (a stop, a marked word or a field change) clears it and writes
 ``Qpeak`` to its floor, that the gear steps by one at a window end and never
 passes ``fd_last_gear``, that the capture and side pulses come only from still
-windows at the last gear and never together, that an unusable sub-window
-breaks the chain of vectors, that a sub-window keeps the length it started
-with, that the sub-window sums, averages and running means stay in the range
-of ``P``, so that F2 needs no clamp, and that the drive is the rounded, negated
-and saturated cross product.
+windows at the last gear and never together, that a capture follows
+``fd_capture_count`` windows of its run and a side pulse
+``fd_capture_count`` windows of the side run, that the capture run counts down
+by one on a window at the last gear that is not still and clears on a low
+window and below the last gear, that the side run restarts on any window that
+is not low, that a still window holds
+at most ``dmax`` double steps (``(FD_DOUBLE_FRAC << fd_window) >> 4``) and
+keeps the gear, that a window with more double steps at the last gear, or
+with any below it, steps the gear down from above 0, that an unusable
+sub-window breaks the chain of vectors, that a sub-window keeps the length it started with, that the
+sub-window sums, averages and running means stay in the range of ``P``, so
+that F2 needs no clamp, and that the drive is the rounded, negated and
+saturated cross product.
 
 The DFE harness checks its serial model through two lemmas on internal
 signals of ``jw_dfe``: the thresholds that the comparators use
@@ -233,9 +245,11 @@ the handshake: an update is issued only while the data path runs and is past
 its release cycle, with ``SWAP`` bit 1 reading 0, no threshold request pending
 and the level or ``alpha`` adaptation enabled.
 
-An access phase held across ``presetn`` is counted from the first cycle after
-the reset ends, as the reset rules of :doc:`interface` state, so a per-lane
-read held across the reset completes in the third cycle after it. A ``SWAP``
+An access phase held across ``presetn``, or an access to data-path state held
+across ``rst_n``, is counted from the first cycle after the reset ends, as the
+reset rules of :doc:`interface` state, so a per-lane read held across the
+reset completes in the third cycle after it. The package also lists the
+data-path targets (``jw_apb_is_datapath``). A ``SWAP``
 write whose setup phase or any access cycle fell in a ``presetn`` cycle is an
 error and completes in the first cycle after the reset.
 
@@ -268,6 +282,9 @@ from reset and checks every cycle.
        ``a_restore_wins_over_capture`` of ``jw_cdr_capture_checker``;
        ``a_restart_clears``, ``a_gear_never_rises_above_last``,
        ``a_gear_steps_by_one_at_window_end``, ``a_capture_at_last_gear``,
+       ``a_capture_needs_run``, ``a_capture_run_rule``,
+       ``a_still_within_doubles``, ``a_still_keeps_gear``,
+       ``a_doubles_step_down``,
        ``a_side_at_last_gear``, ``a_one_pulse``, ``a_chain_break_clears_prev``,
        ``a_length_latched``, ``a_average_fits``, ``a_mean_fits`` and
        ``a_drive_is_rounded_product`` of ``jw_cdr_freq_checker``.
@@ -279,8 +296,8 @@ from reset and checks every cycle.
    * - ``apb_access``
      - ``ast_ready_as_stated``, ``ast_no_pready_in_reset``,
        ``ast_pslverr_exact``, ``ast_prdata_zero_on_error``,
-       ``ast_quiet_no_effect`` and ``ast_quiet_config_held`` of
-       ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
+       ``ast_quiet_no_effect``, ``ast_quiet_config_held`` and
+       ``ast_datapath_quiet_in_reset`` of ``jw_apb_checker``, with the lemmas ``ast_decode_held``,
        ``ast_reset_met_as_stated``, ``ast_lane_step_counts`` and
        ``ast_bank_state_as_stated``, and
        ``ast_quiet_in_reset`` of ``jw_swap_checker``. The master rules are the
@@ -319,10 +336,9 @@ The proofs cover the sizes in the table. The prefix proof did not finish within
 15 minutes at 48 lanes or at 144 lanes (``dfe_prefix.sby`` with ``N_LANES``
 changed, outside the suite), so the 144-lane network is checked by simulation
 only. The data values of the FFE and the MLSE are not part of any proof. The register block
-proof shows that no mark enters the data path while it is in reset, but it
-does not cover the other half of that rule: that a lane, ``AGC_CODE`` or
-counter write during the data-path reset is lost is left to the data-path
-units' own reset. The assumptions of the DFE and swap proofs are checked in
+proof shows that no mark, lane access or command enters the data path while it
+is in reset. That the data-path units take such an access in the first cycle
+after their reset is left to simulation. The assumptions of the DFE and swap proofs are checked in
 simulation only, by the assertions named above.
 
 The bank restores that the CDR requests are left out of the APB, swap and

@@ -76,7 +76,8 @@ a flop, except ``pready``, ``pslverr`` and ``prdata``, which also depend on
      - out
      - 7
      - interpolator code, 128 steps per UI, higher samples later; changes by
-       at most 6 steps modulo 128 per cycle
+       at most 6 steps modulo 128 per cycle, except when both reset pins are
+       low together, which clears it at once
    * - ``adc_skew_est``
      - out
      - 8*N_LANES
@@ -125,8 +126,8 @@ power-up, every internal reset asserts at once.
      - every loop, estimator, counter, per-lane value, pipeline flag, active
        bank, swap in flight, pending bank restore and status of the data
        path; ``out_valid`` drops and ``adc_valid`` is ignored
-     - registers and shadows keep their values and APB accesses complete;
-       ``pi_code`` holds its value; data-path status reads give reset values
+     - registers and shadows keep their values, and APB accesses to them
+       complete; ``pi_code`` holds its value
    * - ``presetn`` alone
      - configuration, shadows, committed banks, interrupt status and enable
      - the data path runs on with its active banks, staging copies and
@@ -143,6 +144,12 @@ swaps).
 
 An APB access that meets a reset ends as the table below gives. A cycle "of"
 a reset is a cycle in which its internal synchronized reset is asserted. The
+data-path state that APB reaches is the per-lane arrays, ``TAP_ACTIVE``,
+``THR_ACTIVE``, ``STATUS``, ``AGC_CODE``, ``BL_VALUE``, every counter of the
+data path (``*_CNT``, ``MON_LIMIT_CNT``, ``MON_DET_CNT``), ``CDR_FREQ``,
+``CDR_PHASE``, ``CDR_FD_STATUS``, ``SEARCH_STATUS``, ``MON_CMD`` and the
+monitor results from ``MON_HIST_DATA`` on. Every other register, ``SWAP`` and
+``IRQ_STATUS`` included, is register-block state. The
 register that holds level updates off for a waiting threshold swap request is
 loaded in the setup phase and cleared by ``presetn``, and the shadows return
 to their reset values, so a ``SWAP`` write that meets ``presetn`` is ended
@@ -165,6 +172,11 @@ with an error instead of being carried out.
        the request never holds off a level update
    * - Access whose setup phase is in the first cycle after ``presetn`` ends
      - completes normally
+   * - Access to data-path state, not errored, with any cycle of its access
+       phase in a cycle of ``rst_n`` before it completes
+     - waits in PREADY while ``rst_n`` is asserted and completes as if its
+       access phase started in the first cycle after the reset ends (a
+       per-lane read or one-strobe ``GAIN`` write in the third cycle)
    * - Swap request of either bank or both waiting in PREADY when ``rst_n``
        asserts, with ``presetn`` not asserted
      - completes in the first cycle of the data-path reset; it copies the
@@ -189,8 +201,10 @@ register completes in the first cycle of its access phase. A read of a
 per-lane array (``OFFSET``, ``GAIN``, ``SKEW``) completes in the third cycle
 of its access phase. PSLVERR is asserted with PREADY for an address that maps
 to no register (including a lane index of ``N_LANES`` or more), for a write
-to a read-only register, and for a ``SWAP`` write that meets ``presetn`` (see
-Resets). An errored access changes no state and reads 0.
+to a read-only register, and for a ``SWAP`` write that meets ``presetn``. An
+errored access changes no state and reads 0. It completes in the first cycle
+of its access phase, except a ``SWAP`` write that meets ``presetn`` (see
+Resets).
 Writes honour PSTRB byte by byte. For a command register (``SWAP``,
 ``IRQ_STATUS``) the command bits come from byte 0, and a byte without its
 strobe counts as zeros. A counter clears on any write, even with no strobe.
@@ -206,12 +220,13 @@ cycle like a read. A per-lane write with neither strobe changes nothing.
 Shadow registers read back zero-extended. ``THR_ACTIVE`` sign-extends the
 levels, the threshold offsets and ``tau``, and zero-extends ``alpha`` and the
 mode bit. An event sets its ``IRQ_STATUS`` bit at the end of the cycle in which it
-happens. ``irq`` is a flop loaded with the OR of the enabled sticky bits, so it
-rises in the cycle after the event. Every 32-bit counter stops at 2^32-1. A
+happens. ``irq`` is 1 in exactly the cycles in which ``IRQ_STATUS`` and
+``IRQ_ENABLE`` read a bit set in common, so it rises in the cycle after an
+event and follows an ``IRQ_ENABLE`` write or a clear in the cycle after it.
+Every 32-bit counter stops at 2^32-1. A
 ``GAIN`` write with one strobe keeps the other byte as it was in its first
-access cycle. "While ``rst_n`` is asserted" refers to the internal
-synchronized reset, so an APB write to data-path state (lane values,
-``AGC_CODE``, a counter clear) during it is lost.
+access cycle. An access to data-path state waits through the data-path reset
+(see Resets).
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -329,14 +344,15 @@ Where requests meet
      - each word uses ``cdr_hold_sat`` and ``lock_e_thr`` as they are in its
        cycle ``t_m + 10`` and the loop fields as they are in its cycle
        ``t_m + 14`` (:doc:`spec`, CDR)
-   * - Write of a frequency detector field while the detector runs
-     - the field takes effect in the first cycle that uses it after the
-       write completes, and the detector is not restarted; a new
-       ``fd_m_shift`` also changes the length of the sub-window in progress
-   * - Tap or threshold swap during acquisition or in a capture window
-     - the detector takes the new tables at the marked word, so ``P`` and
-       ``Q`` change scale and the running means follow; the frequency
-       detector is not restarted
+   * - Write of a field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
+       ``CDR_FD_CAPTURE`` while the frequency detector runs
+     - a write that changes a value restarts the detector at gear 0 in the
+       first cycle that sees it; a write of the value held changes nothing
+   * - Tap or threshold swap or bank restore during acquisition or in a
+       capture window
+     - the phase detector takes the new tables at the marked word, and the
+       marked word restarts the frequency detector at gear 0, so its means
+       and ``Qpeak`` never mix two banks
    * - Interrupt event in the cycle of a write-1-to-clear of the same bit
      - the bit stays set
    * - Bank restore of the CDR while the bank is in flight
@@ -651,14 +667,19 @@ In acquisition the frequency integrator starts from 0 in the first cycle
 with ``cdr_enable`` set and is driven by the frequency detector, which runs
 while ``cdr_enable`` and ``cdr_acq_enable`` are set, the loop has not
 captured and no slew is in progress. The detector starts at gear 0 with
-empty state whenever it starts to run, and it restarts in the same way on
-every word with a tap or threshold swap or restore marker. It steps its gear up after windows
-with few turns and down after a window with a double step, and it captures
-after ``fd_capture_count`` windows in a row at ``fd_last_gear`` with less
-than one full turn and a mean cursor sum of at least ``fd_q_frac/16`` of the
-largest seen, where the largest starts from ``fd_q_floor * 1024``. The same
-number of such windows in a row with a lower cursor sum, which shows a side
-zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
+empty state whenever it starts to run. It steps its gear up after windows
+with few turns and down after a window with a double quadrant step (at
+``fd_last_gear``, with more than 5/16 of the vectors of the window). A
+window at ``fd_last_gear`` passes when the pair turned less than one full
+turn, with double steps on at most 5/16 of the vectors, and the mean cursor
+sum is at least ``fd_q_frac/16`` of the largest seen, where the largest
+starts from ``fd_q_floor * 1024``. The detector captures at the
+``fd_capture_count``-th passing window. Every window at ``fd_last_gear``
+with a full turn or too many double steps takes one passing window back, and
+a window that fails the cursor sum alone clears the count of passing
+windows. The same
+number of windows in a row that would pass but for a lower cursor sum, which
+shows a side zero of the detector, slews the phase by ``4 * fd_slew_cycles`` steps
 against the learned frequency, and the detector starts again after the slew.
 A capture that is not followed by lock within ``capture_timeout`` windows is
 dropped, the banks are restored and the phase is slewed in the same way
@@ -666,11 +687,6 @@ before the detector starts again. A loss of lock with
 ``cdr_acq_enable`` set restarts the detector at gear 0 from the present
 frequency and holds the taps, levels and ``alpha``. The exact rules are in
 :doc:`spec` (CDR).
-
-A write that changes a field of ``CDR_FD_CTRL``, ``CDR_FD_TURN`` or
-``CDR_FD_CAPTURE`` restarts the detector at gear 0 in the first cycle that
-sees the new value, so the detector never runs a sub-window or a window
-with mixed settings. A write of the value already held changes nothing.
 
 .. list-table:: CDR
    :header-rows: 1
@@ -713,8 +729,8 @@ with mixed settings. A write of the value already held changes nothing.
      - RW
      - 15:0 fd_hyst (384), the quadrant hysteresis, 19:16 fd_gear_turns (4),
        the largest net turn count of a window that steps the gear up,
-       27:24 fd_capture_count (3), the windows in a row that capture (0
-       acts as 1)
+       27:24 fd_capture_count (3), the passing windows that capture and
+       the side windows in a row that slew (0 acts as 1)
    * - 0x418
      - ``LOCK_CTRL``
      - RW
@@ -761,8 +777,9 @@ with mixed settings. A write of the value already held changes nothing.
    * - 0x440
      - ``CDR_FD_STATUS``
      - RO
-     - 2:0 gear of the frequency detector, 8 the detector ran in the cycle
-       before, 9 a phase slew is in progress; 0 during the data-path reset
+     - 2:0 gear of the frequency detector, 8 the detector took the word of
+       the cycle before (0 after every restart, also with ``run`` set), 9 a
+       phase slew is in progress; 0 during the data-path reset
 
 .. list-table:: Output and PRBS
    :header-rows: 1
@@ -896,7 +913,6 @@ Monitors.
      - 31:0 final decisions that differ from the DFE decision
 
 The monitor configuration is reset by ``presetn``, and the window state, the
-results, the histogram and the counters by ``rst_n``. A ``MON_CMD`` write while
-``rst_n`` is asserted is lost.
+results, the histogram and the counters by ``rst_n``.
 
 The register offsets for software are in ``include/jw_rxdsp_regs.h``.
