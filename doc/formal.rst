@@ -73,7 +73,8 @@ the 32-lane one has four Kogge-Stone levels.
    * - ``apb_access_prove_mon0``, ``apb_access_prove_mon1``
      - ``jw_apb_regs``, 16 lanes, ``MON_EN`` = 0 and 1
      - PREADY rises in the first access cycle, in the third for a per-lane
-       read and a ``GAIN`` write with one strobe, and for a ``SWAP`` write in
+       read and a ``GAIN`` write with one strobe that is not an error, and
+       for a ``SWAP`` write in
        the first cycle in which no requested bank is in flight. It stays low
        while ``presetn`` acts, and while ``rst_n`` acts for an access to
        data-path state. PSLVERR is asserted with PREADY exactly for an
