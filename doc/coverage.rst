@@ -216,7 +216,7 @@ Results
 
 The table gives the figures of ``make coverage`` in the last run of
 ``.ci/run`` in a clean clone with an empty HOME on eight cores (the run of
-the README). Its ``make test`` had 330 passed, 6 skipped and 16 expected
+the README). Its ``make test`` had 390 passed and 15 expected failures.
 failures. Lines and branches give hit and total, after the exclusions.
 
 .. list-table::
@@ -233,7 +233,7 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 45 / 45 (100.0 %)
      - 22 / 22 (100.0 %)
    * - ``jw_reg_access``
-     - 87 / 87 (100.0 %)
+     - 94 / 94 (100.0 %)
      - 24 / 24 (100.0 %)
    * - ``jw_reg_config``
      - 101 / 101 (100.0 %)
@@ -308,8 +308,8 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 127 / 127 (100.0 %)
      - 24 / 24 (100.0 %)
    * - ``jw_cdr_freq``
-     - 230 / 230 (100.0 %)
-     - 62 / 66 (93.9 %)
+     - 240 / 240 (100.0 %)
+     - 66 / 70 (94.2 %)
    * - ``jw_cdr_loop``
      - 66 / 66 (100.0 %)
      - 32 / 32 (100.0 %)
@@ -362,8 +362,8 @@ failures. Lines and branches give hit and total, after the exclusions.
      - 26 / 26 (100.0 %)
      - 2 / 2 (100.0 %)
    * - Total
-     - 2,662 / 2,667 (99.8 %)
-     - 680 / 692 (98.2 %)
+     - 2,679 / 2,684 (99.8 %)
+     - 684 / 696 (98.2 %)
 
 All 43 cover points of the checkers were hit. The branch arms left are the
 saturation arms of the clamp residue totals of ``jw_cdr_lock`` (with their

@@ -153,11 +153,9 @@ Targets not met or not measured
        million cells at 144 lanes, above the 0.7 to 1 million of the
        architecture's estimate; the narrower metrics and the shorter warm-up
        of :doc:`mlse` were the two reductions tried
-   * - CI run time
-     - ``.ci/run`` took 38 minutes on eight cores on the last commit of the
-       RTL and tests, beside a layout and another simulation, above the 30
-       minutes that a run on eight cores should take; it was not timed on two
-       cores on this revision (see the README)
+   * - CI run time on two cores
+     - ``.ci/run`` took 28 minutes on eight cores beside two layouts (see the
+       README); it has not been timed on two cores
    * - Mutants
      - ``dv/mutants.tsv`` holds 44 mutants over every unit, and
        ``dv/mutants_known.tsv`` lists the one that is neither killed nor

@@ -86,23 +86,20 @@ HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 ```
 
 The table gives the figures of the last run of `.ci/run`, in a clean clone
-of commit fa69503 (the last commit of the RTL and tests; the commits after it
-change documents only) with an empty HOME (`HOME=$(mktemp -d) CI=true bash
-.ci/run`) on eight cores, beside a layout of two threads and a simulation of
-two more. It was not timed on two cores.
+of commit 05e2f2c (the last commit of the RTL and tests; the commits after it
+change documents and layout scripts only) with an empty HOME
+(`HOME=$(mktemp -d) CI=true bash .ci/run`) on eight cores, beside two layouts
+of two and three threads. It was not timed on two cores.
 
-| Step | Eight cores, fa69503 |
+| Step | Eight cores, 05e2f2c |
 | --- | --- |
-| `make lint` | 142 s |
-| `make elab` | 101 s |
-| `make formal` | 61 s, 15 of 15 |
-| `make test`, model builds included | 1,648 s, 330 passed, 6 skipped, 16 expected failures |
-| `make coverage` | 2 s, passed |
-| `make mutants` | 336 s, 32 killed, 11 proofs listed, 1 known survivor |
-| Whole run | 38 min, passed |
-
-The 6 skipped cases are the captures with jitter near 1.04, 1.1 and 2 MHz (review finding P2)
-of `test_top_loop_model.py`, which that revision ran only with `JW_LOCK_FULL=1`.
+| `make lint` | 203 s |
+| `make elab` | 95 s |
+| `make formal` | 42 s, 15 of 15 |
+| `make test`, model builds included | 1,134 s, 390 passed, 15 expected failures |
+| `make coverage` | 1 s, passed |
+| `make mutants` | 212 s, 32 killed, 11 proofs listed, 1 known survivor |
+| Whole run | 28 min, passed |
 
 ## Measured results
 
@@ -126,7 +123,7 @@ this revision, are listed in `doc/known_issues.rst`.
 | Corner cases | single-level runs, the integrator at its limit at 200 ppm, a swap under traffic, a saturation burst, precoding toggled | every case passes (`test_top_full.py`, `test_top_cdr.py`, `test_top_saturation.py`, `test_top_adapt.py` `swap_under_traffic`, `test_top_stream.py`), except the RMS target with 0.04 UI of jitter above | `make test` |
 | Clock | 2.71 ns at the ASAP7 slow corner | `jw_cdr` at 144 lanes: 232,127 cells, +362 ps register to register and +186 ps input to register; `jw_level_est` at 144 lanes: 142,821 cells, +616 and +166 ps; the other modules from earlier revisions (`doc/synthesis.rst`); `make synth` not run as a whole | `syn/synth.sh` |
 | Layout | every net routed, no DRC violation, no negative slack at both corners | `jw_output` at 144 lanes clean (+1,434.9 / +1,858.8 ps setup, +39.7 / +10.3 ps hold); the units changed by this revision not laid out (`doc/known_issues.rst`) | `make pnr` |
-| Coverage | 90 % of lines and branches per module, every cover point | 2,662 of 2,667 lines (99.8 %) and 680 of 692 branch arms (98.2 %), every module at 90 % or more, 43 of 43 cover points hit (`doc/coverage.rst`) | `make coverage` |
+| Coverage | 90 % of lines and branches per module, every cover point | 2,679 of 2,684 lines (99.8 %) and 684 of 696 branch arms (98.2 %), every module at 90 % or more, 43 of 43 cover points hit (`doc/coverage.rst`) | `make coverage` |
 | Formal proofs | unbounded or with a stated depth | 15 of 15 tasks pass, among them the CDR loop with the frequency detector and the bounds and states of the alpha search (`doc/formal.rst`) | `make formal` |
 | Mutants | every mutant killed, proved equivalent or waived with a reason | 32 of 44 killed, 11 with an equivalence proof that `make mutant-proofs` runs outside CI, 1 waived; no mutant lies in the new logic of the frequency detector or the alpha search yet (`doc/known_issues.rst`) | `make mutants` |
 
