@@ -217,7 +217,7 @@ Results
 The table gives the figures of ``make coverage`` in the last run of
 ``.ci/run`` in a clean clone with an empty HOME on eight cores (the run of
 the README). Its ``make test`` had 390 passed and 15 expected failures.
-failures. Lines and branches give hit and total, after the exclusions.
+Lines and branches give hit and total, after the exclusions.
 
 .. list-table::
    :header-rows: 1
