@@ -86,7 +86,7 @@ pnr-retime:
 	  rm -f $(PNR_HOME)/reports/asap7/$$unit/$$variant/6_retime.rpt; \
 	  $(MAKE) -C $(PNR_HOME) -f $$FLOW_HOME/Makefile --no-print-directory \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$$unit PNR_PARAMS="$$params" \
-	    FLOW_VARIANT=$$variant OPENROAD_EXE=$$(command -v openroad) \
+	    FLOW_VARIANT=$$variant NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v openroad) \
 	    RUN_SCRIPT=$(CURDIR)/syn/pnr/retime.tcl RUN_LOG_NAME_STEM=6_retime run \
 	    >$(PNR_HOME)/$$unit-$$variant-retime.log 2>&1 || failed="$$failed $$job"; \
 	done; \

@@ -495,6 +495,18 @@ writes ``6_retime.rpt`` beside ``6_corners.rpt`` and prints the table of
 files it gives the figures of the final report, for example those of
 ``jw_front_est`` at 16 lanes to the tenth of a picosecond.
 
+A path from a reset port through the clear arc of a flop into a flop that the
+same reset clears is not a real path. The end flop is held in reset by the
+same tree at the capture edge, and its reset lasts at least one cycle after
+the synchronizer output falls. Such paths carry no timing exception, so the
+flow repairs them like any other path, and a layout that still fails on them
+fails ``make pnr``. ``syn/pnr/same_reset.tcl``, which ``make pnr-retime``
+runs after the corner figures, writes ``6_same_reset.rpt``. It counts the
+failing endpoints of each corner and check whose worst path runs from a reset
+port into a flop of that reset, and gives the worst slack of every other path
+with those paths set false. A path from one reset into a flop of another
+reset, or into a flop without reset, is always a real path.
+
 The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
 and maps them at the slow corner. Every step then times both corners:
