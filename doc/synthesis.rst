@@ -128,7 +128,10 @@ OpenSTA searches the paths through the preset and clear arcs of the flops
 cycle, and the logic after them reaches flops of the other reset domain, so
 such a path is timed like a data path, beside the recovery and removal checks
 at the reset pins. Without the setting, OpenSTA reports no path through a
-clear arc at all.
+clear arc at all. Paths from a reset into flops that the same reset clears
+are set false, as for the layouts (see Unit constraints). The timing models
+of ``syn/model.tcl`` are written without that exception, so the reset pin of
+a model keeps the setup check of those paths.
 
 Results
 -------
@@ -495,18 +498,6 @@ writes ``6_retime.rpt`` beside ``6_corners.rpt`` and prints the table of
 files it gives the figures of the final report, for example those of
 ``jw_front_est`` at 16 lanes to the tenth of a picosecond.
 
-A path from a reset port through the clear arc of a flop into a flop that the
-same reset clears is not a real path. The end flop is held in reset by the
-same tree at the capture edge, and its reset lasts at least one cycle after
-the synchronizer output falls. Such paths carry no timing exception, so the
-flow repairs them like any other path, and a layout that still fails on them
-fails ``make pnr``. ``syn/pnr/same_reset.tcl``, which ``make pnr-retime``
-runs after the corner figures, writes ``6_same_reset.rpt``. It counts the
-failing endpoints of each corner and check whose worst path runs from a reset
-port into a flop of that reset, and gives the worst slack of every other path
-with those paths set false. A path from one reset into a flop of another
-reset, or into a flop without reset, is always a real path.
-
 The flow reads the sources of ``rtl/jw_rxdsp.f`` with the slang front end
 (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, no full-adder map)
 and maps them at the slow corner. Every step then times both corners:
@@ -549,11 +540,20 @@ Unit constraints
 ~~~~~~~~~~~~~~~~
 
 The clock ``clk`` has a period of 2,710 ps. Every other port has a maximum
-and a minimum delay, and no path has a timing exception. A reset port comes
-straight from a synchronizer flop of the top, so its maximum delay is the
-arrival of that flop rather than the data budget. The flow times the reset
-through the recovery and removal checks of the reset pins and through the
-clear and preset arcs into the logic after them.
+and a minimum delay. A reset port comes straight from a synchronizer flop of
+the top, so its maximum delay is the arrival of that flop rather than the
+data budget. The flow times the reset through the recovery and removal
+checks of the reset pins and through the clear and preset arcs into the
+logic after them.
+
+The constraints hold one timing exception. A path from a reset port through
+the clear arc of a flop into a flop that the same reset clears is not a real
+path, because the end flop is held in reset by the same tree at the capture
+edge. The constraint file follows each reset port through its buffers and
+inverters to the reset and set pins that it drives, and sets the paths from
+the falling edge of the port (the assertion) to the D pins of those flops
+false. Recovery and removal, the release, and every path into a flop of
+another reset or a flop without reset stay timed.
 
 Each side of a unit boundary gets a fifth of the cycle (540 ps), as in the
 synthesis runs. The neighbouring unit launches and captures on its own clock

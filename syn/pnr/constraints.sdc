@@ -39,6 +39,40 @@ if {[llength $resets] > 0} {
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
+# Same-domain reset paths
+# A path from a reset port through the clear arc of a flop into a flop that the same reset
+# clears is not a real path, because the end flop is held in reset by the same tree at the
+# capture edge. Only the assertion (the falling edge of the port) is cut, and only into the D pins
+# of the flops that the port reaches through buffers and inverters. Recovery and removal, the
+# release, and paths into flops of another reset or without reset stay timed.
+foreach reset $resets {
+  set queue [list [[[ord::get_db_block] findBTerm [get_full_name $reset]] getNet]]
+  set data_pins {}
+  while {[llength $queue] > 0} {
+    set net [lindex $queue 0]
+    set queue [lrange $queue 1 end]
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        continue
+      }
+      set inst [$iterm getInst]
+      set master [[$inst getMaster] getName]
+      if {[string match {BUF*} $master] || [string match {INV*} $master] || [string match {HB*} $master]} {
+        foreach output [$inst getITerms] {
+          if {[$output isOutputSignal] && [$output getNet] ne "NULL"} {
+            lappend queue [$output getNet]
+          }
+        }
+      } elseif {[[$iterm getMTerm] getName] in {RESETN SETN}} {
+        lappend data_pins [get_pins [$inst getName]/D]
+      }
+    }
+  }
+  if {[llength $data_pins] > 0} {
+    set_false_path -fall_from $reset -to $data_pins
+  }
+}
+
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]

@@ -12,6 +12,3 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 # Write the figures of each corner beside those of the flow
 set corners_report 6_retime.rpt
 source [file join [file dirname [info script]] corners.tcl]
-
-# Split the failing reset paths by domain
-source [file join [file dirname [info script]] same_reset.tcl]
