@@ -21,13 +21,14 @@ Features not built
        lanes), ``jw_level_est`` (16 and 144 lanes) and ``jw_ffe_adapt`` (16
        lanes) were synthesized on this revision, and the other rows come from
        earlier revisions of their units (see :doc:`synthesis`)
-   * - Layouts of the changed units
-     - ``jw_cdr`` with the frequency detector, ``jw_level_est`` with the
-       alpha search and ``jw_ffe_adapt`` with the ``c[5]`` step have not been
-       laid out on this revision; ``jw_output`` was laid out on the revision
-       before this one, whose ``jw_output`` is the same (8,040 cells, setup
-       +1,434.9 and +1,858.8 ps, hold +39.7 and +10.3 ps at the slow and fast
-       corners, 0 DRC, 0 unrouted nets, ``make pnr PNR_UNITS=jw_output:N_LANES=144``)
+   * - Layouts with the current flow
+     - ``jw_level_est`` (its run stopped in detailed routing when the shared
+       machine ran out of memory), ``jw_dfe``, ``jw_ffe_subfilter_wrap``,
+       ``jw_mon_hist``, ``jw_monitor`` and ``jw_adc_front`` have only layouts
+       of the flow before the reset arcs, made on earlier revisions, in which
+       no path through a clear arc was timed; ``jw_ffe_adapt`` was laid out on
+       this revision with that flow and passes ``make pnr-retime`` with the
+       current constraints (see :doc:`synthesis`)
    * - Gate-level run on this revision
      - ``make gate`` has not run on this revision
    * - Mutants of the new logic

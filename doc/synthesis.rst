@@ -141,8 +141,10 @@ The figures below were measured with ``syn/synth.sh`` on the lines of
 the list. The rows of ``jw_ffe``, ``jw_monitor`` and ``jw_dfe`` match the
 RTL of these units on this revision. Every other unit has changed since its
 run, as the table after the results lists, so its figures must be measured
-again. Cells and area include the buffers that OpenROAD inserted, and slacks
-are in picoseconds at the slow corner.
+again. Every row was measured while the reset ports were false paths, before
+the resets were timed through the clear arcs. Cells and area include the
+buffers that OpenROAD inserted, and slacks are in picoseconds at the slow
+corner.
 
 .. list-table::
    :header-rows: 1
@@ -683,13 +685,140 @@ logic exists once.
 Results
 ~~~~~~~
 
-The figures below are the output of ``make pnr-report``
-(``syn/pnr/report.py``). Each unit ran on its own with
-``make pnr PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two units
-at a time on the shared machine. Cells and area are the standard cells of the
-final layout, fill and tap cells excluded. Slacks are in picoseconds on the
-parasitics extracted after detailed routing. The run time adds up the steps
-of the flow's own logs, and the memory is the largest peak of any step.
+The figures below are the output of ``make pnr-retime``
+(``syn/pnr/report.py --retime``), which times each final layout with the
+current constraints and the preset and clear arcs. Cells and area are the
+standard cells of the final layout, fill and tap cells excluded. Slacks are in
+picoseconds on the parasitics extracted after detailed routing. The run time
+adds up the steps of the flow's own logs, and the memory is the largest peak
+of any step. Each unit ran on its own with ``make pnr
+PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two or three units at
+a time on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um²)
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - DRC
+     - Unrouted
+     - Run time, peak memory
+   * - ``jw_output``
+     - N_LANES = 144
+     - 8,039
+     - 1,060
+     - +1,426.0
+     - +40.7
+     - +1,784.1
+     - +8.4
+     - 0
+     - 0
+     - 11 min, 2.7 GB
+   * - ``jw_front_est``
+     - N_LANES = 16
+     - 6,148
+     - 662
+     - +1,232.4
+     - +37.2
+     - +1,688.0
+     - +16.3
+     - 0
+     - 0
+     - 9 min, 1.9 GB
+   * - ``jw_mlse_acs_wrap``
+     - defaults
+     - 8,378
+     - 940
+     - +912.6
+     - +46.2
+     - +1,867.1
+     - +15.4
+     - 0
+     - 0
+     - 16 min, 2.8 GB
+   * - ``jw_agc_baseline``
+     - N_LANES = 16
+     - 5,996
+     - 649
+     - +849.0
+     - +31.9
+     - +1,521.7
+     - +11.3
+     - 0
+     - 0
+     - 9 min, 2.1 GB
+   * - ``jw_apb_regs``
+     - N_LANES = 144, MON_EN = 1
+     - 13,044
+     - 1,476
+     - +911.4
+     - +55.8
+     - +1,299.3
+     - +4.4
+     - 0
+     - 0
+     - 41 min, 4.1 GB
+   * - ``jw_ffe_adapt``
+     - N_LANES = 16
+     - 45,021
+     - 5,121
+     - +231.4
+     - +64.4
+     - +1,155.2
+     - +30.1
+     - 0
+     - 0
+     - 80 min, 11.4 GB
+
+Every layout of the table has the RTL of this revision. The rows of
+``jw_output``, ``jw_front_est`` and ``jw_mlse_acs_wrap`` were laid out from
+commit ab43b23, whose RTL of these units is the same. The layouts of the
+first five rows were made with the reset arcs and the synchronizer arrival of
+the resets, before the same-domain exception was added, so under stricter
+constraints. ``make pnr-retime`` gives the figures of their own final reports
+to the tenth of a picosecond.
+
+The ``jw_ffe_adapt`` layout was made with the flow before the reset arcs, in
+which the reset ports had the 640 ps data budget and no path through a clear
+arc was timed, and then timed again with ``make pnr-retime``. Without the
+same-domain exception it failed setup at the slow corner on 64 endpoints,
+down to -82.5 ps, all on the path from ``rst_n`` through the clear arc of the
+tap mark flop ``mark_s14`` and the tap update into the accumulators
+``g_acc[*].u_tap.acc``, which ``rst_n`` also clears. The ten hold buffers
+that the earlier flow put on ``rst_n`` take about 300 ps of that path, and the
+buffer tree of the mark flop, which drives every tap, about 520 ps. With the
+exception every endpoint has positive slack, and the worst setup path runs
+from ``cfg_i[49]`` into an accumulator.
+
+Every slack of the table is positive at both corners, and every router DRC
+count and unrouted count is 0. The worst setup path of ``jw_front_est`` and
+``jw_agc_baseline`` starts at the input port ``sat_lane_i``, that of
+``jw_apb_regs`` runs from ``pstrb`` to the output ``thr_swap_o``, and that of
+``jw_output`` from the PRBS error flops to ``prbs_sync_lost_o``. The worst
+fast hold path of most units ends at an output port that is driven straight
+from a flop, against the -150 ps minimum delay.
+
+The worst setup path of ``jw_mlse_acs_wrap`` runs from the symbol flop
+``y_q`` through the branch metric, the add and the compare to a new path
+metric, with +912.6 ps. In the window the selects of that step also pass the
+survivor exchange before a flop, and the synthesis of one window, without
+wires, gives +887 ps for its worst register-to-register path.
+
+Layouts of the earlier flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out with the flow before the reset arcs, in which
+the reset ports had the 640 ps data budget and no path through a clear arc
+was timed, on earlier revisions, and have not been laid out again. The
+figures are those of ``make pnr-report`` at the time. ``jw_adc_front`` was
+laid out alone with ``PNR_CORES=4``, because its detailed routing needs
+10.5 GB. The other rows used ``PNR_CORES`` of 2 or 3.
 
 .. list-table::
    :header-rows: 1
@@ -716,28 +845,6 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 75 min, 4.5 GB
-   * - ``jw_agc_baseline``
-     - N_LANES = 16
-     - 5,911
-     - 637
-     - +966.4
-     - +38.9
-     - +1,563.9
-     - +10.4
-     - 0
-     - 0
-     - 25 min, 2.1 GB
-   * - ``jw_front_est``
-     - N_LANES = 16
-     - 6,112
-     - 654
-     - +1,422.4
-     - +36.4
-     - +1,780.7
-     - +16.6
-     - 0
-     - 0
-     - 19 min, 2.0 GB
    * - ``jw_level_est``
      - N_LANES = 16
      - 18,734
@@ -760,50 +867,6 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 74 min, 5.5 GB
-   * - ``jw_mlse_acs_wrap``
-     - defaults
-     - 8,378
-     - 940
-     - +912.6
-     - +46.2
-     - +1,867.1
-     - +15.4
-     - 0
-     - 0
-     - 20 min, 2.8 GB
-   * - ``jw_cdr``
-     - N_LANES = 16
-     - 35,728
-     - 4,228
-     - +31.6
-     - +64.3
-     - +1,154.6
-     - +14.2
-     - 0
-     - 0
-     - 64 min, 9.5 GB
-   * - ``jw_output``
-     - N_LANES = 144
-     - 7,822
-     - 1,038
-     - +1,485.5
-     - +46.2
-     - +1,816.5
-     - +8.7
-     - 0
-     - 0
-     - 19 min, 3.9 GB
-   * - ``jw_apb_regs``
-     - N_LANES = 144, MON_EN = 1
-     - 12,966
-     - 1,438
-     - +972.6
-     - +44.2
-     - +1,334.1
-     - +7.7
-     - 0
-     - 0
-     - 24 min, 3.9 GB
    * - ``jw_mon_hist``
      - N_LANES = 16
      - 24,842
@@ -837,83 +900,27 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 65 min, 10.5 GB
-   * - ``jw_ffe_adapt``
-     - N_LANES = 16
-     - 44,973
-     - 5,114
-     - +326.9
-     - +65.8
-     - +1,210.9
-     - +30.4
-     - 0
-     - 0
-     - 81 min, 11.6 GB
-
-Every slack of a new row is positive at both corners, and every router DRC
-count and unrouted count is 0. The worst setup path of every 16-lane unit
-starts at an input port (``y_flags_i`` of ``jw_dfe``, ``sat_lane_i`` of
-``jw_agc_baseline``, ``d_i`` of ``jw_front_est`` and ``thr_stage_i`` of
-``jw_level_est``), so the paths inside the units have more margin than the
-table shows. The worst fast hold path of each of them ends at an output port
-that is driven straight from a flop, against the -150 ps minimum delay.
 
 The worst setup path of ``jw_ffe_subfilter_wrap`` at the slow corner runs
 from a sample flop through the pair sum and the cross sub-filter to
 ``cross_sum_o``, with +1,270.7 ps. In the unit the same path continues
 through the six-row carry-save step ahead of the S6 flops. The synthesis of
 the FFE, without wires, gives +785 ps for its worst register-to-register
-path, which at 16 lanes is this stage. The worst setup path of
-``jw_mlse_acs_wrap`` runs from the symbol flop ``y_q`` through the branch
-metric, the add and the compare to a new path metric, with +912.6 ps. In the
-window the selects of that step also pass the survivor exchange before a
-flop, and the synthesis of one window, without wires, gives +887 ps for its
-worst register-to-register path.
-
-The rows of ``jw_apb_regs``, ``jw_mon_hist`` and ``jw_monitor`` with
-``HIST_EN`` = 0 were measured on this revision with ``PNR_CORES`` of 2 or 3,
-two or three units at a time beside the test runs. The row of
-``jw_output`` was measured earlier, before its PRBS loss flag changed to
-rise in the cycle that judges the word. The ``jw_cdr`` layout was made before
-the frequency detector replaced the sweep, and it has not been made again
-for the RTL with the frequency detector.
-
-The first layout of ``jw_cdr`` on that revision missed setup at the slow
-corner by 183.1 ps, on the path from ``cfg_i[221]`` (``cdr_ki_shift``)
-through the integral shift and the limit sums of the loop straight to the
-output ``freq_at_limit_o``, which spends both port budgets in one cycle (35,428
-cells, +791.1 ps at the fast corner, hold +64.6 and +19.9 ps). The
-frequency-limit flag now leaves the loop from a flop (see Loop filter in
-:doc:`spec`), and the row above is the layout of that RTL. Its worst setup
-path at the slow corner runs from ``cfg_i[192]`` into the integrator flops,
-with +31.6 ps. The worst fast hold path, +14.2 ps, is the new flag flop to the
-output ``freq_at_limit_o`` against its -150 ps minimum delay.
-
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
-``jw_adc_front`` was laid out alone with ``make pnr
-PNR_UNITS=jw_adc_front:N_LANES=16 PNR_CORES=4``, with the machine's 23 GB of
-memory and no other large job, because its detailed routing needs 10.5 GB
-and passed the 6 GB that a job could take beside others in two earlier
-attempts. Its RTL has not changed since. ``jw_ffe_adapt`` was laid out whole
-at 16 lanes with ``PNR_CORES=3`` after its per-tap update moved into
-``jw_ffe_adapt_tap`` (39,768 cells after the flow's synthesis). The run was
-made on the revision of that split, before the CDR fields of the
-configuration struct changed; the unit reads none of those fields. Its first
-detailed routing was stopped with its job, and the flow resumed from global
-routing.
-
-The units below have no complete layout on this revision.
+path, which at 16 lanes is this stage.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Size
-     - Reason
-   * - ``jw_output``
-     - 144 lanes
-     - its row above was measured before the change of the PRBS loss flag
+     - Reason it has no layout with the current flow
+   * - ``jw_level_est``
+     - the run stopped in detailed routing, at 9.5 GB, when the shared
+       machine ran out of memory beside the ``jw_cdr`` layout and the
+       whole-top timing
+   * - ``jw_dfe``, ``jw_ffe_subfilter_wrap``, ``jw_mon_hist``,
+       ``jw_monitor``, ``jw_adc_front``
+     - not run, because the machine had memory for one large layout at a
+       time beside the ``jw_cdr`` layout and the whole-top timing
 
 Gate-level simulation
 ---------------------
