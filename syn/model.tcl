@@ -29,9 +29,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set sta_preset_clear_arcs_enabled 1
 
 # Repair fanout, slew and load inside the module only.
-# The ports stay unbuffered, so the model keeps the real input load and the parent buffers
-# the nets that reach many instances.
+# A module with a clock is a unit with one instance, so its inputs are buffered here and its model
+# presents one buffer per pin, with the tree behind each port inside its checks. Unbuffered, the
+# reset and enable ports of a unit reached the parent as single pins of several pF. A module
+# without a clock keeps its real input loads, because the parent builds one tree across all its
+# instances.
 initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+if {[llength $clock_ports] > 0} {
+  buffer_ports -inputs
+}
 repair_design -pre_placement
 
 # Write the model and the figures that the parent adds up
