@@ -693,7 +693,7 @@ picoseconds on the parasitics extracted after detailed routing. The run time
 adds up the steps of the flow's own logs, and the memory is the largest peak
 of any step. Each unit ran on its own with ``make pnr
 PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two or three units at
-a time on the shared machine.
+a time on the shared machine, and ``jw_cdr`` with ``PNR_CORES=3``.
 
 .. list-table::
    :header-rows: 1
@@ -764,6 +764,17 @@ a time on the shared machine.
      - 0
      - 0
      - 41 min, 4.1 GB
+   * - ``jw_cdr``
+     - N_LANES = 16
+     - 50,915
+     - 6,007
+     - +135.4
+     - +62.3
+     - +1,215.3
+     - +30.2
+     - 0
+     - 0
+     - 72 min, 13.2 GB
    * - ``jw_ffe_adapt``
      - N_LANES = 16
      - 45,021
@@ -779,10 +790,17 @@ a time on the shared machine.
 Every layout of the table has the RTL of this revision. The rows of
 ``jw_output``, ``jw_front_est`` and ``jw_mlse_acs_wrap`` were laid out from
 commit ab43b23, whose RTL of these units is the same. The layouts of the
-first five rows were made with the reset arcs and the synchronizer arrival of
+first six rows were made with the reset arcs and the synchronizer arrival of
 the resets, before the same-domain exception was added, so under stricter
 constraints. ``make pnr-retime`` gives the figures of their own final reports
-to the tenth of a picosecond.
+to the tenth of a picosecond, except for ``jw_cdr``. Its final report gave
++67.0 ps for slow setup, on the same-domain path from ``rst_n`` through a
+cleared flop into the capture run counter of the lock detector
+(``u_lock.capture_run_q``). With the exception its worst setup path runs from
+``cfg_i[158]`` into the gear flops of the frequency detector, with +135.4 ps.
+The CDR holds 50,915 cells at 16 lanes, because the frequency detector and
+the capture logic replaced the sweep of its earlier layout (35,728 cells),
+and its detailed routing took 13.2 GB.
 
 The ``jw_ffe_adapt`` layout was made with the flow before the reset arcs, in
 which the reset ports had the 640 ps data budget and no path through a clear
@@ -914,9 +932,9 @@ path, which at 16 lanes is this stage.
    * - Unit
      - Reason it has no layout with the current flow
    * - ``jw_level_est``
-     - the run stopped in detailed routing, at 9.5 GB, when the shared
+     - the first run stopped in detailed routing, at 9.5 GB, when the shared
        machine ran out of memory beside the ``jw_cdr`` layout and the
-       whole-top timing
+       whole-top timing, and the second had not finished
    * - ``jw_dfe``, ``jw_ffe_subfilter_wrap``, ``jw_mon_hist``,
        ``jw_monitor``, ``jw_adc_front``
      - not run, because the machine had memory for one large layout at a
