@@ -29,6 +29,11 @@ Features not built
        no path through a clear arc was timed; ``jw_ffe_adapt`` was laid out on
        this revision with that flow and passes ``make pnr-retime`` with the
        current constraints (see :doc:`synthesis`)
+   * - Whole-top timing at 144 lanes
+     - the first run on this revision with clocked unit models failed at the
+       model pins, because the unit inputs were unbuffered inside the models
+       (the reset net of the top at 19 pF, -51,842 ps); the run with buffered
+       unit model inputs has not been completed (see :doc:`synthesis`)
    * - Gate-level run on this revision
      - ``make gate`` has not run on this revision
    * - Mutants of the new logic

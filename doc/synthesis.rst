@@ -1010,7 +1010,7 @@ took 181 s on one core.
 Whole top
 ---------
 
-The whole top at 144 lanes (``MLSE_EN`` = 1, ``MON_EN`` = 0) was synthesized
+The whole top at 144 lanes (``MLSE_EN`` = 1, ``MON_EN`` = 0) is synthesized
 hierarchically and timed whole at the slow corner with this command:
 
 .. code-block:: text
@@ -1029,39 +1029,28 @@ a block and mapped once, so the nine windows share one netlist and the 217
 sub-filters three. Each block is then buffered on its own and written as a
 timing model (``syn/model.tcl``), and OpenSTA times the top, with the FFE
 and MLSE shells flat and every block as its model, against
-``syn/constraints.sdc`` (``syn/repair.tcl``). A run without
-``SYN_ABC_LIGHT`` was stopped after 112 minutes, 85 of them in the ``abc``
-mapping of ``jw_cdr``.
+``syn/constraints.sdc`` (``syn/repair.tcl``). A unit model has its clock on
+the ``clk`` port, so it keeps the setup and hold checks of its inputs, its
+clock-to-output arcs and a clock pin, and the paths between units are timed
+through them. Every input of a unit is buffered inside its model, so the
+model presents one buffer per pin and the tree behind each port lies inside
+its checks. The sub-filters have no clock and keep their real input loads,
+because the top builds one tree across their instances. With ``SYN_REUSE=1``
+the netlist of an earlier run is timed again, and only the models without a
+``.figures`` file are written again. A run without ``SYN_ABC_LIGHT`` was
+stopped after 112 minutes, 85 of them in the ``abc`` mapping of ``jw_cdr``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Yosys
-     - 1,788 s, 2,853,141 cells before buffering
-   * - Block models and top timing
-     - 2,085 s
-   * - Whole run
-     - 64.5 minutes, largest process 3.9 GB
-   * - Cells after buffering, model contents included
-     - 3,128,919
-   * - Flops
-     - 161,109
-   * - Area
-     - 421,984 um²
-   * - Worst register to register
-     - +785 ps, ``u_ffe.g_pair[19].even_multiples[1]_reg`` to ``u_ffe.sum_s6[1081]_reg``
-   * - Worst input to register
-     - +1,454 ps, ``pstrb[0]`` to ``dp_regs_status[125]_reg``
-   * - Worst register to output
-     - +1,681 ps, ``ffe_regs_taps[143]_reg`` to ``prdata[16]``
-
-Every endpoint of the top has positive setup slack at the slow corner, and
-the total negative slack is zero. The worst register-to-register path is the
-FFE stage from the sample multiples to the carry-save pair at S6, with the
-same slack as in the FFE run. The worst recovery check, from the data-path
-reset flop to ``dp_regs_status[121]_reg``, has +2,484 ps.
+The first run on this revision, with the unit inputs still unbuffered inside
+the models, took 52.6 minutes (Yosys 1,405 s) and 4.4 GB, and gave 3,338,370
+cells, 171,267 flops and 448,889 um². Its timing failed by tens of
+nanoseconds at the model pins. The data-path reset net of the top reached
+19 pF through the reset pin of the ``jw_adc_front`` model, whose load was
+the whole unbuffered reset tree of the unit (-51,842 ps register to
+register), and ``adc_valid_i`` of the same model was one pin of 1.27 pF with
+a setup time of 5.1 ns (-3,352 ps input to register). These failures come
+from the model inputs, which is why the inputs are now buffered. The timing
+with buffered unit models has not been completed on this revision, so the
+paths between units at 144 lanes are not covered by a passing run.
 
 The register block and the CDR read the synchronized resets as data in a few
 places: PREADY, the per-lane read strobe, the release load and the swap marks
@@ -1069,36 +1058,18 @@ of the banks, and the frequency limit flag. Each of them takes a copy of its
 reset from a flop of its own in ``jw_reset_sync`` (``rst_released``), so the
 reset nets drive only reset pins. The synchronizer flops carry a ``keep``
 attribute, because Yosys would otherwise merge the copy into the equal reset
-flop. In the netlist of this run, ``rst_apb_n`` reaches 1,044 reset and set
-pins inside ``jw_apb_regs`` and no other pin, and in the top module the
-data-path reset reaches only reset and set pins and the reset ports of the
-units. Before this change
-66 endpoints failed, all of them from ``rst_apb_n_reg``, whose net carried the
-unbuffered reset load of the register block (754 fF) in the timing model:
--1,099 ps register to register and -1,476 ps register to output.
+flop.
 
-The run was made after the reset copies, but before the CDR detector moved
-to the FFE input, before the final CDR gains and the upward sweep, and before
-the per-tap update of the FFE adaptation moved into ``jw_ffe_adapt_tap``.
-Those changes have not been timed in the whole top.
+The top is also timed flat at 16 lanes with ``MLSE_EN`` = 1, with the
+monitors before the register block was split and without them on an earlier
+revision (the two ``jw_rxdsp`` rows under Results). The paths between units
+(configuration, swap and update marks, tables, the loop feedback and the
+monitor inputs) have the same depth at every lane count, so these runs cover
+them without wires. With the monitors, the worst register-to-register path of
+the top is the one named under Failing paths, from the DFE error flops
+(``dfe_dp_e_s10``) to the group sums of the level adaptation, with +218 ps.
+The worst register-to-output path is the APB read data (``prdata``) with
++161 ps under the 540 ps output budget.
 
 The top was not placed, so wires count as zero length, and the fast corner
 was not timed.
-
-The same command with ``N_LANES=16`` and without ``SYN_ABC_LIGHT`` took 32.5
-minutes and 1.1 GB. It gave 412,102 cells, 24,968 flops and 55,442 um², and
-every path has positive slack: +847 ps register to register (FFE sample
-multiples to the carry-save pair at S6), +1,532 ps input to register and
-+1,681 ps register to output.
-
-The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors
-before the register block was split and without them on an earlier revision
-(the two ``jw_rxdsp`` rows under Results). The paths between units
-(configuration, swap and update marks, tables, the loop feedback and the
-monitor inputs) have the same depth at every lane count, so these runs cover
-them. With the monitors, the worst register-to-register path of the top is
-the one named under Failing paths, from the DFE error flops
-(``dfe_dp_e_s10``) to the group sums of the level adaptation, with +218 ps.
-Every other register-to-register path, including those into the monitors,
-has more slack. The worst register-to-output path is the APB read data
-(``prdata``) with +161 ps under the 540 ps output budget.
