@@ -128,7 +128,10 @@ OpenSTA searches the paths through the preset and clear arcs of the flops
 cycle, and the logic after them reaches flops of the other reset domain, so
 such a path is timed like a data path, beside the recovery and removal checks
 at the reset pins. Without the setting, OpenSTA reports no path through a
-clear arc at all.
+clear arc at all. Paths from a reset into flops that the same reset clears
+are set false, as for the layouts (see Unit constraints). The timing models
+of ``syn/model.tcl`` are written without that exception, so the reset pin of
+a model keeps the setup check of those paths.
 
 Results
 -------
@@ -138,8 +141,10 @@ The figures below were measured with ``syn/synth.sh`` on the lines of
 the list. The rows of ``jw_ffe``, ``jw_monitor`` and ``jw_dfe`` match the
 RTL of these units on this revision. Every other unit has changed since its
 run, as the table after the results lists, so its figures must be measured
-again. Cells and area include the buffers that OpenROAD inserted, and slacks
-are in picoseconds at the slow corner.
+again. Every row was measured while the reset ports were false paths, before
+the resets were timed through the clear arcs. Cells and area include the
+buffers that OpenROAD inserted, and slacks are in picoseconds at the slow
+corner.
 
 .. list-table::
    :header-rows: 1
@@ -537,11 +542,20 @@ Unit constraints
 ~~~~~~~~~~~~~~~~
 
 The clock ``clk`` has a period of 2,710 ps. Every other port has a maximum
-and a minimum delay, and no path has a timing exception. A reset port comes
-straight from a synchronizer flop of the top, so its maximum delay is the
-arrival of that flop rather than the data budget. The flow times the reset
-through the recovery and removal checks of the reset pins and through the
-clear and preset arcs into the logic after them.
+and a minimum delay. A reset port comes straight from a synchronizer flop of
+the top, so its maximum delay is the arrival of that flop rather than the
+data budget. The flow times the reset through the recovery and removal
+checks of the reset pins and through the clear and preset arcs into the
+logic after them.
+
+The constraints hold one timing exception. A path from a reset port through
+the clear arc of a flop into a flop that the same reset clears is not a real
+path, because the end flop is held in reset by the same tree at the capture
+edge. The constraint file follows each reset port through its buffers and
+inverters to the reset and set pins that it drives, and sets the paths from
+the falling edge of the port (the assertion) to the D pins of those flops
+false. Recovery and removal, the release, and every path into a flop of
+another reset or a flop without reset stay timed.
 
 Each side of a unit boundary gets a fifth of the cycle (540 ps), as in the
 synthesis runs. The neighbouring unit launches and captures on its own clock
@@ -671,13 +685,158 @@ logic exists once.
 Results
 ~~~~~~~
 
-The figures below are the output of ``make pnr-report``
-(``syn/pnr/report.py``). Each unit ran on its own with
-``make pnr PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two units
-at a time on the shared machine. Cells and area are the standard cells of the
-final layout, fill and tap cells excluded. Slacks are in picoseconds on the
-parasitics extracted after detailed routing. The run time adds up the steps
-of the flow's own logs, and the memory is the largest peak of any step.
+The figures below are the output of ``make pnr-retime``
+(``syn/pnr/report.py --retime``), which times each final layout with the
+current constraints and the preset and clear arcs. Cells and area are the
+standard cells of the final layout, fill and tap cells excluded. Slacks are in
+picoseconds on the parasitics extracted after detailed routing. The run time
+adds up the steps of the flow's own logs, and the memory is the largest peak
+of any step. Each unit ran on its own with ``make pnr
+PNR_UNITS=UNIT:SIZE PNR_CORES=2``, the word of the row, two or three units at
+a time on the shared machine, and ``jw_cdr`` with ``PNR_CORES=3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Area (um²)
+     - Slow setup
+     - Slow hold
+     - Fast setup
+     - Fast hold
+     - DRC
+     - Unrouted
+     - Run time, peak memory
+   * - ``jw_output``
+     - N_LANES = 144
+     - 8,039
+     - 1,060
+     - +1,426.0
+     - +40.7
+     - +1,784.1
+     - +8.4
+     - 0
+     - 0
+     - 11 min, 2.7 GB
+   * - ``jw_front_est``
+     - N_LANES = 16
+     - 6,148
+     - 662
+     - +1,232.4
+     - +37.2
+     - +1,688.0
+     - +16.3
+     - 0
+     - 0
+     - 9 min, 1.9 GB
+   * - ``jw_mlse_acs_wrap``
+     - defaults
+     - 8,378
+     - 940
+     - +912.6
+     - +46.2
+     - +1,867.1
+     - +15.4
+     - 0
+     - 0
+     - 16 min, 2.8 GB
+   * - ``jw_agc_baseline``
+     - N_LANES = 16
+     - 5,996
+     - 649
+     - +849.0
+     - +31.9
+     - +1,521.7
+     - +11.3
+     - 0
+     - 0
+     - 9 min, 2.1 GB
+   * - ``jw_apb_regs``
+     - N_LANES = 144, MON_EN = 1
+     - 13,044
+     - 1,476
+     - +911.4
+     - +55.8
+     - +1,299.3
+     - +4.4
+     - 0
+     - 0
+     - 41 min, 4.1 GB
+   * - ``jw_cdr``
+     - N_LANES = 16
+     - 50,915
+     - 6,007
+     - +135.4
+     - +62.3
+     - +1,215.3
+     - +30.2
+     - 0
+     - 0
+     - 72 min, 13.2 GB
+   * - ``jw_ffe_adapt``
+     - N_LANES = 16
+     - 45,021
+     - 5,121
+     - +231.4
+     - +64.4
+     - +1,155.2
+     - +30.1
+     - 0
+     - 0
+     - 80 min, 11.4 GB
+
+Every layout of the table has the RTL of this revision. The rows of
+``jw_output``, ``jw_front_est`` and ``jw_mlse_acs_wrap`` were laid out from
+commit ab43b23, whose RTL of these units is the same. The layouts of the
+first six rows were made with the reset arcs and the synchronizer arrival of
+the resets, before the same-domain exception was added, so under stricter
+constraints. ``make pnr-retime`` gives the figures of their own final reports
+to the tenth of a picosecond, except for ``jw_cdr``. Its final report gave
++67.0 ps for slow setup, on the same-domain path from ``rst_n`` through a
+cleared flop into the capture run counter of the lock detector
+(``u_lock.capture_run_q``). With the exception its worst setup path runs from
+``cfg_i[158]`` into the gear flops of the frequency detector, with +135.4 ps.
+The CDR holds 50,915 cells at 16 lanes, because the frequency detector and
+the capture logic replaced the sweep of its earlier layout (35,728 cells),
+and its detailed routing took 13.2 GB.
+
+The ``jw_ffe_adapt`` layout was made with the flow before the reset arcs, in
+which the reset ports had the 640 ps data budget and no path through a clear
+arc was timed, and then timed again with ``make pnr-retime``. Without the
+same-domain exception it failed setup at the slow corner on 64 endpoints,
+down to -82.5 ps, all on the path from ``rst_n`` through the clear arc of the
+tap mark flop ``mark_s14`` and the tap update into the accumulators
+``g_acc[*].u_tap.acc``, which ``rst_n`` also clears. The ten hold buffers
+that the earlier flow put on ``rst_n`` take about 300 ps of that path, and the
+buffer tree of the mark flop, which drives every tap, about 520 ps. With the
+exception every endpoint has positive slack, and the worst setup path runs
+from ``cfg_i[49]`` into an accumulator.
+
+Every slack of the table is positive at both corners, and every router DRC
+count and unrouted count is 0. The worst setup path of ``jw_front_est`` and
+``jw_agc_baseline`` starts at the input port ``sat_lane_i``, that of
+``jw_apb_regs`` runs from ``pstrb`` to the output ``thr_swap_o``, and that of
+``jw_output`` from the PRBS error flops to ``prbs_sync_lost_o``. The worst
+fast hold path of most units ends at an output port that is driven straight
+from a flop, against the -150 ps minimum delay.
+
+The worst setup path of ``jw_mlse_acs_wrap`` runs from the symbol flop
+``y_q`` through the branch metric, the add and the compare to a new path
+metric, with +912.6 ps. In the window the selects of that step also pass the
+survivor exchange before a flop, and the synthesis of one window, without
+wires, gives +887 ps for its worst register-to-register path.
+
+Layouts of the earlier flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out with the flow before the reset arcs, in which
+the reset ports had the 640 ps data budget and no path through a clear arc
+was timed, on earlier revisions, and have not been laid out again. The
+figures are those of ``make pnr-report`` at the time. ``jw_adc_front`` was
+laid out alone with ``PNR_CORES=4``, because its detailed routing needs
+10.5 GB. The other rows used ``PNR_CORES`` of 2 or 3.
 
 .. list-table::
    :header-rows: 1
@@ -704,28 +863,6 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 75 min, 4.5 GB
-   * - ``jw_agc_baseline``
-     - N_LANES = 16
-     - 5,911
-     - 637
-     - +966.4
-     - +38.9
-     - +1,563.9
-     - +10.4
-     - 0
-     - 0
-     - 25 min, 2.1 GB
-   * - ``jw_front_est``
-     - N_LANES = 16
-     - 6,112
-     - 654
-     - +1,422.4
-     - +36.4
-     - +1,780.7
-     - +16.6
-     - 0
-     - 0
-     - 19 min, 2.0 GB
    * - ``jw_level_est``
      - N_LANES = 16
      - 18,734
@@ -748,50 +885,6 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 74 min, 5.5 GB
-   * - ``jw_mlse_acs_wrap``
-     - defaults
-     - 8,378
-     - 940
-     - +912.6
-     - +46.2
-     - +1,867.1
-     - +15.4
-     - 0
-     - 0
-     - 20 min, 2.8 GB
-   * - ``jw_cdr``
-     - N_LANES = 16
-     - 35,728
-     - 4,228
-     - +31.6
-     - +64.3
-     - +1,154.6
-     - +14.2
-     - 0
-     - 0
-     - 64 min, 9.5 GB
-   * - ``jw_output``
-     - N_LANES = 144
-     - 7,822
-     - 1,038
-     - +1,485.5
-     - +46.2
-     - +1,816.5
-     - +8.7
-     - 0
-     - 0
-     - 19 min, 3.9 GB
-   * - ``jw_apb_regs``
-     - N_LANES = 144, MON_EN = 1
-     - 12,966
-     - 1,438
-     - +972.6
-     - +44.2
-     - +1,334.1
-     - +7.7
-     - 0
-     - 0
-     - 24 min, 3.9 GB
    * - ``jw_mon_hist``
      - N_LANES = 16
      - 24,842
@@ -825,83 +918,27 @@ of the flow's own logs, and the memory is the largest peak of any step.
      - 0
      - 0
      - 65 min, 10.5 GB
-   * - ``jw_ffe_adapt``
-     - N_LANES = 16
-     - 44,973
-     - 5,114
-     - +326.9
-     - +65.8
-     - +1,210.9
-     - +30.4
-     - 0
-     - 0
-     - 81 min, 11.6 GB
-
-Every slack of a new row is positive at both corners, and every router DRC
-count and unrouted count is 0. The worst setup path of every 16-lane unit
-starts at an input port (``y_flags_i`` of ``jw_dfe``, ``sat_lane_i`` of
-``jw_agc_baseline``, ``d_i`` of ``jw_front_est`` and ``thr_stage_i`` of
-``jw_level_est``), so the paths inside the units have more margin than the
-table shows. The worst fast hold path of each of them ends at an output port
-that is driven straight from a flop, against the -150 ps minimum delay.
 
 The worst setup path of ``jw_ffe_subfilter_wrap`` at the slow corner runs
 from a sample flop through the pair sum and the cross sub-filter to
 ``cross_sum_o``, with +1,270.7 ps. In the unit the same path continues
 through the six-row carry-save step ahead of the S6 flops. The synthesis of
 the FFE, without wires, gives +785 ps for its worst register-to-register
-path, which at 16 lanes is this stage. The worst setup path of
-``jw_mlse_acs_wrap`` runs from the symbol flop ``y_q`` through the branch
-metric, the add and the compare to a new path metric, with +912.6 ps. In the
-window the selects of that step also pass the survivor exchange before a
-flop, and the synthesis of one window, without wires, gives +887 ps for its
-worst register-to-register path.
-
-The rows of ``jw_apb_regs``, ``jw_mon_hist`` and ``jw_monitor`` with
-``HIST_EN`` = 0 were measured on this revision with ``PNR_CORES`` of 2 or 3,
-two or three units at a time beside the test runs. The row of
-``jw_output`` was measured earlier, before its PRBS loss flag changed to
-rise in the cycle that judges the word. The ``jw_cdr`` layout was made before
-the frequency detector replaced the sweep, and it has not been made again
-for the RTL with the frequency detector.
-
-The first layout of ``jw_cdr`` on that revision missed setup at the slow
-corner by 183.1 ps, on the path from ``cfg_i[221]`` (``cdr_ki_shift``)
-through the integral shift and the limit sums of the loop straight to the
-output ``freq_at_limit_o``, which spends both port budgets in one cycle (35,428
-cells, +791.1 ps at the fast corner, hold +64.6 and +19.9 ps). The
-frequency-limit flag now leaves the loop from a flop (see Loop filter in
-:doc:`spec`), and the row above is the layout of that RTL. Its worst setup
-path at the slow corner runs from ``cfg_i[192]`` into the integrator flops,
-with +31.6 ps. The worst fast hold path, +14.2 ps, is the new flag flop to the
-output ``freq_at_limit_o`` against its -150 ps minimum delay.
-
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
-``jw_adc_front`` was laid out alone with ``make pnr
-PNR_UNITS=jw_adc_front:N_LANES=16 PNR_CORES=4``, with the machine's 23 GB of
-memory and no other large job, because its detailed routing needs 10.5 GB
-and passed the 6 GB that a job could take beside others in two earlier
-attempts. Its RTL has not changed since. ``jw_ffe_adapt`` was laid out whole
-at 16 lanes with ``PNR_CORES=3`` after its per-tap update moved into
-``jw_ffe_adapt_tap`` (39,768 cells after the flow's synthesis). The run was
-made on the revision of that split, before the CDR fields of the
-configuration struct changed; the unit reads none of those fields. Its first
-detailed routing was stopped with its job, and the flow resumed from global
-routing.
-
-The units below have no complete layout on this revision.
+path, which at 16 lanes is this stage.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Size
-     - Reason
-   * - ``jw_output``
-     - 144 lanes
-     - its row above was measured before the change of the PRBS loss flag
+     - Reason it has no layout with the current flow
+   * - ``jw_level_est``
+     - the first run stopped in detailed routing, at 9.5 GB, when the shared
+       machine ran out of memory beside the ``jw_cdr`` layout and the
+       whole-top timing, and the second had not finished
+   * - ``jw_dfe``, ``jw_ffe_subfilter_wrap``, ``jw_mon_hist``,
+       ``jw_monitor``, ``jw_adc_front``
+     - not run, because the machine had memory for one large layout at a
+       time beside the ``jw_cdr`` layout and the whole-top timing
 
 Gate-level simulation
 ---------------------
@@ -973,7 +1010,7 @@ took 181 s on one core.
 Whole top
 ---------
 
-The whole top at 144 lanes (``MLSE_EN`` = 1, ``MON_EN`` = 0) was synthesized
+The whole top at 144 lanes (``MLSE_EN`` = 1, ``MON_EN`` = 0) is synthesized
 hierarchically and timed whole at the slow corner with this command:
 
 .. code-block:: text
@@ -992,39 +1029,28 @@ a block and mapped once, so the nine windows share one netlist and the 217
 sub-filters three. Each block is then buffered on its own and written as a
 timing model (``syn/model.tcl``), and OpenSTA times the top, with the FFE
 and MLSE shells flat and every block as its model, against
-``syn/constraints.sdc`` (``syn/repair.tcl``). A run without
-``SYN_ABC_LIGHT`` was stopped after 112 minutes, 85 of them in the ``abc``
-mapping of ``jw_cdr``.
+``syn/constraints.sdc`` (``syn/repair.tcl``). A unit model has its clock on
+the ``clk`` port, so it keeps the setup and hold checks of its inputs, its
+clock-to-output arcs and a clock pin, and the paths between units are timed
+through them. Every input of a unit is buffered inside its model, so the
+model presents one buffer per pin and the tree behind each port lies inside
+its checks. The sub-filters have no clock and keep their real input loads,
+because the top builds one tree across their instances. With ``SYN_REUSE=1``
+the netlist of an earlier run is timed again, and only the models without a
+``.figures`` file are written again. A run without ``SYN_ABC_LIGHT`` was
+stopped after 112 minutes, 85 of them in the ``abc`` mapping of ``jw_cdr``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Yosys
-     - 1,788 s, 2,853,141 cells before buffering
-   * - Block models and top timing
-     - 2,085 s
-   * - Whole run
-     - 64.5 minutes, largest process 3.9 GB
-   * - Cells after buffering, model contents included
-     - 3,128,919
-   * - Flops
-     - 161,109
-   * - Area
-     - 421,984 um²
-   * - Worst register to register
-     - +785 ps, ``u_ffe.g_pair[19].even_multiples[1]_reg`` to ``u_ffe.sum_s6[1081]_reg``
-   * - Worst input to register
-     - +1,454 ps, ``pstrb[0]`` to ``dp_regs_status[125]_reg``
-   * - Worst register to output
-     - +1,681 ps, ``ffe_regs_taps[143]_reg`` to ``prdata[16]``
-
-Every endpoint of the top has positive setup slack at the slow corner, and
-the total negative slack is zero. The worst register-to-register path is the
-FFE stage from the sample multiples to the carry-save pair at S6, with the
-same slack as in the FFE run. The worst recovery check, from the data-path
-reset flop to ``dp_regs_status[121]_reg``, has +2,484 ps.
+The first run on this revision, with the unit inputs still unbuffered inside
+the models, took 52.6 minutes (Yosys 1,405 s) and 4.4 GB, and gave 3,338,370
+cells, 171,267 flops and 448,889 um². Its timing failed by tens of
+nanoseconds at the model pins. The data-path reset net of the top reached
+19 pF through the reset pin of the ``jw_adc_front`` model, whose load was
+the whole unbuffered reset tree of the unit (-51,842 ps register to
+register), and ``adc_valid_i`` of the same model was one pin of 1.27 pF with
+a setup time of 5.1 ns (-3,352 ps input to register). These failures come
+from the model inputs, which is why the inputs are now buffered. The timing
+with buffered unit models has not been completed on this revision, so the
+paths between units at 144 lanes are not covered by a passing run.
 
 The register block and the CDR read the synchronized resets as data in a few
 places: PREADY, the per-lane read strobe, the release load and the swap marks
@@ -1032,36 +1058,18 @@ of the banks, and the frequency limit flag. Each of them takes a copy of its
 reset from a flop of its own in ``jw_reset_sync`` (``rst_released``), so the
 reset nets drive only reset pins. The synchronizer flops carry a ``keep``
 attribute, because Yosys would otherwise merge the copy into the equal reset
-flop. In the netlist of this run, ``rst_apb_n`` reaches 1,044 reset and set
-pins inside ``jw_apb_regs`` and no other pin, and in the top module the
-data-path reset reaches only reset and set pins and the reset ports of the
-units. Before this change
-66 endpoints failed, all of them from ``rst_apb_n_reg``, whose net carried the
-unbuffered reset load of the register block (754 fF) in the timing model:
--1,099 ps register to register and -1,476 ps register to output.
+flop.
 
-The run was made after the reset copies, but before the CDR detector moved
-to the FFE input, before the final CDR gains and the upward sweep, and before
-the per-tap update of the FFE adaptation moved into ``jw_ffe_adapt_tap``.
-Those changes have not been timed in the whole top.
+The top is also timed flat at 16 lanes with ``MLSE_EN`` = 1, with the
+monitors before the register block was split and without them on an earlier
+revision (the two ``jw_rxdsp`` rows under Results). The paths between units
+(configuration, swap and update marks, tables, the loop feedback and the
+monitor inputs) have the same depth at every lane count, so these runs cover
+them without wires. With the monitors, the worst register-to-register path of
+the top is the one named under Failing paths, from the DFE error flops
+(``dfe_dp_e_s10``) to the group sums of the level adaptation, with +218 ps.
+The worst register-to-output path is the APB read data (``prdata``) with
++161 ps under the 540 ps output budget.
 
 The top was not placed, so wires count as zero length, and the fast corner
 was not timed.
-
-The same command with ``N_LANES=16`` and without ``SYN_ABC_LIGHT`` took 32.5
-minutes and 1.1 GB. It gave 412,102 cells, 24,968 flops and 55,442 um², and
-every path has positive slack: +847 ps register to register (FFE sample
-multiples to the carry-save pair at S6), +1,532 ps input to register and
-+1,681 ps register to output.
-
-The top is also timed at 16 lanes with ``MLSE_EN`` = 1, with the monitors
-before the register block was split and without them on an earlier revision
-(the two ``jw_rxdsp`` rows under Results). The paths between units
-(configuration, swap and update marks, tables, the loop feedback and the
-monitor inputs) have the same depth at every lane count, so these runs cover
-them. With the monitors, the worst register-to-register path of the top is
-the one named under Failing paths, from the DFE error flops
-(``dfe_dp_e_s10``) to the group sums of the level adaptation, with +218 ps.
-Every other register-to-register path, including those into the monitors,
-has more slack. The worst register-to-output path is the APB read data
-(``prdata``) with +161 ps under the 540 ps output budget.
