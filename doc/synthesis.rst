@@ -270,7 +270,7 @@ corner.
      - +1,395
      - +161
 
-Both ``jw_cdr`` rows were measured on this revision, with the cursor sum
+Both ``jw_cdr`` rows were measured on the revision before the present capture rule, with the cursor sum
 ``Q``, the frequency detector with its restarts, side run and Qpeak floor,
 and the slew with its wait, using ``SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr
 rtl/jw_rxdsp.f N_LANES=144`` (about 10 minutes) and the same command with
@@ -335,14 +335,49 @@ The units below changed after the run of their row.
        neighbour rule and lane minimum, and the rewritten clamp and decode
        functions
    * - ``jw_agc_baseline``
-     - the shared clamp and lane-group adder trees
+     - the shared clamp and lane-group adder trees, and the full-width
+       compare of the lane limit
+   * - ``jw_cdr``
+     - the count of double quadrant steps and the capture run that counts
+       down at the last gear
    * - ``jw_apb_regs``
-     - the reset copies, the new CDR gain fields, new reset values of the
+     - the waits of data-path accesses through the data-path reset, the reset copies, the new CDR gain fields, new reset values of the
        CDR gains and the lock detector, the frequency detector registers in
        place of the sweep registers, and the slew and floor fields of
        ``CDR_FD_CAPTURE``
    * - ``jw_output``
      - the PRBS loss flag, now raised in the cycle that judges the word
+
+Three of the changed units were synthesized again on this revision, before
+the resets were timed through the clear arcs. Slacks are in picoseconds at
+the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Cells
+     - Register to register
+     - Input to register
+     - Register to output
+   * - ``SYN_ABC_LIGHT=jw_cdr syn/synth.sh jw_cdr rtl/jw_rxdsp.f N_LANES=16``
+     - 39,593
+     - +493.6
+     - +109.4
+     - +1,855.1
+   * - ``syn/synth.sh jw_agc_baseline rtl/jw_rxdsp.f N_LANES=16``
+     - 4,204
+     - +1,353.3
+     - +918.1
+     - +1,984.4
+   * - ``syn/synth.sh jw_apb_regs rtl/jw_rxdsp.f N_LANES=144``
+     - 8,738
+     - +2,112.7
+     - +1,551.2
+     - +1,548.1
+
+The worst input path of ``jw_cdr`` runs from a field of ``cfg_i`` to the
+capture run register of the frequency detector.
 
 The two ``jw_rxdsp`` rows were measured before the register block was split
 into one module per register group, and were not measured again. The split
@@ -982,7 +1017,7 @@ can run this:
 
    python3 dv/gate/run_gate.py --synth-only
 
-``make gate`` passed both cases on this revision, pinned to two cores of the
+``make gate`` passed both cases on an earlier revision, pinned to two cores of the
 shared machine (``taskset -c 0,1 make gate``). Yosys took 204 s and gave
 373,998 cells and 49,827 um² at the slow corner, and Icarus compiled the
 netlist in 33 s. A ``--synth-only`` run of an earlier commit of this round
