@@ -17,10 +17,11 @@ Features not built
      - Reason
    * - Full-size ``make synth`` on this revision
      - ``make synth`` has not run as a whole on this revision, because the
-       list takes several hours on a shared machine; ``jw_cdr`` (16 and 144
-       lanes), ``jw_level_est`` (16 and 144 lanes) and ``jw_ffe_adapt`` (16
-       lanes) were synthesized on this revision, and the other rows come from
-       earlier revisions of their units (see :doc:`synthesis`)
+       list takes several hours on a shared machine; ``jw_cdr`` (16 lanes),
+       ``jw_agc_baseline`` (16 lanes) and ``jw_apb_regs`` (144 lanes) were
+       synthesized on this revision, before the resets were timed through
+       the clear arcs, and the other rows come from earlier revisions of
+       their units (see :doc:`synthesis`)
    * - Layouts with the current flow
      - ``jw_level_est`` (its run stopped in detailed routing when the shared
        machine ran out of memory), ``jw_dfe``, ``jw_ffe_subfilter_wrap``,
