@@ -61,12 +61,6 @@ Targets not met or not measured
        S11 group sums were put in carry-save form (same pipeline), the eight
        phases locked on ``MLSE_EN`` = 0 at 487,296 to 819,072 UI, RMS 0.33
        to 0.38 steps
-   * - Cold starts with sinusoidal jitter on the RTL with ``MLSE_EN`` = 1
-       (``test_top_cdr.py`` ``test_top_cdr_jitter_sim``, ``make test-full``)
-     - with 0.04 UI of jitter at 1 MHz, all 41 starts lock on ``MLSE_EN`` = 0
-       and the 17 starts run on ``MLSE_EN`` = 1 lock (``p175_0994``,
-       ``random00`` to ``random16``); the other 24 starts on ``MLSE_EN`` = 1
-       have not been run with the present capture rule
    * - RMS phase error after a cold start with 0.04 UI of jitter
        (``test_top_loop_model.py`` ``test_cold_start_with_jitter`` and
        ``test_capture_with_jitter``)

@@ -114,7 +114,7 @@ this revision, are listed in `doc/known_issues.rst`.
 | Windowed MLSE against a serial Viterbi | fewer than 1 in 100,000 symbols | 0 disagreements in 2,000,000 symbols on three seeds at `alpha` 48/64 and 32/64 (`test_mlse_windows.py`) | `make test` |
 | Error rate after a cold start | within 1.5 times the floating-point receiver | met on `MLSE_EN` = 1 on the testbench channel (`error_rate_adapting`) and on `MLSE_EN` = 0 on the optical eye and the long-reach profile (`optical_eye`, `error_rate_long_reach`), counted over two million symbols or more after the alpha search holds; the `MLSE_EN` = 1 optical and long-reach cases were not run with the search | `make test` |
 | Error rate with designed taps | within 1.5 times the floating-point receiver | met (`test_top_full.py` `error_rate`) | `make test` |
-| Lock from any phase at up to 200 ppm | within two million UI with a fifth left, RMS phase error 2 steps or less | cycle-accurate model without jitter: 240 of 240 cold starts (16 phases at -200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical profiles) lock, worst 1,334,736 UI (33.3 % left), RMS 0.50 steps or less (`python dv/tests/test_top_loop_model.py --phases 16 --jobs 3`). With 0.04 UI of sinusoidal jitter: the model locks from the 41 starts at 1 MHz (+175 ppm from 0.994 UI and 40 random starts at 100 to 180 ppm, worst 929,232 UI, 53.5 % left) and from the six starts at 1.04, 1.1 and 2 MHz and -200 and +200 ppm (worst 1,592,784 UI, 20.4 % left), but the RMS target is not met with this jitter: 2.9 to 4.8 steps after lock (`test_cold_start_with_jitter`, `test_capture_with_jitter`). 144-lane RTL: two phases at each of -200 and +200 ppm on both builds lock (`test_top_cdr.py`), and with the 1 MHz jitter the 41 starts lock on `MLSE_EN` = 0 and the 17 run on `MLSE_EN` = 1 lock (`test_top_cdr_jitter_sim`, three in `make test`, all in `make test-full`) | `make test`, `make test-full` and the model command |
+| Lock from any phase at up to 200 ppm | within two million UI with a fifth left, RMS phase error 2 steps or less | cycle-accurate model without jitter: 240 of 240 cold starts (16 phases at -200, -100, 0, +100 and +200 ppm on the testbench, long-reach and optical profiles) lock, worst 1,334,736 UI (33.3 % left), RMS 0.50 steps or less (`python dv/tests/test_top_loop_model.py --phases 16 --jobs 3`). With 0.04 UI of sinusoidal jitter: the model locks from the 41 starts at 1 MHz (+175 ppm from 0.994 UI and 40 random starts at 100 to 180 ppm, worst 929,232 UI, 53.5 % left) and from the six starts at 1.04, 1.1 and 2 MHz and -200 and +200 ppm (worst 1,592,784 UI, 20.4 % left), but the RMS target is not met with this jitter: 2.9 to 4.8 steps after lock (`test_cold_start_with_jitter`, `test_capture_with_jitter`). 144-lane RTL: two phases at each of -200 and +200 ppm on both builds lock (`test_top_cdr.py`), and with the 1 MHz jitter the 41 starts lock on both builds (`test_top_cdr_jitter_sim`, three in `make test`, all in `make test-full`) | `make test`, `make test-full` and the model command |
 | Adaptation from a main-cursor-only start | within 0.5 dB of the converged MSE one million UI after the first capture | met on `MLSE_EN` = 1 (`test_top_adapt.py` `adaptation_target`) | `make test` |
 | RMS phase error after lock | 2 steps or less | met over 2,000,000 UI at +150 ppm with every loop adapting (`long_run_loops`) | `make test` |
 | RMS phase error with 1 MHz jitter | 2 steps or less | met at 0.02 UI; not met at 0.04 UI, where the linearized loop predicts 2.8 steps because the loop passes 0.76 of a 1 MHz jitter (`form_change_jitter`, `limit_with_jitter`) | `make test` |
