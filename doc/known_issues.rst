@@ -30,10 +30,10 @@ Features not built
        this revision with that flow and passes ``make pnr-retime`` with the
        current constraints (see :doc:`synthesis`)
    * - Whole-top timing at 144 lanes
-     - the first run on this revision with clocked unit models failed at the
-       model pins, because the unit inputs were unbuffered inside the models
-       (the reset net of the top at 19 pF, -51,842 ps); the run with buffered
-       unit model inputs has not been completed (see :doc:`synthesis`)
+     - one endpoint fails by 66.9 ps, the reset pin of the ``jw_cdr`` model,
+       whose setup time (2,339.8 ps) includes paths through clear arcs into
+       flops of the same reset, which the unit constraints set false but the
+       models do not (see :doc:`synthesis`)
    * - Gate-level run on this revision
      - ``make gate`` has not run on this revision
    * - Mutants of the new logic

@@ -1048,9 +1048,21 @@ nanoseconds at the model pins. The data-path reset net of the top reached
 the whole unbuffered reset tree of the unit (-51,842 ps register to
 register), and ``adc_valid_i`` of the same model was one pin of 1.27 pF with
 a setup time of 5.1 ns (-3,352 ps input to register). These failures come
-from the model inputs, which is why the inputs are now buffered. The timing
-with buffered unit models has not been completed on this revision, so the
-paths between units at 144 lanes are not covered by a passing run.
+from the model inputs, which is why the inputs are now buffered.
+
+The same command with ``SYN_REUSE=1``, which kept the netlist and wrote the
+unit models again with buffered inputs, took 27.5 minutes and 1.7 GB. It gave
+3,413,856 cells, 171,267 flops and 454,338 um², +955.2 ps input to register
+(``pstrb[0]`` through the register block to ``lane_wr_i`` of the ADC front)
+and +1,017.5 ps register to output. One endpoint fails, so the total negative
+slack is -66.9 ps: the reset pin of the ``jw_cdr`` model, from the data-path
+reset synchronizer flop through the reset buffer tree of the top. The model
+gives that pin a setup time of 2,339.8 ps for a falling reset, from the paths
+through the clear arcs inside the CDR. The models are written without the
+same-domain exception, and in the 16-lane CDR layout the longest such path,
+from ``rst_n`` through a cleared flop into ``u_lock.capture_run_q``, which
+``rst_n`` also clears, is set false by it. The run does not show which path
+sets the model check, so the whole top is not clean on this revision.
 
 The register block and the CDR read the synchronized resets as data in a few
 places: PREADY, the per-lane read strobe, the release load and the swap marks

@@ -124,7 +124,7 @@ this revision, are listed in `doc/known_issues.rst`.
 | Jitter transfer against the linearized loop | within 1 dB at five frequencies | met at 0.25, 0.5, 1, 2 and 4 MHz (`test_top_full.py` `jitter_transfer`) | `make test` |
 | CDR latency | 12 cycles or less from the detector input to `pi_code` | 6 cycles (16 from `adc_data`), in the cycle-accurate comparison (`test_cdr_unit.py`) | `make test` |
 | Corner cases | single-level runs, the integrator at its limit at 200 ppm, a swap under traffic, a saturation burst, precoding toggled | every case passes (`test_top_full.py`, `test_top_cdr.py`, `test_top_saturation.py`, `test_top_adapt.py` `swap_under_traffic`, `test_top_stream.py`), except the RMS target with 0.04 UI of jitter above | `make test` |
-| Clock | 2.71 ns at the ASAP7 slow corner | `jw_cdr` at 144 lanes: 232,127 cells, +362 ps register to register and +186 ps input to register; `jw_level_est` at 144 lanes: 142,821 cells, +616 and +166 ps; the other modules from earlier revisions (`doc/synthesis.rst`); `make synth` not run as a whole; the whole top at 144 lanes with clocked unit models not yet timed clean (`doc/known_issues.rst`) | `syn/synth.sh` |
+| Clock | 2.71 ns at the ASAP7 slow corner | `jw_cdr` at 144 lanes: 232,127 cells, +362 ps register to register and +186 ps input to register; `jw_level_est` at 144 lanes: 142,821 cells, +616 and +166 ps; the other modules from earlier revisions (`doc/synthesis.rst`); `make synth` not run as a whole; the whole top at 144 lanes with clocked unit models: 3,413,856 cells, +955.2 ps input to register, +1,017.5 ps register to output, one failing endpoint, -66.9 ps at the reset pin of the `jw_cdr` model (`doc/known_issues.rst`) | `syn/synth.sh` |
 | Layout | every net routed, no DRC violation, no negative slack at both corners | met with the reset arcs on this revision by `jw_output` (144 lanes), `jw_front_est`, `jw_mlse_acs_wrap`, `jw_agc_baseline`, `jw_apb_regs` (144 lanes), `jw_cdr` and `jw_ffe_adapt`; worst slack +135.4 ps slow setup (`jw_cdr`) and +4.4 ps fast hold (`jw_apb_regs`); `jw_level_est`, `jw_dfe`, `jw_ffe_subfilter_wrap`, `jw_mon_hist`, `jw_monitor` and `jw_adc_front` only from the earlier flow (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make pnr`, `make pnr-retime` |
 | Coverage | 90 % of lines and branches per module, every cover point | 2,662 of 2,667 lines (99.8 %) and 680 of 692 branch arms (98.2 %), every module at 90 % or more, 43 of 43 cover points hit (`doc/coverage.rst`) | `make coverage` |
 | Formal proofs | unbounded or with a stated depth | 15 of 15 tasks pass, among them the CDR loop with the frequency detector and the bounds and states of the alpha search (`doc/formal.rst`) | `make formal` |
