@@ -32,9 +32,12 @@ Features not built
        current constraints (see :doc:`synthesis`)
    * - Whole-top timing at 144 lanes
      - one endpoint fails by 66.9 ps, the reset pin of the ``jw_cdr`` model,
-       whose setup time (2,339.8 ps) includes paths through clear arcs into
-       flops of the same reset, which the unit constraints set false but the
-       models do not (see :doc:`synthesis`)
+       whose setup time (2,339.8 ps) comes from paths through clear arcs
+       inside the CDR. The models are written without the same-domain
+       exception of the unit constraints, so these may be paths that the
+       exception sets false, but that has not been shown, and the top has not
+       been timed again with the exception in the models (see
+       :doc:`synthesis`)
    * - Gate-level run on this revision
      - ``make gate`` has not run on this revision
    * - Mutants of the new logic
