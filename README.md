@@ -33,7 +33,7 @@ adc_data -->| ADC front |-->| AGC and |-->|  FFE  |-->|  DFE  |-->|  MLSE  |-->|
 | Sign-sign LMS adaptation of the FFE taps | `jw_ffe_adapt` | built |
 | Level tables, level adaptation with table updates, and `alpha` by sign-sign before lock and then by a search on the lag-1 error correlation with `c[5]` free | `jw_level_est`, `jw_level_adapt`, `jw_alpha_search` | built |
 | Speculative 1-tap DFE with a parallel prefix | `jw_dfe` | built |
-| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, a rotational frequency detector with geared sub-windows that drives the frequency integrator until the beat is slow, capture from the turn count and the cursor sum, a side run and a slew off a side zero, a form change, lock detection with a test of the clamp residue at the frequency limit, and a bank restore on a dropped capture | `jw_cdr` | built |
+| Mueller-Muller CDR on the FFE input, with an acquisition form over outer-level transitions and a tracking form over every transition, a rotational frequency detector with geared sub-windows that drives the frequency integrator until the beat is slow, capture from the turn count, the count of double quadrant steps and the cursor sum, a side run and a slew off a side zero, a form change, lock detection with a test of the clamp residue at the frequency limit, and a bank restore on a dropped capture | `jw_cdr` | built |
 | Windowed 4-state MLSE started from the DFE decision (`MLSE_EN`) | `jw_mlse` | built |
 | Precoding removal, Gray demapping, PRBS31 | `jw_output` | built |
 | MSE, SNR, histograms, counters and an eye-contour slicer (`MON_EN`) | `jw_monitor` | built |
@@ -62,6 +62,7 @@ fresh virtual environment and runs `make lint`, `make elab`, `make formal`, `mak
 | `make coverage` | the coverage files of the last `make test` merged with `verilator_coverage`, then lines and branches of every shipped module and the count of every checker cover point; fails below 90 % or on a cover point never hit (see `doc/coverage.rst`) |
 | `make synth` | every module of `syn/modules.txt` synthesized, buffered with OpenROAD `repair_design` and timed at the slow corner (not run in CI, see `doc/synthesis.rst`) |
 | `make pnr` | the stock OpenROAD flow on ASAP7 at 2.71 ns for the units of `PNR_UNITS`, one at a time, from `syn/pnr/config.mk` and `syn/pnr/constraints.sdc`, then `syn/pnr/report.py` on their reports (not run in CI, see `doc/synthesis.rst`) |
+| `make pnr-retime` | the slow and fast corners timed again on the finished layouts of `PNR_UNITS` with the present constraints and the reset arcs (not run in CI) |
 | `make gate` | the 16-lane `MLSE_EN` = 1 netlist in Icarus from X and against the model (not run in CI) |
 | `make test-full` | every 144-lane top-level case on both builds, with the outcome per build (not run in CI) |
 
